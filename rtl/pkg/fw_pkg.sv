@@ -1,0 +1,235 @@
+package fw_pkg;
+
+  // variants
+  localparam int VARIANT_CLINICAL = 0;
+  localparam int VARIANT_TOTAL_BODY = 1;
+
+  localparam int MAX_LANES = 2;
+  localparam int MAX_ZONES = 16;
+  localparam int MAX_GATES = 16;
+  localparam int MAX_SECTIONS = 4;
+  localparam int MAX_ORDER = 8;
+  localparam int RATE_BINS = 16;
+
+  function automatic int lanes_of(int variant);
+    return (variant == VARIANT_TOTAL_BODY) ? 2 : 1;
+  endfunction
+
+  function automatic int zones_of(int variant);
+    return (variant == VARIANT_TOTAL_BODY) ? 16 : 4;
+  endfunction
+
+  function automatic int rings_of(int variant);
+    return (variant == VARIANT_TOTAL_BODY) ? 1024 : 256;
+  endfunction
+
+  function automatic int crystals_of(int variant);
+    return (variant == VARIANT_TOTAL_BODY) ? 1024 : 0;
+  endfunction
+
+  // list-mode word
+  localparam int WORD_W = 64;
+  localparam int KEEP_W = WORD_W / 8;
+  localparam int RING_W = 10;
+  localparam int XTAL_W = 10;
+  localparam int TOF_W = 8;
+  localparam int GATE_W = 4;
+  localparam int TAG_W = 32;
+  localparam int TIME_W = 48;
+  localparam int FRAME_W = 16;
+  localparam int ZONE_W = 4;
+  localparam int SUBTYPE_W = 4;
+
+  typedef enum logic [1:0] {
+    WORD_EVENT    = 2'b00,
+    WORD_TIME     = 2'b01,
+    WORD_MARKER   = 2'b10,
+    WORD_RESERVED = 2'b11
+  } word_type_e;
+
+  typedef struct packed {
+    word_type_e              kind;
+    logic [RING_W-1:0]       ring_a;
+    logic [XTAL_W-1:0]       xtal_a;
+    logic [RING_W-1:0]       ring_b;
+    logic [XTAL_W-1:0]       xtal_b;
+    logic signed [TOF_W-1:0] tof;
+    logic                    delayed;
+    logic [GATE_W-1:0]       gate;
+    logic [8:0]              reserved;
+  } event_word_t;
+
+  typedef struct packed {
+    word_type_e       kind;
+    logic [29:0]      reserved;
+    logic [TAG_W-1:0] tag;
+  } time_word_t;
+
+  typedef struct packed {
+    word_type_e           kind;
+    logic [SUBTYPE_W-1:0] subtype;
+    logic [57:0]          payload;
+  } marker_word_t;
+
+  localparam logic [SUBTYPE_W-1:0] SUBTYPE_GATE = 4'd0;
+
+  // reject reason flags
+  localparam int REJECT_W = 4;
+  localparam int REJECT_LOW_COUNT = 0;
+  localparam int REJECT_IRREGULAR = 1;
+  localparam int REJECT_RANGE = 2;
+  localparam int REJECT_LEARNING = 3;
+
+  localparam logic [GATE_W-1:0] GATE_REJECT = 4'd15;
+
+  typedef struct packed {
+    word_type_e               kind;
+    logic [SUBTYPE_W-1:0]     subtype;
+    logic [FRAME_W-1:0]       frame;
+    logic [GATE_W-1:0]        retro_gate;
+    logic [GATE_W-1:0]        inline_gate;
+    logic [REJECT_W-1:0]      reject;
+    logic signed [15:0]       amplitude;
+    logic [13:0]              reserved;
+  } gate_marker_t;
+
+  // fixed-point formats
+  localparam int COORD_W = 16;
+  localparam int POS_W = COORD_W + 1;
+  localparam int ACC_W = 48;
+  localparam int ACC_HALF_W = ACC_W / 2;
+  localparam int COD_W = 32;
+  localparam int COD_FRAC = 8;
+  localparam int SAMPLE_W = 24;
+  localparam int AMP_W = 16;
+  localparam int AMP_SHIFT = 4;
+  localparam int COEF_W = 18;
+  localparam int COEF_FRAC = 16;
+  localparam int WEIGHT_W = 16;
+  localparam int WEIGHT_FRAC = 14;
+  localparam int DIV_NUM_W = 64;
+  localparam int DIV_DEN_W = 48;
+  localparam int DIV_QUO_W = 32;
+  localparam int DIV_TAG_W = 16;
+
+  // ingress to tag: one beat of the pass-through path
+  typedef struct packed {
+    logic              valid;
+    logic [WORD_W-1:0] word;
+    logic              retag;
+    logic              dwell;
+  } stream_lane_t;
+
+  // ingress to geom: events and in-band frame control
+  typedef enum logic [1:0] {
+    LANE_NONE  = 2'd0,
+    LANE_EVENT = 2'd1,
+    LANE_CLOSE = 2'd2,
+    LANE_ABORT = 2'd3
+  } lane_kind_e;
+
+  typedef struct packed {
+    lane_kind_e              kind;
+    logic                    epoch;
+    logic [FRAME_W-1:0]      frame;
+    logic [RING_W-1:0]       ring_a;
+    logic [XTAL_W-1:0]       xtal_a;
+    logic [RING_W-1:0]       ring_b;
+    logic [XTAL_W-1:0]       xtal_b;
+    logic signed [TOF_W-1:0] tof;
+    logic                    delayed;
+  } ingress_lane_t;
+
+  // geom to codacc
+  typedef struct packed {
+    lane_kind_e         kind;
+    logic               epoch;
+    logic [FRAME_W-1:0] frame;
+    logic [ZONE_W-1:0]  zone;
+    logic               delayed;
+    logic [POS_W-1:0]   pos_z;
+  } geom_lane_t;
+
+  // frame path item header, from codacc onwards
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic [ZONE_W-1:0]  zone;
+    logic               last;
+    logic               epoch;
+    logic               abort;
+  } item_hdr_t;
+
+  // codacc to div
+  typedef struct packed {
+    item_hdr_t               hdr;
+    logic signed [ACC_W-1:0] sum_z;
+    logic signed [ACC_W-1:0] sum_w;
+  } cod_req_t;
+
+  // div to cond
+  typedef struct packed {
+    item_hdr_t               hdr;
+    logic                    below;
+    logic signed [ACC_W-1:0] net;
+    logic signed [COD_W-1:0] cod;
+  } cod_res_t;
+
+  // solve requester to div
+  typedef struct packed {
+    logic [DIV_TAG_W-1:0]        tag;
+    logic signed [DIV_NUM_W-1:0] num;
+    logic signed [DIV_DEN_W-1:0] den;
+    logic signed [DIV_DEN_W-1:0] floor;
+  } div_req_t;
+
+  typedef struct packed {
+    logic [DIV_TAG_W-1:0]        tag;
+    logic                        below;
+    logic signed [DIV_QUO_W-1:0] quot;
+  } div_res_t;
+
+  // cond to gate
+  typedef struct packed {
+    logic [FRAME_W-1:0]         frame;
+    logic                       epoch;
+    logic                       abort;
+    logic                       low_count;
+    logic signed [SAMPLE_W-1:0] combined;
+    logic signed [AMP_W-1:0]    amplitude;
+  } frame_sample_t;
+
+  // cond to qrarr, one conditioned sample per zone and frame
+  typedef struct packed {
+    item_hdr_t                  hdr;
+    logic                       valid_sample;
+    logic signed [SAMPLE_W-1:0] y;
+  } zone_sample_t;
+
+  // gate to tag
+  typedef struct packed {
+    logic [FRAME_W-1:0]      frame;
+    logic [GATE_W-1:0]       retro_gate;
+    logic [GATE_W-1:0]       inline_gate;
+    logic [REJECT_W-1:0]     reject;
+    logic signed [AMP_W-1:0] amplitude;
+  } marker_req_t;
+
+  // counter increments towards the register block
+  typedef struct packed {
+    logic [1:0] keep_drop;
+    logic [1:0] bad_type;
+    logic [1:0] bad_range;
+    logic [1:0] tag_gap;
+    logic       stall;
+    logic [1:0] frames;
+    logic       abort;
+  } ingress_stats_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [GATE_W-1:0] gate;
+    logic [1:0]        events;
+    logic [1:0]        tags;
+  } gate_stats_t;
+
+endpackage
