@@ -1,0 +1,348 @@
+Fireweed-DDG architecture
+=========================
+
+Fireweed-DDG sits in the list-mode path of the coincidence ASIC. Words enter on
+``s_axis`` and leave on ``m_axis`` in the same order, and well-formed event
+words leave with their gate field written. Beside this pass-through path, a
+frame path turns each frame of time tags into per-zone centers of distribution,
+conditions them into a respiratory signal, and decides the gates that the
+pass-through path writes. The two paths meet only at the tagger, where the
+inline gate and the gate markers enter the stream.
+
+The whole block runs on one clock at 450 MHz (2.22 ns) with one synchronous
+active-low reset. Every unit takes ``VARIANT`` or parameters derived from it in
+``fw_pkg``, so both variants come from one source. The behaviour at the ports
+and registers is given in the interface specification, and this document
+describes how the units produce it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 16 14
+
+   * - Unit
+     - Job
+     - Rate
+     - This build
+   * - ``fw_csr``
+     - AXI4-Lite slave, shadow and active configuration, commit and pending,
+       table write ports, counters, interrupt
+     - one read and one write in flight
+     - present
+   * - ``fw_ingress``
+     - lane parse, word classes, time-tag continuity and wrap, frame counting,
+       commit capture and epoch, bank credit check, enable and abort
+     - LANES words per cycle
+     - present
+   * - ``fw_geom``
+     - ring coordinate lookup, axial midpoint, axial window, zone select,
+       weight
+     - LANES events per cycle, fixed latency
+     - present, axial only
+   * - ``fw_codacc``
+     - per-zone sums in two frame banks, lane merge, drain to the divider
+     - LANES events per cycle
+     - present
+   * - ``fw_div``
+     - shared pipelined divider for centers of distribution and solve ratios,
+       count threshold
+     - one division per cycle
+     - present
+   * - ``fw_cond``
+     - hold, baseline, biquad cascade, polarity, weight, combined signal
+     - one biquad section per cycle
+     - present
+   * - ``fw_gate``
+     - thresholds, hysteresis, reject decision, marker request
+     - one frame at a time
+     - fixed thresholds only
+   * - ``fw_tag``
+     - gate field write, marker insertion, output register, gate statistics
+     - LANES words per cycle
+     - present
+   * - ``fw_qrarr``
+     - folded QR-RLS array, CORDIC pipelines, context RAM, regressor taps,
+       solve pass
+     - one vectoring and two rotations per cycle
+     - not built
+   * - ``fw_pred``
+     - solve ratios, theta return, multi-step prediction, residual, rate
+       estimate
+     - one prediction step per cycle
+     - not built
+   * - ``fw_trace``
+     - per-frame records to a host ring buffer over ``m_axi``
+     - one record per frame
+     - not built
+
+Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` and
+``fw_ram_1rw`` are behavioral models in simulation and map arrays over 4,096
+bits to macros in synthesis. ``fw_fifo`` is a show-ahead FIFO in flops, and
+``fw_reg_slice`` is a full-throughput skid buffer with registered outputs.
+
+::
+
+                +------------+  beats   +--------+
+     s_axis --->| fw_ingress |--------->| fw_tag |---> m_axis
+                +------------+          +--------+
+                  |  ^ bank credit          ^ marker request
+         lanes    v  |                      |
+                +---------+   +-----------+   +--------+   +---------+   +---------+
+                | fw_geom |-->| fw_codacc |-->| fw_div |-->| fw_cond |-->| fw_gate |
+                +---------+   +-----------+   +--------+   +---------+   +---------+
+                                                 ^  |          |
+                                   solve ratios  |  v          v zone samples
+                                              +---------+   +-----------+
+                                              | fw_pred |<--| fw_qrarr  |
+                                              +---------+-->+-----------+
+                                                                theta
+     s_axil ---> fw_csr ---> o_irq           fw_trace ---> m_axi
+
+Pass-through path
+-----------------
+
+``fw_ingress`` holds each arriving beat in a waiting register, classifies its
+lanes, and walks the frame state across them in lane order. Only equality
+compares against small constants lie between the lane decode and the frame
+state, so ``tready`` stays a few gates deep. The beat is accepted when
+``fw_tag`` can take it and, if it contains a closing tag, when a bank credit is
+available. The accepted beat goes to ``fw_tag`` with two flags per lane:
+``retag`` for a well-formed event while enabled, and ``dwell`` for a time tag
+while enabled. The enable is sampled with the beat, so a later change never
+reaches a beat that was already accepted.
+
+``fw_tag`` writes the inline gate into every lane flagged ``retag`` and passes
+every other lane unchanged. When ``fw_gate`` offers a marker, the tagger sends
+the marker as a beat of its own ahead of the waiting input beat and switches the
+inline gate in the same cycle. The output leaves through a register slice.
+Because the marker takes one output slot, the input loses at most one beat per
+marker. The tagger also reports, per accepted output beat, the current inline
+gate with the number of retagged events and dwell tags it carried, which
+``fw_csr`` adds to the per-gate counters.
+
+Frame path
+----------
+
+Ingress sends the frame path one lane record per word slot, with a kind of
+NONE, EVENT, CLOSE or ABORT, the frame number and the configuration epoch.
+This interface has no back-pressure, because ``fw_geom`` and ``fw_codacc``
+run at the full event rate. The frame close travels in band at the exact lane,
+so ``fw_codacc`` switches bank at the right event.
+
+``fw_geom`` is a four-stage pipeline: coordinate read, midpoint sum, window
+and zone compares, and lowest-zone select. The ring table has one copy per
+read port (two per lane). When the first lane of a newly stamped frame arrives,
+it is compared against the shadow values in the same cycle in which the active
+copy takes them, so both lanes of a beat that straddles the swap see the right
+values.
+
+``fw_codacc`` merges the lanes of one beat that hit the same zone, so every
+zone register takes at most one add per cycle. The 48-bit sums are split 24/24
+with a registered carry. The upper half settles one cycle after the last add,
+and drain requests reach the drain queue one cycle after the close, so a drain
+never reads a half-settled sum. At a close the open bank passes to the drain
+side, which sends ZONES requests to ``fw_div`` and clears the bank on the edge
+that loads its last zone. A second close in the same beat queues a zero frame
+behind the drain without a bank. On an abort the open bank is cleared and one
+abort item follows the earlier requests. Back-to-back aborts fold into one at
+the tail of the queue, which leaves the same state downstream.
+
+``fw_div`` is one restoring divider with one quotient bit per pipeline stage,
+fed round-robin by two requesters: center-of-distribution requests and, later,
+solve ratios from ``fw_pred``. Sign handling, the threshold compare and an
+overflow check that selects saturation sit in stages ahead of the 32 divide
+stages. A port without a free result credit steps aside, so a waiting port is
+served within two cycles and results leave each port in request order.
+
+``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
+one section per cycle. It sends one frame sample to ``fw_gate`` per closed
+frame and, for the QR array, one zone sample per enabled zone. That second
+output is tied ready in this build. ``fw_gate`` computes the amplitude gate,
+the hysteresis and the reject decision and sends one marker request per
+closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
+and produce no marker.
+
+Every item carries its frame number, zone and a last-of-frame flag. Every unit
+takes frames in order, and a unit may start frame k+1 while a later unit still
+works on frame k.
+
+Bank credits
+~~~~~~~~~~~~
+
+Ingress holds one credit after reset, which stands for the bank that is not
+open. A beat that contains a closing tag is accepted only with a credit and
+spends it. ``fw_codacc`` returns the credit when the drained bank is cleared
+and its drain, with any zero frame queued behind it, has been handed to
+``fw_div``. Two frames can therefore be held at once, and a frame shorter than
+the processing time stalls the input at its closing beat. The stall is counted
+and nothing is lost.
+
+Divider credits
+~~~~~~~~~~~~~~~
+
+``fw_div`` accepts a request only when its destination has a free result slot.
+It holds 8 credits for ``fw_cond`` and 4 for the solve port, spends one per
+accepted request (abort items included), and gets one back each time the
+destination frees a slot. Results therefore never block the divider, and
+center-of-distribution traffic of frame k+1 cannot hold back the solve of
+frame k. The solve port has no requester in this build and its credit input is
+tied off at the top level.
+
+Configuration epochs
+--------------------
+
+``fw_csr`` drives the shadow frame group to every owner and keeps it stable
+while the commit is pending. The owners are ``fw_ingress``, ``fw_geom``,
+``fw_div``, ``fw_cond`` and ``fw_gate``. Only ``fw_ingress`` captures a commit,
+at the next frame start, and it toggles a one-bit epoch that every item of the
+frame carries. Each other owner keeps an active copy and an active epoch. When
+an item with a different epoch reaches it, the owner processes that item with
+the shadow values, copies the shadow into its active copy and reports that it
+has taken the group. ``fw_cond`` reports only after its coefficient bank copy
+is done. ``fw_csr`` clears the pending bit once all five owners have reported.
+
+When the block is not scanning, ingress applies a commit at once by sending an
+ABORT lane that carries the new epoch. The abort item travels through every
+owner like a frame and leaves no marker. The same item is sent on a disable
+while scanning, so a commit that was captured by the abandoned frame still
+reaches every owner. One epoch bit is enough, because a new commit cannot be
+requested until the previous one has been taken everywhere.
+
+The model group has no owner in this build, and ``fw_csr`` clears its pending
+bit in the cycle after the commit. With ``fw_qrarr`` each running context will
+take the group at its next block boundary and an idle context at once.
+
+Latency budget
+--------------
+
+The marker of a frame must leave within 4,096 cycles of its closing tag. The
+budget below is for the complete block at order 8, 16 zones and a prediction
+horizon of 8 at a block end, the worst case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - geometry (with the reciprocal square root of the TOF shift) and bank handoff
+     - 40
+   * - drain and center-of-distribution divisions (48 requests)
+     - 90
+   * - conditioning, 16 zones x 4 sections
+     - 100
+   * - QR update of 16 contexts
+     - 600
+   * - solve pass of 16 contexts
+     - 1,400
+   * - parameter divisions (128) and theta return
+     - 200
+   * - prediction, 16 contexts x 8 steps
+     - 150
+   * - gate decision and marker insertion
+     - 30
+   * - total
+     - about 2,600
+
+In this build only the geometry, drain, division, conditioning and gate steps
+are present. Their share of the budget is about 260 cycles, and
+``test_marker_latency`` measures the real figure.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Unit
+     - Organization
+     - This build
+   * - ring coordinate table
+     - ``fw_geom``
+     - RINGS x 16, one 1R1W copy per read (2 x LANES)
+     - present
+   * - coefficient table
+     - ``fw_cond``
+     - 2 banks x 16 rate bins x 4 sections x 5 coefficients x 18, 1R1W
+     - present
+   * - transaxial coordinate table
+     - ``fw_geom``
+     - 1024 x 32, one copy per read (4), total-body only
+     - not built
+   * - reciprocal square root seed
+     - ``fw_geom``
+     - constant table per lane
+     - not built
+   * - context RAM
+     - ``fw_qrarr``
+     - ZONES x 88 x 32 in six 1R1W banks
+     - not built
+   * - regressor history
+     - ``fw_qrarr``
+     - ZONES x 32 lags x (y, u), 1R1W
+     - not built
+   * - prediction operand banks
+     - ``fw_pred``
+     - 8 banks x ZONES x 8 steps x 24, flops
+     - not built
+   * - histogram (Fenwick tree)
+     - ``fw_gate``
+     - 256 nodes x 58, 1R1W
+     - not built
+   * - learning window
+     - ``fw_gate``
+     - 1024 frames x (bin, 48-bit weight), 1R1W
+     - not built
+
+RAM contents are never assumed after reset. State that must start at zero is
+cleared by an initialization pass or guarded by valid bits. The histogram nodes
+are 58 bits wide (the 48-bit frame count plus 10 bits for 1,024 frames) so that
+a full window of large frames cannot wrap.
+
+Coefficient banks
+~~~~~~~~~~~~~~~~~
+
+The host writes the shadow bank. At the frame commit, ``fw_cond`` swaps banks
+only if the table was written since the previous commit, and then copies the
+newly active bank into the shadow bank before it reports the group taken. The
+shadow therefore always equals the active contents, and a partial update never
+exposes stale entries.
+
+Breathing model
+---------------
+
+This section describes units that are not built yet. Each context fits
+y(t) = phi(t)^T theta by block processing with covariance resetting. At the
+start of a block [R | b] is set to [sigma0 I | sigma0 theta_prev], following the
+reference thesis on systolic QR-RLS identification with CORDIC, Chapter II,
+Section E (Block Processing and Covariance Resetting). Each sample rotates the
+row [phi(t) | y(t)] into [R | b] with Givens rotations computed by CORDIC with a
+fixed iteration count and a constant gain compensation. One vectoring pipeline
+works on the boundary element and produces the direction sequence, and two
+rotation pipelines apply it, stage k of a rotation reading the direction bit
+that stage k of its vectoring wrote. At a block end a second triangular pass
+through the same pipelines yields the pivot pairs, ``fw_pred`` has ``fw_div``
+form the ratios, and the kept or replaced theta returns to ``fw_qrarr`` on a
+theta channel before the context resets.
+
+The regressor has up to 8 taps, each with a source (y or u), a lag of 1 to 32
+frames and a negate bit. The tap unit prefetches every context's prediction
+operands into per-tap banks in ``fw_pred`` while the array runs, so a
+prediction step reads all its operands in one cycle. A change of polarity,
+zone weight or zone map clears the learning window and resets the affected
+contexts with their history at the stamped frame. Each coefficient set will
+carry a padding delay so that all sets have the same total delay, and the
+prediction horizon and marker stamp stay correct when the rate bin changes.
+
+Trace
+-----
+
+``fw_trace`` is not built. It will take every frame record into a small FIFO,
+dropping a whole record and counting an overflow when the FIFO or the ring is
+full, so the frame path never waits on the write master. It keeps a write
+pointer ahead of the head and tests for a full ring on it, and the head moves
+only over contiguous records with OKAY responses. On an error response it
+stops, drains, rewinds to the failed slot and counts the failed and later
+records as dropped. In this build ``m_axi`` is held idle at the top level.

@@ -1,0 +1,174 @@
+Fireweed-DDG design review
+==========================
+
+The architecture was reviewed against the requirements before design work began,
+by working concrete cases through it. Every finding was accepted and its fix is
+part of the architecture and the interface specification. A second review of
+the same architecture added the cases SR-1 to SR-5.
+
+Tests are named by file and function. Top-level tests run in both variants
+unless the case needs the total-body variant. "Not built yet" means that the
+unit the case concerns is not present in this build, and the rule is fixed in
+the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A frame commit lands while frame k is still in the frame path. Units
+       swap at different frames, so frame k+1 mixes two configurations.
+     - high
+     - Only ingress captures a commit, at the next frame start, and stamps a
+       one-bit epoch in band. Each unit swaps when the stamped frame reaches
+       it, and pending clears when every owner has swapped.
+     - ``dv/top/test_frame.py`` ``test_commit_random_midscan``
+   * - DR-2
+     - Total-body, frame length 1. One beat carries two closing tags while
+       only one bank is free, so a third bank would be needed.
+     - high
+     - A frame that opens and closes inside one beat takes no bank and is
+       sent downstream with zero sums.
+     - ``dv/top/test_stream.py`` ``test_two_closes_one_beat``, bank ownership
+       assertions in ``fw_codacc``. Formal proof not built yet.
+   * - DR-3
+     - A model commit while zones or the block are disabled never reaches a
+       block boundary. It stays pending and every later model write is
+       refused.
+     - high
+     - Idle contexts take the model group at once with a reset. In this build
+       no unit owns the model group and the commit completes in the next
+       cycle.
+     - ``dv/top/test_regs.py`` ``test_commit_while_disabled``
+   * - DR-4
+     - A trace burst gets an error while a later one succeeds, so the head
+       publishes the failed slot, or a full test on the head lets records
+       overwrite unread slots.
+     - high
+     - Separate write pointer with the full test on it, head advance over
+       contiguous OKAY records only, and drain, rewind and drop count on an
+       error.
+     - not built yet
+   * - DR-5
+     - Host memory holds the write response for several frames. The trace
+       FIFO fills and back-pressure reaches ``s_axis``.
+     - medium
+     - The trace writer always accepts a record and drops a whole record,
+       counted, when its FIFO is full.
+     - not built yet
+   * - DR-6
+     - Enable cleared mid-frame and set again. The open bank keeps its partial
+       sums, which leak into the first frame of the next scan.
+     - medium
+     - Disable abandons the open frame and clears its bank. Closed frames
+       still finish.
+     - ``dv/top/test_stream.py`` ``test_enable_toggle_midframe``
+   * - DR-7
+     - With a filter delay of 3 frames, the retrospective gate of frame k
+       describes frame k-3 but is stamped k.
+     - medium
+     - The marker sent after frame k is stamped k - D, with D from
+       ``GATE_CTRL.DELAY``.
+     - ``dv/top/test_frame.py`` ``test_marker_delay_stamp``
+   * - DR-8
+     - A u tap in a multi-step prediction reaches past the newest sample, and
+       the RTL and the model would each invent a value.
+     - medium
+     - Such a u tap uses the newest u, held. A y tap uses the earlier steps'
+       predictions.
+     - not built yet
+   * - DR-9
+     - The reference plant needs negated output lags. Taps without a sign
+       converge to parameters of the wrong sign.
+     - medium
+     - A negate bit per tap (``TAP[i].NEGATE``), used in update and
+       prediction.
+     - not built yet
+   * - DR-10
+     - At a block end the array must reset with sigma0 times the new theta,
+       but no path returns theta to it and the scheduler bound ignores the
+       division round trip.
+     - medium
+     - A theta channel from ``fw_pred`` to ``fw_qrarr``. The reset waits for
+       it and the bound includes the round trip.
+     - not built yet
+   * - DR-11
+     - Eight long-lag taps with a horizon of 8 need 1,024 history reads
+       through one port, far over the prediction budget.
+     - medium
+     - The tap unit prefetches prediction operands into per-tap banks while
+       the array runs.
+     - not built yet
+   * - DR-12
+     - The solve reads rows and the scratch triangle from the same three
+       banks and needs more reads than the banks have cycles.
+     - medium
+     - Six 1R1W banks, [R | b] and scratch separate for each pipeline.
+     - not built yet
+   * - DR-13
+     - The TOF shift needs a reciprocal of the LOR length per event, and no
+       datapath gives it without a divide operator.
+     - medium
+     - A per-lane reciprocal square root pipeline (seed table and Newton
+       steps) in ``fw_geom``.
+     - not built yet
+   * - DR-14
+     - Equal-count and quiescent thresholds from a running-sum scan of the
+       histogram RAM form a loop that searches a RAM.
+     - low
+     - A Fenwick tree with fixed-step add, remove and descent.
+     - not built yet
+   * - DR-15
+     - R = sigma0 I implies a covariance of sigma0^-2 I, not sigma0 I, except
+       at sigma0 = 1.
+     - low
+     - The specification states the reference thesis convention (initial
+       data matrix sigma0 I) and the model follows it.
+     - not built yet
+   * - SR-1
+     - A commit is captured at the start of a frame and the block is disabled
+       in that frame. Later units never see the stamped frame, the commit
+       stays pending, and setup writes for the next bed are refused.
+     - high
+     - The disable sends an in-band abort item with the epoch through every
+       owner, so each takes the group. The same item applies commits made
+       while not scanning.
+     - ``dv/top/test_regs.py`` ``test_disable_after_capture`` and
+       ``test_commit_while_disabled``
+   * - SR-2
+     - The host rewrites one rate bin and commits. The newly active bank holds
+       stale or power-up values in every other bin.
+     - high
+     - A bank swaps only if the table was written. After a swap the active
+       bank is copied into the shadow bank, and the commit stays pending until
+       the copy is done.
+     - ``dv/top/test_frame.py`` ``test_coef_partial_update``
+   * - SR-3
+     - Event-weighted histogram nodes of 32 bits wrap within a window of
+       large frames, giving wrong thresholds with no error flag.
+     - high
+     - Frame weights are stored at the full 48-bit count width, and the nodes
+       and total are 58 bits wide.
+     - not built yet
+   * - SR-4
+     - A polarity flip leaves the learning window and the regressor history
+       with the old sign, so gates and the fit stay wrong for hundreds of
+       frames. Weight and zone map changes act alike.
+     - medium
+     - Such a change clears the learning window and resets the affected
+       contexts with their history at the stamped frame. In this build the
+       change applies at the stamped frame and no learned state exists.
+     - ``dv/top/test_frame.py`` ``test_polarity_flip`` for this build. Window
+       and context reset not built yet.
+   * - SR-5
+     - The rate bin switches to a coefficient set with a different delay, but
+       the marker stamp and the horizon keep the old delay.
+     - medium
+     - Each set carries a padding delay word so that every set has the same
+       total delay, from which the stamp and horizon are derived.
+     - not built yet, rate bin fixed at 0

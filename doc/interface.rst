@@ -1,0 +1,1549 @@
+Fireweed-DDG interface
+======================
+
+Fireweed-DDG is a data-driven respiratory gating block for PET list-mode. It
+passes a stream of 64-bit list-mode words from an AXI4-Stream input to an
+AXI4-Stream output in the same order and writes an amplitude gate into the gate
+field of every well-formed event word. Beside the stream, a frame path measures
+the axial center of distribution of each zone over a frame of time tags,
+conditions it into a respiratory signal, and gates it. After every frame the
+block inserts one gate marker word into the output stream, and from that marker
+on the events carry the gate that the marker announces. Registers sit on
+AXI4-Lite. An AXI4 write master is reserved for the motion trace.
+
+The block runs on one clock (``i_clk``, 450 MHz) with one synchronous active-low
+reset (``i_rst_n``). There is no other clock domain.
+
+This document specifies what is seen at the ports and registers.
+
+Variants
+--------
+
+One source builds two variants, selected by the top-level parameter
+``VARIANT`` of ``fw_ddg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Clinical (``VARIANT`` = 0)
+     - Total-body (``VARIANT`` = 1)
+   * - LANES (words per beat)
+     - 1
+     - 2
+   * - Stream data width
+     - 64
+     - 128
+   * - ZONES (zones and model contexts)
+     - 4
+     - 16
+   * - RINGS (ring coordinate table entries)
+     - 256
+     - 1024
+   * - Transaxial coordinate table
+     - none
+     - 1024 crystals
+
+Availability
+------------
+
+This build contains the stream path, the
+registers, and the frame path from geometry to a fixed-threshold gate and the
+tagger. The table lists the features of the complete block that are not present
+in this build and what the ports and registers show in their place. Their
+registers exist, take writes and hold their values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Behaviour in this build
+   * - QR-RLS breathing model (model group registers)
+     - Not present. A MODEL commit completes in the cycle after it takes effect.
+   * - Prediction (``GATE_CTRL.PRED_EN``)
+     - Not present. The bit is ignored and the inline gate follows the
+       measured amplitude.
+   * - Histogram gating (``GATE_CTRL.MODE`` 1 and 2, ``WINDOW_LEN``,
+       ``QUIESCENT``)
+     - Not present. Modes 1 and 2 behave as mode 0.
+   * - Residual rejection (``RESID_LIMIT``) and learning flag
+     - Not present. Reject bits 1 and 3 are always 0.
+   * - Breathing-rate estimate (``RATE_EDGE``)
+     - Not present. The coefficient rate bin is always 0.
+   * - Padding delay (coefficient word 20)
+     - Not present. The word is accepted and has no effect.
+   * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
+     - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
+   * - Transaxial center of distribution and TOF shift (total-body)
+     - Not present. The TOF field is not used and the transaxial window
+       stores nothing.
+   * - Pivot, trace error and trace overflow reporting
+     - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
+       interrupt bits 5 to 7 stay 0.
+   * - Host sample port and model read-back
+     - Not present. No address is assigned to them yet.
+
+Ports
+-----
+
+Every port is sampled or driven on the rising edge of ``i_clk``. In the tables
+LANES is 1 or 2 as set by the variant.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 450 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, registered. Asserted one cycle after
+       ``IRQ_STATUS & IRQ_ENABLE`` becomes nonzero.
+
+.. list-table:: List-mode input (AXI4-Stream slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_s_axis_tdata``
+     - in
+     - 64 x LANES
+     - Lane i in bits [64i+63:64i].
+   * - ``i_s_axis_tkeep``
+     - in
+     - 8 x LANES
+     - Lane i in bits [8i+7:8i].
+   * - ``i_s_axis_tlast``
+     - in
+     - 1
+     - Passed to the output beat that carries the same words.
+   * - ``i_s_axis_tvalid``
+     - in
+     - 1
+     - Beat valid.
+   * - ``o_s_axis_tready``
+     - out
+     - 1
+     - Beat accepted when ``tvalid`` and ``tready`` are both high.
+
+.. list-table:: List-mode output (AXI4-Stream master)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_m_axis_tdata``
+     - out
+     - 64 x LANES
+     - Same lane layout as the input. An empty lane carries 0.
+   * - ``o_m_axis_tkeep``
+     - out
+     - 8 x LANES
+     - ``8'hFF`` for a lane with a word, ``8'h00`` for an empty lane.
+   * - ``o_m_axis_tlast``
+     - out
+     - 1
+     - Set on the beat that carries the input beat's ``tlast``.
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - Beat valid. Held with its data until accepted.
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - Downstream ready.
+
+.. list-table:: Registers (AXI4-Lite slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_s_axil_awaddr``
+     - in
+     - 16
+     - Write byte address.
+   * - ``i_s_axil_awprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``i_s_axil_awvalid``, ``o_s_axil_awready``
+     - in, out
+     - 1, 1
+     - Write address handshake.
+   * - ``i_s_axil_wdata``
+     - in
+     - 32
+     - Write data.
+   * - ``i_s_axil_wstrb``
+     - in
+     - 4
+     - Must be ``4'b1111``. Any other value gives SLVERR.
+   * - ``i_s_axil_wvalid``, ``o_s_axil_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake.
+   * - ``o_s_axil_bresp``
+     - out
+     - 2
+     - ``2'b00`` OKAY or ``2'b10`` SLVERR.
+   * - ``o_s_axil_bvalid``, ``i_s_axil_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake.
+   * - ``i_s_axil_araddr``
+     - in
+     - 16
+     - Read byte address.
+   * - ``i_s_axil_arprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``i_s_axil_arvalid``, ``o_s_axil_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake.
+   * - ``o_s_axil_rdata``
+     - out
+     - 32
+     - Read data. 0 with SLVERR.
+   * - ``o_s_axil_rresp``
+     - out
+     - 2
+     - ``2'b00`` OKAY or ``2'b10`` SLVERR.
+   * - ``o_s_axil_rvalid``, ``i_s_axil_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake.
+
+.. list-table:: Trace write master (AXI4, write channels only)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Value in this build
+   * - ``o_m_axi_awaddr``
+     - out
+     - 64
+     - 0
+   * - ``o_m_axi_awlen``
+     - out
+     - 8
+     - 0
+   * - ``o_m_axi_awsize``
+     - out
+     - 3
+     - 3 (8 bytes)
+   * - ``o_m_axi_awburst``
+     - out
+     - 2
+     - 1 (INCR)
+   * - ``o_m_axi_awcache``
+     - out
+     - 4
+     - 0
+   * - ``o_m_axi_awprot``
+     - out
+     - 3
+     - 0
+   * - ``o_m_axi_awvalid``
+     - out
+     - 1
+     - 0
+   * - ``i_m_axi_awready``
+     - in
+     - 1
+     - Ignored
+   * - ``o_m_axi_wdata``
+     - out
+     - 64
+     - 0
+   * - ``o_m_axi_wstrb``
+     - out
+     - 8
+     - 0
+   * - ``o_m_axi_wlast``
+     - out
+     - 1
+     - 0
+   * - ``o_m_axi_wvalid``
+     - out
+     - 1
+     - 0
+   * - ``i_m_axi_wready``
+     - in
+     - 1
+     - Ignored
+   * - ``i_m_axi_bresp``
+     - in
+     - 2
+     - Ignored
+   * - ``i_m_axi_bvalid``
+     - in
+     - 1
+     - Ignored
+   * - ``o_m_axi_bready``
+     - out
+     - 1
+     - 0
+
+Reset
+-----
+
+While ``i_rst_n`` is low, and in the first cycle in which it is sampled high,
+the block accepts no transfer and starts none. In those cycles the following
+outputs are low: ``o_s_axis_tready``, ``o_s_axil_awready``,
+``o_s_axil_wready``, ``o_s_axil_arready``, ``o_m_axis_tvalid``,
+``o_m_axi_awvalid``, ``o_m_axi_wvalid`` and ``o_irq``. A transfer presented in
+the second cycle after ``i_rst_n`` rises is accepted normally.
+
+Reset returns every register to its reset value, clears every counter, sets the
+inline gate to 0, closes any scan, forgets the previous time tag, and leaves the
+block disabled. Words held inside the block when reset is asserted are
+discarded, and a register access in progress is abandoned without a response.
+The contents of the ring coordinate table and the coefficient table are not
+reset and must be loaded by the host before use.
+
+Stream framing
+--------------
+
+A lane carries a word when its eight ``tkeep`` bits are all set and no word when
+they are all clear. A lane with any other ``tkeep`` value is malformed. Words
+are ordered lane 0 before lane 1 within a beat, and beat by beat.
+
+Output beats mirror input beats. A forwarded beat keeps each word in the lane
+it arrived in. A lane whose word is dropped, or that carried no word, leaves
+with ``tkeep`` 0 and ``tdata`` 0. A beat left with no word is forwarded, as an
+empty beat, only if its ``tlast`` is set. Otherwise it is removed from the
+stream.
+
+A gate marker inserted by the block is a beat of its own. It carries the marker
+word in lane 0, an empty lane 1 in the total-body variant, and ``tlast`` 0.
+
+List-mode word
+--------------
+
+Bits [63:62] give the word type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Word
+   * - ``2'b00``
+     - Event
+   * - ``2'b01``
+     - Time tag
+   * - ``2'b10``
+     - Marker
+   * - ``2'b11``
+     - Reserved (malformed)
+
+.. list-table:: Event word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [63:62]
+     - type
+     - ``2'b00``
+   * - [61:52]
+     - ring_a
+     - Ring index of crystal A, unsigned.
+   * - [51:42]
+     - xtal_a
+     - Transaxial index of crystal A, unsigned.
+   * - [41:32]
+     - ring_b
+     - Ring index of crystal B, unsigned.
+   * - [31:22]
+     - xtal_b
+     - Transaxial index of crystal B, unsigned.
+   * - [21:14]
+     - tof
+     - TOF bin, signed 8-bit.
+   * - [13]
+     - delayed
+     - 1 for a delayed coincidence, 0 for a prompt.
+   * - [12:9]
+     - gate
+     - Written by the block in well-formed events while enabled.
+   * - [8:0]
+     - reserved
+     - Passed unchanged.
+
+.. list-table:: Time-tag word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [63:62]
+     - type
+     - ``2'b01``
+   * - [61:32]
+     - reserved
+     - Passed unchanged, not checked.
+   * - [31:0]
+     - tag
+     - Time-tag count, unsigned.
+
+.. list-table:: Marker word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [63:62]
+     - type
+     - ``2'b10``
+   * - [61:58]
+     - subtype
+     - 0 is the gate marker. Other values are not written by the block.
+   * - [57:0]
+     - payload
+     - Defined per subtype.
+
+.. list-table:: Gate marker payload (subtype 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [57:42]
+     - frame
+     - Frame number stamp, 16-bit.
+   * - [41:38]
+     - retro_gate
+     - Retrospective gate of the frame.
+   * - [37:34]
+     - inline_gate
+     - Inline gate carried by every event after this marker.
+   * - [33:30]
+     - reject
+     - Reject flags. Bit 0 low count, bit 1 irregular, bit 2 amplitude out
+       of range, bit 3 learning.
+   * - [29:14]
+     - amplitude
+     - Combined amplitude A of the frame, signed 16-bit.
+   * - [13:0]
+     - reserved
+     - Always 0.
+
+Markers that arrive on the input pass through unchanged whatever their subtype.
+They do not change the inline gate.
+
+Word classes
+------------
+
+Every lane that carries a word, or that has partial ``tkeep``, is classified at
+the input. The range check uses the ``RING_COUNT`` and ``XTAL_COUNT``
+registers. Classification, malformed counting and time tracking run whether or
+not the block is enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Action
+   * - Well-formed event
+     - Type 00, ring_a and ring_b below ``RING_COUNT``, xtal_a and xtal_b
+       below ``XTAL_COUNT``.
+     - Gate field written while enabled. Accumulated while scanning.
+   * - Range-malformed event
+     - Type 00 with any index out of range.
+     - Forwarded unchanged, not accumulated. ``CNT_RANGE`` counts one per word.
+   * - Time tag
+     - Type 01.
+     - Forwarded unchanged. Always well-formed.
+   * - Marker
+     - Type 10.
+     - Forwarded unchanged.
+   * - Reserved
+     - Type 11.
+     - Forwarded unchanged. ``CNT_TYPE`` counts one per word.
+   * - Partial ``tkeep``
+     - Some but not all of the lane's ``tkeep`` bits set.
+     - Dropped, never output. ``CNT_KEEP`` counts one per lane.
+
+Time tags
+---------
+
+The block extends each 32-bit tag into a 48-bit time {hi[15:0], tag[31:0]}. The
+high part increments when a tag is smaller (unsigned) than the previous
+accepted tag. After reset the previous tag is unknown, so the first tag sets the
+time with hi = 0. ``TIME_LO`` and ``TIME_HI`` read the extended time of the
+last accepted tag. The two halves are read separately and are not captured
+together.
+
+A tag that is not equal to the previous tag plus 1 (mod 2^32) increments
+``CNT_GAP`` and sets ``IRQ_STATUS.TAG_GAP``. The first tag after reset is never
+a gap. Frames are counted on received tags whether or not there are gaps.
+
+Scans and frames
+----------------
+
+``CTRL.ENABLE`` switches the block on. While it is clear, every word passes
+through unchanged (except that partial lanes are dropped) and nothing is
+accumulated. While it is set, the gate field of every well-formed event is
+overwritten with the current inline gate. The enable that applies to a beat is
+the value in effect in the cycle in which the beat is accepted on ``s_axis``.
+
+The first time tag accepted while enabled starts a scan and opens frame 0.
+Events before it in word order are tagged but not accumulated. ``STATUS.SCANNING``
+reads 1 from that tag until the block is disabled. A frame is ``FRAME_LEN`` time
+tags long (1 to 65,535). Counting from the tag that opened the frame, the
+``FRAME_LEN``-th following tag closes it and opens the next frame at the same
+time. Frame numbers count from 0 at the scan start and wrap modulo 2^16. The
+``FRAME`` register reads the number of the open frame, and it keeps its value
+when the scan ends (0 after reset). The frame length of a frame is the value
+active at that frame's start.
+
+An event belongs to the frame that is open when it is reached in word order.
+Events before the closing tag, including lane 0 of the closing tag's beat,
+belong to the closing frame. Events after it, including lane 1 after a closing
+tag in lane 0, belong to the next frame. With ``FRAME_LEN`` = 1 in the
+total-body variant, one beat can carry two closing tags. The frame between them
+holds no event. It is processed as a frame with zero sums, so every zone is
+below threshold, and it gets a marker like any other frame.
+
+Every closed frame yields exactly one gate marker, and markers leave in frame
+order. ``CNT_FRAMES`` counts closed frames, including frames with no event.
+
+Clearing ``CTRL.ENABLE`` ends the scan. The open frame is abandoned. Its sums
+are discarded and it gets no marker. ``CNT_ABORT`` increments if a frame was
+open. Frames already closed finish, and their markers still leave after the
+disable. Setting ``CTRL.ENABLE`` again starts a new scan at the next time tag,
+with frame numbers from 0 and the inline gate at 0. A write of ``CTRL.ENABLE``
+with its current value changes nothing.
+
+Bank stall
+~~~~~~~~~~
+
+Frame sums are kept in two banks. A beat that contains a closing tag is
+accepted only when a free bank exists, so at most two frames are held before the
+first has been drained. Frames shorter than the processing time of about 4,096
+cycles can therefore hold ``o_s_axis_tready`` low at their closing beat until a
+bank is free. Nothing is lost. ``CNT_STALL`` counts every cycle in which a beat
+that contains a closing tag is presented on ``s_axis`` and no bank is free, and
+``IRQ_STATUS.STALL`` is set when it increments.
+
+Geometry and accumulation
+-------------------------
+
+Every well-formed event accepted while scanning is placed by its rings. The
+ring coordinate table holds one 16-bit unsigned axial coordinate z per ring.
+
+::
+
+   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned, twice the midpoint
+
+The event is accumulated only if ``AXIAL_LO`` <= pos_z <= ``AXIAL_HI`` and it
+falls in a zone. Its zone is the lowest-numbered zone i < ZONES with
+``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. The weight
+is +1 for a prompt and -1 for a delayed event. For each frame and zone the block
+keeps two sums, 48-bit two's complement, wrapping modulo 2^48.
+
+::
+
+   sum_w = sum of weight             net count
+   sum_z = sum of weight * pos_z
+
+The TOF field is not used in this build.
+
+Center of distribution
+----------------------
+
+For every zone 0 to ZONES-1 of every closed frame, enabled or not, the zone is
+below threshold when sum_w (signed 48-bit) is less than max(``MIN_COUNT``, 1)
+(``MIN_COUNT`` unsigned 32-bit). A zero or negative net count is therefore
+always below threshold. ``CNT_LOW_ZONE`` counts each enabled zone below
+threshold. Disabled zones are not counted.
+
+A zone that is not below threshold has a center of distribution in pos_z units
+with 8 fraction bits.
+
+::
+
+   cod = sat32( trunc(sum_z * 2^8 / sum_w) )
+
+The quotient is truncated toward zero and saturated to signed 32-bit.
+
+Conditioning
+------------
+
+Each closed frame is conditioned per enabled zone, in the order below. All
+shifts written ``>>>`` are arithmetic (floor), and every intermediate is exact
+unless a saturation is shown. ``satN`` clamps to the signed N-bit range.
+
+Hold
+~~~~
+
+The input x of a zone is its cod when the zone is not below threshold, and its
+last valid cod otherwise. A zone that has had no valid cod since the scan start,
+or since it was last enabled, gives y = 0 and its state does not change until
+its first valid cod.
+
+Baseline removal
+~~~~~~~~~~~~~~~~
+
+Each zone keeps a baseline B (signed 48-bit) and k = ``BASELINE`` (0 to 15).
+
+::
+
+   first valid cod:   B = x << 16;  d = 0
+   every later frame: d = x - (B >>> 16)               33-bit signed
+                      B = B + ((d << 16) >>> k)        fits in 48 bits
+   filter input:      d24 = sat24(d)
+
+The baseline update uses the unsaturated d.
+
+Biquad cascade
+~~~~~~~~~~~~~~
+
+S = ``SECTIONS`` (0 to 4) direct form I sections run in series. Section values
+are signed 32-bit with 8 guard bits below the cod LSB. Coefficients b0, b1, b2,
+a1 and a2 are signed 18-bit with 16 fraction bits. Each section keeps its own
+state u1, u2 (past inputs) and v1, v2 (past outputs).
+
+::
+
+   u = d24 << 8                                   input of section 0
+   for each section s < S:
+       acc = b0*u + b1*u1 + b2*u2 - a1*v1 - a2*v2      exact
+       v   = sat32( (acc + 2^15) >>> 16 )              round half up
+       u2 = u1;  u1 = u;  v2 = v1;  v1 = v
+       u = v                                           input of next section
+   y = sat24( (u + 2^7) >>> 8 )
+
+With S = 0 the output y equals d24. The state of every section is 0 at the scan
+start and is set to 0 again when the zone's first valid cod arrives. Sections at
+or above S are not run and keep their state. A change of coefficients or of S
+does not clear any state.
+
+The coefficients come from the active bank of the coefficient table, rate bin
+0, section s, words 5s to 5s+4.
+
+Polarity and combination
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+::
+
+   s_z = POLARITY[z] ? sat24(-y_z) : y_z
+   C   = sat24( (sum over enabled zones of WEIGHT[z] * s_z) >>> 14 )
+   A   = sat16( C >>> 4 )
+
+``WEIGHT[z]`` is signed 16-bit with 14 fraction bits. The sum is exact. A frame
+is low-count when every enabled zone is below threshold, which includes a frame
+with no zone enabled.
+
+Gating
+------
+
+This build gates by fixed thresholds. G = ``GATE_CTRL.COUNT`` (2 to 16) gates
+are numbered 0 to G-1. The gate of a signed value a is the number of the first
+G-1 thresholds that do not exceed it.
+
+::
+
+   gate(a) = count of i < G-1 with THRESHOLD[i] <= a
+
+Thresholds are signed 16-bit and are meant to be ascending, but the rule holds
+whatever their order. Gate code 15 is the reject gate.
+
+.. list-table:: Reject flags of a frame
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Condition in this build
+   * - 0
+     - low count
+     - The frame is low-count.
+   * - 1
+     - irregular
+     - Always 0.
+   * - 2
+     - out of range
+     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed).
+   * - 3
+     - learning
+     - Always 0.
+
+A frame is rejected when ``GATE_CTRL.REJECT_EN`` is set and any flag is set.
+The flags appear in the marker whether or not rejection is enabled.
+``CNT_REJECT`` counts every frame with any flag set. Rejection cannot be enabled
+with G = 16, because there is no free code for the reject gate.
+
+The retrospective gate of the frame is r = 15 when the frame is rejected and
+r = gate(A) otherwise.
+
+Inline gate
+~~~~~~~~~~~
+
+The inline gate is the gate written into events. Without prediction it follows
+the frame's amplitude with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit). Let
+g_old be the inline gate announced by the previous marker of the scan. A frame
+is rejected when ``REJECT_EN`` is set and any reject flag is set, so with 16
+gates no frame is rejected and gate 15 is an ordinary gate.
+
+::
+
+   if frame rejected:                                   new = 15
+   elif first frame of the scan or previous one rejected: new = gate(A)
+   else:
+       g_up = gate(A - h);  g_dn = gate(A + h)       18-bit signed, no wrap
+       if g_up > g_old:   new = g_up
+       elif g_dn < g_old: new = g_dn
+       else:              new = g_old
+
+Marker contents
+~~~~~~~~~~~~~~~
+
+The marker for closed frame k carries the fields below. D = ``GATE_CTRL.DELAY``
+(0 to 7) stamps the marker with the frame whose breathing state the filtered
+signal describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - frame
+     - (k - D) mod 2^16
+   * - retro_gate
+     - r
+   * - inline_gate
+     - new inline gate
+   * - reject
+     - reject flags
+   * - amplitude
+     - A
+
+Every value of frame k (geometry, thresholds, conditioning, gating and D) is
+taken from the configuration active for frame k.
+
+Tagger
+------
+
+The inline gate is 0 after reset and whenever ``CTRL.ENABLE`` goes from 0 to 1.
+The block inserts each marker between two input beats as a beat of its own and
+switches the inline gate at that beat. Every well-formed event accepted while
+enabled that leaves after the marker carries the marker's inline_gate, and
+every event that leaves before it carries the previous value. A checker can
+therefore compare the gate field of each event with the inline_gate of the last
+gate marker before it in the output stream, counting only markers that left
+after the block was last enabled, or with 0 if there is none.
+
+Where a marker lands in the stream depends on timing. It always follows the
+beat of its closing tag. Markers are also inserted while the block is disabled
+when their frames closed before the disable.
+
+.. list-table:: Stream timing
+   :header-rows: 1
+
+   * - Quantity
+     - Requirement
+   * - Marker latency
+     - The marker beat is presented on ``m_axis`` within 4,096 cycles of the
+       cycle in which its closing tag was accepted on ``s_axis``, while
+       ``i_m_axis_tready`` is high.
+   * - Input ready
+     - While ``i_m_axis_tready`` is high and every frame is at least 4,096
+       cycles long, ``o_s_axis_tready`` is low for at most one cycle per
+       inserted marker.
+
+Registers
+---------
+
+Registers are 32 bits wide at 16-bit byte addresses. Bits outside the listed
+fields read as 0 and ignore writes. Signed fields are read back as written,
+without sign extension.
+
+Access
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. A write gives SLVERR.
+   * - RW
+     - Read and write.
+   * - W1C
+     - A 1 clears the bit, a 0 leaves it.
+   * - W1S
+     - A 1 requests an action. A read returns the pending state.
+   * - CNT
+     - 32-bit counter that wraps. Any write clears it, whatever the data.
+   * - SH
+     - Shadow of a configuration group. A read returns the shadow. The logic
+       uses the active copy, loaded by a commit.
+   * - WO
+     - Table window. A read gives SLVERR.
+
+One write and one read can be in progress at the same time. Each channel handles
+one transaction at a time. A write needs its address and data handshakes, in
+either order or in the same cycle. A read returns the register value in the
+cycle in which its address is accepted. A write takes effect in the cycle in
+which its ``BVALID`` is first asserted. A read accepted in that cycle or later
+returns the new value, and so does a beat accepted on ``s_axis`` in that cycle
+or later. This rule holds for every register, including commits, counter clears
+and W1C writes.
+
+An address with bits [1:0] not zero, or outside the map below, is unmapped.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 16 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x46574447
+     - Block identifier.
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - see fields
+     - Variant sizes.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - Enable.
+   * - 0x00C
+     - ``COMMIT``
+     - W1S
+     - 0
+     - Commit request and pending bits.
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - Block status.
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt status.
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt enable, bits as ``IRQ_STATUS``.
+   * - 0x01C
+     - ``TIME_LO``
+     - RO
+     - 0
+     - Extended time of the last tag, bits [31:0].
+   * - 0x020
+     - ``TIME_HI``
+     - RO
+     - 0
+     - [15:0] extended time bits [47:32].
+   * - 0x024
+     - ``FRAME``
+     - RO
+     - 0
+     - [15:0] number of the open frame.
+   * - 0x028
+     - ``RING_COUNT``
+     - RW
+     - RINGS
+     - [10:0] rings in range, at most RINGS.
+   * - 0x02C
+     - ``XTAL_COUNT``
+     - RW
+     - 1024
+     - [10:0] transaxial indices in range, at most 1024.
+   * - 0x030
+     - ``INLINE_GATE``
+     - RO
+     - 0
+     - [3:0] current inline gate.
+   * - 0x040
+     - ``CNT_KEEP``
+     - CNT
+     - 0
+     - Lanes with partial ``tkeep``.
+   * - 0x044
+     - ``CNT_TYPE``
+     - CNT
+     - 0
+     - Reserved-type words.
+   * - 0x048
+     - ``CNT_RANGE``
+     - CNT
+     - 0
+     - Range-malformed events.
+   * - 0x04C
+     - ``CNT_GAP``
+     - CNT
+     - 0
+     - Time-tag gaps.
+   * - 0x050
+     - ``CNT_STALL``
+     - CNT
+     - 0
+     - Cycles a closing beat waits for a bank.
+   * - 0x054
+     - ``CNT_FRAMES``
+     - CNT
+     - 0
+     - Closed frames.
+   * - 0x058
+     - ``CNT_MARKERS``
+     - CNT
+     - 0
+     - Inserted markers.
+   * - 0x05C
+     - ``CNT_LOW_ZONE``
+     - CNT
+     - 0
+     - Enabled zones below threshold.
+   * - 0x060
+     - ``CNT_REJECT``
+     - CNT
+     - 0
+     - Frames with any reject flag.
+   * - 0x064
+     - ``CNT_PIVOT``
+     - CNT
+     - 0
+     - Solve pivots below the floor.
+   * - 0x068
+     - ``CNT_TRACE_OVF``
+     - CNT
+     - 0
+     - Trace records lost to overflow.
+   * - 0x06C
+     - ``CNT_TRACE_DROP``
+     - CNT
+     - 0
+     - Trace records dropped after a write error.
+   * - 0x070
+     - ``CNT_ABORT``
+     - CNT
+     - 0
+     - Frames abandoned by a disable.
+   * - 0x080 + 4g
+     - ``GATE_EVENTS[g]``
+     - CNT
+     - 0
+     - g = 0 to 15. Events tagged with gate g.
+   * - 0x0C0 + 4g
+     - ``GATE_DWELL[g]``
+     - CNT
+     - 0
+     - g = 0 to 15. Time tags passed with inline gate g.
+   * - 0x100
+     - ``FRAME_LEN``
+     - SH frame
+     - 1
+     - [15:0] frame length in time tags. 0 is refused.
+   * - 0x104
+     - ``AXIAL_LO``
+     - SH frame
+     - 0
+     - [16:0] lower edge of the axial window.
+   * - 0x108
+     - ``AXIAL_HI``
+     - SH frame
+     - 0
+     - [16:0] upper edge of the axial window.
+   * - 0x10C
+     - ``ZONE_ENABLE``
+     - SH frame
+     - 0
+     - [ZONES-1:0] one bit per zone.
+   * - 0x110
+     - ``MIN_COUNT``
+     - SH frame
+     - 0
+     - [31:0] minimum net count per zone, unsigned.
+   * - 0x114
+     - ``BASELINE``
+     - SH frame
+     - 0
+     - [3:0] baseline shift k.
+   * - 0x118
+     - ``SECTIONS``
+     - SH frame
+     - 0
+     - [2:0] biquad sections, 0 to 4. Larger values are refused.
+   * - 0x11C
+     - ``POLARITY``
+     - SH frame
+     - 0
+     - [ZONES-1:0] 1 inverts the zone signal.
+   * - 0x120
+     - ``GATE_CTRL``
+     - SH frame
+     - 0x00000002
+     - Gate count, reject, mode and delay. See fields.
+   * - 0x124
+     - ``HYSTERESIS``
+     - SH frame
+     - 0
+     - [15:0] inline gate hysteresis, unsigned.
+   * - 0x128
+     - ``AMP_MIN``
+     - SH frame
+     - 0x8000
+     - [15:0] lowest accepted amplitude, signed.
+   * - 0x12C
+     - ``AMP_MAX``
+     - SH frame
+     - 0x7FFF
+     - [15:0] highest accepted amplitude, signed.
+   * - 0x130
+     - ``WINDOW_LEN``
+     - SH frame
+     - 0
+     - [10:0] learning window in frames. Held.
+   * - 0x134
+     - ``QUIESCENT``
+     - SH frame
+     - 0
+     - [15:0] quiescent gate count fraction. Held.
+   * - 0x138
+     - ``RESID_LIMIT``
+     - SH frame
+     - 0
+     - [31:0] residual limit. Held.
+   * - 0x140 + 4i
+     - ``THRESHOLD[i]``
+     - SH frame
+     - 0
+     - i = 0 to 14. [15:0] gate threshold, signed.
+   * - 0x180 + 4z
+     - ``WEIGHT[z]``
+     - SH frame
+     - 0
+     - z = 0 to 15. [15:0] zone weight, signed, 14 fraction bits.
+   * - 0x200 + 8z
+     - ``ZONE_LO[z]``
+     - SH frame
+     - 0
+     - z = 0 to 15. [16:0] lower edge of zone z.
+   * - 0x204 + 8z
+     - ``ZONE_HI[z]``
+     - SH frame
+     - 0
+     - z = 0 to 15. [16:0] upper edge of zone z.
+   * - 0x280 + 4i
+     - ``RATE_EDGE[i]``
+     - SH frame
+     - 0
+     - i = 0 to 14. [15:0] rate bin edge. Held.
+   * - 0x300
+     - ``ORDER``
+     - SH model
+     - 4
+     - [3:0] model order, 1 to 8.
+   * - 0x304
+     - ``BLOCK_LEN``
+     - SH model
+     - 16
+     - [10:0] samples per block, 4 to 1024.
+   * - 0x308
+     - ``FORGET``
+     - SH model
+     - 0
+     - [15:0] forgetting factor, [16] forgetting enable.
+   * - 0x30C
+     - ``SIGMA0``
+     - SH model
+     - 0x0100
+     - [15:0] sigma0, unsigned with 8 fraction bits.
+   * - 0x310
+     - ``PIVOT_FLOOR``
+     - SH model
+     - 0
+     - [31:0] smallest accepted solve pivot.
+   * - 0x314
+     - ``HOST_SAMPLE``
+     - SH model
+     - 0
+     - [15:0] one bit per context. 1 takes y and u from the host sample port.
+   * - 0x318
+     - ``EXT_SOURCE``
+     - SH model
+     - 0
+     - [15:0] one bit per context. Selects the external input u.
+   * - 0x320 + 4i
+     - ``TAP[i]``
+     - SH model
+     - 0
+     - i = 0 to 7. Regressor tap. See fields.
+   * - 0x340 + 4i
+     - ``THETA0[i]``
+     - SH model
+     - 0
+     - i = 0 to 7. [31:0] initial parameter i.
+   * - 0x500
+     - ``TRACE_BASE_LO``
+     - RW
+     - 0
+     - [31:0] ring buffer base address, low half.
+   * - 0x504
+     - ``TRACE_BASE_HI``
+     - RW
+     - 0
+     - [31:0] ring buffer base address, high half.
+   * - 0x508
+     - ``TRACE_SLOTS``
+     - RW
+     - 0
+     - [31:0] ring buffer size in records.
+   * - 0x50C
+     - ``TRACE_HEAD``
+     - RO
+     - 0
+     - [31:0] head pointer, written by the block.
+   * - 0x510
+     - ``TRACE_TAIL``
+     - RW
+     - 0
+     - [31:0] tail pointer, written by the host.
+   * - 0x1000
+     - coefficient window
+     - WO
+     - undefined
+     - 0x1000 to 0x17FF. Coefficient table shadow bank.
+   * - 0x2000
+     - ring window
+     - WO
+     - undefined
+     - 0x2000 to 0x2FFF. Ring coordinate table.
+   * - 0x3000
+     - transaxial window
+     - WO
+     - undefined
+     - 0x3000 to 0x3FFF. Transaxial coordinate table, total-body only.
+
+Zone-indexed registers (``WEIGHT``, ``ZONE_LO``, ``ZONE_HI``) exist for 16
+zones in both variants. Entries at or above ZONES read back what was written and
+have no effect. The registers marked "Held" and the model group registers hold
+their values and have no effect in this build. The formats of ``FORGET``,
+``PIVOT_FLOOR`` and ``THETA0`` are fixed with the QR-RLS model, which is not
+present in this build.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+.. list-table:: ``CONFIG``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Clinical
+     - Total-body
+   * - [3:0]
+     - variant
+     - 0
+     - 1
+   * - [7:4]
+     - LANES
+     - 1
+     - 2
+   * - [15:8]
+     - ZONES
+     - 4
+     - 16
+   * - [31:16]
+     - RINGS
+     - 256
+     - 1024
+   * - 
+     - whole register
+     - 0x01000410
+     - 0x04001021
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Description
+   * - 0
+     - ENABLE
+     - 1 enables gating and starts a scan at the next time tag.
+   * - 1
+     - TRACE_ENABLE
+     - Trace writer enable. No effect in this build.
+
+.. list-table:: ``COMMIT``
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Description
+   * - 0
+     - FRAME
+     - Write 1 to commit the frame group. Reads 1 while pending.
+   * - 1
+     - MODEL
+     - Write 1 to commit the model group. Reads 1 while pending.
+
+A write of 1 to a bit that is already pending gives SLVERR and changes nothing,
+including the other bit. A write of 0 to both bits has no effect and gives
+OKAY.
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Description
+   * - 0
+     - ENABLED
+     - ``CTRL.ENABLE`` in effect.
+   * - 1
+     - SCANNING
+     - A scan is running.
+   * - 2
+     - FRAME_PENDING
+     - Same as ``COMMIT.FRAME``.
+   * - 3
+     - MODEL_PENDING
+     - Same as ``COMMIT.MODEL``.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - FRAME_DONE
+     - A gate marker beat is accepted on ``m_axis``.
+   * - 1
+     - MALFORMED
+     - ``CNT_KEEP``, ``CNT_TYPE`` or ``CNT_RANGE`` increments.
+   * - 2
+     - TAG_GAP
+     - ``CNT_GAP`` increments.
+   * - 3
+     - STALL
+     - ``CNT_STALL`` increments.
+   * - 4
+     - COMMIT_DONE
+     - A pending bit of ``COMMIT`` clears.
+   * - 5
+     - PIVOT
+     - A solve pivot is below the floor. Never set in this build.
+   * - 6
+     - TRACE_ERROR
+     - A trace write response is not OKAY. Never set in this build.
+   * - 7
+     - TRACE_OVERFLOW
+     - A trace record is dropped. Never set in this build.
+
+``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. A status bit is
+set by its event whether or not it is enabled.
+
+.. list-table:: ``GATE_CTRL``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [4:0]
+     - COUNT
+     - Gate count G, 2 to 16. Other values are refused.
+   * - [8]
+     - REJECT_EN
+     - Enables the reject gate. Refused together with COUNT = 16.
+   * - [9]
+     - PRED_EN
+     - Prediction enable. Ignored in this build.
+   * - [13:12]
+     - MODE
+     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused. 1 and 2
+       behave as 0 in this build.
+   * - [18:16]
+     - DELAY
+     - Filter delay compensation D in frames, 0 to 7.
+
+.. list-table:: ``TAP[i]``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [5:0]
+     - LAG
+     - Lag in frames, 1 to 32. Other values are refused.
+   * - [8]
+     - SRC_U
+     - 1 takes the external input u, 0 the context's own signal y.
+   * - [9]
+     - NEGATE
+     - 1 negates the tap.
+
+Counters
+~~~~~~~~
+
+``GATE_EVENTS[g]`` counts well-formed events accepted while enabled that leave
+tagged with gate g. ``GATE_DWELL[g]`` counts time tags accepted while enabled
+that leave while the inline gate is g. Both count at the output, when the beat is
+accepted on ``m_axis``. ``CNT_MARKERS`` counts gate marker beats accepted on
+``m_axis``. The other counters are described with the function that increments
+them.
+
+Table windows
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Address
+     - Data
+     - Writes accepted
+   * - Coefficient
+     - 0x1000 + 4 * (bin * 32 + word), bin 0 to 15, word 0 to 31
+     - Word 5s + c (s 0 to 3, c 0 to 4 for b0, b1, b2, a1, a2): [17:0]
+       signed coefficient with 16 fraction bits. Word 20: [2:0] padding delay
+       in frames. Words 21 to 31: reserved.
+     - Unless the frame group commit is pending. Words 20 to 31 are accepted
+       and have no effect in this build.
+   * - Ring coordinate
+     - 0x2000 + 4 * ring, ring < RINGS
+     - [15:0] axial coordinate z, unsigned.
+     - Only while disabled. Rings at or above RINGS are refused.
+   * - Transaxial coordinate
+     - 0x3000 + 4 * crystal, crystal 0 to 1023
+     - One 32-bit word per crystal. Not stored in this build.
+     - Total-body only, and only while disabled. Always refused in the
+       clinical variant.
+
+The unused upper bits of a table write are ignored. A ring table write takes
+effect like any register write. The coefficient window writes the shadow bank,
+which the next frame commit makes active (see `Configuration groups`_).
+
+SLVERR
+~~~~~~
+
+A refused access changes no state and returns SLVERR. Read data with SLVERR is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Access
+   * - Unmapped address, including an address with bits [1:0] not zero
+     - read or write
+   * - Register of type RO
+     - write
+   * - Table window (WO)
+     - read
+   * - ``WSTRB`` other than ``4'b1111``
+     - write
+   * - Shadow register of a group whose commit is pending
+     - write
+   * - Coefficient window while the frame group commit is pending
+     - write
+   * - Ring or transaxial window, ``RING_COUNT`` or ``XTAL_COUNT`` while
+       ``CTRL.ENABLE`` is set
+     - write
+   * - Ring window entry at or above RINGS
+     - write
+   * - Transaxial window in the clinical variant
+     - write
+   * - ``FRAME_LEN`` = 0, ``SECTIONS`` > 4, ``GATE_CTRL.COUNT`` outside 2 to
+       16, ``GATE_CTRL.MODE`` = 3, ``GATE_CTRL.REJECT_EN`` with COUNT = 16
+     - write
+   * - ``ORDER`` outside 1 to 8, ``BLOCK_LEN`` outside 4 to 1024, ``TAP[i]``
+       lag outside 1 to 32
+     - write
+   * - ``RING_COUNT`` above RINGS, ``XTAL_COUNT`` above 1024
+     - write
+   * - 1 written to a ``COMMIT`` bit that is already pending
+     - write
+
+Configuration groups
+--------------------
+
+Registers that shape processing belong to one of two groups, each with a shadow
+copy that the host writes and an active copy that the logic uses. The frame
+group contains every register marked "SH frame" and the coefficient table. The
+model group contains every register marked "SH model". ``CTRL``,
+``IRQ_ENABLE``, ``RING_COUNT``, ``XTAL_COUNT``, the trace registers and the
+ring and transaxial tables belong to no group and take effect when written.
+
+Frame group
+~~~~~~~~~~~
+
+The host writes the shadow registers and then writes 1 to ``COMMIT.FRAME``.
+While a scan is running, the commit is captured by the next frame start, which is
+the next closing tag accepted in or after the cycle in which the commit takes
+effect. The frame opened by that tag, and every later frame, uses the new values
+in every step, from the frame length and the windows to the marker. The frame
+before it uses the old values throughout, including its marker.
+
+A commit that takes effect while no scan is running (disabled, or enabled with
+no time tag yet) is applied at once. Every frame of the next scan uses the new
+values. A commit that is pending when a disable takes effect completes after the
+disable without waiting for a frame.
+
+When ``CTRL.ENABLE`` is cleared after a commit has been captured, the abandoned
+frame still carries the new group to every step, so the commit completes and
+the next scan uses the new values everywhere.
+
+``COMMIT.FRAME`` reads 1 from the cycle in which the commit takes effect until
+every step has taken the group and the coefficient copy below is done. It then
+clears and ``IRQ_STATUS.COMMIT_DONE`` is set. While it reads 1, shadow and
+coefficient writes are refused, so the shadow cannot change while it is loaded.
+
+Coefficient table
+~~~~~~~~~~~~~~~~~
+
+The coefficient table has two banks. The host writes the shadow bank. A frame
+commit swaps the banks only if the table was written since the last commit, and
+the newly active bank is then copied into the other bank before the commit
+completes. The shadow bank therefore always holds the active contents, and an
+entry that was not rewritten keeps its value across any number of commits.
+Before its first write after reset an entry is undefined.
+
+Model group
+~~~~~~~~~~~
+
+The host writes the model group and then writes 1 to ``COMMIT.MODEL``. No step
+of this build uses the model group, so ``COMMIT.MODEL`` clears in the cycle
+after the commit takes effect and ``IRQ_STATUS.COMMIT_DONE`` is set. With the
+QR-RLS model, each running context takes the group at its next block boundary
+and a context that is idle (zone disabled, block disabled, or a host-sample
+context with no sample in its current block) takes it at once, with a reset.
+The commit is then pending only on running contexts. The initial data matrix of
+a reset context is [R | b] = [sigma0 I | sigma0 theta0], which follows the
+convention of the reference thesis on systolic QR-RLS identification with
+CORDIC, Chapter II, Section E (Block Processing and Covariance Resetting). The
+implied covariance is sigma0^-2 I. A change of order, taps or
+sample source resets the context.
+
+Changes that invalidate learned state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame commit that changes ``POLARITY``, ``WEIGHT``, ``ZONE_ENABLE``,
+``ZONE_LO`` or ``ZONE_HI`` changes the meaning of past samples. At the stamped
+frame the histogram learning window is cleared, and the model contexts of the
+affected zones are reset with their regressor history, even in the middle of a
+block. This rule applies once histogram gating and the QR-RLS model are
+present. In this build such a change takes effect at the stamped frame and
+clears no conditioning state, except that a zone that becomes enabled starts
+from the no-valid-cod state of `Hold`_.
+
+Padding delay
+~~~~~~~~~~~~~
+
+Each coefficient set carries a padding delay P (coefficient word 20, 0 to 7
+frames). The conditioned signal of a set is delayed by P frames after the
+biquads, and the host programs P so that every set has the same total delay as
+``GATE_CTRL.DELAY``. A switch of rate bin then leaves the marker stamp and the
+prediction horizon correct. The padding delay is not applied in this build,
+where the rate bin is always 0.
+
+Histogram sizes
+~~~~~~~~~~~~~~~
+
+When histogram gating is built, each frame's weight is stored at the full
+48-bit net count width, and the histogram nodes and total are 58 bits wide (the
+largest frame count plus 10 bits for a window of 1,024 frames), so no node can
+wrap.
+
+Ordering and concurrency
+------------------------
+
+The table gives the outcome wherever two requests meet on one register, table or
+stream resource. Where the order is free, it says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - AXI4-Lite read and write of one register accepted in the same cycle
+     - The read returns the value before the write.
+   * - AXI4-Lite read and write of different registers
+     - Order free. The two channels are independent.
+   * - Read of a counter in the cycle it increments
+     - The read returns the value before that increment.
+   * - Counter cleared in the cycle it increments
+     - The increment is kept, so the counter reads the increment after the
+       clear. No occurrence is lost.
+   * - W1C write of an ``IRQ_STATUS`` bit in the cycle hardware sets it
+     - The bit stays set.
+   * - Shadow register write while its group's commit is pending
+     - SLVERR, no change. Shadows of the other group are accepted.
+   * - Coefficient window write while the frame commit is pending
+     - SLVERR, no change.
+   * - Coefficient window write while enabled, frame commit not pending
+     - Accepted. It reaches the logic only through the next frame commit.
+   * - Ring or transaxial table write, ``RING_COUNT`` or ``XTAL_COUNT`` write
+       while enabled
+     - SLVERR, no change.
+   * - ``COMMIT`` write of 1 to a bit that is pending
+     - SLVERR, no change.
+   * - Frame commit and frame close
+     - A closing tag accepted in or after the ``BVALID`` cycle of the commit
+       captures it. A closing tag accepted earlier does not, and the commit waits
+       for the next close.
+   * - Disable and frame close in the same cycle
+     - The disable wins. The closing tag is treated as arriving after the
+       disable, and the open frame is abandoned without a marker.
+   * - Disable after a captured commit
+     - The abandoned frame carries the group, and the commit completes.
+   * - Enable and time tag in the same cycle
+     - A tag accepted in the ``BVALID`` cycle of the enable starts the scan.
+   * - Register write and stream beat
+     - A beat accepted in or after the ``BVALID`` cycle of the write sees the
+       new value.
+   * - Event and time tag in the same beat
+     - Lane order decides. The word in lane 0 comes first.
+   * - Two closing tags in the same beat
+     - Two frames close. The inner frame holds no event and gets its own
+       marker.
+   * - Closing beat and no free bank
+     - The beat waits. ``CNT_STALL`` counts the cycles.
+   * - Marker and input beat ready at the tagger in the same cycle
+     - The marker goes first.
+   * - Marker of a frame closed before a disable
+     - Still inserted after the disable, in frame order.
+   * - Marker accepted by the tagger in the cycle an enable takes effect
+     - The marker wins. The inline gate takes the marker's value, not 0.
+   * - Re-enable while markers of the previous scan are still to leave
+     - The inline gate is set to 0 at the enable, and each later marker still
+       switches it.
+   * - Any transfer during reset or in the first cycle after it
+     - Not accepted.

@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Builds every cocotb suite on Verilator and runs them in parallel."""
+
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "sim"
+RTL_ROOT = ROOT
+
+SIM_BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+]
+
+
+def read_filelist(path):
+    """Source files of a .f list, paths relative to the list; options are skipped."""
+    sources = []
+    base = path.parent
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-F") or line.startswith("-f"):
+            sources += read_filelist(base / line[2:].strip())
+        elif not line.startswith("-"):
+            sources.append(str(base / line))
+    return sources
+
+
+def load_suites():
+    suites = []
+    for path in sorted((ROOT / "dv").glob("**/suite.py")):
+        spec = importlib.util.spec_from_file_location(f"suite_{len(suites)}", path)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        for suite in module.SUITES:
+            suite.setdefault("test_dir", str(path.parent))
+            suites.append(suite)
+    return suites
+
+
+def load_known_failures():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def source_root(path):
+    """RTL comes from RTL_ROOT (a mutant copy when given), everything else from the tree."""
+    return RTL_ROOT if path.startswith("rtl/") else ROOT
+
+
+def run_suite(suite, seed, testcase=None):
+    name = suite["name"]
+    build_dir = BUILD / name
+    sources = []
+    for filelist in suite.get("filelists", []):
+        sources += read_filelist(source_root(filelist) / filelist)
+    sources += [str(source_root(source) / source) for source in suite.get("sources", [])]
+    runner = get_runner("verilator")
+    log = build_dir / "build.log"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner.build(
+        sources=sources,
+        hdl_toplevel=suite["toplevel"],
+        parameters=suite.get("parameters", {}),
+        build_args=SIM_BUILD_ARGS + suite.get("build_args", []),
+        build_dir=build_dir,
+        always=True,
+        log_file=log,
+    )
+    results = build_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), suite["test_dir"]])}
+    env.update(suite.get("env", {}))
+    runner.test(
+        test_module=suite["test_module"],
+        hdl_toplevel=suite["toplevel"],
+        build_dir=build_dir,
+        test_dir=build_dir,
+        results_xml=str(results),
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        log_file=build_dir / "test.log",
+    )
+    return parse_results(name, results)
+
+
+def parse_results(name, results):
+    outcomes = []
+    if not results.exists():
+        return [(f"{name}::results", False, "no results file")]
+    for case in ET.parse(results).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        outcomes.append((f"{name}::{case.get('name')}", not failed and not skipped,
+                         "skipped" if skipped else ""))
+    if not outcomes:
+        outcomes.append((f"{name}::results", False, "no test ran"))
+    return outcomes
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suites", nargs="*", help="suite names (default: all)")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 1))
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--rtl-root", help="tree whose rtl/ replaces this one's")
+    parser.add_argument("--build", help="build folder (default build/sim)")
+    args = parser.parse_args()
+
+    global BUILD, RTL_ROOT
+    if args.rtl_root:
+        RTL_ROOT = Path(args.rtl_root).resolve()
+    if args.build:
+        BUILD = Path(args.build).resolve()
+
+    suites = load_suites()
+    if args.list:
+        for suite in suites:
+            print(suite["name"])
+        return 0
+    testcases = {}
+    if args.suites:
+        for selector in args.suites:
+            suite_name, _, testcase = selector.partition("::")
+            testcases.setdefault(suite_name, [])
+            if testcase:
+                testcases[suite_name].append(testcase)
+        suites = [s for s in suites if s["name"] in testcases]
+        missing = set(testcases) - {s["name"] for s in suites}
+        if missing:
+            print(f"no such suite: {' '.join(sorted(missing))}")
+            return 2
+    known = load_known_failures()
+
+    start = time.time()
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_suite, s, args.seed, testcases.get(s["name"]) or None): s["name"]
+                   for s in suites}
+        for future in concurrent.futures.as_completed(futures):
+            try:
+                outcomes += future.result()
+            except Exception as error:  # a build or run that crashes is a failure
+                outcomes.append((f"{futures[future]}::build", False, str(error).splitlines()[0]))
+
+    passed = failed = expected = 0
+    for name, ok, note in sorted(outcomes):
+        if ok:
+            passed += 1
+            print(f"PASS   {name}")
+        elif name in known:
+            expected += 1
+            print(f"KNOWN  {name}  ({known[name]})")
+        else:
+            failed += 1
+            print(f"FAIL   {name}  {note}")
+    print(f"known failures: {expected}, time {time.time() - start:.0f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,15 @@
+pkg/fw_pkg.sv
+pkg/fw_reg_pkg.sv
+common/fw_ram_1r1w.sv
+common/fw_ram_1rw.sv
+common/fw_fifo.sv
+common/fw_reg_slice.sv
+fw_csr.sv
+fw_ingress.sv
+fw_geom.sv
+fw_codacc.sv
+fw_div.sv
+fw_cond.sv
+fw_gate.sv
+fw_tag.sv
+fw_ddg.sv

@@ -1,0 +1,2 @@
+-GVARIANT=0
+-F fw_ddg.f

@@ -1,0 +1,2 @@
+-GVARIANT=1
+-F fw_ddg.f

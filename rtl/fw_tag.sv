@@ -1,0 +1,226 @@
+module fw_tag
+  import fw_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_CLINICAL,
+    localparam int LANES = lanes_of(VARIANT),
+    localparam int STREAM_W = WORD_W * LANES,
+    localparam int STREAM_KEEP_W = KEEP_W * LANES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // beats from ingress
+    input  logic                     i_beat_valid,
+    input  stream_lane_t [LANES-1:0] i_beat_lanes,
+    input  logic                     i_beat_last,
+    output logic                     o_beat_ready,
+
+    // marker requests from the gate unit
+    input  logic        i_marker_valid,
+    input  marker_req_t i_marker,
+    output logic        o_marker_ready,
+
+    input logic i_enable,
+
+    // list-mode output
+    output logic [     STREAM_W-1:0] o_m_tdata,
+    output logic [STREAM_KEEP_W-1:0] o_m_tkeep,
+    output logic                     o_m_tlast,
+    output logic                     o_m_tvalid,
+    input  logic                     i_m_tready,
+
+    // status
+    output gate_stats_t              o_gate_stats,
+    output logic                     o_marker_sent,
+    output logic        [GATE_W-1:0] o_inline_gate
+);
+
+  typedef struct packed {
+    logic [STREAM_W-1:0]      data;
+    logic [STREAM_KEEP_W-1:0] keep;
+    logic                     last;
+    logic                     marker;
+    logic [GATE_W-1:0]        gate;
+    logic [1:0]               events;
+    logic [1:0]               tags;
+  } out_beat_t;
+
+  localparam int OUT_W = $bits(out_beat_t);
+  localparam int GATE_LSB = 9;
+
+  logic                      out_ready;
+  logic                      send_marker;
+  logic                      send_beat;
+  logic                      push;
+  out_beat_t                 beat_out;
+  out_beat_t                 marker_out;
+  out_beat_t                 push_data;
+  out_beat_t                 slice_data;
+  logic         [ OUT_W-1:0] slice_out;
+  logic                      slice_valid;
+  gate_marker_t              marker_word;
+
+  logic         [GATE_W-1:0] inline_r;
+  logic                      enable_r;
+  gate_stats_t               gate_stats_r;
+  logic                      marker_sent_r;
+
+  // marker beats go ahead of input beats
+  assign send_marker    = i_marker_valid && out_ready;
+  assign o_marker_ready = out_ready;
+  assign o_beat_ready   = out_ready && !i_marker_valid;
+  assign send_beat      = i_beat_valid && o_beat_ready;
+  assign push           = send_marker || send_beat;
+
+  // input beat with the gate field written
+  always_comb begin
+    beat_out        = '0;
+    beat_out.last   = i_beat_last;
+    beat_out.marker = 1'b0;
+    beat_out.gate   = inline_r;
+    for (int i = 0; i < LANES; i++) begin
+      if (i_beat_lanes[i].valid) begin
+        beat_out.data[WORD_W*i+:WORD_W] = i_beat_lanes[i].word;
+        if (i_beat_lanes[i].retag) begin
+          beat_out.data[WORD_W*i+GATE_LSB+:GATE_W] = inline_r;
+          beat_out.events = beat_out.events + 1'b1;
+        end
+        if (i_beat_lanes[i].dwell) begin
+          beat_out.tags = beat_out.tags + 1'b1;
+        end
+        beat_out.keep[KEEP_W*i+:KEEP_W] = '1;
+      end
+    end
+  end
+
+  // marker beat, lane 0 only
+  always_comb begin
+    marker_word                 = '0;
+    marker_word.kind            = WORD_MARKER;
+    marker_word.subtype         = SUBTYPE_GATE;
+    marker_word.frame           = i_marker.frame;
+    marker_word.retro_gate      = i_marker.retro_gate;
+    marker_word.inline_gate     = i_marker.inline_gate;
+    marker_word.reject          = i_marker.reject;
+    marker_word.amplitude       = i_marker.amplitude;
+
+    marker_out                  = '0;
+    marker_out.data[WORD_W-1:0] = marker_word;
+    marker_out.keep[KEEP_W-1:0] = '1;
+    marker_out.marker           = 1'b1;
+    marker_out.gate             = i_marker.inline_gate;
+  end
+
+  assign push_data = send_marker ? marker_out : beat_out;
+
+  fw_reg_slice #(
+      .WIDTH(OUT_W)
+  ) u_out_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .i_data (push_data),
+      .o_ready(out_ready),
+      .o_valid(slice_valid),
+      .o_data (slice_out),
+      .i_ready(i_m_tready)
+  );
+
+  assign slice_data = out_beat_t'(slice_out);
+  assign o_m_tdata  = slice_data.data;
+  assign o_m_tkeep  = slice_data.keep;
+  assign o_m_tlast  = slice_data.last;
+  // valid is held low through the first cycle of a reset, before the slice flops are cleared
+  assign o_m_tvalid = i_rst_n && slice_valid;
+
+  // inline gate
+  // A marker taken in the cycle of an enable edge wins, because the events behind it are
+  // checked against the gate that it announces.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inline_r <= '0;
+      enable_r <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
+      if (send_marker) begin
+        inline_r <= i_marker.inline_gate;
+      end else if (i_enable && !enable_r) begin
+        inline_r <= '0;
+      end
+    end
+  end
+
+  // gate statistics for the beats that leave
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_stats_r  <= '0;
+      marker_sent_r <= 1'b0;
+    end else begin
+      gate_stats_r.valid  <= slice_valid && i_m_tready && !slice_data.marker;
+      gate_stats_r.gate   <= slice_data.gate;
+      gate_stats_r.events <= slice_data.events;
+      gate_stats_r.tags   <= slice_data.tags;
+      marker_sent_r       <= slice_valid && i_m_tready && slice_data.marker;
+    end
+  end
+
+  assign o_gate_stats  = gate_stats_r;
+  assign o_marker_sent = marker_sent_r;
+  assign o_inline_gate = inline_r;
+
+`ifndef SYNTHESIS
+  output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_tvalid && !i_m_tready |=> o_m_tvalid && $stable(
+      o_m_tdata
+  ) && $stable(
+      o_m_tkeep
+  ) && $stable(
+      o_m_tlast
+  ));
+
+  no_output_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_tvalid);
+
+  no_output_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_m_tvalid);
+
+  marker_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_valid |-> !o_beat_ready);
+
+  one_source_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_marker && send_beat));
+
+  beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+      i_beat_lanes
+  ) && $stable(
+      i_beat_last
+  ));
+
+  marker_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_marker_valid && !o_marker_ready |=> i_marker_valid && $stable(
+      i_marker
+  ));
+
+  gate_changes_at_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !send_marker && !(i_enable && !enable_r) |=> $stable(
+      inline_r
+  ));
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane_checks
+    lane_keep_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_tvalid |-> (o_m_tkeep[KEEP_W*i+:KEEP_W] == '0)
+        || (o_m_tkeep[KEEP_W*i+:KEEP_W] == '1));
+
+    empty_lane_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_tvalid && (o_m_tkeep[KEEP_W*i+:KEEP_W] == '0) |-> (o_m_tdata[WORD_W*i+:WORD_W] == '0));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into the mutant table and runs each against its catching test.
+
+draw: candidate lines of a unit's files are split into control and data lines, and shuf
+(with a fixed random source) picks half of the unit's share from each. The first operator of
+OPERATORS that applies to the line gives the fault. Rows are only ever appended.
+
+run: each row is applied to a copy of rtl/ and its test is run on that copy. A failing test
+kills the mutant; a copy that does not build, a line that no longer matches and a test that
+passes are all reported and fail the run, except rows marked waived.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!\(", "("),
+    (r"~\(", "("),
+    (r"'0;", "'1;"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|enable|credit|pending|taken|epoch|last|abort|close|"
+    r"start|stall|scanning|busy|full|empty|count|owner|bank|commit)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|\$|localparam|parameter|input|output|"
+                  r"typedef|import|module|endmodule|function|endfunction|logic|wire|`)")
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def in_assertion_block(lines, index):
+    depth = 0
+    for line in lines[:index]:
+        if re.match(r"\s*`ifndef\s+SYNTHESIS", line):
+            depth += 1
+        elif re.match(r"\s*`endif", line) and depth:
+            depth -= 1
+    return depth > 0
+
+
+def candidates(files):
+    control, data = [], []
+    for file in files:
+        lines = (ROOT / file).read_text().splitlines()
+        for index, line in enumerate(lines):
+            code = line.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code) or in_assertion_block(lines, index):
+                continue
+            if mutate(code) is None:
+                continue
+            entry = f"{file}:{index + 1}"
+            (control if CONTROL_WORDS.search(code) else data).append(entry)
+    return control, data
+
+
+def shuf(entries, count, seed):
+    if not entries or count <= 0:
+        return []
+    source = BUILD / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 7919 + i * 104729) % 251 for i in range(1 << 16)))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True,
+                            check=True)
+    return result.stdout.split()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    with TABLE.open() as handle:
+        for row in csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"):
+            rows.append(row)
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w") as handle:
+        handle.write("# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py\n")
+        handle.write("# applies to a copy of the RTL, never to the RTL itself. The test named on the\n")
+        handle.write("# row must fail on that copy.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    control, data = candidates(args.files)
+    control = [c for c in control if tuple(c.split(":")) not in taken]
+    data = [d for d in data if tuple(d.split(":")) not in taken]
+    half = (args.count + 1) // 2
+    picked = [(e, "control") for e in shuf(control, half, args.seed)]
+    picked += [(e, "data") for e in shuf(data, args.count - len(picked), args.seed)]
+    next_id = 1 + max((int(r["id"]) for r in rows), default=0)
+    for entry, kind in picked:
+        file, line = entry.split(":")
+        old = (ROOT / file).read_text().splitlines()[int(line) - 1]
+        rows.append(dict(id=str(next_id), unit=args.unit, file=file, line=line, kind=kind,
+                         old=old.strip(), new=mutate(old.split("//")[0].rstrip()).strip(),
+                         test=args.test, waiver=""))
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added for {args.unit}")
+
+
+def run_one(row):
+    work = BUILD / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    path = work / row["file"]
+    lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+    result = subprocess.run(
+        [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", "1", "--rtl-root", str(work),
+         "--build", str(work / "sim"), row["test"]],
+        capture_output=True, text=True)
+    (work / "run.log").write_text(result.stdout + result.stderr)
+    if re.search(r"^FAIL\s+\S+::build", result.stdout, re.MULTILINE):
+        return row, "no build"
+    closing = re.search(r"^(\d+) passed, (\d+) failed", result.stdout, re.MULTILINE)
+    if closing is None:
+        return row, "no result"
+    if int(closing.group(2)) > 0:
+        return row, "killed"
+    return row, "survived" if int(closing.group(1)) > 0 else "no result"
+
+
+def run(args):
+    rows = read_table()
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units]
+    if not rows:
+        print("mutant table is empty for the selection")
+        return 1
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            waived = verdict == "survived" and row["waiver"]
+            if verdict != "killed" and not waived:
+                bad += 1
+            label = "waived" if waived else verdict
+            print(f"{label:9} m{row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
+                  f"{row['old']}  ->  {row['new']}  [{row['test']}]")
+    killed = len(rows) - bad
+    print(f"mutants: {killed} killed or waived, {bad} not killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
