@@ -93,8 +93,7 @@ def run_suite(suite, seed, testcase=None):
     results = build_dir / "results.xml"
     if results.exists():
         results.unlink()
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), suite["test_dir"]])}
-    env.update(suite.get("env", {}))
+    env = dict(suite.get("env", {}))
     runner.test(
         test_module=suite["test_module"],
         hdl_toplevel=suite["toplevel"],
@@ -158,6 +157,11 @@ def main():
             print(f"no such suite: {' '.join(sorted(missing))}")
             return 2
     known = load_known_failures()
+
+    # the cocotb runner hands its own sys.path to the simulator as PYTHONPATH
+    for path in {str(ROOT / "dv"), *(s["test_dir"] for s in suites)}:
+        if path not in sys.path:
+            sys.path.insert(0, path)
 
     start = time.time()
     outcomes = []

@@ -4,11 +4,15 @@ common/fw_ram_1r1w.sv
 common/fw_ram_1rw.sv
 common/fw_fifo.sv
 common/fw_reg_slice.sv
+fw_csr_axil.sv
+fw_csr_counters.sv
 fw_csr.sv
 fw_ingress.sv
 fw_geom.sv
 fw_codacc.sv
 fw_div.sv
+fw_cond_coef.sv
+fw_cond_biquad.sv
 fw_cond.sv
 fw_gate.sv
 fw_tag.sv

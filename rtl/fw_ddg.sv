@@ -4,7 +4,6 @@ module fw_ddg
 #(
   parameter int VARIANT = VARIANT_CLINICAL,
   localparam int LANES = lanes_of(VARIANT),
-  localparam int ZONES = zones_of(VARIANT),
   localparam int STREAM_W = WORD_W * LANES,
   localparam int STREAM_KEEP_W = KEEP_W * LANES
 ) (
@@ -54,6 +53,9 @@ module fw_ddg
   output logic [3:0]               o_m_axi_awcache,
   output logic [2:0]               o_m_axi_awprot,
   output logic                     o_m_axi_awvalid,
+  // write master responses have no consumer until the trace writer is built
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-port"
   input  logic                     i_m_axi_awready,
   output logic [63:0]              o_m_axi_wdata,
   output logic [7:0]               o_m_axi_wstrb,
@@ -62,6 +64,7 @@ module fw_ddg
   input  logic                     i_m_axi_wready,
   input  logic [1:0]               i_m_axi_bresp,
   input  logic                     i_m_axi_bvalid,
+  `pragma diagnostic pop
   output logic                     o_m_axi_bready,
 
   output logic                     o_irq
@@ -75,10 +78,15 @@ module fw_ddg
   frame_cfg_t                    frame_cfg;
   logic                          frame_pending;
   logic [FRAME_OWNERS-1:0]       frame_taken;
-  model_cfg_t                    model_cfg;
-  logic                          model_pending;
   logic [RING_W:0]               ring_count;
   logic [XTAL_W:0]               xtal_count;
+
+  // model group, zone samples and solve results feed units outside this build
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  model_cfg_t                    model_cfg;
+  logic                          model_pending;
+  `pragma diagnostic pop
   logic                          ring_wr_valid;
   logic [RING_W-1:0]             ring_wr_addr;
   logic [COORD_W-1:0]            ring_wr_data;
@@ -107,8 +115,11 @@ module fw_ddg
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
+  `pragma diagnostic pop
   logic                          marker_valid;
   marker_req_t                   marker;
   logic                          marker_ready;
@@ -116,9 +127,12 @@ module fw_ddg
   // solve requests arrive with the prediction unit
   logic                          solve_valid;
   div_req_t                      solve_req;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          solve_ready;
   logic                          solve_res_valid;
   div_res_t                      solve_res;
+  `pragma diagnostic pop
   logic [3:0]                    rate_bin;
 
   // status and counter increments

@@ -1,1 +1,15 @@
 `verilator_config
+
+// package constants also name register fields for the C header and for units outside this build
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+
+// abort is a field name only, Verilator mangles it in the generated model
+lint_off -rule SYMRSVDWORD -file "*rtl/pkg/fw_pkg.sv" -match "*'abort'*"
+
+// trace write master inputs have no consumer until the trace writer is built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
+
+// model group, per-zone samples and solve results feed the QR array and prediction units
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"

@@ -42,8 +42,9 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|enable|credit|pending|taken|epoch|last|abort|close|"
-    r"start|stall|scanning|busy|full|empty|count|owner|bank|commit)\w*", re.IGNORECASE)
+    r"(^|[^a-z0-9])(if|case|state|valid|ready|enable|en|credit|pending|taken|epoch|abort|close|"
+    r"stall|scanning|busy|full|empty|owner|bank|commit|grant|select|go|free|first|direct)"
+    r"([^a-z0-9]|$)", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|\$|localparam|parameter|input|output|"
                   r"typedef|import|module|endmodule|function|endfunction|logic|wire|`)")
 

@@ -1,0 +1,14 @@
+SUITES = [
+    dict(
+        name="div",
+        toplevel="fw_div",
+        sources=[
+            "rtl/pkg/fw_pkg.sv",
+            "rtl/pkg/fw_reg_pkg.sv",
+            "rtl/fw_div.sv",
+        ],
+        # enough credits to cover the round trip when both ports share the pipe
+        parameters={"COD_RES_SLOTS": 48, "SOLVE_RES_SLOTS": 40},
+        test_module="test_div",
+    )
+]
