@@ -635,3 +635,15 @@ async def test_reset_mid_traffic(dut):
     env.solve_dest.drain_prob = 1.0
     await env.drain()
     env.check()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_reset_defaults(dut):
+    """before any swap the active copy holds the reset values, whatever the shadow says"""
+    env = await setup(dut, 919)
+    env.shadow = dict(min_count=1000, zone_enable=0xFFFF)
+    for zone, sum_w in enumerate([0, 1, 5, -3, 999, 1000, 1 << 40]):
+        env.cod.queue.append(env.cod_item(sum_w * 17, sum_w, zone=zone, epoch=0))
+    await env.drain()
+    env.check()
+    assert env.taken_expected == 0
