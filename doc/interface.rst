@@ -810,7 +810,8 @@ returns the new value, and so does a beat accepted on ``s_axis`` in that cycle
 or later. This rule holds for every register, including commits, counter clears
 and W1C writes.
 
-An address with bits [1:0] not zero, or outside the map below, is unmapped.
+Address bits [1:0] are ignored, so every access addresses a whole 32-bit
+register. An address outside the map below is unmapped.
 
 Register map
 ~~~~~~~~~~~~
@@ -1123,17 +1124,17 @@ Register map
      - ``TRACE_SLOTS``
      - RW
      - 0
-     - [31:0] ring buffer size in records.
+     - [15:0] ring buffer size in records.
    * - 0x50C
      - ``TRACE_HEAD``
      - RO
      - 0
-     - [31:0] head pointer, written by the block.
+     - [15:0] head pointer, written by the block.
    * - 0x510
      - ``TRACE_TAIL``
      - RW
      - 0
-     - [31:0] tail pointer, written by the host.
+     - [15:0] tail pointer, written by the host.
    * - 0x1000
      - coefficient window
      - WO
@@ -1361,7 +1362,7 @@ A refused access changes no state and returns SLVERR. Read data with SLVERR is 0
 
    * - Case
      - Access
-   * - Unmapped address, including an address with bits [1:0] not zero
+   * - Unmapped address
      - read or write
    * - Register of type RO
      - write

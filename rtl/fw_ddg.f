@@ -1,10 +1,12 @@
 pkg/fw_pkg.sv
 pkg/fw_reg_pkg.sv
+pkg/fw_csr_pkg.sv
 common/fw_ram_1r1w.sv
 common/fw_ram_1rw.sv
 common/fw_fifo.sv
 common/fw_reg_slice.sv
 fw_csr_axil.sv
+fw_csr_decode.sv
 fw_csr_counters.sv
 fw_csr.sv
 fw_ingress.sv

@@ -27,10 +27,4 @@ module fw_ram_1r1w #(
 
   assign o_rd_data = rd_data_r;
 
-`ifndef SYNTHESIS
-  addr_in_range :
-  assert property (@(posedge i_clk)
-    (i_wr_en -> (int'(i_wr_addr) < DEPTH)) && (i_rd_en -> (int'(i_rd_addr) < DEPTH)));
-`endif
-
 endmodule

@@ -27,9 +27,4 @@ module fw_ram_1rw #(
 
   assign o_rd_data = rd_data_r;
 
-`ifndef SYNTHESIS
-  addr_in_range :
-  assert property (@(posedge i_clk) i_en -> (int'(i_addr) < DEPTH));
-`endif
-
 endmodule

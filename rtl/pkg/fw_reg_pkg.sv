@@ -93,6 +93,15 @@ package fw_reg_pkg;
   localparam int COEF_ADDR_W = 9;
 
   // register fields
+  localparam int CONFIG_VARIANT_LSB = 0;
+  localparam int CONFIG_VARIANT_W = 4;
+  localparam int CONFIG_LANES_LSB = 4;
+  localparam int CONFIG_LANES_W = 4;
+  localparam int CONFIG_ZONES_LSB = 8;
+  localparam int CONFIG_ZONES_W = 8;
+  localparam int CONFIG_RINGS_LSB = 16;
+  localparam int CONFIG_RINGS_W = 16;
+
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_TRACE_ENABLE = 1;
 
@@ -129,6 +138,7 @@ package fw_reg_pkg;
   localparam int TAP_NEGATE = 9;
 
   localparam int FORGET_VALUE_LSB = 0;
+  localparam int FORGET_VALUE_W = 16;
   localparam int FORGET_ENABLE = 16;
 
   typedef enum logic [1:0] {

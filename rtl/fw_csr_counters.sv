@@ -1,0 +1,118 @@
+module fw_csr_counters
+  import fw_pkg::*;
+  import fw_reg_pkg::*;
+#(
+    localparam int SLOTS  = (int'(REG_FRAME_LEN) - int'(REG_CNT_KEEP)) >> 2,
+    localparam int SLOT_W = $clog2(SLOTS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // increments
+    input ingress_stats_t i_ingress_stats,
+    input logic           i_low_zone,
+    input logic           i_frame_reject,
+    input logic           i_marker_sent,
+    input gate_stats_t    i_gate_stats,
+
+    // register access
+    input  logic              i_clear_valid,
+    input  logic [SLOT_W-1:0] i_clear_slot,
+    input  logic [SLOT_W-1:0] i_read_slot,
+    output logic [DATA_W-1:0] o_read_data
+);
+
+  localparam int STEP_W = 2;
+
+  function automatic int slot_of(logic [ADDR_W-1:0] addr);
+    return (int'(addr) - int'(REG_CNT_KEEP)) >> 2;
+  endfunction
+
+  localparam int SLOT_KEEP = slot_of(REG_CNT_KEEP);
+  localparam int SLOT_TYPE = slot_of(REG_CNT_TYPE);
+  localparam int SLOT_RANGE = slot_of(REG_CNT_RANGE);
+  localparam int SLOT_GAP = slot_of(REG_CNT_GAP);
+  localparam int SLOT_STALL = slot_of(REG_CNT_STALL);
+  localparam int SLOT_FRAMES = slot_of(REG_CNT_FRAMES);
+  localparam int SLOT_MARKERS = slot_of(REG_CNT_MARKERS);
+  localparam int SLOT_LOW_ZONE = slot_of(REG_CNT_LOW_ZONE);
+  localparam int SLOT_REJECT = slot_of(REG_CNT_REJECT);
+  localparam int SLOT_PIVOT = slot_of(REG_CNT_PIVOT);
+  localparam int SLOT_TRACE_OVF = slot_of(REG_CNT_TRACE_OVF);
+  localparam int SLOT_TRACE_DROP = slot_of(REG_CNT_TRACE_DROP);
+  localparam int SLOT_ABORT = slot_of(REG_CNT_ABORT);
+  localparam int SLOT_GATE_EVENTS = slot_of(REG_GATE_EVENTS);
+  localparam int SLOT_GATE_DWELL = slot_of(REG_GATE_DWELL);
+
+  // counters with a source in this build; pivot and trace counters read zero
+  function automatic logic counted(int slot);
+    return slot == SLOT_KEEP || slot == SLOT_TYPE || slot == SLOT_RANGE || slot == SLOT_GAP ||
+        slot == SLOT_STALL || slot == SLOT_FRAMES || slot == SLOT_MARKERS ||
+        slot == SLOT_LOW_ZONE || slot == SLOT_REJECT || slot == SLOT_ABORT ||
+        (slot >= SLOT_GATE_EVENTS && slot < SLOT_GATE_EVENTS + MAX_GATES) ||
+        (slot >= SLOT_GATE_DWELL && slot < SLOT_GATE_DWELL + MAX_GATES);
+  endfunction
+
+  logic [SLOTS-1:0][STEP_W-1:0] step;
+  logic [SLOTS-1:0][DATA_W-1:0] count_r;
+  logic [SLOTS-1:0][DATA_W-1:0] count_nxt;
+
+  // increments per cycle
+  always_comb begin
+    step = '0;
+    step[SLOT_KEEP] = i_ingress_stats.keep_drop;
+    step[SLOT_TYPE] = i_ingress_stats.bad_type;
+    step[SLOT_RANGE] = i_ingress_stats.bad_range;
+    step[SLOT_GAP] = i_ingress_stats.tag_gap;
+    step[SLOT_STALL] = STEP_W'(i_ingress_stats.stall);
+    step[SLOT_FRAMES] = i_ingress_stats.frames;
+    step[SLOT_MARKERS] = STEP_W'(i_marker_sent);
+    step[SLOT_LOW_ZONE] = STEP_W'(i_low_zone);
+    step[SLOT_REJECT] = STEP_W'(i_frame_reject);
+    step[SLOT_ABORT] = STEP_W'(i_ingress_stats.abort);
+    for (int g = 0; g < MAX_GATES; g++) begin
+      if (i_gate_stats.valid && int'(i_gate_stats.gate) == g) begin
+        step[SLOT_GATE_EVENTS+g] = i_gate_stats.events;
+        step[SLOT_GATE_DWELL+g]  = i_gate_stats.tags;
+      end
+    end
+  end
+
+  // a clear keeps the increment of its own cycle
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!counted(i)) begin
+        count_nxt[i] = '0;
+      end else if (i_clear_valid && int'(i_clear_slot) == i) begin
+        count_nxt[i] = DATA_W'(step[i]);
+      end else begin
+        count_nxt[i] = count_r[i] + DATA_W'(step[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  always_comb begin
+    o_read_data = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (int'(i_read_slot) == i) begin
+        o_read_data = count_r[i];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // clears come only from mapped counter addresses
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> counted(
+      int'(i_clear_slot)
+  ) || int'(i_clear_slot) inside {SLOT_PIVOT, SLOT_TRACE_OVF, SLOT_TRACE_DROP});
+`endif
+
+endmodule
