@@ -18,11 +18,23 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module fw_ddg rtl/lint.vlt -F rtl/fw_ddg_$$v.f || exit 1; \
 	done
 
+# slang runs every warning as an error except these:
+#   unused-package-parameter, unused-package-typedef: package constants also serve the C header
+#     check and units outside this build
+#   arith-op-mismatch, bitwise-op-mismatch, sign-compare: sized literal casts such as W'(1) are
+#     signed in SystemVerilog, and mixing them with unsigned vectors of the same width is intended
+#   sign-conversion: signed struct fields move to and from unsigned registers on purpose
+#   useless-cast: width casts of integer constants are kept to document the width
+#   case-enum-explicit: case statements over enums rely on their default arm
+#   unused-def: fw_ram_1rw is the single-port wrapper for units outside this build
+SLANG_WAIVE := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-arith-op-mismatch \
+  -Wno-bitwise-op-mismatch -Wno-sign-compare -Wno-sign-conversion -Wno-useless-cast \
+  -Wno-case-enum-explicit -Wno-unused-def
+
 lint-slang:
 	@for v in $(VARIANTS); do \
 	  echo "slang lint $$v"; \
-	  slang --quiet --top fw_ddg -Weverything -Wno-explicit-static -Wno-unused-but-set-port \
-	    -F rtl/fw_ddg_$$v.f || exit 1; \
+	  slang --quiet --top fw_ddg -Weverything -Werror $(SLANG_WAIVE) -F rtl/fw_ddg_$$v.f || exit 1; \
 	done
 
 test:

@@ -145,7 +145,11 @@ module fw_csr
   logic    [ COEF_ADDR_W-1:0]             coef_wr_addr_r;
   logic    [      COEF_W-1:0]             coef_wr_data_r;
 
+  // protection attributes are ignored
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                                   unused_prot;
+  `pragma diagnostic pop
 
   assign unused_prot = ^{i_awprot, i_arprot};
 

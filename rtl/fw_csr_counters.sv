@@ -25,7 +25,7 @@ module fw_csr_counters
   localparam int STEP_W = 2;
 
   function automatic int slot_of(logic [ADDR_W-1:0] addr);
-    return (int'(addr) - int'(REG_CNT_KEEP)) >> 2;
+    return (int'(addr) - int'(REG_CNT_KEEP)) >>> 2;
   endfunction
 
   localparam int SLOT_KEEP = slot_of(REG_CNT_KEEP);

@@ -53,7 +53,7 @@ package fw_csr_pkg;
   } target_t;
 
   function automatic int slot_of(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] base);
-    return (int'(addr) - int'(base)) >> 2;
+    return (int'(addr) - int'(base)) >>> 2;
   endfunction
 
   function automatic logic [DATA_W-1:0] ones(int width);

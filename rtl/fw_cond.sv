@@ -1,0 +1,727 @@
+module fw_cond
+  import fw_pkg::*;
+  import fw_reg_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_CLINICAL,
+    parameter int RES_SLOTS = 8,
+    localparam int ZONES = zones_of(VARIANT)
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_res_valid,
+    // fields used only by other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cod_res_t                        i_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            o_res_credit,
+    output logic                            o_frame_valid,
+    output frame_sample_t                   o_frame,
+    input  logic                            i_frame_ready,
+    output logic                            o_zone_valid,
+    output zone_sample_t                    o_zone,
+    input  logic                            i_zone_ready,
+    input  logic          [            3:0] i_rate_bin,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_cfg_t                      i_frame_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            o_frame_taken,
+    input  logic                            i_coef_wr_valid,
+    input  logic          [COEF_ADDR_W-1:0] i_coef_wr_addr,
+    input  logic          [     COEF_W-1:0] i_coef_wr_data
+);
+
+  localparam int ZONE_IDX_W = $clog2(ZONES);
+  localparam int ZONE_SLOTS = 8;
+  localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1);
+  localparam int FLIGHT_W = $clog2(ZONES + 1);
+  localparam int VALUE_W = 32;
+  localparam int BASE_W = ACC_W;
+  localparam int BASE_FRAC = 16;
+  localparam int DIFF_W = COD_W + 1;
+  localparam int GUARD_BITS = 8;
+  localparam int SPLIT_W = SAMPLE_W / 2;
+  localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
+  localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
+  localparam int SUM_W = SAMPLE_W + WEIGHT_W + 4;
+  localparam int SCALED_W = SUM_W - WEIGHT_FRAC;
+  localparam int HOLD_W = COD_W + BASE_W;
+  localparam int ENTRY_W = ZONE_IDX_W + VALUE_W + 2;
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
+  localparam logic signed [AMP_W-1:0] AMP_MAX = signed'({1'b0, {(AMP_W - 1) {1'b1}}});
+  localparam logic signed [AMP_W-1:0] AMP_MIN = signed'({1'b1, {(AMP_W - 1) {1'b0}}});
+
+  typedef logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] coef_set_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_ABORT,
+    ST_FETCH,
+    ST_RUN,
+    ST_DRAIN,
+    ST_FINISH
+  } state_e;
+
+  typedef struct packed {
+    item_hdr_t               hdr;
+    logic                    below;
+    logic signed [COD_W-1:0] cod;
+  } res_item_t;
+
+  typedef struct packed {
+    logic [ZONE_IDX_W-1:0]     zone;
+    logic signed [VALUE_W-1:0] u;
+    logic                      bypass;
+    logic                      seen;
+  } entry_t;
+
+  // saturation helpers
+  function automatic logic signed [SAMPLE_W-1:0] sat_diff(input logic signed [DIFF_W-1:0] value);
+    if (value > DIFF_W'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < DIFF_W'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_output(
+      input logic signed [VALUE_W-GUARD_BITS:0] value);
+    if (value > (VALUE_W - GUARD_BITS + 1)'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < (VALUE_W - GUARD_BITS + 1)'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_combined(
+      input logic signed [SCALED_W-1:0] value);
+    if (value > SCALED_W'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < SCALED_W'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  function automatic logic signed [AMP_W-1:0] sat_amplitude(
+      input logic signed [SAMPLE_W-AMP_SHIFT-1:0] value);
+    if (value > (SAMPLE_W - AMP_SHIFT)'(AMP_MAX)) begin
+      return AMP_MAX;
+    end else if (value < (SAMPLE_W - AMP_SHIFT)'(AMP_MIN)) begin
+      return AMP_MIN;
+    end
+    return AMP_W'(value);
+  endfunction
+
+  // frame control
+  state_e                                                state_r;
+  logic          [            FRAME_W-1:0]               frame_num_r;
+  logic                                                  frame_epoch_r;
+  logic                                                  epoch_r;
+  logic                                                  take;
+  logic                                                  taken_r;
+  logic                                                  swap;
+  logic          [  $clog2(RATE_BINS)-1:0]               bin_r;
+  logic                                                  low_count_r;
+  logic                                                  frame_done;
+  logic                                                  abort_load;
+  logic                                                  finish_load;
+  logic                                                  frame_free;
+
+  // active frame group
+  logic          [              ZONES-1:0]               zone_enable_r;
+  logic          [                    3:0]               shift_r;
+  logic          [                    2:0]               sections_r;
+  logic          [              ZONES-1:0]               polarity_r;
+  logic          [              ZONES-1:0][WEIGHT_W-1:0] weight_r;
+  logic          [         ZONE_IDX_W-1:0]               last_zone_r;
+  logic          [         ZONE_IDX_W-1:0]               last_enabled;
+
+  // result buffer
+  logic                                                  res_ready;
+  logic                                                  head_valid;
+  res_item_t                                             res_in;
+  res_item_t                                             head;
+  logic                                                  pop;
+  logic                                                  pop_zone;
+  logic          [$clog2(RES_SLOTS+1)-1:0]               res_count;
+  logic          [         ZONE_IDX_W-1:0]               head_zone;
+  logic                                                  head_enabled;
+  logic                                                  credit_r;
+
+  // zone credits and zones in flight
+  logic          [           CREDIT_W-1:0]               zone_credit_r;
+  logic                                                  credit_take;
+  logic                                                  credit_give;
+  logic          [           FLIGHT_W-1:0]               in_flight_r;
+  logic                                                  flight_done;
+
+  // baseline stage 1
+  logic                                                  load_valid_r;
+  logic          [         ZONE_IDX_W-1:0]               load_zone_r;
+  logic                                                  load_enabled_r;
+  logic                                                  load_below_r;
+  logic signed   [              COD_W-1:0]               load_cod_r;
+  logic          [              ZONES-1:0]               seen_r;
+  logic signed   [              COD_W-1:0]               held;
+  logic signed   [             BASE_W-1:0]               base;
+  logic                                                  load_seen;
+  logic                                                  load_first;
+  logic                                                  load_keep;
+  logic signed   [              COD_W-1:0]               load_x;
+  logic signed   [             DIFF_W-1:0]               load_diff;
+  logic          [             HOLD_W-1:0]               hold_rd_data;
+
+  // baseline stage 2
+  logic                                                  step_valid_r;
+  logic          [         ZONE_IDX_W-1:0]               step_zone_r;
+  logic                                                  step_first_r;
+  logic                                                  step_keep_r;
+  logic signed   [              COD_W-1:0]               step_x_r;
+  logic signed   [             BASE_W-1:0]               step_base_r;
+  logic signed   [             DIFF_W-1:0]               step_diff_r;
+  logic signed   [               BASE_W:0]               base_step;
+  logic signed   [             BASE_W-1:0]               base_next;
+  logic signed   [           SAMPLE_W-1:0]               diff_sat;
+  entry_t                                                entry_in;
+  logic                                                  entry_push;
+  logic                                                  entry_ready;
+  logic                                                  entry_valid;
+  entry_t                                                entry_out;
+  logic                                                  entry_pop;
+  logic          [           CREDIT_W-1:0]               entry_count;
+
+  // filter
+  logic                                                  cache_ready;
+  coef_set_t                                             coef;
+  logic                                                  copy_busy;
+  logic                                                  copy_done;
+  logic                                                  clear_all;
+  logic                                                  filter_valid;
+  logic          [         ZONE_IDX_W-1:0]               filter_zone;
+  logic signed   [            VALUE_W-1:0]               filter_v;
+  logic                                                  filter_seen;
+  logic                                                  filter_busy;
+
+  // output, polarity and weight
+  logic                                                  scale_valid_r;
+  logic          [         ZONE_IDX_W-1:0]               scale_zone_r;
+  logic                                                  scale_seen_r;
+  logic signed   [           SAMPLE_W-1:0]               scale_y_r;
+  logic signed   [   VALUE_W-GUARD_BITS:0]               y_scaled;
+  logic                                                  sign_valid_r;
+  logic          [         ZONE_IDX_W-1:0]               sign_zone_r;
+  logic          [             ZONE_W-1:0]               sign_zone_full;
+  logic                                                  sign_seen_r;
+  logic signed   [           SAMPLE_W-1:0]               sign_s_r;
+  logic signed   [           WEIGHT_W-1:0]               sign_weight_r;
+  logic signed   [           SAMPLE_W-1:0]               s_value;
+  logic                                                  product_valid_r;
+  logic signed   [          PART_HI_W-1:0]               product_hi_r;
+  logic signed   [          PART_LO_W-1:0]               product_lo_r;
+  logic signed   [              SUM_W-1:0]               sum_r;
+  logic signed   [           SAMPLE_W-1:0]               combined;
+  logic signed   [              AMP_W-1:0]               amplitude;
+
+  zone_sample_t                                          zone_in;
+  logic                                                  zone_push;
+  logic                                                  zone_fifo_ready;
+  logic          [           CREDIT_W-1:0]               zone_count;
+
+  frame_sample_t                                         frame_r;
+  logic                                                  frame_valid_r;
+
+  // result buffer, one credit back per item taken
+  assign res_in = '{hdr: i_res.hdr, below: i_res.below, cod: i_res.cod};
+
+  fw_fifo #(
+      .WIDTH($bits(res_item_t)),
+      .DEPTH(RES_SLOTS)
+  ) u_res_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_res_valid),
+      .i_data (res_in),
+      .o_ready(res_ready),
+      .o_valid(head_valid),
+      .o_data (head),
+      .i_ready(pop),
+      .o_count(res_count)
+  );
+
+  assign head_zone = head.hdr.zone[ZONE_IDX_W-1:0];
+  assign head_enabled = zone_enable_r[head_zone];
+  assign pop_zone = (state_r == ST_RUN) && head_valid && (zone_credit_r != '0);
+  assign pop = pop_zone || abort_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= 1'b0;
+    end else begin
+      credit_r <= pop;
+    end
+  end
+
+  assign o_res_credit = credit_r;
+
+  // highest enabled zone of the group being taken
+  always_comb begin
+    last_enabled = '0;
+    for (int z = 0; z < ZONES; z++) begin
+      if (i_frame_cfg.zone_enable[z]) begin
+        last_enabled = z[ZONE_IDX_W-1:0];
+      end
+    end
+  end
+
+  // frame sequence
+  // A frame starts only after the previous one has left the filter and the weight stages. The
+  // zone state reads of a frame therefore never overtake a write back of the frame before.
+  assign take = (state_r == ST_IDLE) && head_valid && (head.hdr.epoch != epoch_r);
+  assign swap = take && i_frame_cfg.coef_swap;
+  assign frame_free = !frame_valid_r || i_frame_ready;
+  assign abort_load = (state_r == ST_ABORT) && frame_free;
+  assign finish_load = (state_r == ST_FINISH) && frame_free;
+  assign frame_done = !load_valid_r && !step_valid_r && (in_flight_r == '0);
+  assign clear_all = abort_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= ST_IDLE;
+      epoch_r       <= 1'b0;
+      taken_r       <= 1'b0;
+      zone_enable_r <= '0;
+      shift_r       <= '0;
+      sections_r    <= '0;
+      polarity_r    <= '0;
+      weight_r      <= '0;
+      last_zone_r   <= '0;
+    end else begin
+      taken_r <= take && !i_frame_cfg.coef_swap;
+
+      if (take) begin
+        epoch_r       <= head.hdr.epoch;
+        zone_enable_r <= i_frame_cfg.zone_enable[ZONES-1:0];
+        shift_r       <= i_frame_cfg.baseline_shift;
+        sections_r    <= i_frame_cfg.sections;
+        polarity_r    <= i_frame_cfg.polarity[ZONES-1:0];
+        weight_r      <= i_frame_cfg.weight[ZONES-1:0];
+        last_zone_r   <= last_enabled;
+      end
+
+      case (state_r)
+        ST_IDLE: begin
+          if (head_valid) begin
+            state_r <= head.hdr.abort ? ST_ABORT : ST_FETCH;
+          end
+        end
+        ST_ABORT: begin
+          if (abort_load) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        ST_FETCH: begin
+          if (cache_ready) begin
+            state_r <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (pop_zone && head.hdr.last) begin
+            state_r <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (frame_done) begin
+            state_r <= ST_FINISH;
+          end
+        end
+        ST_FINISH: begin
+          if (finish_load) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_IDLE) && head_valid) begin
+      frame_num_r <= head.hdr.frame;
+      frame_epoch_r <= head.hdr.epoch;
+      bin_r <= i_rate_bin;
+    end
+  end
+
+  assign o_frame_taken = taken_r || copy_done;
+
+  // low count over the enabled zones
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE) begin
+      low_count_r <= 1'b1;
+    end else if (pop_zone && head_enabled && !head.below) begin
+      low_count_r <= 1'b0;
+    end
+  end
+
+  // zone credits cover the entry queue and the zone output queue
+  assign credit_take = pop_zone && head_enabled;
+  assign credit_give = o_zone_valid && i_zone_ready;
+  assign flight_done = product_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zone_credit_r <= CREDIT_W'(ZONE_SLOTS);
+      in_flight_r   <= '0;
+    end else begin
+      zone_credit_r <= zone_credit_r - CREDIT_W'(credit_take) + CREDIT_W'(credit_give);
+      in_flight_r   <= in_flight_r + FLIGHT_W'(credit_take) - FLIGHT_W'(flight_done);
+    end
+  end
+
+  // baseline stage 0: read the held value and baseline
+  fw_ram_1r1w #(
+      .WIDTH(HOLD_W),
+      .DEPTH(ZONES)
+  ) u_hold (
+      .i_clk    (i_clk),
+      .i_wr_en  (step_valid_r && step_keep_r),
+      .i_wr_addr(step_zone_r),
+      .i_wr_data({step_x_r, base_next}),
+      .i_rd_en  (pop_zone),
+      .i_rd_addr(head_zone),
+      .o_rd_data(hold_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+    end else begin
+      load_valid_r <= pop_zone;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop_zone) begin
+      load_zone_r    <= head_zone;
+      load_enabled_r <= head_enabled;
+      load_below_r   <= head.below;
+      load_cod_r     <= head.cod;
+    end
+  end
+
+  // baseline stage 1: hold, first valid value, difference
+  assign {held, base} = hold_rd_data;
+  assign load_seen = seen_r[load_zone_r];
+  assign load_first = !load_below_r && !load_seen;
+  assign load_keep = load_seen || !load_below_r;
+  assign load_x = load_below_r ? held : load_cod_r;
+  assign load_diff = load_first ? DIFF_W'(0) : DIFF_W'(load_x) - DIFF_W'(base >>> BASE_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else if (clear_all) begin
+      seen_r <= '0;
+    end else if (load_valid_r) begin
+      seen_r[load_zone_r] <= load_enabled_r && load_keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+    end else begin
+      step_valid_r <= load_valid_r && load_enabled_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_zone_r  <= load_zone_r;
+    step_first_r <= load_first;
+    step_keep_r  <= load_keep;
+    step_x_r     <= load_x;
+    step_base_r  <= base;
+    step_diff_r  <= load_diff;
+  end
+
+  // baseline stage 2: move the baseline and queue the zone for the filter
+  assign base_step = ((BASE_W + 1)'(step_diff_r) <<< BASE_FRAC) >>> shift_r;
+  assign base_next = step_first_r ? (BASE_W'(step_x_r) <<< BASE_FRAC)
+      : BASE_W'((BASE_W + 1)'(step_base_r) + base_step);
+  assign diff_sat = sat_diff(step_diff_r);
+
+  assign entry_push = step_valid_r;
+  always_comb begin
+    entry_in.zone = step_zone_r;
+    entry_in.u = '0;
+    entry_in.bypass = !step_keep_r || (sections_r == '0);
+    entry_in.seen = step_keep_r;
+    if (step_keep_r) begin
+      entry_in.u = VALUE_W'(diff_sat) <<< GUARD_BITS;
+    end
+  end
+
+  fw_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ZONE_SLOTS)
+  ) u_entry_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(entry_push),
+      .i_data (entry_in),
+      .o_ready(entry_ready),
+      .o_valid(entry_valid),
+      .o_data (entry_out),
+      .i_ready(entry_pop),
+      .o_count(entry_count)
+  );
+
+  // coefficient banks and cache
+  fw_cond_coef u_coef (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (i_coef_wr_valid),
+      .i_wr_addr    (i_coef_wr_addr),
+      .i_wr_data    (i_coef_wr_data),
+      .i_swap       (swap),
+      .o_copy_busy  (copy_busy),
+      .o_copy_done  (copy_done),
+      .i_bin        (bin_r),
+      .o_cache_ready(cache_ready),
+      .o_coef       (coef)
+  );
+
+  // biquad cascade
+  fw_cond_biquad #(
+      .ZONES(ZONES)
+  ) u_biquad (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (entry_valid),
+      .i_zone       (entry_out.zone),
+      .i_u          (entry_out.u),
+      .i_bypass     (entry_out.bypass),
+      .i_seen       (entry_out.seen),
+      .o_ready      (entry_pop),
+      .i_sections   (sections_r),
+      .i_coef       (coef),
+      .i_clear_all  (clear_all),
+      .i_clear_zone (load_valid_r && load_enabled_r && load_first),
+      .i_clear_index(load_zone_r),
+      .o_valid      (filter_valid),
+      .o_zone       (filter_zone),
+      .o_v          (filter_v),
+      .o_seen       (filter_seen),
+      .o_busy       (filter_busy)
+  );
+
+  // output scaling
+  assign y_scaled = (VALUE_W - GUARD_BITS + 1)'(((VALUE_W + 1)'(filter_v) + (1 << (GUARD_BITS - 1)))
+      >>> GUARD_BITS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r <= 1'b0;
+      sign_valid_r <= 1'b0;
+      product_valid_r <= 1'b0;
+    end else begin
+      scale_valid_r <= filter_valid;
+      sign_valid_r <= scale_valid_r;
+      product_valid_r <= sign_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scale_zone_r <= filter_zone;
+    scale_seen_r <= filter_seen;
+    scale_y_r    <= sat_output(y_scaled);
+  end
+
+  // polarity, the negation saturates
+  always_comb begin
+    s_value = scale_y_r;
+    if (polarity_r[scale_zone_r]) begin
+      s_value = (scale_y_r == SAMPLE_MIN) ? SAMPLE_MAX : -scale_y_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sign_zone_r   <= scale_zone_r;
+    sign_seen_r   <= scale_seen_r;
+    sign_s_r      <= s_value;
+    sign_weight_r <= $signed(weight_r[scale_zone_r]);
+  end
+
+  // weight, the product in two halves of the sample
+  always_ff @(posedge i_clk) begin
+    product_hi_r <= PART_HI_W'($signed(sign_s_r[SAMPLE_W-1:SPLIT_W])) * PART_HI_W'(sign_weight_r);
+    product_lo_r <= PART_LO_W'($signed({1'b0, sign_s_r[SPLIT_W-1:0]})) * PART_LO_W'(sign_weight_r);
+  end
+
+  // zone sum
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE) begin
+      sum_r <= '0;
+    end else if (product_valid_r) begin
+      sum_r <= sum_r + (SUM_W'(product_hi_r) <<< SPLIT_W) + SUM_W'(product_lo_r);
+    end
+  end
+
+  assign combined  = sat_combined(SCALED_W'(sum_r >>> WEIGHT_FRAC));
+  assign amplitude = sat_amplitude((SAMPLE_W - AMP_SHIFT)'(combined >>> AMP_SHIFT));
+
+  // zone samples
+  always_comb begin
+    sign_zone_full = '0;
+    sign_zone_full[ZONE_IDX_W-1:0] = sign_zone_r;
+  end
+
+  assign zone_push = sign_valid_r;
+  assign zone_in = '{
+          hdr: '{
+              frame: frame_num_r,
+              zone: sign_zone_full,
+              last: (sign_zone_r == last_zone_r),
+              epoch: frame_epoch_r,
+              abort: 1'b0
+          },
+          valid_sample: sign_seen_r,
+          y: sign_s_r
+      };
+
+  fw_fifo #(
+      .WIDTH($bits(zone_sample_t)),
+      .DEPTH(ZONE_SLOTS)
+  ) u_zone_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(zone_push),
+      .i_data (zone_in),
+      .o_ready(zone_fifo_ready),
+      .o_valid(o_zone_valid),
+      .o_data (o_zone),
+      .i_ready(i_zone_ready),
+      .o_count(zone_count)
+  );
+
+  // frame sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_valid_r <= 1'b0;
+    end else if (abort_load || finish_load) begin
+      frame_valid_r <= 1'b1;
+    end else if (i_frame_ready) begin
+      frame_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (abort_load) begin
+      frame_r <= '{
+          frame: frame_num_r,
+          epoch: frame_epoch_r,
+          abort: 1'b1,
+          low_count: 1'b0,
+          combined: '0,
+          amplitude: '0
+      };
+    end else if (finish_load) begin
+      frame_r <= '{
+          frame: frame_num_r,
+          epoch: frame_epoch_r,
+          abort: 1'b0,
+          low_count: low_count_r,
+          combined: combined,
+          amplitude: amplitude
+      };
+    end
+  end
+
+  assign o_frame_valid = frame_valid_r;
+  assign o_frame = frame_r;
+
+`ifndef SYNTHESIS
+  logic [$clog2(RES_SLOTS+1)-1:0] credits_out_r;
+
+  // credits held by the divider plus items here and credits on their way back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credits_out_r <= '0;
+    end else begin
+      credits_out_r <= credits_out_r + $bits(credits_out_r)'(i_res_valid) -
+          $bits(credits_out_r)'(o_res_credit);
+    end
+  end
+
+  result_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> res_ready);
+
+  credits_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_out_r == res_count + $bits(
+      res_count
+  )'(o_res_credit));
+
+  pop_only_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid);
+
+  zone_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid |-> (int'(head.hdr.zone) < ZONES));
+
+  abort_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && head.hdr.abort |-> head.hdr.last && !pop_zone);
+
+  epoch_steady_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_zone |-> (head.hdr.epoch == epoch_r) && (head.hdr.frame == frame_num_r));
+
+  zones_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_zone |-> (head.hdr.last == (int'(head.hdr.zone) == ZONES - 1)));
+
+  entry_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_push |-> entry_ready);
+
+  zone_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zone_push |-> zone_fifo_ready);
+
+  credits_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(zone_credit_r) + int'(zone_count) <= ZONE_SLOTS);
+
+  entry_within_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(entry_count) + int'(zone_count) + int'(zone_credit_r) <= ZONE_SLOTS);
+
+  sections_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> (int'(i_frame_cfg.sections) <= MAX_SECTIONS));
+
+  no_take_while_copying :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !copy_busy);
+
+  filter_idle_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_IDLE, ST_ABORT, ST_FETCH}) |-> !filter_busy && !entry_valid);
+
+  frame_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_valid && !i_frame_ready |=> o_frame_valid && $stable(
+      o_frame
+  ));
+
+  zone_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_zone_valid && !i_zone_ready |=> o_zone_valid && $stable(
+      o_zone
+  ));
+
+  taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(taken_r && copy_done));
+`endif
+
+endmodule

@@ -1,0 +1,306 @@
+module fw_cond_biquad
+  import fw_pkg::*;
+  import fw_reg_pkg::*;
+#(
+    parameter int ZONES = 4,
+    localparam int ZONE_IDX_W = $clog2(ZONES),
+    localparam int VALUE_W = 32,
+    localparam int SECTION_W = $clog2(MAX_SECTIONS)
+) (
+    input  logic                                                             i_clk,
+    input  logic                                                             i_rst_n,
+    input  logic                                                             i_valid,
+    input  logic        [  ZONE_IDX_W-1:0]                                   i_zone,
+    input  logic signed [     VALUE_W-1:0]                                   i_u,
+    input  logic                                                             i_bypass,
+    input  logic                                                             i_seen,
+    output logic                                                             o_ready,
+    input  logic        [             2:0]                                   i_sections,
+    input  logic        [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] i_coef,
+    input  logic                                                             i_clear_all,
+    input  logic                                                             i_clear_zone,
+    input  logic        [  ZONE_IDX_W-1:0]                                   i_clear_index,
+    output logic                                                             o_valid,
+    output logic        [  ZONE_IDX_W-1:0]                                   o_zone,
+    output logic signed [     VALUE_W-1:0]                                   o_v,
+    output logic                                                             o_seen,
+    output logic                                                             o_busy
+);
+
+  localparam int TAPS = COEF_PER_SECTION;
+  localparam int HALF_W = VALUE_W / 2;
+  localparam int TAP_COEF_W = COEF_W + 1;
+  localparam int PROD_HI_W = HALF_W + TAP_COEF_W;
+  localparam int PROD_LO_W = HALF_W + 1 + TAP_COEF_W;
+  localparam int SUM_HI_W = PROD_HI_W + 3;
+  localparam int SUM_LO_W = PROD_LO_W + 3;
+  localparam int MAC_W = SUM_HI_W + HALF_W + 1;
+  localparam int ROUND_W = MAC_W - COEF_FRAC;
+  localparam int STATE_W = 4 * VALUE_W;
+  localparam int TAP_U = 0;
+  localparam int TAP_U1 = 1;
+  localparam int TAP_U2 = 2;
+  localparam int TAP_V1 = 3;
+  localparam int TAP_V2 = 4;
+  localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
+
+  localparam int STAGES = 6;
+  localparam int STAGE_A = 0;
+  localparam int STAGE_E = 4;
+  localparam int STAGE_X = 5;
+  localparam logic signed [ROUND_W-1:0] VALUE_MAX = (ROUND_W'(1) <<< (VALUE_W - 1)) - 1;
+  localparam logic signed [ROUND_W-1:0] VALUE_MIN = -(ROUND_W'(1) <<< (VALUE_W - 1));
+
+  typedef logic [COEF_PER_SECTION-1:0][COEF_W-1:0] coef_row_t;
+
+  typedef struct packed {
+    logic [ZONE_IDX_W-1:0] zone;
+    logic [SECTION_W-1:0]  section;
+    logic                  last;
+    logic                  bypass;
+    logic                  seen;
+  } slot_t;
+
+  typedef struct packed {
+    logic signed [VALUE_W-1:0] u1;
+    logic signed [VALUE_W-1:0] u2;
+    logic signed [VALUE_W-1:0] v1;
+    logic signed [VALUE_W-1:0] v2;
+  } state_t;
+
+  // slot control per stage
+  logic                                             issue_valid;
+  slot_t                                            issue;
+  logic signed [     VALUE_W-1:0]                   issue_u;
+  logic        [      STAGES-1:0]                   valid_r;
+  slot_t                                            slot_r        [STAGES];
+  logic        [   SECTION_W-1:0]                   last_section;
+  logic                                             recirculate;
+
+  // section state
+  logic        [MAX_SECTIONS-1:0]                   ram_rd_en;
+  logic        [MAX_SECTIONS-1:0]                   ram_wr_en;
+  state_t      [MAX_SECTIONS-1:0]                   ram_rd_data;
+  state_t                                           ram_wr_data;
+  logic        [       ZONES-1:0][MAX_SECTIONS-1:0] state_valid_r;
+  state_t                                           state_sel;
+  coef_row_t                                        coef_sel;
+
+  // multiply and accumulate
+  logic signed [     VALUE_W-1:0]                   a_u_r;
+  logic signed [     VALUE_W-1:0]                   b_op_r        [  TAPS];
+  logic signed [  TAP_COEF_W-1:0]                   b_coef_r      [  TAPS];
+  logic signed [   PROD_HI_W-1:0]                   prod_hi       [  TAPS];
+  logic signed [   PROD_LO_W-1:0]                   prod_lo       [  TAPS];
+  logic signed [   PROD_HI_W-1:0]                   c_prod_hi_r   [  TAPS];
+  logic signed [   PROD_LO_W-1:0]                   c_prod_lo_r   [  TAPS];
+  logic signed [    SUM_HI_W-1:0]                   sum_hi;
+  logic signed [    SUM_LO_W-1:0]                   sum_lo;
+  logic signed [    SUM_HI_W-1:0]                   d_sum_hi_r;
+  logic signed [    SUM_LO_W-1:0]                   d_sum_lo_r;
+  logic signed [       MAC_W-1:0]                   mac;
+  logic signed [       MAC_W-1:0]                   e_mac_r;
+  logic signed [     ROUND_W-1:0]                   rounded;
+  logic signed [     VALUE_W-1:0]                   v;
+
+  // words carried to the write back
+  logic signed [     VALUE_W-1:0]                   c_u_r;
+  logic signed [     VALUE_W-1:0]                   c_u1_r;
+  logic signed [     VALUE_W-1:0]                   c_v1_r;
+  logic signed [     VALUE_W-1:0]                   d_u_r;
+  logic signed [     VALUE_W-1:0]                   d_u1_r;
+  logic signed [     VALUE_W-1:0]                   d_v1_r;
+  logic signed [     VALUE_W-1:0]                   e_u_r;
+  logic signed [     VALUE_W-1:0]                   e_u1_r;
+  logic signed [     VALUE_W-1:0]                   e_v1_r;
+  logic signed [     VALUE_W-1:0]                   x_v_r;
+  logic signed [     VALUE_W-1:0]                   x_u_r;
+  logic signed [     VALUE_W-1:0]                   x_u1_r;
+  logic signed [     VALUE_W-1:0]                   x_v1_r;
+
+  // issue, a returning zone goes ahead of a new one
+  assign last_section = (i_sections == '0) ? '0 : SECTION_W'(i_sections - 3'd1);
+  assign recirculate = valid_r[STAGE_X] && !slot_r[STAGE_X].last;
+  assign o_ready = !recirculate;
+
+  always_comb begin
+    issue_valid = recirculate || i_valid;
+    if (recirculate) begin
+      issue.zone = slot_r[STAGE_X].zone;
+      issue.section = slot_r[STAGE_X].section + 1'b1;
+      issue.bypass = slot_r[STAGE_X].bypass;
+      issue.seen = slot_r[STAGE_X].seen;
+      issue_u = x_v_r;
+    end else begin
+      issue.zone = i_zone;
+      issue.section = '0;
+      issue.bypass = i_bypass;
+      issue.seen = i_seen;
+      issue_u = i_u;
+    end
+    issue.last = (issue.section == last_section);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], issue_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_r[STAGE_A] <= issue;
+    for (int i = 1; i < STAGES; i++) begin
+      slot_r[i] <= slot_r[i-1];
+    end
+  end
+
+  // state read and write back, one ram per section
+  assign ram_wr_data = '{u1: x_u_r, u2: x_u1_r, v1: x_v_r, v2: x_v1_r};
+
+  for (genvar s = 0; s < MAX_SECTIONS; s++) begin : g_state
+    assign ram_rd_en[s] = issue_valid && !issue.bypass && (issue.section == s[SECTION_W-1:0]);
+    assign ram_wr_en[s] = valid_r[STAGE_X] && !slot_r[STAGE_X].bypass
+        && (slot_r[STAGE_X].section == s[SECTION_W-1:0]);
+
+    fw_ram_1r1w #(
+        .WIDTH(STATE_W),
+        .DEPTH(ZONES)
+    ) u_state (
+        .i_clk    (i_clk),
+        .i_wr_en  (ram_wr_en[s]),
+        .i_wr_addr(slot_r[STAGE_X].zone),
+        .i_wr_data(ram_wr_data),
+        .i_rd_en  (ram_rd_en[s]),
+        .i_rd_addr(issue.zone),
+        .o_rd_data(ram_rd_data[s])
+    );
+  end
+
+  // states not yet written since the zone started read as zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_valid_r <= '0;
+    end else begin
+      for (int z = 0; z < ZONES; z++) begin
+        if (i_clear_all || (i_clear_zone && (i_clear_index == z[ZONE_IDX_W-1:0]))) begin
+          state_valid_r[z] <= '0;
+        end else if ((ram_wr_en != '0) && (slot_r[STAGE_X].zone == z[ZONE_IDX_W-1:0])) begin
+          state_valid_r[z][slot_r[STAGE_X].section] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // stage a: operands and coefficients of the section
+  always_ff @(posedge i_clk) begin
+    a_u_r <= issue_u;
+  end
+
+  assign state_sel = state_valid_r[slot_r[STAGE_A].zone][slot_r[STAGE_A].section]
+      ? ram_rd_data[slot_r[STAGE_A].section] : '0;
+  assign coef_sel = i_coef[slot_r[STAGE_A].section];
+
+  always_ff @(posedge i_clk) begin
+    b_op_r[TAP_U] <= a_u_r;
+    b_op_r[TAP_U1] <= state_sel.u1;
+    b_op_r[TAP_U2] <= state_sel.u2;
+    b_op_r[TAP_V1] <= state_sel.v1;
+    b_op_r[TAP_V2] <= state_sel.v2;
+    b_coef_r[TAP_U] <= TAP_COEF_W'($signed(coef_sel[0]));
+    b_coef_r[TAP_U1] <= TAP_COEF_W'($signed(coef_sel[1]));
+    b_coef_r[TAP_U2] <= TAP_COEF_W'($signed(coef_sel[2]));
+    b_coef_r[TAP_V1] <= -TAP_COEF_W'($signed(coef_sel[3]));
+    b_coef_r[TAP_V2] <= -TAP_COEF_W'($signed(coef_sel[4]));
+  end
+
+  // stage b: each 32 x 19 product as two 16-bit halves
+  for (genvar t = 0; t < TAPS; t++) begin : g_tap
+    assign prod_hi[t] = PROD_HI_W'($signed(b_op_r[t][VALUE_W-1:HALF_W])) * PROD_HI_W'(b_coef_r[t]);
+    assign prod_lo[t] = PROD_LO_W'($signed(
+        {1'b0, b_op_r[t][HALF_W-1:0]}
+    )) * PROD_LO_W'(b_coef_r[t]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_prod_hi_r <= prod_hi;
+    c_prod_lo_r <= prod_lo;
+    c_u_r <= b_op_r[TAP_U];
+    c_u1_r <= b_op_r[TAP_U1];
+    c_v1_r <= b_op_r[TAP_V1];
+  end
+
+  // stage c: sums of the halves
+  always_comb begin
+    sum_hi = '0;
+    sum_lo = '0;
+    for (int t = 0; t < TAPS; t++) begin
+      sum_hi = sum_hi + SUM_HI_W'(c_prod_hi_r[t]);
+      sum_lo = sum_lo + SUM_LO_W'(c_prod_lo_r[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_sum_hi_r <= sum_hi;
+    d_sum_lo_r <= sum_lo;
+    d_u_r <= c_u_r;
+    d_u1_r <= c_u1_r;
+    d_v1_r <= c_v1_r;
+  end
+
+  // stage d: full accumulator with the rounding half
+  assign mac = (MAC_W'(d_sum_hi_r) <<< HALF_W) + MAC_W'(d_sum_lo_r) + ROUND_HALF;
+
+  always_ff @(posedge i_clk) begin
+    e_mac_r <= mac;
+    e_u_r   <= d_u_r;
+    e_u1_r  <= d_u1_r;
+    e_v1_r  <= d_v1_r;
+  end
+
+  // stage e: scale back and saturate, or pass the input through
+  assign rounded = ROUND_W'(e_mac_r >>> COEF_FRAC);
+
+  always_comb begin
+    if (slot_r[STAGE_E].bypass) begin
+      v = e_u_r;
+    end else if (rounded > VALUE_MAX) begin
+      v = VALUE_W'(VALUE_MAX);
+    end else if (rounded < VALUE_MIN) begin
+      v = VALUE_W'(VALUE_MIN);
+    end else begin
+      v = VALUE_W'(rounded);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x_v_r  <= v;
+    x_u_r  <= e_u_r;
+    x_u1_r <= e_u1_r;
+    x_v1_r <= e_v1_r;
+  end
+
+  // zone leaves after its last section
+  assign o_valid = valid_r[STAGE_X] && slot_r[STAGE_X].last;
+  assign o_zone = slot_r[STAGE_X].zone;
+  assign o_v = x_v_r;
+  assign o_seen = slot_r[STAGE_X].seen;
+  assign o_busy = (valid_r != '0);
+
+`ifndef SYNTHESIS
+  sections_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_sections) <= MAX_SECTIONS);
+
+  one_issue_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recirculate |-> !o_ready);
+
+  clear_all_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_all |-> !o_busy);
+
+  state_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(((ram_rd_en & ram_wr_en) != '0) && (issue.zone == slot_r[STAGE_X].zone)));
+`endif
+
+endmodule
