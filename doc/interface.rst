@@ -803,12 +803,24 @@ Access
 
 One write and one read can be in progress at the same time. Each channel handles
 one transaction at a time. A write needs its address and data handshakes, in
-either order or in the same cycle. A read returns the register value in the
-cycle in which its address is accepted. A write takes effect in the cycle in
-which its ``BVALID`` is first asserted. A read accepted in that cycle or later
-returns the new value, and so does a beat accepted on ``s_axis`` in that cycle
-or later. This rule holds for every register, including commits, counter clears
-and W1C writes.
+either order or in the same cycle.
+
+A write takes effect in the cycle in which its ``BVALID`` is first asserted,
+which is three cycles after the later of its two handshakes. A beat accepted on
+``s_axis`` in that cycle or later sees the new value. A read returns the value
+that the register holds two cycles after its address handshake, and ``RVALID``
+rises in the cycle after that. A read accepted in the same cycle as a write to
+the same register therefore returns the old value, and a read accepted one cycle
+or more after the write returns the new value. These rules hold for every
+register, including commits, counter clears and W1C writes.
+
+Counter increments and interrupt status bits reach the register between one and
+four cycles after the beat that causes them is accepted on ``s_axis`` (for the
+per-gate counters, ``CNT_MARKERS`` and ``FRAME_DONE``, after the beat is accepted
+on ``m_axis``). A counter clear or W1C write removes every occurrence caused by a
+beat accepted more than four cycles before its ``BVALID`` cycle and keeps every
+occurrence caused by a beat accepted in or after that cycle. Occurrences from
+beats in between can fall on either side.
 
 Address bits [1:0] are ignored, so every access addresses a whole 32-bit
 register. An address outside the map below is unmapped.
@@ -1423,7 +1435,10 @@ the next scan uses the new values everywhere.
 
 ``COMMIT.FRAME`` reads 1 from the cycle in which the commit takes effect until
 every step has taken the group and the coefficient copy below is done. It then
-clears and ``IRQ_STATUS.COMMIT_DONE`` is set. While it reads 1, shadow and
+clears and ``IRQ_STATUS.COMMIT_DONE`` is set. During a scan the later steps take
+the group when the first frame that uses it has closed and reaches them, so the
+commit can stay pending for up to two frame lengths plus 4,096 cycles of
+processing. While it reads 1, shadow and
 coefficient writes are refused, so the shadow cannot change while it is loaded.
 
 Coefficient table

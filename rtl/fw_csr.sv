@@ -510,7 +510,7 @@ module fw_csr
   assign o_coef_wr_valid = coef_wr_valid_r;
   assign o_coef_wr_addr = coef_wr_addr_r;
   assign o_coef_wr_data = coef_wr_data_r;
-  assign o_irq = irq_r;
+  assign o_irq = i_rst_n & irq_r;
 
 `ifndef SYNTHESIS
   // owners report a commit once, and only while it is pending

@@ -67,9 +67,11 @@ module fw_csr_axil
   logic              wr_ready;
 
   // handshakes
-  assign o_awready = live_r & ~aw_full_r;
-  assign o_wready = live_r & ~w_full_r;
-  assign o_arready = live_r & ~rd_busy_r;
+  // Reset is ANDed in because the flops behind the readies still hold their old state in the
+  // first cycle of a reset.
+  assign o_awready = i_rst_n & live_r & ~aw_full_r;
+  assign o_wready = i_rst_n & live_r & ~w_full_r;
+  assign o_arready = i_rst_n & live_r & ~rd_busy_r;
 
   assign aw_fire = i_awvalid & o_awready;
   assign w_fire = i_wvalid & o_wready;
@@ -172,9 +174,9 @@ module fw_csr_axil
     end
   end
 
-  assign o_bvalid = bvalid_r;
+  assign o_bvalid = i_rst_n & bvalid_r;
   assign o_bresp = bresp_r;
-  assign o_rvalid = rvalid_r;
+  assign o_rvalid = i_rst_n & rvalid_r;
   assign o_rresp = rresp_r;
   assign o_rdata = rdata_r;
 
