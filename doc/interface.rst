@@ -820,7 +820,10 @@ per-gate counters, ``CNT_MARKERS`` and ``FRAME_DONE``, after the beat is accepte
 on ``m_axis``). A counter clear or W1C write removes every occurrence caused by a
 beat accepted more than four cycles before its ``BVALID`` cycle and keeps every
 occurrence caused by a beat accepted in or after that cycle. Occurrences from
-beats in between can fall on either side.
+beats in between can fall on either side. ``CNT_ABORT`` counts within four cycles
+of the ``BVALID`` cycle of the disable. The frame-path counters ``CNT_LOW_ZONE``
+and ``CNT_REJECT`` count while the frame is processed, no later than 4,096
+cycles after its closing tag is accepted.
 
 Address bits [1:0] are ignored, so every access addresses a whole 32-bit
 register. An address outside the map below is unmapped.
@@ -1427,7 +1430,8 @@ before it uses the old values throughout, including its marker.
 A commit that takes effect while no scan is running (disabled, or enabled with
 no time tag yet) is applied at once. Every frame of the next scan uses the new
 values. A commit that is pending when a disable takes effect completes after the
-disable without waiting for a frame.
+disable without waiting for a frame. In both cases ``COMMIT.FRAME`` clears within
+4,096 cycles of the commit or of the disable taking effect.
 
 When ``CTRL.ENABLE`` is cleared after a commit has been captured, the abandoned
 frame still carries the new group to every step, so the commit completes and
@@ -1513,13 +1517,17 @@ stream resource. Where the order is free, it says so.
      - The read returns the value before the write.
    * - AXI4-Lite read and write of different registers
      - Order free. The two channels are independent.
-   * - Read of a counter in the cycle it increments
-     - The read returns the value before that increment.
+   * - Read of a counter while beats that increment it are in flight
+     - The read reflects every beat accepted more than four cycles before the
+       cycle in which it samples the register, and none accepted after that
+       cycle. Beats in between can fall on either side.
    * - Counter cleared in the cycle it increments
      - The increment is kept, so the counter reads the increment after the
-       clear. No occurrence is lost.
+       clear. No occurrence is lost. Seen from the ports, beats within four
+       cycles before the clear's ``BVALID`` cycle can fall on either side.
    * - W1C write of an ``IRQ_STATUS`` bit in the cycle hardware sets it
-     - The bit stays set.
+     - The bit stays set. Seen from the ports, beats within four cycles before
+       the W1C's ``BVALID`` cycle can fall on either side.
    * - Shadow register write while its group's commit is pending
      - SLVERR, no change. Shadows of the other group are accepted.
    * - Coefficient window write while the frame commit is pending

@@ -1,0 +1,1 @@
+"""Top-level testbench: Bench (drivers, sampler, scoreboard), pyuvm FwTest, stimulus words."""

@@ -1,0 +1,761 @@
+"""Transaction-level model of the block: register file and stream path.
+
+The model is fed in cycle order. At each clock edge the testbench first applies the writes whose
+BVALID was first seen at that edge, then evaluates the reads whose address was accepted
+READ_VIEW_DELAY edges earlier, then the beat accepted on s_axis. Closed frames are handed to the
+frame path, whose results become the expected gate markers. Values that depend on where markers
+land in the output stream (inline gate, per-gate counts, marker count) are taken from the checked
+output stream through the observe_* methods.
+
+Counters and interrupt status bits that are driven by beats are kept as tallies of stamped
+occurrences, so a read gives the range of values that the register may hold in its cycle.
+"""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+from model import config
+from model.config import (ADDRESS_MASK, COEF_BASE, COMMIT_PROCESSING, COEF_END, COEF_WORDS,
+                          RATE_BINS, REACH_MAX, REACH_MIN, RING_BASE, RING_END, VARIANTS,
+                          XTAL_BASE, XTAL_END, build_register_map, decode_frame_config,
+                          register_address)
+from model.frame_path import FramePath, marker_word
+
+OKAY = 0
+SLVERR = 2
+
+TYPE_EVENT = 0
+TYPE_TIME_TAG = 1
+TYPE_MARKER = 2
+TYPE_RESERVED = 3
+
+GATE_SHIFT = 9
+GATE_MASK = 0xF << GATE_SHIFT
+
+# word classes
+EVENT = "event"
+RANGE = "range"
+TIME_TAG = "time_tag"
+MARKER = "marker"
+RESERVED = "reserved"
+KEEP = "keep"
+EMPTY = "empty"
+
+# pending states of a commit group: FLIGHT may have completed, CAPTURED has not
+IDLE = 0
+WAITING = 1
+FLIGHT = 2
+CAPTURED = 3
+
+
+def word_type(word):
+    return (word >> 62) & 3
+
+
+def event_indices(word):
+    return ((word >> 52) & 0x3FF, (word >> 42) & 0x3FF, (word >> 32) & 0x3FF,
+            (word >> 22) & 0x3FF)
+
+
+@dataclass
+class ExpectedWord:
+    """One input word as it must leave: exact, or exact apart from the gate field."""
+
+    value: int
+    kind: str
+    taggable: bool = False
+    enabled: bool = False
+    scan: int = 0
+
+
+@dataclass
+class ExpectedBeat:
+    """An input beat as it must leave. lanes holds an ExpectedWord or None per lane."""
+
+    lanes: list
+    tlast: int
+    index: int
+    cycle: int
+
+
+@dataclass
+class ExpectedMarker:
+    word: int
+    closed: int
+    close_beat: int
+    close_cycle: int
+    scan: int
+    result: dict = field(default_factory=dict)
+
+
+# counters kept as tallies, and the interrupt bits set by beats
+TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "FRAMES", "MARKERS", "ABORT")
+TALLY_IRQS = (config.IRQ_FRAME_DONE, config.IRQ_MALFORMED, config.IRQ_TAG_GAP)
+
+# a disable counts CNT_ABORT as part of the write, in its BVALID cycle
+EFFECT_REACH = (0, 0)
+BEAT_REACH = (REACH_MIN, REACH_MAX)
+
+
+class Tally:
+    """Occurrences behind one counter or interrupt status bit.
+
+    Each occurrence is stamped with the cycle of its cause and reaches the register between
+    reach[0] and reach[1] cycles later. A clear in cycle B removes an occurrence that reached the
+    register before B for certain, keeps one stamped in or after B, and may do either with the
+    rest (for beats, those stamped in the REACH_MAX cycles before B). bounds(view) gives the
+    lowest and highest count the register may hold in cycle view, narrowed by the last read:
+    a count never falls between clears, and it grows only by occurrences that may have reached
+    the register after that read.
+    """
+
+    def __init__(self):
+        self.settled = 0
+        self.recent = deque()
+        self.either = []
+        self.cleared = None
+        self.seen = None
+
+    def add(self, cycle, amount=1, reach=BEAT_REACH):
+        self.recent.append((cycle, amount, reach[0], reach[1]))
+        if len(self.recent) > 64:
+            self._settle(cycle)
+
+    def _settle(self, now):
+        # in every later read and out of every later clear
+        while self.recent:
+            cycle, amount, _, latest = self.recent[0]
+            if cycle + latest >= now - 2:
+                break
+            self.recent.popleft()
+            self.settled += amount
+            seen = self.seen
+            if seen is not None and seen[2] is not None and cycle + latest > seen[0]:
+                seen[2] += amount
+
+    def clear(self, cycle):
+        kept = deque()
+        either = []
+        for entry in list(self.either) + list(self.recent):
+            stamp, _, earliest, latest = entry
+            if stamp + latest < cycle:
+                continue
+            if stamp >= cycle:
+                kept.append(entry)
+            else:
+                either.append(entry)
+        self.recent = kept
+        self.either = either
+        self.settled = 0
+        self.cleared = cycle
+        self.seen = None
+
+    def bounds(self, view):
+        self._settle(view)
+        low = high = self.settled
+        for stamp, amount, earliest, latest in self.recent:
+            if stamp + latest <= view:
+                low += amount
+            if stamp + earliest <= view:
+                high += amount
+        for stamp, amount, earliest, _ in self.either:
+            if stamp + earliest <= view:
+                high += amount
+        if self.seen is not None and self.seen[0] <= view:
+            seen_view, value, extra = self.seen
+            low = max(low, value)
+            if extra is not None:
+                later = sum(amount for stamp, amount, earliest, latest
+                            in list(self.recent) + self.either
+                            if stamp + latest > seen_view and stamp + earliest <= view)
+                high = min(high, value + extra + later)
+        return low, high
+
+    def observe(self, view, value, flag=False):
+        """A read of cycle view returned value (for a status bit, flag set: value is the bit)."""
+        if flag:
+            self.seen = [view, 1, None] if value else [view, 0, 0]
+        else:
+            self.seen = [view, value, 0]
+
+
+@dataclass
+class Expect:
+    """Expected read: value under care mask, or a range of counts, and the response."""
+
+    address: int
+    value: int = 0
+    care: int = 0xFFFF_FFFF
+    resp: int = OKAY
+    on_read: object = None
+    reason: str = ""
+    low: int = None
+    high: int = None
+
+    def matches(self, data, resp):
+        if resp != self.resp:
+            return False
+        if self.low is not None:
+            return (data - self.low) & 0xFFFF_FFFF <= self.high - self.low
+        return (data ^ self.value) & self.care == 0
+
+    @property
+    def exact(self):
+        if self.low is not None:
+            return self.low == self.high
+        return self.care == 0xFFFF_FFFF
+
+    def describe(self):
+        if self.low is not None:
+            return f"{self.low} to {self.high}"
+        return f"{self.value:#010x} (care {self.care:#010x})"
+
+
+class FwModel:
+    """Reference model of one variant.
+
+    frame_path_factory(variant) builds the frame-path model; its close_frame(frame, events, cfg)
+    gives the marker fields of each closed frame, abort(cfg) restarts it at a scan start or an
+    abandoned frame, and its low_zone and rejected_frames attributes feed the counters.
+    """
+
+    def __init__(self, variant, frame_path_factory=FramePath):
+        self.variant = VARIANTS[variant] if isinstance(variant, int) else variant
+        self.lanes = self.variant.lanes
+        self.frame_path_factory = frame_path_factory
+        self.regmap = build_register_map(self.variant)
+        self.frame_addresses = [a for a, r in self.regmap.items() if r.access == config.FRAME_GROUP]
+        self.model_addresses = [a for a, r in self.regmap.items() if r.access == config.MODEL_GROUP]
+        self.reset()
+
+    # reset
+
+    def reset(self):
+        self.enable_hooks = getattr(self, "enable_hooks", [])
+        self.regs = {a: r.reset for a, r in self.regmap.items()}
+        self.active = {a: self.regmap[a].reset for a in self.frame_addresses}
+        self.coef_shadow = [[0] * COEF_WORDS for _ in range(RATE_BINS)]
+        self.coef_active = [[0] * COEF_WORDS for _ in range(RATE_BINS)]
+        self.coef_written = False
+        self.ring_table = [0] * self.variant.rings
+        self.xtal_table = [0] * self.variant.xtals
+        self.pending = {config.COMMIT_FRAME: IDLE, config.COMMIT_MODEL: IDLE}
+        self.frame_commit_deadline = None
+        self.commit_log = []
+        self.counters = {name: 0 for name in config.COUNTERS if name not in TALLY_COUNTERS}
+        self.tallies = {name: Tally() for name in TALLY_COUNTERS}
+        self.gate_events = [Tally() for _ in range(16)]
+        self.gate_dwell = [Tally() for _ in range(16)]
+        self.irq_tallies = {bit: Tally() for bit in TALLY_IRQS}
+        self.irq_status = 0
+        self.irq_unknown = 0
+        self.commit_done_cleared = False
+        self.enabled = False
+        self.scanning = False
+        self.scan = 0
+        self.frame = 0
+        self.tags_in_frame = 0
+        self.frame_cfg = None
+        self.frame_events = []
+        self.previous_tag = None
+        self.time_hi = 0
+        self.time_lo = 0
+        self.inline_gate = 0
+        self.frame_path = self.frame_path_factory(self.variant)
+        self.low_zone_base = 0
+        self.reject_base = 0
+        self.beats = deque()
+        self.markers = deque()
+        self.beat_index = 0
+        self.quiescent = True
+        self.closed_frames = []
+        self.last_kinds = []
+        self.last_beat_cycle = None
+        self.now = 0
+        self.model_clear_cycle = None
+
+    # helpers
+
+    def reg(self, name):
+        return self.regs[register_address(name)]
+
+    def _count(self, name, amount=1, reach=BEAT_REACH):
+        if name in self.tallies:
+            self.tallies[name].add(self.now, amount, reach)
+        else:
+            self.counters[name] = (self.counters[name] + amount) & 0xFFFF_FFFF
+
+    def _irq(self, bit):
+        if bit in self.irq_tallies:
+            self.irq_tallies[bit].add(self.now)
+        else:
+            self.irq_status |= 1 << bit
+
+    def counter_bounds(self, name, view=None):
+        """Lowest and highest value a tally counter (CNT_ name or GATE_ name) may read."""
+        return self._tally(name).bounds(self.now if view is None else view)
+
+    def _tally(self, name):
+        if name.startswith("GATE_EVENTS"):
+            return self.gate_events[int(name[11:])]
+        if name.startswith("GATE_DWELL"):
+            return self.gate_dwell[int(name[10:])]
+        return self.tallies.get(name[4:])
+
+    def frame_config(self):
+        return decode_frame_config(self.active, self.coef_active, self.ring_table,
+                                   zones=self.variant.zones)
+
+    def _apply_frame_group(self, captured=False):
+        self.active = {a: self.regs[a] for a in self.frame_addresses}
+        if self.coef_written:
+            self.coef_active = [list(row) for row in self.coef_shadow]
+            self.coef_written = False
+        self.pending[config.COMMIT_FRAME] = CAPTURED if captured else FLIGHT
+        self.frame_commit_deadline = None
+
+    def _low_zone(self):
+        return (self.low_zone_base + self.frame_path.low_zone) & 0xFFFF_FFFF
+
+    # register writes
+
+    def write_responses(self, address, data, strb=0xF):
+        """Set of responses the block may give to this write in its present state."""
+        reason = self.slverr_reason(address, data, strb)
+        if reason is None:
+            return {OKAY}
+        if reason == "maybe pending":
+            return {OKAY, SLVERR}
+        return {SLVERR}
+
+    def slverr_reason(self, address, data, strb=0xF):
+        """Why a write is refused, None if it is accepted, "maybe pending" if undecided."""
+        variant = self.variant
+        address &= ADDRESS_MASK
+        if strb != 0xF:
+            return "wstrb"
+        if COEF_BASE <= address < COEF_END:
+            return self._pending_reason(config.COMMIT_FRAME)
+        if RING_BASE <= address < RING_END:
+            if (address - RING_BASE) // 4 >= variant.rings:
+                return "unmapped"
+            return "enabled" if self.enabled else None
+        if XTAL_BASE <= address < XTAL_END:
+            if variant.number == config.VARIANT_CLINICAL:
+                return "unmapped"
+            return "enabled" if self.enabled else None
+        reg = self.regmap.get(address)
+        if reg is None:
+            return "unmapped"
+        if reg.access == config.RO:
+            return "read only"
+        value = data & reg.writable(variant)
+        if reg.name in ("RING_COUNT", "XTAL_COUNT") and self.enabled:
+            return "enabled"
+        if reg.access == config.COMMIT:
+            reasons = [self._pending_reason(bit) for bit in (0, 1) if (data >> bit) & 1]
+            if "pending" in reasons:
+                return "pending"
+            if "maybe pending" in reasons:
+                return "maybe pending"
+            return None
+        if reg.access == config.FRAME_GROUP:
+            pending = self._pending_reason(config.COMMIT_FRAME)
+            if pending == "pending":
+                return pending
+        elif reg.access == config.MODEL_GROUP:
+            pending = self._pending_reason(config.COMMIT_MODEL)
+            if pending == "pending":
+                return pending
+        else:
+            pending = None
+        if reg.check is not None and not reg.check(value):
+            return "illegal value"
+        return pending
+
+    def _pending_reason(self, bit):
+        state = self.pending[bit]
+        if state in (WAITING, CAPTURED):
+            return "pending"
+        if state == FLIGHT:
+            return "maybe pending"
+        return None
+
+    def write(self, address, data, strb=0xF, seen=None):
+        """Apply a write at its BVALID cycle. seen is the response given by the block.
+
+        Returns the set of allowed responses. Where the model cannot tell whether a commit has
+        completed, the response seen decides it.
+        """
+        self.tick()
+        address &= ADDRESS_MASK
+        allowed = self.write_responses(address, data, strb)
+        resp = seen if seen in allowed else min(allowed, key=lambda r: r != OKAY)
+        if len(allowed) > 1:
+            self._resolve_by_write(address, data, resp)
+        if resp == OKAY:
+            self._do_write(address, data & 0xFFFF_FFFF)
+        return allowed
+
+    def _resolve_by_write(self, address, data, resp):
+        reg = self.regmap.get(address)
+        if COEF_BASE <= address < COEF_END or (reg and reg.access == config.FRAME_GROUP):
+            bits = [config.COMMIT_FRAME]
+        elif reg and reg.access == config.MODEL_GROUP:
+            bits = [config.COMMIT_MODEL]
+        else:
+            bits = [b for b in (0, 1) if (data >> b) & 1 and self.pending[b] == FLIGHT]
+        if resp == OKAY:
+            for bit in bits:
+                self._commit_done(bit)
+
+    def _commit_done(self, bit):
+        if self.pending[bit] == FLIGHT:
+            self.pending[bit] = IDLE
+            self._irq(config.IRQ_COMMIT_DONE)
+            if bit == config.COMMIT_FRAME:
+                self.frame_commit_deadline = None
+
+    def _do_write(self, address, data):
+        if COEF_BASE <= address < COEF_END:
+            index = (address - COEF_BASE) // 4
+            self.coef_shadow[index // COEF_WORDS][index % COEF_WORDS] = data & 0x3FFFF
+            self.coef_written = True
+            return
+        if RING_BASE <= address < RING_END:
+            self.ring_table[(address - RING_BASE) // 4] = data & 0xFFFF
+            return
+        if XTAL_BASE <= address < XTAL_END:
+            self.xtal_table[(address - XTAL_BASE) // 4] = data
+            return
+        reg = self.regmap[address]
+        value = data & reg.writable(self.variant)
+        if reg.access == config.CNT:
+            self._clear_counter(reg.name)
+        elif reg.access == config.W1C:
+            for bit, tally in self.irq_tallies.items():
+                if (value >> bit) & 1:
+                    tally.clear(self.now)
+            self.irq_status &= ~value
+            if (value >> config.IRQ_COMMIT_DONE) & 1:
+                if any(s == FLIGHT for s in self.pending.values()):
+                    self.irq_unknown |= 1 << config.IRQ_COMMIT_DONE
+                else:
+                    self.irq_unknown &= ~(1 << config.IRQ_COMMIT_DONE)
+        elif reg.access == config.COMMIT:
+            self._commit(value)
+        elif reg.name == "CTRL":
+            old = self.regs[address]
+            self.regs[address] = value
+            self._set_enable(bool(value & 1), bool(old & 1))
+        else:
+            self.regs[address] = value
+
+    def _clear_counter(self, name):
+        tally = self._tally(name)
+        if tally is not None:
+            tally.clear(self.now)
+            return
+        key = name[4:]
+        if key == "LOW_ZONE":
+            self.low_zone_base = -self.frame_path.low_zone
+        elif key == "REJECT":
+            self.reject_base = -self.frame_path.rejected_frames
+        else:
+            self.counters[key] = 0
+
+    def _commit(self, value):
+        if value & (1 << config.COMMIT_FRAME):
+            if self.scanning:
+                self.pending[config.COMMIT_FRAME] = WAITING
+                self.commit_log.append(dict(effect=self.now, captured=None, closed=None))
+            else:
+                self._apply_frame_group()
+        if value & (1 << config.COMMIT_MODEL):
+            self.pending[config.COMMIT_MODEL] = WAITING
+            self.model_clear_cycle = self.now + 1
+
+    def tick(self):
+        """Advance timed state to self.now: the model commit clears one cycle after it takes
+        effect, and a captured frame commit at the latest COMMIT_PROCESSING cycles after the
+        first frame that uses it has closed."""
+        if self.model_clear_cycle is not None and self.now >= self.model_clear_cycle:
+            self.model_clear_cycle = None
+            self.pending[config.COMMIT_MODEL] = FLIGHT
+            self._commit_done(config.COMMIT_MODEL)
+        deadline = self.frame_commit_deadline
+        if deadline is not None and self.now > deadline:
+            self.frame_commit_deadline = None
+            self._commit_done(config.COMMIT_FRAME)
+
+    def _set_enable(self, enable, was):
+        if enable and not was:
+            self.enabled = True
+            self.scanning = False
+            self.scan += 1
+            self.inline_gate = 0
+            for hook in self.enable_hooks:
+                hook()
+        elif was and not enable:
+            self.enabled = False
+            if self.scanning:
+                self._count("ABORT", reach=EFFECT_REACH)
+                self.frame_path.abort(self.frame_cfg)
+                self.frame_events = []
+            self.scanning = False
+            if self.pending[config.COMMIT_FRAME] == WAITING:
+                self._apply_frame_group()
+            elif self.pending[config.COMMIT_FRAME] == CAPTURED:
+                self.pending[config.COMMIT_FRAME] = FLIGHT
+
+    # register reads
+
+    def read(self, address):
+        """Expected read of an address whose value is taken in this cycle (self.now)."""
+        self.tick()
+        expect = Expect(address)
+        address &= ADDRESS_MASK
+        if COEF_BASE <= address < XTAL_END:
+            expect.resp = SLVERR
+            expect.value = 0
+            expect.reason = "write only"
+            return expect
+        reg = self.regmap.get(address)
+        if reg is None:
+            expect.resp = SLVERR
+            expect.value = 0
+            expect.reason = "unmapped"
+            return expect
+        name = reg.name
+        stream_state = not self.quiescent
+        if name == "COMMIT":
+            expect.value, expect.care = self._pending_bits()
+            expect.on_read = self._resolve_pending_read(0)
+        elif name == "STATUS":
+            bits, care = self._pending_bits()
+            expect.value = int(self.enabled) | (int(self.scanning) << 1) | (bits << 2)
+            expect.care = 0xFFFF_FFF3 | (care << 2)
+            expect.on_read = self._resolve_pending_read(2)
+        elif name == "IRQ_STATUS":
+            self._expect_irq_status(expect)
+        elif name in ("TIME_LO", "TIME_HI", "FRAME", "INLINE_GATE") and stream_state:
+            expect.care = 0
+        elif reg.access == config.CNT and self._tally(name) is not None:
+            tally = self._tally(name)
+            expect.low, expect.high = tally.bounds(self.now)
+            expect.value = expect.low & 0xFFFF_FFFF
+            expect.on_read = lambda data, view=self.now: tally.observe(view, data)
+        elif reg.access == config.CNT:
+            if stream_state or name == "CNT_STALL":
+                expect.care = 0
+            expect.value = self._counter_value(name)
+        else:
+            expect.value = self._plain_value(reg)
+        expect.value &= 0xFFFF_FFFF
+        return expect
+
+    def _plain_value(self, reg):
+        name = reg.name
+        if name == "TIME_LO":
+            return self.time_lo
+        if name == "TIME_HI":
+            return self.time_hi
+        if name == "FRAME":
+            return self.frame & 0xFFFF
+        if name == "INLINE_GATE":
+            return self.inline_gate
+        return self.regs[reg.address]
+
+    def _counter_value(self, name):
+        if name == "CNT_LOW_ZONE":
+            return self._low_zone()
+        if name == "CNT_REJECT":
+            return (self.reject_base + self.frame_path.rejected_frames) & 0xFFFF_FFFF
+        return self.counters[name[4:]]
+
+    def _expect_irq_status(self, expect):
+        # STALL follows CNT_STALL, whose cycles the model does not know
+        value = self.irq_status
+        unknown = self.irq_unknown | (1 << config.IRQ_STALL)
+        if any(state == FLIGHT for state in self.pending.values()):
+            unknown |= 1 << config.IRQ_COMMIT_DONE
+        view = self.now
+        for bit, tally in self.irq_tallies.items():
+            low, high = tally.bounds(view)
+            if low:
+                value |= 1 << bit
+            elif high:
+                unknown |= 1 << bit
+        expect.value = value
+        expect.care = ~unknown & 0xFFFF_FFFF
+
+        def observe(data):
+            for bit, tally in self.irq_tallies.items():
+                tally.observe(view, (data >> bit) & 1, flag=True)
+        expect.on_read = observe
+
+    def _pending_bits(self):
+        value = care = 0
+        for bit, state in self.pending.items():
+            if state in (WAITING, CAPTURED):
+                value |= 1 << bit
+            if state != FLIGHT:
+                care |= 1 << bit
+        return value, care | 0xFFFF_FFFC
+
+    def _resolve_pending_read(self, shift):
+        def resolve(data):
+            for bit, state in self.pending.items():
+                if state == FLIGHT and not (data >> (shift + bit)) & 1:
+                    self._commit_done(bit)
+        return resolve
+
+    # stream
+
+    def accept_beat(self, cycle, data, keep, tlast):
+        """Process a beat accepted on s_axis at this cycle."""
+        self.tick()
+        self.quiescent = False
+        self.last_beat_cycle = cycle
+        lanes = []
+        any_word = False
+        closes = []
+        self.last_kinds = kinds = []
+        for lane in range(self.lanes):
+            lane_keep = (keep >> (8 * lane)) & 0xFF
+            word = (data >> (64 * lane)) & ((1 << 64) - 1)
+            if lane_keep == 0:
+                lanes.append(None)
+                kinds.append(EMPTY)
+                continue
+            if lane_keep != 0xFF:
+                self._count("KEEP")
+                self._irq(config.IRQ_MALFORMED)
+                lanes.append(None)
+                kinds.append(KEEP)
+                continue
+            any_word = True
+            expected = self._word(word)
+            lanes.append(expected)
+            kinds.append(expected.kind)
+            if expected.kind == TIME_TAG:
+                if self._time_tag(word & 0xFFFF_FFFF):
+                    closes.append(self.closed_frames[-1])
+        index = self.beat_index
+        self.beat_index += 1
+        for closed in closes:
+            self._marker(closed, index, cycle)
+        if any_word or tlast:
+            self.beats.append(ExpectedBeat(lanes, tlast, index, cycle))
+        return closes
+
+    def would_close(self, data, keep):
+        """True if a beat presented now would close a frame (no state changes)."""
+        if not self.enabled:
+            return False
+        scanning = self.scanning
+        count = self.tags_in_frame
+        length = self.frame_cfg.frame_len if self.frame_cfg else 1
+        for lane in range(self.lanes):
+            word = (data >> (64 * lane)) & ((1 << 64) - 1)
+            if (keep >> (8 * lane)) & 0xFF != 0xFF or word_type(word) != TYPE_TIME_TAG:
+                continue
+            if not scanning:
+                scanning = True
+                count = 0
+                length = decode_frame_config(
+                    self.regs if self.pending[config.COMMIT_FRAME] == WAITING else self.active,
+                    self.coef_active, self.ring_table, zones=self.variant.zones).frame_len
+                continue
+            count += 1
+            if count >= length:
+                return True
+        return False
+
+    def _word(self, word):
+        kind = word_type(word)
+        if kind == TYPE_EVENT:
+            ring_a, xtal_a, ring_b, xtal_b = event_indices(word)
+            rings = self.reg("RING_COUNT")
+            xtals = self.reg("XTAL_COUNT")
+            if ring_a >= rings or ring_b >= rings or xtal_a >= xtals or xtal_b >= xtals:
+                self._count("RANGE")
+                self._irq(config.IRQ_MALFORMED)
+                return ExpectedWord(word, RANGE)
+            if self.scanning:
+                self.frame_events.append(word)
+            return ExpectedWord(word, EVENT, taggable=self.enabled, enabled=self.enabled,
+                                scan=self.scan)
+        if kind == TYPE_TIME_TAG:
+            return ExpectedWord(word, TIME_TAG, enabled=self.enabled, scan=self.scan)
+        if kind == TYPE_MARKER:
+            return ExpectedWord(word, MARKER)
+        self._count("TYPE")
+        self._irq(config.IRQ_MALFORMED)
+        return ExpectedWord(word, RESERVED)
+
+    def _time_tag(self, tag):
+        """Track time and frames for one tag. Returns True if the tag closes a frame."""
+        if self.previous_tag is not None:
+            if tag != (self.previous_tag + 1) & 0xFFFF_FFFF:
+                self._count("GAP")
+                self._irq(config.IRQ_TAG_GAP)
+            if tag < self.previous_tag:
+                self.time_hi = (self.time_hi + 1) & 0xFFFF
+        self.previous_tag = tag
+        self.time_lo = tag
+        if not self.enabled:
+            return False
+        if not self.scanning:
+            self.scanning = True
+            self.frame_path.abort(None)
+            self.frame = 0
+            self._frame_start()
+            return False
+        self.tags_in_frame += 1
+        if self.tags_in_frame < self.frame_cfg.frame_len:
+            return False
+        self._close_frame()
+        self.frame = (self.frame + 1) & 0xFFFF
+        self._frame_start()
+        return True
+
+    def _frame_start(self):
+        if self.pending[config.COMMIT_FRAME] == WAITING:
+            self._apply_frame_group(captured=True)
+            self.commit_log[-1]["captured"] = self.now
+        self.frame_cfg = self.frame_config()
+        self.tags_in_frame = 0
+        self.frame_events = []
+
+    def _close_frame(self):
+        if self.pending[config.COMMIT_FRAME] == CAPTURED:
+            self.pending[config.COMMIT_FRAME] = FLIGHT
+            self.frame_commit_deadline = self.now + COMMIT_PROCESSING
+            self.commit_log[-1]["closed"] = self.now
+        result = self.frame_path.close_frame(self.frame, self.frame_events, self.frame_cfg)
+        self._count("FRAMES")
+        self.closed_frames.append(dict(result, closed=self.frame, events=len(self.frame_events),
+                                       scan=self.scan))
+
+    def _marker(self, closed, index, cycle):
+        word = marker_word(closed)
+        self.markers.append(ExpectedMarker(word, closed["closed"], index, cycle, closed["scan"],
+                                           closed))
+
+    # observations of the checked output stream
+
+    def observe_marker(self, marker):
+        self._count("MARKERS")
+        self._irq(config.IRQ_FRAME_DONE)
+        self.inline_gate = marker.result["inline_gate"]
+
+    def observe_event(self, gate):
+        self.gate_events[gate].add(self.now)
+
+    def observe_time_tag(self, gate):
+        self.gate_dwell[gate].add(self.now)
+
+    def set_quiescent(self):
+        """Called once the output has drained, so stream-derived registers are exact."""
+        self.quiescent = True

@@ -1,0 +1,12 @@
+SUITES = []
+
+for kind in ("stream", "regs", "frame"):
+    for variant, label in ((0, "clinical"), (1, "total_body")):
+        SUITES.append(dict(
+            name=f"top_{kind}_{label}",
+            toplevel="fw_ddg_tb",
+            filelists=["rtl/fw_ddg.f"],
+            sources=["dv/tb/fw_ddg_tb.sv"],
+            parameters={"VARIANT": variant},
+            test_module=f"test_{kind}",
+        ))

@@ -1,0 +1,439 @@
+import random
+
+import cocotb
+import pyuvm
+
+from env.configs import linear_ring_table, prepare, random_frame_group
+from env.uvm import FwTest
+from env.words import (Beat, StreamGenerator, StreamMix, beats_of_words, event_word,
+                       marker_word, reserved_word, time_tag_word)
+from model import config
+from model.fw_model import OKAY
+
+
+def generator(bench, rng, **kwargs):
+    return StreamGenerator(bench.variant.lanes, rng, rings=bench.variant.rings, **kwargs)
+
+
+def lane_beat(bench, *words, tlast=0):
+    words = list(words) + [None] * (bench.variant.lanes - len(words))
+    return Beat(words, tlast=tlast)
+
+
+LIVE_REGISTERS = ["CNT_KEEP", "CNT_TYPE", "CNT_RANGE", "CNT_GAP", "CNT_FRAMES", "CNT_MARKERS",
+                  "GATE_EVENTS0", "GATE_EVENTS1", "GATE_DWELL0", "GATE_DWELL1", "IRQ_STATUS"]
+
+
+async def read_while_sending(bench, names):
+    """Reads while s_axis is busy. The sampler checks each against the model's window for
+    increments still on their way to the register. Returns the number of reads."""
+    reads = 0
+    while not bench.source.idle():
+        for name in names:
+            await bench.read(name)
+            reads += 1
+    return reads
+
+
+async def check_registers(bench):
+    """Every register read once after the stream has drained, all compared with the model."""
+    await bench.read_all()
+    for name in ("CNT_FRAMES", "CNT_MARKERS", "CNT_KEEP", "CNT_TYPE", "CNT_RANGE", "CNT_GAP",
+                 "CNT_LOW_ZONE", "CNT_REJECT", "CNT_ABORT", "TIME_LO", "TIME_HI",
+                 "INLINE_GATE"):
+        await bench.read_exact(name)
+
+
+@pyuvm.test()
+class test_passthrough_random(FwTest):
+    seed = 11
+    gaps = 0.3
+    backpressure = 0.3
+    max_cycles = 150_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=rng.randrange(3, 7))
+        await bench.write("RING_COUNT", variant.rings - 8, expect=OKAY)
+        await bench.write("XTAL_COUNT", 1000, expect=OKAY)
+        await prepare(bench, regs, table)
+        mix = StreamMix(event=1.0, delayed=0.3, range_error=0.05, reserved=0.03, marker=0.03,
+                        partial_keep=0.03, empty_lane=0.05, empty_beat=0.01, tlast=0.05,
+                        tag_every=8, tag_gap=0.02)
+        stream = generator(bench, rng, first_tag=rng.getrandbits(32))
+
+        # words before enable pass untouched
+        bench.send(stream.beats(40, mix))
+        await bench.wait_sent()
+        await bench.enable()
+        live_reads = 0
+        for round_index in range(3):
+            bench.send(stream.beats(700, mix))
+            reader = cocotb.start_soon(read_while_sending(bench, LIVE_REGISTERS))
+            await bench.wait_sent()
+            live_reads += await reader
+            changes = random_frame_group(rng, variant, table, frame_len=rng.randrange(2, 9))
+            await bench.wait_commit(1 << config.COMMIT_FRAME)
+            await bench.write_many(changes)
+            await bench.commit_frame(wait=False)
+        bench.send(stream.beats(700, mix))
+        await bench.drain()
+        await check_registers(bench)
+        bench.check(live_reads >= 100, f"only {live_reads} register reads during traffic")
+
+        markers = len(bench.scoreboard.markers_out)
+        bench.check(markers >= 50, f"only {markers} markers in the random stream")
+        gates = {m.result["inline_gate"] for m, _ in bench.scoreboard.markers_out}
+        bench.check(len(gates) > 1, f"the inline gate never changed ({gates})")
+
+
+@pyuvm.test()
+class test_ready_rule(FwTest):
+    seed = 12
+    max_cycles = 120_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=8)
+        await prepare(bench, regs, table)
+        await bench.enable()
+        bench.scoreboard.latency_limit = 4096
+
+        # 8 tags per frame, about 4,400 beats per frame at one beat per cycle
+        stream = generator(bench, rng)
+        events_per_tag = 550 * variant.lanes
+        beats = stream.frame_beats(tags=8 * 5 + 1, events_per_tag=events_per_tag)
+        bench.ready_stalls = 0
+        bench.send(beats)
+        await bench.drain()
+        markers = len(bench.scoreboard.markers_out)
+        bench.check(markers >= 4, f"{markers} markers, expected at least 4")
+        bench.check(bench.ready_stalls <= markers,
+                    f"s_axis.tready low for {bench.ready_stalls} cycles with m_axis.tready high, "
+                    f"allowed one per marker ({markers})")
+        stall = await bench.read("CNT_STALL")
+        bench.check(stall == 0, f"CNT_STALL = {stall} with frames of 4,096 cycles or more")
+        await check_registers(bench)
+
+
+@pyuvm.test()
+class test_malformed_classes(FwTest):
+    seed = 13
+    gaps = 0.2
+    backpressure = 0.2
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        lanes = variant.lanes
+        table = linear_ring_table(variant.rings)
+        await bench.write("RING_COUNT", variant.rings - 1, expect=OKAY)
+        await bench.write("XTAL_COUNT", 1000, expect=OKAY)
+        await prepare(bench, random_frame_group(rng, variant, table, frame_len=2), table)
+        last_ring = variant.rings - 1
+        good = event_word(1, 2, 3, 4, gate=9)
+        bad_ring = event_word(last_ring, 2, 3, 4, gate=5)
+        bad_xtal = event_word(1, 1000, 3, 4, gate=6)
+        bad_xtal_b = event_word(1, 2, 3, 1023, gate=7)
+        reserved = reserved_word(0x123456789)
+        foreign = marker_word(0, 0x2AAAAAAAAAAAAAA)
+        other_marker = marker_word(7, 0x155)
+
+        def phase(first_tag):
+            beats = []
+            tag = first_tag
+            words = [good, bad_ring, bad_xtal, bad_xtal_b, reserved, foreign, other_marker]
+            for word in words:
+                for lane in range(lanes):
+                    lane_words = [None] * lanes
+                    lane_words[lane] = word
+                    beats.append(Beat(lane_words))
+                    beats.append(lane_beat(bench, time_tag_word(tag)))
+                    tag += 1
+            for keep in (0x01, 0x7F, 0x80, 0xFE):
+                for tlast in (0, 1):
+                    for lane in range(lanes):
+                        keeps = [0xFF] * lanes
+                        keeps[lane] = keep
+                        lane_words = [rng.getrandbits(64) for _ in range(lanes)]
+                        if lanes == 2:
+                            lane_words[1 - lane] = good
+                        beats.append(Beat(lane_words, keeps, tlast))
+                    lone = Beat([rng.getrandbits(64)] + [None] * (lanes - 1),
+                                [keep] + [0] * (lanes - 1), tlast)
+                    beats.append(lone)
+            beats.append(Beat([None] * lanes, [0] * lanes, 1))
+            beats.append(Beat([None] * lanes, [0] * lanes, 0))
+            beats.append(lane_beat(bench, time_tag_word(tag), tlast=1))
+            return beats, tag + 1
+
+        beats, tag = phase(100)
+        bench.send(beats)
+        await bench.drain()
+        await check_registers(bench)
+        counts = [await bench.read(name) for name in ("CNT_KEEP", "CNT_TYPE", "CNT_RANGE")]
+        expected = [8 * lanes + 8, lanes, 3 * lanes]
+        bench.check(counts == expected, f"disabled counts {counts}, expected {expected}")
+        status = await bench.read("IRQ_STATUS")
+        bench.check(status & (1 << config.IRQ_MALFORMED), "MALFORMED not set")
+
+        await bench.enable()
+        beats, tag = phase(tag)
+        bench.send(beats)
+        await bench.drain()
+        await check_registers(bench)
+        closes = (7 * lanes) // 2
+        bench.check(len(bench.scoreboard.markers_out) == closes,
+                    f"{len(bench.scoreboard.markers_out)} markers while enabled, expected {closes}")
+
+
+@pyuvm.test()
+class test_time_tag_wrap(FwTest):
+    seed = 14
+    gaps = 0.1
+    backpressure = 0.1
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        await prepare(bench, random_frame_group(rng, variant, table, frame_len=3), table)
+
+        # first tag after reset is never a gap
+        bench.send([lane_beat(bench, time_tag_word(0xFFFF_FFF0), tlast=1)])
+        await bench.drain()
+        await check_registers(bench)
+        bench.check(await bench.read("CNT_GAP") == 0, "first tag after reset counted as a gap")
+
+        await bench.enable()
+        words = []
+        for tag in range(0xFFFF_FFF1, 0xFFFF_FFFF + 12):
+            words += [StreamGenerator(1, rng, rings=variant.rings).event() for _ in range(3)]
+            words.append(time_tag_word(tag & 0xFFFF_FFFF))
+        bench.send(beats_of_words(words, variant.lanes))
+        await bench.drain()
+        await check_registers(bench)
+        bench.check(await bench.read("TIME_HI") == 1, "TIME_HI did not count the wrap")
+        bench.check(await bench.read("CNT_GAP") == 0, "a wrap by one was counted as a gap")
+
+        # gaps, backward jumps and a second wrap
+        words = [time_tag_word(t) for t in (20, 21, 30, 29, 0xFFFF_FFFF, 5, 6)]
+        bench.send(beats_of_words(words, variant.lanes))
+        await bench.drain()
+        await check_registers(bench)
+        gaps = await bench.read("CNT_GAP")
+        bench.check(gaps == 5, f"CNT_GAP {gaps}, expected 5")
+        bench.check(await bench.read("TIME_HI") == 3, "TIME_HI after backward jumps")
+        status = await bench.read("IRQ_STATUS")
+        bench.check(status & (1 << config.IRQ_TAG_GAP), "TAG_GAP not set")
+        bench.check(len(bench.scoreboard.markers_out) >= 8, "frames did not close across the wrap")
+
+
+@pyuvm.test()
+class test_event_and_tag_same_beat(FwTest):
+    seed = 15
+    backpressure = 0.2
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1, zone_enable=1, reject=True)
+        regs.update(MIN_COUNT=1, AXIAL_LO=0, AXIAL_HI=0x1FFFF, ZONE_LO0=0, ZONE_HI0=0x1FFFF,
+                    GATE_CTRL=4 | (1 << 8))
+        await prepare(bench, regs, table)
+        await bench.enable()
+        event = event_word(10, 1, 12, 2)
+        tag = 1000
+        beats = [lane_beat(bench, time_tag_word(tag))]
+        expected_low = []
+        # the event goes with the frame that is open when it is reached in word order
+        for order in range(6):
+            tag += 1
+            if variant.lanes == 2 and order % 2 == 0:
+                beats.append(lane_beat(bench, event, time_tag_word(tag)))
+                expected_low.append(False)
+            elif variant.lanes == 2:
+                beats.append(lane_beat(bench, time_tag_word(tag), event))
+                expected_low.append(True)
+            else:
+                beats.append(lane_beat(bench, event))
+                beats.append(lane_beat(bench, time_tag_word(tag)))
+                expected_low.append(False)
+        tag += 1
+        beats.append(lane_beat(bench, time_tag_word(tag), tlast=1))
+        bench.send(beats)
+        await bench.drain()
+        flags = [m.result["reject"] & 1 == 1 for m, _ in bench.scoreboard.markers_out]
+        if variant.lanes == 2:
+            # [tag, event] puts the event in the next frame, which the next beat then closes
+            expected = [False, True, False, True, False, True, False]
+            bench.check(flags[:7] == expected,
+                        f"low-count flags {flags}, expected {expected}")
+        else:
+            bench.check(flags[:6] == expected_low, f"low-count flags {flags}")
+        await check_registers(bench)
+
+
+@pyuvm.test()
+class test_two_closes_one_beat(FwTest):
+    seed = 16
+    backpressure = 0.1
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1)
+        regs["MIN_COUNT"] = 0
+        await prepare(bench, regs, table)
+        await bench.enable()
+        stream = generator(bench, rng)
+        beats = [lane_beat(bench, stream.next_tag())]
+        pairs = 0
+        for _ in range(20):
+            beats += [lane_beat(bench, *[stream.event() for _ in range(variant.lanes)])
+                      for _ in range(3)]
+            beats.append(lane_beat(bench, stream.next_tag(), stream.next_tag())
+                         if variant.lanes == 2 else lane_beat(bench, stream.next_tag()))
+            beats.append(lane_beat(bench, stream.next_tag(), stream.next_tag())
+                         if variant.lanes == 2 else lane_beat(bench, stream.next_tag()))
+            pairs += 2
+        beats[-1].tlast = 1
+        bench.send(beats)
+        await bench.drain()
+        await check_registers(bench)
+        expected = pairs * variant.lanes
+        frames = await bench.read("CNT_FRAMES")
+        bench.check(frames == expected, f"CNT_FRAMES {frames}, expected {expected}")
+        stamps = [m.closed for m, _ in bench.scoreboard.markers_out]
+        bench.check(stamps == list(range(expected)), f"marker frames {stamps}")
+        if variant.lanes == 2:
+            bench.check(bench.coverage.two_closes >= 20, "no beat with two closing tags")
+            empty = [m.result["reject"] & 1 for m, _ in bench.scoreboard.markers_out[1::2]]
+            bench.check(all(empty), "inner frames of double closes not low-count")
+
+
+@pyuvm.test()
+class test_reset_mid_traffic(FwTest):
+    seed = 17
+    gaps = 0.2
+    backpressure = 0.3
+    max_cycles = 150_000
+
+    async def body(self, bench):
+        bench.strict_reset = True
+        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        mix = StreamMix(event=1.0, reserved=0.02, partial_keep=0.02, tag_every=6)
+        for round_index in range(3):
+            regs = random_frame_group(rng, variant, table, frame_len=rng.randrange(2, 5))
+            await prepare(bench, regs, table)
+            await bench.enable()
+            stream = generator(bench, rng, first_tag=rng.getrandbits(32))
+            bench.send(stream.beats(2000, mix))
+            await bench.cycles(rng.randrange(300, 2500))
+            bench.check(bench.model.beat_index > 0, "no traffic before the reset")
+
+            # first access on every port in the first cycle it may be accepted
+            bench.set_gaps(0.0)
+            bench.set_backpressure(0.0)
+            first = [lane_beat(bench, reserved_word(0x42), tlast=1)]
+            await bench.reset(rng.randrange(1, 6), on_release=lambda: bench.send(first))
+            reset_cycle = bench.cycle
+            write = cocotb.start_soon(bench.write("IRQ_ENABLE", 0x5A))
+            read = cocotb.start_soon(bench.read("CTRL"))
+            await write
+            await read
+            await bench.drain()
+            for port in ("s_axis", "aw", "w", "ar"):
+                delay = bench.first_access.get(port)
+                bench.check(delay == 1, f"first {port} transfer accepted {delay} cycles after "
+                                        f"the reset cycle {reset_cycle}, expected 1")
+            await check_registers(bench)
+            bench.set_gaps(self.gaps)
+            bench.set_backpressure(self.backpressure)
+            await bench.write("IRQ_ENABLE", 0)
+
+
+@pyuvm.test()
+class test_short_frames_stall(FwTest):
+    seed = 18
+    max_cycles = 150_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1)
+        regs["ZONE_ENABLE"] = (1 << variant.zones) - 1
+        await prepare(bench, regs, table)
+        await bench.enable()
+        stream = generator(bench, rng)
+        beats = stream.frame_beats(tags=120, events_per_tag=3)
+        bench.closing_waits = 0
+        bench.send(beats)
+        await bench.drain(limit=40_000)
+        await check_registers(bench)
+        stall = await bench.read("CNT_STALL")
+        bench.check(stall > 0, "frames of a few cycles never stalled s_axis")
+        bench.check(stall <= bench.closing_waits,
+                    f"CNT_STALL {stall} exceeds the {bench.closing_waits} cycles a closing beat "
+                    f"waited")
+        status = await bench.read("IRQ_STATUS")
+        bench.check(status & (1 << config.IRQ_STALL), "STALL not set")
+        bench.check(len(bench.scoreboard.markers_out) == 119, "a frame was lost")
+
+
+@pyuvm.test()
+class test_enable_toggle_midframe(FwTest):
+    seed = 19
+    backpressure = 0.0
+    max_cycles = 150_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=4, zone_enable=1, reject=False)
+        regs.update(MIN_COUNT=40, AXIAL_LO=0, AXIAL_HI=0x1FFFF, ZONE_LO0=0, ZONE_HI0=0x1FFFF)
+        await prepare(bench, regs, table)
+        await bench.enable()
+        stream = generator(bench, rng)
+
+        # two full frames, then a heavy partial frame that is abandoned
+        bench.send(stream.frame_beats(tags=9, events_per_tag=12))
+        await bench.drain()
+        bench.send(beats_of_words([stream.event(delayed=0) for _ in range(60)], variant.lanes))
+        await bench.drain()
+        await bench.enable(False)
+        abort = await bench.read("CNT_ABORT")
+        bench.check(abort == 1, f"CNT_ABORT {abort} after a disable mid-frame")
+        bench.send(stream.frame_beats(tags=3, events_per_tag=5))
+        await bench.drain()
+
+        # the first frame after enable holds only its own 8 events, below MIN_COUNT
+        await bench.enable()
+        bench.send(beats_of_words([stream.next_tag()] + [stream.event(delayed=0)
+                                                         for _ in range(8)]
+                                  + [stream.next_tag() for _ in range(4)], variant.lanes))
+        await bench.drain()
+        first = bench.scoreboard.markers_out[-1][0]
+        bench.check(first.closed == 0 and first.result["reject"] & 1,
+                    f"first frame after re-enable {first.result}, expected frame 0, low count")
+        await check_registers(bench)
+
+        # re-enable while markers of the previous scan are still to leave
+        bench.send(stream.frame_beats(tags=8, events_per_tag=20))
+        await bench.wait_sent()
+        await bench.enable(False)
+        await bench.enable()
+        bench.send(stream.frame_beats(tags=9, events_per_tag=20))
+        await bench.drain()
+        await check_registers(bench)
