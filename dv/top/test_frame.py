@@ -698,14 +698,14 @@ def hysteresis_step(amplitude, old, cfg):
     return up if up > old else down if down < old else old
 
 
-def inline_gates(scan, old_rule=False):
-    """Inline gates of one scan by the specification's rule, or by the retired rule that
-    restarted from gate(A) whenever the old inline gate was 15."""
+def inline_gates(scan, restart_at_15=False):
+    """Inline gates of one scan by the specification's rule or, for contrast, by a rule that
+    takes gate(A) after an inline gate of 15 instead of after a rejected frame."""
     gates = []
     gate, rejected = 0, False
     for k, frame in enumerate(scan):
         cfg = frame["cfg"]
-        direct = k == 0 or (gate == 15 if old_rule else rejected)
+        direct = k == 0 or (gate == 15 if restart_at_15 else rejected)
         rejected = bool(cfg.reject_en and frame["reject"])
         if rejected:
             gate = 15
@@ -748,8 +748,8 @@ class test_hysteresis(FrameTest):
                          **threshold_regs(STEP_THRESHOLDS))
         scans = {}
 
-        # staircase through every threshold with jitter inside the band, then no band and a
-        # band that reaches past the 16-bit range
+        # staircase through every threshold with jitter inside the band, then no band, then a
+        # band of 0xFFFF whose A - h needs all 18 bits
         steps = [0]
         for t in STEP_THRESHOLDS:
             steps += dwell(rng, t, 7, 40, 170)
@@ -808,6 +808,9 @@ class test_hysteresis(FrameTest):
             self.send_words(self.amplitude_words(amplitudes, opening=index == 0))
             frames += len(amplitudes)
         await bench.drain()
+        gate = await bench.read_exact("INLINE_GATE")
+        last = bench.model.frame_path.history[-1]["inline_gate"]
+        assert gate == last, f"INLINE_GATE reads {gate} after a last marker of {last}"
         return first, first + frames
 
     def amplitude_words(self, amplitudes, opening):
@@ -851,11 +854,11 @@ class test_hysteresis(FrameTest):
             first, last = scans[name]
             return history[first:last]
 
-        # the model against the rule written out here, and the retired rule beside it
-        spec, old = [], []
+        # the model against the rule written out here, and the restart-at-15 rule beside it
+        spec, contrast = [], []
         for name in scans:
             spec += inline_gates(scan_of(name))
-            old += inline_gates(scan_of(name), old_rule=True)
+            contrast += inline_gates(scan_of(name), restart_at_15=True)
         counted = [f for name in scans for f in scan_of(name)]
         assert len(counted) == len(frames), f"{len(counted)} of {len(frames)} frames in scans"
         model = [f["inline_gate"] for f in counted]
@@ -863,9 +866,14 @@ class test_hysteresis(FrameTest):
         assert not wrong, f"model inline gate differs from the rule at {len(wrong)} frames, " \
                           f"first {counted[wrong[0]]['closed']}"
 
+        # first frames take gate(A) where a step from gate 0 would not
+        starts = [scan_of(name)[0] for name in scans]
+        if any(hysteresis_step(f["amplitude"], 0, f["cfg"]) == f["inline_gate"] for f in starts):
+            failures.append("a scan start does not discriminate gate(A) from a step from 0")
+
         # gates held against a no-hysteresis gate
         held = sum(1 for f in frames if f["inline_gate"] != f["retro_gate"])
-        rule_split = sum(1 for a, b in zip(spec, old) if a != b)
+        rule_split = sum(1 for a, b in zip(spec, contrast) if a != b)
 
         # staircase
         steps = scan_of("steps")
@@ -893,13 +901,14 @@ class test_hysteresis(FrameTest):
 
         # gate 15 with 16 gates
         top = scan_of("top")
-        split = [a != b for a, b in zip(inline_gates(top), inline_gates(top, old_rule=True))]
+        restarted = inline_gates(top, restart_at_15=True)
+        split = [a != b for a, b in zip(inline_gates(top), restarted)]
         sixteen = [f for f in top if f["cfg"].gate_count == 16]
         kept = sum(1 for f in sixteen if f["inline_gate"] == 15 and f["retro_gate"] == 14)
         switch = next(k for k, f in enumerate(top) if f["cfg"].gate_count == 8)
         log.info(f"16 gates: {len(sixteen)} frames, held in gate 15 below THRESHOLD[14] {kept}, "
-                 f"frames where the retired rule differs {sum(split)}, at the switch to 8 gates "
-                 f"{top[switch]['inline_gate']} against {inline_gates(top, True)[switch]}")
+                 f"frames where the restart-at-15 rule differs {sum(split)}, at the switch to 8 "
+                 f"gates {top[switch]['inline_gate']} against {restarted[switch]}")
         if kept < 20 or sum(split) < 20:
             failures.append(f"16 gates: held in gate 15 {kept}, rule differences {sum(split)}")
         if top[switch - 1]["inline_gate"] != 15 or not split[switch]:
@@ -911,13 +920,13 @@ class test_hysteresis(FrameTest):
         restarts = from_top = from_kept = 0
         previous = 0
         for k, f in enumerate(scan):
+            gate = f["inline_gate"]
             if k and rejected[k - 1] and not rejected[k]:
                 restarts += 1
-                from_top += hysteresis_step(f["amplitude"], 15, f["cfg"]) != f["inline_gate"]
-                from_kept += hysteresis_step(f["amplitude"], previous, f["cfg"]) != f[
-                    "inline_gate"]
+                from_top += hysteresis_step(f["amplitude"], 15, f["cfg"]) != gate
+                from_kept += hysteresis_step(f["amplitude"], previous, f["cfg"]) != gate
             if not rejected[k]:
-                previous = f["inline_gate"]
+                previous = gate
         unflagged_run = sum(1 for k in range(1, len(scan)) if scan[k - 1]["reject"]
                             and not rejected[k - 1] and not rejected[k]
                             and scan[k]["inline_gate"] != scan[k]["retro_gate"])
@@ -936,7 +945,7 @@ class test_hysteresis(FrameTest):
             failures.append("reject: a reject before REJECT_EN is cleared must restart the gate")
 
         log.info(f"hysteresis: {len(frames)} frames, inline gate differs from gate(A) in "
-                 f"{held}, the retired rule differs from the specification's in {rule_split}")
+                 f"{held}, the restart-at-15 rule differs from the specification's in {rule_split}")
         if held < len(frames) // 4 or rule_split < 20:
             failures.append(f"hysteresis changed {held} frames, rule differences {rule_split}")
         assert not failures, "; ".join(failures)
