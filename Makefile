@@ -6,7 +6,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants mutants-draw synth clean
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants synth clean
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ elab:
 	  mkdir -p $(BUILD)/elab; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$v.log -p "read_slang -DSYNTHESIS -F rtl/fw_ddg_$$v.f --top fw_ddg; script scripts/elab.ys" || exit 1; \
 	done
+
+formal:
+	bash formal/run.sh
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

@@ -749,8 +749,15 @@ switches the inline gate at that beat. Every well-formed event accepted while
 enabled that leaves after the marker carries the marker's inline_gate, and
 every event that leaves before it carries the previous value. A checker can
 therefore compare the gate field of each event with the inline_gate of the last
-gate marker before it in the output stream, counting only markers that left
-after the block was last enabled, or with 0 if there is none.
+gate marker before it in the output stream, or with 0 if no marker has left
+since the block was last enabled.
+
+The enable resets the inline gate inside the block, and a marker can be held in
+the output register while that happens. A marker that leaves between the last
+word accepted on ``s_axis`` before the enable took effect and the first word
+accepted in or after that cycle may therefore have switched the inline gate on
+either side of the reset. The events that follow such a marker, up to the next
+marker, carry either its inline_gate or 0. Which one is not specified.
 
 Where a marker lands in the stream depends on timing. It always follows the
 beat of its closing tag. Markers are also inserted while the block is disabled

@@ -94,6 +94,15 @@ def run_suite(suite, seed, testcase=None):
     if results.exists():
         results.unlink()
     env = dict(suite.get("env", {}))
+    try:
+        run_tests(runner, suite, build_dir, results, seed, testcase, env)
+    except Exception as error:  # the simulator stopped early, e.g. on a failed assertion
+        outcomes = parse_results(name, results) if results.exists() else []
+        return outcomes + [(f"{name}::run", False, str(error).splitlines()[0])]
+    return parse_results(name, results)
+
+
+def run_tests(runner, suite, build_dir, results, seed, testcase, env):
     runner.test(
         test_module=suite["test_module"],
         hdl_toplevel=suite["toplevel"],
@@ -106,7 +115,6 @@ def run_suite(suite, seed, testcase=None):
         extra_env=env,
         log_file=build_dir / "test.log",
     )
-    return parse_results(name, results)
 
 
 def parse_results(name, results):

@@ -12,19 +12,44 @@ module fw_ram_1r1w #(
     output logic [WIDTH-1:0] o_rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rd_data_r;
+  // arrays past 4,096 bits are refused by the ASAP7 flow as flops, so synthesis there maps them to
+  // register file macros
+`ifdef FW_ASAP7_MACROS
+  localparam bit MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
 
-  // write and read in one block so a read of the written address returns the old word
-  always_ff @(posedge i_clk) begin
-    if (i_wr_en) begin
-      mem[i_wr_addr] <= i_wr_data;
+  if (MACRO) begin : g_macro
+`ifdef FW_ASAP7_MACROS
+    fw_ram_1r1w_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(o_rd_data)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    // write and read in one block so a read of the written address returns the old word
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+      if (i_rd_en) begin
+        rd_data_r <= mem[i_rd_addr];
+      end
     end
-    if (i_rd_en) begin
-      rd_data_r <= mem[i_rd_addr];
-    end
+
+    assign o_rd_data = rd_data_r;
   end
-
-  assign o_rd_data = rd_data_r;
 
 endmodule

@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys proof and its cover check, prints one PASS or FAIL line for each and
+# exits non-zero unless all of them pass. A run that errors, ends UNKNOWN, leaves a cover
+# unreached or runs past the time limit fails.
+
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build/formal
+limit=${FORMAL_TIMEOUT:-120}
+
+# sby file and task of each proof
+proofs=(
+  "fw_tag prove_clinical"
+  "fw_tag prove_total_body"
+  "fw_tag cover_clinical"
+  "fw_tag cover_total_body"
+  "fw_codacc ownership_clinical"
+  "fw_codacc credit_clinical"
+  "fw_codacc cover_clinical"
+  "fw_codacc ownership_total_body"
+  "fw_codacc credit_total_body"
+  "fw_codacc cover_total_body"
+  "fw_csr prove"
+  "fw_csr cover"
+)
+
+mkdir -p "$build"
+cd "$root/formal" || exit 1
+
+passed=0
+failed=0
+for proof in "${proofs[@]}"; do
+  read -r file task <<<"$proof"
+  name=$file${task:+_$task}
+  work=$build/$name
+  log=$build/$name.log
+  start=$SECONDS
+
+  rm -rf "$work"
+  TMPDIR=/tmp timeout --kill-after=10 "$limit" sby -f -d "$work" "$file.sby" ${task:+"$task"} >"$log" 2>&1
+  rc=$?
+  seconds=$((SECONDS - start))
+
+  status=ERROR
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    status=TIMEOUT
+  elif [ -f "$work/status" ]; then
+    status=$(awk 'NR == 1 { print $1 }' "$work/status")
+  fi
+
+  if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
+    echo "PASS $name (${seconds} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name ($status, rc $rc, ${seconds} s, log $log)"
+    grep -E "failed assertion|Assert failed|ERROR" "$log" | sort -u | head -n 10
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

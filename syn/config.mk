@@ -1,0 +1,33 @@
+export PLATFORM = asap7
+export DESIGN_NAME = fw_ddg
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+MACRO_RAM := $(RTL_DIR)/common/fw_ram_1r1w_macro.sv
+
+# sources
+RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/fw_ddg.f))
+export VERILOG_FILES := $(filter-out $(MACRO_RAM),$(RTL_FILES)) $(MACRO_RAM)
+export VERILOG_DEFINES = -D SYNTHESIS -D FW_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = VARIANT $(VARIANT)
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register file macros behind fw_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2

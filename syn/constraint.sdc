@@ -1,0 +1,38 @@
+current_design fw_ddg
+
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports i_clk]
+
+# port drive and load
+set data_inputs [all_inputs -no_clocks]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# every port is timed against the one clock. The minimum input delay is the clock-to-output time
+# of a neighbouring flop at the fast corner, and the minimum output delay of -20 ps is the hold
+# time of a neighbouring flop reached with no logic in between.
+
+# list-mode stream, registered at both ends by the coincidence processor and the downstream stage
+# beside the block
+set stream_in [get_ports {i_s_axis_* i_m_axis_tready}]
+set stream_out [get_ports {o_m_axis_* o_s_axis_tready}]
+set_input_delay -max 600 -clock clk $stream_in
+set_input_delay -min 20 -clock clk $stream_in
+set_output_delay -max 600 -clock clk $stream_out
+set_output_delay -min -20 -clock clk $stream_out
+
+# register and host memory buses cross the chip interconnect, so they keep less of the period
+set bus_in [get_ports {i_s_axil_* i_m_axi_*}]
+set bus_out [get_ports {o_s_axil_* o_m_axi_*}]
+set_input_delay -max 800 -clock clk $bus_in
+set_input_delay -min 20 -clock clk $bus_in
+set_output_delay -max 800 -clock clk $bus_out
+set_output_delay -min -20 -clock clk $bus_out
+
+# reset comes from a synchronizer flop and leaves most of the period for the reset buffer tree
+set_input_delay -max 400 -clock clk [get_ports i_rst_n]
+set_input_delay -min 20 -clock clk [get_ports i_rst_n]
+
+# the interrupt is synchronized by its receiver, so only a short wire budget is given
+set_output_delay -max 400 -clock clk [get_ports o_irq]
+set_output_delay -min -20 -clock clk [get_ports o_irq]

@@ -1,0 +1,45 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# the reset net is buffered only during placement, so before that only data pins are timed
+set_false_path -from [get_ports i_rst_n]
+
+set out $::env(SYN_OUT)
+file mkdir $out
+
+# cells and area
+set cells [get_cells *]
+set macros [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+
+# setup at the slow corner, with the path ends read before any other timing query
+set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene WC] max]]
+set worst {}
+foreach path [find_timing_paths -path_delay max -scenes WC -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack] {
+  lappend worst [format "path %.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+set worst [lrange $worst 0 9]
+
+set summary [open $out/summary.txt w]
+puts $summary "cells [llength $cells]"
+puts $summary "macros [llength $macros]"
+puts $summary [format "area %.2f" $area]
+puts $summary "wns [lindex [lindex $worst 0] 1]"
+puts $summary [format "tns %.1f" $tns]
+puts $summary [join $worst "\n"]
+close $summary
+
+# full reports
+report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
+  -fields {slew cap fanout} -digits 1 > $out/setup_wc.rpt
+report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 \
+  -digits 1 > $out/hold_bc.rpt
+check_setup -verbose > $out/check_setup.rpt
+sta::redirect_file_begin $out/cells.rpt
+report_cell_usage
+sta::redirect_file_end
