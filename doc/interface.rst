@@ -531,7 +531,8 @@ Clearing ``CTRL.ENABLE`` ends the scan. The open frame is abandoned. Its sums
 are discarded and it gets no marker. ``CNT_ABORT`` increments if a frame was
 open. Frames already closed finish, and their markers still leave after the
 disable. Setting ``CTRL.ENABLE`` again starts a new scan at the next time tag,
-with frame numbers from 0 and the inline gate at 0. A write of ``CTRL.ENABLE``
+with frame numbers from 0. The inline gate is cleared at the first beat of the
+new scan, as described under Tagger. A write of ``CTRL.ENABLE``
 with its current value changes nothing.
 
 Bank stall
@@ -743,21 +744,14 @@ taken from the configuration active for frame k.
 Tagger
 ------
 
-The inline gate is 0 after reset and whenever ``CTRL.ENABLE`` goes from 0 to 1.
-The block inserts each marker between two input beats as a beat of its own and
-switches the inline gate at that beat. Every well-formed event accepted while
-enabled that leaves after the marker carries the marker's inline_gate, and
-every event that leaves before it carries the previous value. A checker can
-therefore compare the gate field of each event with the inline_gate of the last
-gate marker before it in the output stream, or with 0 if no marker has left
-since the block was last enabled.
-
-The enable resets the inline gate inside the block, and a marker can be held in
-the output register while that happens. A marker that leaves between the last
-word accepted on ``s_axis`` before the enable took effect and the first word
-accepted in or after that cycle may therefore have switched the inline gate on
-either side of the reset. The events that follow such a marker, up to the next
-marker, carry either its inline_gate or 0. Which one is not specified.
+The inline gate is 0 after reset. An enable clears it again at a fixed place in
+the stream, the first beat accepted on ``s_axis`` in or after the cycle in which
+the enable takes effect and forwarded to ``m_axis``. That beat and the events
+after it carry 0 until the next marker. The block inserts each marker between two
+input beats as a beat of its own and switches the inline gate at that beat.
+Every well-formed event accepted while enabled carries the inline_gate of the
+last gate marker before it in the output stream, or 0 if the first beat of the
+scan comes later than that marker or no marker has left since reset.
 
 Where a marker lands in the stream depends on timing. It always follows the
 beat of its closing tag. Markers are also inserted while the block is disabled
@@ -911,7 +905,8 @@ Register map
      - ``INLINE_GATE``
      - RO
      - 0
-     - [3:0] current inline gate.
+     - [3:0] inline gate held by the tagger, as set by the last marker or
+       first beat of a scan that it has taken.
    * - 0x040
      - ``CNT_KEEP``
      - CNT
@@ -1571,10 +1566,9 @@ stream resource. Where the order is free, it says so.
      - The marker goes first.
    * - Marker of a frame closed before a disable
      - Still inserted after the disable, in frame order.
-   * - Marker accepted by the tagger in the cycle an enable takes effect
-     - The marker wins. The inline gate takes the marker's value, not 0.
-   * - Re-enable while markers of the previous scan are still to leave
-     - The inline gate is set to 0 at the enable, and each later marker still
-       switches it.
+   * - Enable and markers of the previous scan
+     - The inline gate is cleared at the first beat of the new scan. Markers
+       that leave before that beat do not affect the new scan, and every
+       marker after it switches the inline gate, whichever scan it belongs to.
    * - Any transfer during reset or in the first cycle after it
      - Not accepted.

@@ -98,6 +98,7 @@ module fw_ddg
   logic                          beat_valid;
   stream_lane_t [LANES-1:0]      beat_lanes;
   logic                          beat_last;
+  logic                          beat_restart;
   logic                          beat_ready;
 
   // frame path
@@ -209,6 +210,7 @@ module fw_ddg
     .o_beat_valid     (beat_valid),
     .o_beat_lanes     (beat_lanes),
     .o_beat_last      (beat_last),
+    .o_beat_restart   (beat_restart),
     .i_beat_ready     (beat_ready),
     .o_geom_valid     (ingress_valid),
     .o_geom_lanes     (ingress_lanes),
@@ -322,11 +324,11 @@ module fw_ddg
     .i_beat_valid     (beat_valid),
     .i_beat_lanes     (beat_lanes),
     .i_beat_last      (beat_last),
+    .i_beat_restart   (beat_restart),
     .o_beat_ready     (beat_ready),
     .i_marker_valid   (marker_valid),
     .i_marker         (marker),
     .o_marker_ready   (marker_ready),
-    .i_enable         (enable),
     .o_m_tdata        (o_m_axis_tdata),
     .o_m_tkeep        (o_m_axis_tkeep),
     .o_m_tlast        (o_m_axis_tlast),

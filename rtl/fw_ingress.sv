@@ -21,6 +21,7 @@ module fw_ingress
     output logic                     o_beat_valid,
     output stream_lane_t [LANES-1:0] o_beat_lanes,
     output logic                     o_beat_last,
+    output logic                     o_beat_restart,
     input  logic                     i_beat_ready,
 
     // events and frame control towards geometry
@@ -49,7 +50,7 @@ module fw_ingress
   typedef stream_lane_t [LANES-1:0] beat_lanes_t;
 
   localparam int LANE_W = $bits(stream_lane_t);
-  localparam int BEAT_W = LANE_W * LANES + 1;
+  localparam int BEAT_W = LANE_W * LANES + 2;
   localparam int CREDIT_W = 2;
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = 1;
   localparam logic [FRAME_W-1:0] LEN_ONE = 1;
@@ -115,6 +116,9 @@ module fw_ingress
   stream_lane_t   [       LANES-1:0] beat_lanes;
   logic                              beat_push;
   logic                              slice_ready;
+  logic                              enable_r;
+  logic                              restart_r;
+  logic                              restart_now;
   logic           [      BEAT_W-1:0] slice_out;
 
   // geometry output
@@ -307,21 +311,36 @@ module fw_ingress
 
   assign beat_push = accept && (|lane_present || i_s_tlast);
 
+  // The first beat accepted after an enable takes effect clears the inline gate at the tagger,
+  // so the reset sits at a known place in the stream rather than at the edge itself.
+  assign restart_now = restart_r || (i_enable && !enable_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r  <= 1'b0;
+      restart_r <= 1'b0;
+    end else begin
+      enable_r  <= i_enable;
+      restart_r <= restart_now && !beat_push;
+    end
+  end
+
   fw_reg_slice #(
       .WIDTH(BEAT_W)
   ) u_beat_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(beat_push),
-      .i_data ({beat_lanes, i_s_tlast}),
+      .i_data ({beat_lanes, restart_now, i_s_tlast}),
       .o_ready(slice_ready),
       .o_valid(o_beat_valid),
       .o_data (slice_out),
       .i_ready(i_beat_ready)
   );
 
-  assign o_beat_lanes = beat_lanes_t'(slice_out[BEAT_W-1:1]);
-  assign o_beat_last  = slice_out[0];
+  assign o_beat_lanes   = beat_lanes_t'(slice_out[BEAT_W-1:2]);
+  assign o_beat_restart = slice_out[1];
+  assign o_beat_last    = slice_out[0];
 
   // events and frame control towards geometry
   always_comb begin

@@ -13,14 +13,13 @@ module fw_tag
     input  logic                     i_beat_valid,
     input  stream_lane_t [LANES-1:0] i_beat_lanes,
     input  logic                     i_beat_last,
+    input  logic                     i_beat_restart,
     output logic                     o_beat_ready,
 
     // marker requests from the gate unit
     input  logic        i_marker_valid,
     input  marker_req_t i_marker,
     output logic        o_marker_ready,
-
-    input logic i_enable,
 
     // list-mode output
     output logic [     STREAM_W-1:0] o_m_tdata,
@@ -61,7 +60,7 @@ module fw_tag
   gate_marker_t              marker_word;
 
   logic         [GATE_W-1:0] inline_r;
-  logic                      enable_r;
+  logic         [GATE_W-1:0] beat_gate;
   gate_stats_t               gate_stats_r;
   logic                      marker_sent_r;
 
@@ -72,17 +71,20 @@ module fw_tag
   assign send_beat      = i_beat_valid && o_beat_ready;
   assign push           = send_marker || send_beat;
 
+  // the first beat of a scan is tagged from a cleared inline gate
+  assign beat_gate = i_beat_restart ? '0 : inline_r;
+
   // input beat with the gate field written
   always_comb begin
     beat_out        = '0;
     beat_out.last   = i_beat_last;
     beat_out.marker = 1'b0;
-    beat_out.gate   = inline_r;
+    beat_out.gate   = beat_gate;
     for (int i = 0; i < LANES; i++) begin
       if (i_beat_lanes[i].valid) begin
         beat_out.data[WORD_W*i+:WORD_W] = i_beat_lanes[i].word;
         if (i_beat_lanes[i].retag) begin
-          beat_out.data[WORD_W*i+GATE_LSB+:GATE_W] = inline_r;
+          beat_out.data[WORD_W*i+GATE_LSB+:GATE_W] = beat_gate;
           beat_out.events = beat_out.events + 1'b1;
         end
         if (i_beat_lanes[i].dwell) begin
@@ -134,19 +136,13 @@ module fw_tag
   assign o_m_tvalid = i_rst_n && slice_valid;
 
   // inline gate
-  // A marker taken in the cycle of an enable edge wins, because the events behind it are
-  // checked against the gate that it announces.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inline_r <= '0;
-      enable_r <= 1'b0;
-    end else begin
-      enable_r <= i_enable;
-      if (send_marker) begin
-        inline_r <= i_marker.inline_gate;
-      end else if (i_enable && !enable_r) begin
-        inline_r <= '0;
-      end
+    end else if (send_marker) begin
+      inline_r <= i_marker.inline_gate;
+    end else if (send_beat) begin
+      inline_r <= beat_gate;
     end
   end
 
@@ -207,7 +203,7 @@ module fw_tag
 
   gate_changes_at_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !send_marker && !(i_enable && !enable_r) |=> $stable(
+    !send_marker && !(send_beat && i_beat_restart) |=> $stable(
       inline_r
   ));
 

@@ -7,12 +7,15 @@ OPERATORS that applies to the line gives the fault. Rows are only ever appended.
 
 run: each row is applied to a copy of rtl/ and its test is run on that copy. A failing test
 kills the mutant; a copy that does not build, a line that no longer matches and a test that
-passes are all reported and fail the run, except rows marked waived.
+passes are all reported and fail the run. A survivor passes only if its row names an eqy
+equivalence proof that succeeds again ("equivalent: FILE"), or carries one of at most two
+written waivers ("waived: REASON").
 """
 
 import argparse
 import concurrent.futures
 import csv
+import os
 import re
 import shutil
 import subprocess
@@ -23,6 +26,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+MAX_WAIVED = 2
 
 OPERATORS = [
     (r" == ", " != "),
@@ -160,7 +164,31 @@ def run_one(row):
         return row, "no result"
     if int(closing.group(2)) > 0:
         return row, "killed"
-    return row, "survived" if int(closing.group(1)) > 0 else "no result"
+    if int(closing.group(1)) == 0:
+        return row, "no result"
+    if row["waiver"].startswith("equivalent:"):
+        return row, prove_equivalent(row, work)
+    return row, "survived"
+
+
+def prove_equivalent(row, work):
+    template = ROOT / row["waiver"].partition(":")[2].strip()
+    if not template.exists():
+        return "survived"
+    gold = work / "gold"
+    gold.mkdir(exist_ok=True)
+    shutil.copy(ROOT / row["file"], gold)
+    config = work / "equivalence.eqy"
+    config.write_text(template.read_text().format(rtl=ROOT / "rtl", gold=gold,
+                                                  gate=path_of(work, row).parent))
+    result = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy")], cwd=work,
+                            capture_output=True, text=True, env={**os.environ, "TMPDIR": "/tmp"})
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    return "proved" if result.returncode == 0 and "DONE (PASS" in result.stdout else "survived"
+
+
+def path_of(work, row):
+    return work / row["file"]
 
 
 def run(args):
@@ -170,17 +198,20 @@ def run(args):
     if not rows:
         print("mutant table is empty for the selection")
         return 1
+    waivers = sum(1 for r in read_table() if r["waiver"].startswith("waived:"))
+    if waivers > MAX_WAIVED:
+        print(f"mutant table has {waivers} written waivers, at most {MAX_WAIVED} are allowed")
+        return 1
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(run_one, rows):
-            waived = verdict == "survived" and row["waiver"]
-            if verdict != "killed" and not waived:
+            if verdict == "survived" and row["waiver"].startswith("waived:"):
+                verdict = "waived"
+            if verdict not in ("killed", "proved", "waived"):
                 bad += 1
-            label = "waived" if waived else verdict
-            print(f"{label:9} m{row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
+            print(f"{verdict:9} m{row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
                   f"{row['old']}  ->  {row['new']}  [{row['test']}]")
-    killed = len(rows) - bad
-    print(f"mutants: {killed} killed or waived, {bad} not killed")
+    print(f"mutants: {len(rows) - bad} killed, proved equivalent or waived, {bad} not")
     return 1 if bad else 0
 
 
