@@ -11,9 +11,9 @@ module fw_tag_harness
     input logic                     i_beat_valid,
     input stream_lane_t [LANES-1:0] i_beat_lanes,
     input logic                     i_beat_last,
+    input logic                     i_beat_restart,
     input logic                     i_marker_valid,
     input marker_req_t              i_marker,
-    input logic                     i_enable,
     input logic                     i_m_tready,
     input logic                     i_pick
 );
@@ -45,11 +45,11 @@ module fw_tag_harness
       .i_beat_valid  (i_beat_valid),
       .i_beat_lanes  (i_beat_lanes),
       .i_beat_last   (i_beat_last),
+      .i_beat_restart(i_beat_restart),
       .o_beat_ready  (beat_ready),
       .i_marker_valid(i_marker_valid),
       .i_marker      (i_marker),
       .o_marker_ready(marker_ready),
-      .i_enable      (i_enable),
       .o_m_tdata     (m_tdata),
       .o_m_tkeep     (m_tkeep),
       .o_m_tlast     (m_tlast),
@@ -85,6 +85,7 @@ module fw_tag_harness
   logic                     beat_wait_r;
   stream_lane_t [LANES-1:0] beat_lanes_r;
   logic                     beat_last_r;
+  logic                     beat_restart_r;
   logic                     marker_wait_r;
   marker_req_t              marker_r;
 
@@ -93,34 +94,34 @@ module fw_tag_harness
     beat_wait_r   <= i_rst_n && i_beat_valid && !beat_ready;
     beat_lanes_r  <= i_beat_lanes;
     beat_last_r   <= i_beat_last;
+    beat_restart_r <= i_beat_restart;
     marker_wait_r <= i_rst_n && i_marker_valid && !marker_ready;
     marker_r      <= i_marker;
   end
 
   always_comb begin
     if (i_rst_n && beat_wait_r) begin
-      assume (i_beat_valid && i_beat_lanes == beat_lanes_r && i_beat_last == beat_last_r);
+      assume (i_beat_valid && i_beat_lanes == beat_lanes_r && i_beat_last == beat_last_r &&
+              i_beat_restart == beat_restart_r);
     end
     if (i_rst_n && marker_wait_r) begin
       assume (i_marker_valid && i_marker == marker_r);
     end
   end
 
-  // reference inline gate, from the marker and enable ports alone
+  // reference inline gate, from the input ports alone
   logic [GATE_W-1:0] gate_model_r;
-  logic              enable_model_r;
+  logic [GATE_W-1:0] beat_gate_model;
+
+  assign beat_gate_model = i_beat_restart ? '0 : gate_model_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gate_model_r   <= '0;
-      enable_model_r <= 1'b0;
-    end else begin
-      enable_model_r <= i_enable;
-      if (marker_in) begin
-        gate_model_r <= i_marker.inline_gate;
-      end else if (i_enable && !enable_model_r) begin
-        gate_model_r <= '0;
-      end
+      gate_model_r <= '0;
+    end else if (marker_in) begin
+      gate_model_r <= i_marker.inline_gate;
+    end else if (beat_in) begin
+      gate_model_r <= beat_gate_model;
     end
   end
 
@@ -136,7 +137,7 @@ module fw_tag_harness
       if (i_beat_lanes[i].valid) begin
         beat_item.data[WORD_W*i+:WORD_W] = i_beat_lanes[i].word;
         if (i_beat_lanes[i].retag) begin
-          beat_item.data[WORD_W*i+GATE_LSB+:GATE_W] = gate_model_r;
+          beat_item.data[WORD_W*i+GATE_LSB+:GATE_W] = beat_gate_model;
         end
         beat_item.keep[KEEP_W*i+:KEEP_W] = '1;
       end
@@ -209,7 +210,7 @@ module fw_tag_harness
   // flags of the items in flight, in order, for the gate check at the output
   typedef struct packed {
     logic             marker;
-    logic             zero_before;
+    logic             restart;
     logic [LANES-1:0] retag;
   } flags_t;
 
@@ -219,21 +220,20 @@ module fw_tag_harness
   flags_t              flags_in;
   logic   [       1:0] flags_wr_r;
   logic   [       1:0] flags_rd_r;
-  logic                zero_pending_r;
   logic   [GATE_W-1:0] out_gate_r;
   logic   [GATE_W-1:0] out_gate;
   flags_t              flags_out;
 
   always_comb begin
     flags_in.marker      = marker_in;
-    flags_in.zero_before = zero_pending_r;
+    flags_in.restart     = !marker_in && i_beat_restart;
     for (int i = 0; i < LANES; i++) begin
       flags_in.retag[i] = !marker_in && i_beat_lanes[i].valid && i_beat_lanes[i].retag;
     end
   end
 
   assign flags_out = flags_r[flags_rd_r];
-  assign out_gate  = flags_out.zero_before ? '0 : out_gate_r;
+  assign out_gate  = flags_out.restart ? '0 : out_gate_r;
 
   always_ff @(posedge i_clk) begin
     if (item_in) begin
@@ -243,10 +243,9 @@ module fw_tag_harness
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flags_wr_r     <= '0;
-      flags_rd_r     <= '0;
-      zero_pending_r <= 1'b0;
-      out_gate_r     <= '0;
+      flags_wr_r <= '0;
+      flags_rd_r <= '0;
+      out_gate_r <= '0;
     end else begin
       if (item_in) begin
         flags_wr_r <= flags_wr_r + 1'b1;
@@ -256,15 +255,11 @@ module fw_tag_harness
         // the inline gate a marker announces is read from the marker word that left
         out_gate_r <= flags_out.marker ? m_tdata[37:34] : out_gate;
       end
-      if (i_enable && !enable_model_r && !marker_in) begin
-        zero_pending_r <= 1'b1;
-      end else if (item_in) begin
-        zero_pending_r <= 1'b0;
-      end
     end
   end
 
-  // every retagged event leaves with the inline gate of the last marker before it
+  // every retagged event leaves with the inline gate of the last marker before it, counting
+  // only markers that left after the last restart beat, and 0 without one
   for (genvar i = 0; i < LANES; i++) begin : g_lane_gate
     event_gate_at_output :
     assert property (@(posedge i_clk) !(i_rst_n && item_out && flags_out.retag[i] &&
@@ -301,7 +296,7 @@ module fw_tag_harness
   marker_first :
   assert property (@(posedge i_clk) !(i_rst_n && i_marker_valid && beat_ready));
 
-  // the inline gate is the last marker's, or 0 after an enable
+  // the inline gate is the last marker's, or 0 after a restart beat
   inline_gate_model :
   assert property (@(posedge i_clk) !(i_rst_n && inline_gate != gate_model_r));
 
@@ -318,6 +313,24 @@ module fw_tag_harness
   cover_marker_gate_on_event :
   cover property (@(posedge i_clk) i_rst_n && item_out && flags_out.retag[LANES-1] &&
       out_gate != '0);
+
+  cover_restart_clears_gate :
+  cover property (@(posedge i_clk) i_rst_n && item_out && flags_out.restart &&
+      flags_out.retag[LANES-1] && out_gate_r != '0);
+
+  logic restart_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_out_r <= 1'b0;
+    end else if (item_out && flags_out.restart) begin
+      restart_out_r <= 1'b1;
+    end
+  end
+
+  cover_marker_gate_after_restart :
+  cover property (@(posedge i_clk) i_rst_n && item_out && restart_out_r && !flags_out.restart &&
+      flags_out.retag[LANES-1] && out_gate != '0);
 
   cover_tracked_beat :
   cover property (@(posedge i_clk) i_rst_n && tracked_out && !flags_out.marker &&

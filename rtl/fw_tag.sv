@@ -193,6 +193,8 @@ module fw_tag
       i_beat_lanes
   ) && $stable(
       i_beat_last
+  ) && $stable(
+      i_beat_restart
   ));
 
   marker_held :
