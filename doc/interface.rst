@@ -746,8 +746,9 @@ Tagger
 
 The inline gate is 0 after reset. An enable clears it again at a fixed place in
 the stream, the first beat accepted on ``s_axis`` in or after the cycle in which
-the enable takes effect and forwarded to ``m_axis``. That beat and the events
-after it carry 0 until the next marker. The block inserts each marker between two
+the enable takes effect and forwarded to ``m_axis``, even when the block has
+been disabled again before that beat arrives. That beat and the events after it
+carry 0 until the next marker. The block inserts each marker between two
 input beats as a beat of its own and switches the inline gate at that beat.
 Every well-formed event accepted while enabled carries the inline_gate of the
 last gate marker before it in the output stream, or 0 if the first beat of the

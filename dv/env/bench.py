@@ -80,9 +80,12 @@ class Scoreboard:
 
     Every input word must leave exactly once and in order, with only the gate field of a
     tagged event changed; empty and dropped lanes leave with tkeep 0 and tdata 0. Inserted
-    markers must equal the model's markers, in frame order, after their closing beat, and each
-    tagged event must carry the inline gate of the last marker before it (0 after enable).
+    markers must equal the model's markers, in frame order, after their closing beat.
     latency_limit, when set, bounds the cycles from a closing beat to its marker.
+
+    The inline gate follows the output stream. A marker sets it to its inline_gate and the
+    first beat of a scan sets it to 0, and each tagged event must carry it. gate_changes lists
+    those beats in output order, with the events and enabled time tags that left under each.
     """
 
     def __init__(self, bench):
@@ -91,18 +94,18 @@ class Scoreboard:
         self.lanes = bench.variant.lanes
         self.latency_limit = None
         self.strict_empty = True
-        self.model.enable_hooks.append(self.on_enable)
         self.reset()
 
-    def on_enable(self):
-        self.inline_gate = 0
-
     def reset(self):
-        self.inline_gate = 0
         self.last_index = -1
         self.markers_out = []
         self.words_out = 0
         self.max_latency = 0
+        self.gate_changes = []
+
+    def _gate_change(self, cycle, **fields):
+        self.gate_changes.append(dict(fields, cycle=cycle, gate=self.model.inline_gate,
+                                      events=0, tags=0))
 
     def error(self, message):
         self.bench.error(message)
@@ -167,6 +170,11 @@ class Scoreboard:
     def _consume_beat(self, beat, lanes, cycle):
         model = self.model
         self.last_index = beat.index
+        if beat.scan_first is not None:
+            model.observe_scan_first()
+            self._gate_change(cycle, kind="scan", scan=beat.scan_first, beat=beat.index,
+                              accepted=beat.cycle)
+        change = self.gate_changes[-1] if self.gate_changes else None
         for expected, (word, _) in zip(beat.lanes, lanes):
             if expected is None:
                 continue
@@ -174,12 +182,16 @@ class Scoreboard:
             if expected.taggable:
                 gate = (word & GATE_MASK) >> GATE_SHIFT
                 self.bench.coverage.event_gate[gate] += 1
-                if gate != self.inline_gate:
+                if gate != model.inline_gate:
                     self.error(f"event {word:016x} at cycle {cycle} carries gate {gate}, "
-                               f"last marker announced {self.inline_gate}")
-                model.observe_event(gate)
+                               f"expected {model.inline_gate} ({self._describe_change(change)})")
+                model.observe_event()
+                if change is not None:
+                    change["events"] += 1
             elif expected.kind == TIME_TAG and expected.enabled:
-                model.observe_time_tag(self.inline_gate)
+                model.observe_time_tag()
+                if change is not None:
+                    change["tags"] += 1
 
     def _consume_marker(self, marker, cycle):
         latency = cycle - marker.close_cycle
@@ -190,13 +202,22 @@ class Scoreboard:
         if self.latency_limit is not None and latency > self.latency_limit:
             self.error(f"marker of frame {marker.closed} left {latency} cycles after its "
                        f"closing tag (limit {self.latency_limit})")
-        self.inline_gate = marker.result["inline_gate"]
         self.markers_out.append((marker, cycle))
         coverage = self.bench.coverage
         coverage.markers += 1
         coverage.marker_inline[marker.result["inline_gate"]] += 1
         coverage.marker_retro[marker.result["retro_gate"]] += 1
         self.model.observe_marker(marker)
+        self._gate_change(cycle, kind="marker", scan=marker.scan, frame=marker.closed)
+
+    def _describe_change(self, change):
+        if change is None:
+            return "no marker since reset"
+        if change["kind"] == "scan":
+            return (f"first beat of scan {change['scan']}, #{change['beat']}, left at cycle "
+                    f"{change['cycle']}")
+        return (f"marker of frame {change['frame']} of scan {change['scan']}, left at cycle "
+                f"{change['cycle']}")
 
     def _describe(self, lanes, tlast):
         text = " ".join(f"{w:016x}/{k:02x}" for w, k in lanes)

@@ -5,7 +5,9 @@ BVALID was first seen at that edge, then evaluates the reads whose address was a
 READ_VIEW_DELAY edges earlier, then the beat accepted on s_axis. Closed frames are handed to the
 frame path, whose results become the expected gate markers. Values that depend on where markers
 land in the output stream (inline gate, per-gate counts, marker count) are taken from the checked
-output stream through the observe_* methods.
+output stream through the observe_* methods. An enable marks the first forwarded beat accepted in
+or after its BVALID cycle as the first beat of the scan, which clears the inline gate where it
+leaves.
 
 Counters and interrupt status bits that are driven by beats are kept as tallies of stamped
 occurrences, so a read gives the range of values that the register may hold in its cycle.
@@ -70,12 +72,14 @@ class ExpectedWord:
 
 @dataclass
 class ExpectedBeat:
-    """An input beat as it must leave. lanes holds an ExpectedWord or None per lane."""
+    """An input beat as it must leave. lanes holds an ExpectedWord or None per lane, and
+    scan_first the scan whose first beat it is (None for any other beat)."""
 
     lanes: list
     tlast: int
     index: int
     cycle: int
+    scan_first: int = None
 
 
 @dataclass
@@ -231,7 +235,6 @@ class FwModel:
     # reset
 
     def reset(self):
-        self.enable_hooks = getattr(self, "enable_hooks", [])
         self.regs = {a: r.reset for a, r in self.regmap.items()}
         self.active = {a: self.regmap[a].reset for a in self.frame_addresses}
         self.coef_shadow = [[0] * COEF_WORDS for _ in range(RATE_BINS)]
@@ -261,6 +264,7 @@ class FwModel:
         self.time_hi = 0
         self.time_lo = 0
         self.inline_gate = 0
+        self.scan_clear = None
         self.frame_path = self.frame_path_factory(self.variant)
         self.low_zone_base = 0
         self.reject_base = 0
@@ -493,9 +497,7 @@ class FwModel:
             self.enabled = True
             self.scanning = False
             self.scan += 1
-            self.inline_gate = 0
-            for hook in self.enable_hooks:
-                hook()
+            self.scan_clear = self.scan
         elif was and not enable:
             self.enabled = False
             if self.scanning:
@@ -646,7 +648,9 @@ class FwModel:
         for closed in closes:
             self._marker(closed, index, cycle)
         if any_word or tlast:
-            self.beats.append(ExpectedBeat(lanes, tlast, index, cycle))
+            beat = ExpectedBeat(lanes, tlast, index, cycle, self.scan_clear)
+            self.scan_clear = None
+            self.beats.append(beat)
         return closes
 
     def would_close(self, data, keep):
@@ -750,11 +754,14 @@ class FwModel:
         self._irq(config.IRQ_FRAME_DONE)
         self.inline_gate = marker.result["inline_gate"]
 
-    def observe_event(self, gate):
-        self.gate_events[gate].add(self.now)
+    def observe_scan_first(self):
+        self.inline_gate = 0
 
-    def observe_time_tag(self, gate):
-        self.gate_dwell[gate].add(self.now)
+    def observe_event(self):
+        self.gate_events[self.inline_gate].add(self.now)
+
+    def observe_time_tag(self):
+        self.gate_dwell[self.inline_gate].add(self.now)
 
     def set_quiescent(self):
         """Called once the output has drained, so stream-derived registers are exact."""

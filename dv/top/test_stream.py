@@ -2,6 +2,7 @@ import random
 
 import cocotb
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
@@ -436,4 +437,256 @@ class test_enable_toggle_midframe(FwTest):
         await bench.enable()
         bench.send(stream.frame_beats(tags=9, events_per_tag=20))
         await bench.drain()
+        await check_registers(bench)
+
+
+MARKER = 2
+TIME_TAG = 1
+
+
+def held_word(bench):
+    """Lane 0 word that m_axis offers while tready is low, or None."""
+    dut = bench.dut
+    if int(dut.m_axis_tvalid.value) and not int(dut.m_axis_tready.value):
+        return int(dut.m_axis_tdata.value) & ((1 << 64) - 1)
+    return None
+
+
+async def wait_held(bench, kind, cycles=4, limit=6000):
+    """Wait until m_axis holds a word of this type with tready low for some cycles."""
+    run = 0
+    for _ in range(limit):
+        await RisingEdge(bench.clock)
+        word = held_word(bench)
+        run = run + 1 if word is not None and word >> 62 == kind else 0
+        if run >= cycles:
+            return word
+    return None
+
+
+async def wait_until(bench, condition, limit=2000):
+    for _ in range(limit):
+        if condition():
+            return True
+        await RisingEdge(bench.clock)
+    return False
+
+
+def gate_thresholds(gate):
+    """Sixteen gates with the amplitude 0 of a scan without zones in gate number gate."""
+    regs = {"GATE_CTRL": 16, "ZONE_ENABLE": 0}
+    for i in range(config.THRESHOLDS):
+        regs[f"THRESHOLD{i}"] = (-100 if i < gate else 100) & 0xFFFF
+    return regs
+
+
+async def check_gate_counters(bench, gates):
+    for gate in sorted(set(gates)):
+        await bench.read_exact(f"GATE_EVENTS{gate}")
+        await bench.read_exact(f"GATE_DWELL{gate}")
+
+
+async def enable_with_held_marker(bench, stream, order, words_behind=False):
+    """One scan whose first marker is on m_axis, held by tready low, when an enable takes
+    effect. order "before": the marker takes the output register before the disable and
+    enable. order "after": the closing beat holds the register, so the marker can only take
+    it after the enable. words_behind sends disabled words behind the held marker first.
+    Returns what the ports showed and where the marker and the first beat of the new scan
+    left."""
+    lanes = bench.variant.lanes
+    result = dict(order=order, held_at_enable=None, marker=None, first=None, behind=0,
+                  inline_read=None)
+
+    # scan start and a few events, all out
+    await bench.enable()
+    result["scan"] = bench.model.scan
+    bench.send(beats_of_words([stream.next_tag()] + [stream.event() for _ in range(3 * lanes)],
+                              lanes))
+    await bench.drain()
+    markers_before = len(bench.scoreboard.markers_out)
+
+    # closing tag of frame 0
+    if order == "after":
+        bench.sink.pause = True
+        await bench.cycles(4)
+    bench.send(beats_of_words([stream.next_tag()], lanes))
+    if order == "before":
+        await wait_until(bench, lambda: not bench.model.beats and bench.source.idle())
+        bench.sink.pause = True
+        closed = bench.model.closed_frames[-1]["closed"] if bench.model.closed_frames else None
+    else:
+        await wait_held(bench, TIME_TAG)
+    if len(bench.scoreboard.markers_out) != markers_before:
+        bench.error(f"{order}: the marker left before m_axis.tready was held low")
+        bench.sink.pause = False
+        return result
+
+    # disable, then the marker (before) or the tag (after) sits on m_axis
+    await bench.enable(False)
+    if order == "before":
+        await wait_held(bench, MARKER)
+        bench.check(closed == 0, f"{order}: closed frame {closed}, expected 0")
+    else:
+        # long enough for the frame path to finish, so the marker waits behind the tag
+        await bench.cycles(4200)
+    start = bench.model.beat_index
+    if words_behind:
+        behind = [stream.event(), reserved_word(0x5A5A), stream.event(), stream.next_tag(),
+                  stream.event(), stream.event()]
+        bench.send(beats_of_words(behind, lanes))
+        await bench.cycles(40)
+
+    # enable with the output still held
+    await bench.enable()
+    result["enable"] = bench.write_log[-1][0]
+    result["new_scan"] = bench.model.scan
+    result["held_at_enable"] = held_word(bench)
+
+    # no beat of the new scan taken yet, so the tagger holds the gate of the marker it sent
+    if order == "before":
+        gate = await bench.read("INLINE_GATE")
+        if bench.model.scan_clear == result["new_scan"]:
+            result["inline_read"] = gate
+
+    # events, a scan start and one closed frame
+    words = [stream.event() for _ in range(2 * lanes)] + [stream.next_tag()]
+    words += [stream.event() for _ in range(3 * lanes)] + [stream.next_tag()]
+    words += [stream.event() for _ in range(3 * lanes)]
+    bench.send(beats_of_words(words, lanes))
+    await bench.cycles(30)
+    bench.sink.pause = False
+    await bench.drain()
+    await bench.enable(False)
+    await bench.drain()
+
+    # the marker of frame 0 and the first beat of the new scan in output order
+    for position, change in enumerate(bench.scoreboard.gate_changes):
+        if (change["kind"] == "marker" and change["scan"] == result["scan"]
+                and change["frame"] == 0 and result["marker"] is None):
+            result["marker"] = dict(change, position=position)
+        if change["kind"] == "scan" and change["scan"] == result["new_scan"]:
+            result["first"] = dict(change, position=position)
+    if result["first"] is not None:
+        result["behind"] = result["first"]["beat"] - start
+    return result
+
+
+def held_case(bench, result, gate, label):
+    """Checks that the marker of frame 0 (inline gate gate) was held across the enable and
+    left before the first beat of the new scan, whose events then carried 0. Returns True
+    if the case was exercised."""
+    order = result["order"]
+    held = result["held_at_enable"]
+    marker = result["marker"]
+    first = result["first"]
+    if order == "before":
+        shown = held is not None and held >> 62 == MARKER and (held >> 58) & 0xF == 0
+    else:
+        shown = held is not None and held >> 62 == TIME_TAG
+    bench.check(shown, f"{label}: m_axis held {held if held is None else hex(held)} at the "
+                       f"enable, expected a {'marker' if order == 'before' else 'time tag'}")
+    if not bench.check(marker is not None and first is not None,
+                       f"{label}: marker of frame 0 {marker}, first beat of the new scan "
+                       f"{first}"):
+        return False
+    bench.check(marker["gate"] == gate,
+                f"{label}: marker of frame 0 announced {marker['gate']}, configured {gate}")
+    bench.check(marker["cycle"] >= result["enable"],
+                f"{label}: marker left at cycle {marker['cycle']}, before the enable took "
+                f"effect at cycle {result['enable']}")
+
+    # the marker was ready at the tagger before any beat of the new scan, so it goes first
+    bench.check(marker["position"] < first["position"],
+                f"{label}: first beat of the new scan (#{first['beat']}, accepted at cycle "
+                f"{first['accepted']}) left at cycle {first['cycle']}, before the marker of "
+                f"frame 0 (cycle {marker['cycle']})")
+    bench.check(first["events"] > 0, f"{label}: no event behind the first beat of the scan")
+    if result["inline_read"] is not None:
+        bench.check(result["inline_read"] == gate,
+                    f"{label}: INLINE_GATE read {result['inline_read']} after the enable with "
+                    f"the marker of gate {gate} on m_axis and no beat of the new scan taken")
+    return (shown and marker["gate"] == gate and marker["cycle"] >= result["enable"]
+            and marker["position"] < first["position"] and first["events"] > 0)
+
+
+@pyuvm.test()
+class test_enable_with_marker_held(FwTest):
+    """A marker held on m_axis across an enable, taken before and after the enable. The marker
+    leaves ahead of the first beat of the new scan, so its gate does not reach the new scan and
+    the events from that beat on carry 0."""
+
+    seed = 20
+    max_cycles = 200_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1, zone_enable=0, reject=False)
+        await prepare(bench, regs, table)
+        stream = generator(bench, rng)
+        exercised = {"before": 0, "after": 0}
+        inline_reads = 0
+        repetitions = 4
+        for repetition in range(2 * repetitions):
+            order = ("before", "after")[repetition % 2]
+            gate = 1 + (7 * repetition) % 15
+            await bench.write_many(gate_thresholds(gate))
+            await bench.commit_frame()
+            errors = len(bench.errors)
+            result = await enable_with_held_marker(bench, stream, order)
+            label = f"repetition {repetition} ({order})"
+            if held_case(bench, result, gate, label) and len(bench.errors) == errors:
+                exercised[order] += 1
+            inline_reads += result["inline_read"] is not None
+            await check_gate_counters(bench, (0, gate))
+            bench.dut._log.info(f"{label}: {result}")
+
+        bench.dut._log.info(f"marker held across an enable: {exercised}, INLINE_GATE read "
+                            f"{inline_reads} times with the marker on m_axis")
+        for order, count in exercised.items():
+            bench.check(count == repetitions,
+                        f"marker held {order} the enable exercised {count} of {repetitions} "
+                        f"times")
+        bench.check(inline_reads == repetitions,
+                    f"INLINE_GATE read with the marker held {inline_reads} of {repetitions} "
+                    f"times")
+        await check_registers(bench)
+
+
+@pyuvm.test()
+class test_enable_with_words_behind_marker(FwTest):
+    """A marker held on m_axis with disabled words queued behind it when the enable takes
+    effect. The first beat of the new scan comes after the marker and the disabled words, so
+    the events from that beat on carry 0 and the disabled words leave unchanged."""
+
+    seed = 21
+    max_cycles = 200_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1, zone_enable=0, reject=False)
+        await prepare(bench, regs, table)
+        stream = generator(bench, rng)
+        repetitions = 3
+        exercised = 0
+        for repetition in range(repetitions):
+            gate = 3 + 5 * repetition
+            await bench.write_many(gate_thresholds(gate))
+            await bench.commit_frame()
+            errors = len(bench.errors)
+            result = await enable_with_held_marker(bench, stream, "before", words_behind=True)
+            label = f"repetition {repetition}"
+            case = held_case(bench, result, gate, label)
+            bench.check(result["behind"] > 0,
+                        f"{label}: no disabled beat between the marker and the first beat of "
+                        f"the new scan")
+            if case and result["behind"] > 0 and len(bench.errors) == errors:
+                exercised += 1
+            await check_gate_counters(bench, (0, gate))
+            bench.dut._log.info(f"{label}: {result}")
+        bench.check(exercised == repetitions,
+                    f"words behind a held marker exercised {exercised} of {repetitions} times")
         await check_registers(bench)
