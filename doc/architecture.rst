@@ -77,9 +77,11 @@ Units
      - one record per frame
      - not built
 
-Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` and
-``fw_ram_1rw`` are behavioral models in simulation and map arrays over 4,096
-bits to macros in synthesis. ``fw_fifo`` is a show-ahead FIFO in flops, and
+Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` is a
+behavioral model in simulation. When synthesized for ASAP7 it maps an array over
+4,096 bits onto tiles of the 128 x 64 register file macro (``fw_ram_1r1w_macro``)
+and keeps smaller arrays in flops. ``fw_ram_1rw`` is the single-port wrapper for
+the units that are not built yet. ``fw_fifo`` is a show-ahead FIFO in flops, and
 ``fw_reg_slice`` is a full-throughput skid buffer with registered outputs.
 
 ::
@@ -116,7 +118,11 @@ reaches a beat that was already accepted.
 ``fw_tag`` writes the inline gate into every lane flagged ``retag`` and passes
 every other lane unchanged. When ``fw_gate`` offers a marker, the tagger sends
 the marker as a beat of its own ahead of the waiting input beat and switches the
-inline gate in the same cycle. The output leaves through a register slice.
+inline gate in the same cycle. The reset of the inline gate at an enable travels
+in band. Ingress flags the first beat it forwards after the enable takes effect,
+and the tagger tags that beat from a cleared gate. A marker that already sits in
+the output register at the enable therefore keeps its place in the order, and
+the stream alone tells which gate every event carries. The output leaves through a register slice.
 Because the marker takes one output slot, the input loses at most one beat per
 marker. The tagger also reports, per accepted output beat, the current inline
 gate with the number of retagged events and dwell tags it carried, which

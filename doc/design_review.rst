@@ -35,7 +35,8 @@ the interface specification.
      - A frame that opens and closes inside one beat takes no bank and is
        sent downstream with zero sums.
      - ``dv/top/test_stream.py`` ``test_two_closes_one_beat``, bank ownership
-       assertions in ``fw_codacc``. Formal proof not built yet.
+       assertions in ``fw_codacc``, and the bank ownership and credit proofs in
+       ``formal/fw_codacc.sby`` (``make formal``).
    * - DR-3
      - A model commit while zones or the block are disabled never reaches a
        block boundary. It stays pending and every later model write is
