@@ -193,7 +193,7 @@ module fw_div
     end
   end
 
-  assign o_frame_taken = frame_taken_r;
+  assign o_frame_taken = i_rst_n && frame_taken_r;
 
   // operands of the granted request
   always_comb begin
@@ -352,8 +352,9 @@ module fw_div
 
   // results, an abort item carries only its header
   assign res_hdr = item_hdr_t'(res_ctl_r.meta[HDR_W-1:0]);
-  assign o_cod_res_valid = res_valid_r && !res_ctl_r.solve_class;
-  assign o_solve_res_valid = res_valid_r && res_ctl_r.solve_class;
+  // results still in the last stage are dropped in the first cycle of a reset
+  assign o_cod_res_valid = i_rst_n && res_valid_r && !res_ctl_r.solve_class;
+  assign o_solve_res_valid = i_rst_n && res_valid_r && res_ctl_r.solve_class;
 
   always_comb begin
     o_cod_res = '0;

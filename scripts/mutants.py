@@ -219,6 +219,19 @@ def run(args):
     return 1 if bad else 0
 
 
+def narrow(args):
+    """Names the first failing test of each killed row, from the logs of the last run."""
+    rows = read_table()
+    for row in rows:
+        log = BUILD / f"m{row['id']}" / "run.log"
+        if "::" in row["test"] or not log.exists():
+            continue
+        failed = re.findall(r"^FAIL\s+(\S+::test_\w+)", log.read_text(), re.MULTILINE)
+        if failed:
+            row["test"] = sorted(failed)[0]
+    write_table(rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -231,7 +244,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("units", nargs="*")
+    sub.add_parser("narrow")
     args = parser.parse_args()
+    if args.command == "narrow":
+        narrow(args)
+        return 0
     if args.command == "draw":
         draw(args)
         return 0

@@ -199,7 +199,7 @@ class FramePath:
 
         result = dict(frame=(frame - cfg.delay) & 0xFFFF, retro_gate=retro,
                       inline_gate=self.inline_gate, reject=flags, amplitude=amplitude)
-        self.last = dict(result, closed=frame & 0xFFFF, sum_w=sum_w, sum_z=sum_z, below=below,
+        self.last = dict(result, cfg=cfg, closed=frame & 0xFFFF, sum_w=sum_w, sum_z=sum_z, below=below,
                          cod=cod, d=d, y=y, s=s, combined=combined, low_count=low_count)
         self.history.append(self.last)
         return result

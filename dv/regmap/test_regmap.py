@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 from cocotbext.axi.axil_channels import (
     AxiLiteARBus,
@@ -20,6 +20,10 @@ from cocotbext.axi.axil_channels import (
 ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "include" / "fw_ddg_regs.h"
 PACKAGE = ROOT / "rtl" / "pkg" / "fw_reg_pkg.sv"
+BASE_PACKAGE = ROOT / "rtl" / "pkg" / "fw_pkg.sv"
+
+CLOCK_NS = 10
+RESPONSE_CYCLES = 200
 
 # sizes of each variant as the requirements give them
 VARIANTS = {
@@ -27,10 +31,91 @@ VARIANTS = {
     1: dict(lanes=2, zones=16, rings=1024),
 }
 
-# package names that describe the hardware rather than the register map
-HARDWARE_ONLY = {"ADDR_W", "DATA_W", "IRQ_W", "COEF_ADDR_W", "FRAME_OWNERS"}
+# package names that describe the hardware rather than the register map, with the reason
+HARDWARE_ONLY = {
+    "ADDR_W": "width of the register address port",
+    "DATA_W": "width of the register data port",
+    "COEF_ADDR_W": "address width of the coefficient RAM behind the window",
+    "IRQ_W": "interrupt vector width, checked against the interrupt bits of the header",
+    "FRAME_OWNERS": "number of units that take a frame commit, invisible to software",
+}
 HARDWARE_PREFIXES = ("OWNER_",)
 CONSTANTS = {"COEF_WORDS_PER_BIN", "COEF_PER_SECTION", "COEF_PAD_WORD"}
+
+# header names with no counterpart in the register package, with the reason
+HEADER_ONLY = {
+    "COEF_ENTRY": "window entry address, checked against WIN_COEF and COEF_WORDS_PER_BIN",
+    "RING_ENTRY": "window entry address, checked against WIN_RING",
+    "XTAL_ENTRY": "window entry address, checked against WIN_XTAL",
+    "VARIANT_CLINICAL": "variant code, checked against the base package",
+    "VARIANT_TOTAL_BODY": "variant code, checked against the base package",
+}
+
+# value fields (a field named like its register or window) and the package width they carry;
+# a struct member of the configuration types or a width of the base package
+VALUE_WIDTHS = {
+    "FRAME_LEN": "frame_cfg_t.frame_len",
+    "AXIAL_LO": "frame_cfg_t.axial_lo",
+    "AXIAL_HI": "frame_cfg_t.axial_hi",
+    "ZONE_ENABLE": "frame_cfg_t.zone_enable",
+    "BASELINE": "frame_cfg_t.baseline_shift",
+    "SECTIONS": "frame_cfg_t.sections",
+    "POLARITY": "frame_cfg_t.polarity",
+    "HYSTERESIS": "frame_cfg_t.hysteresis",
+    "AMP_MIN": "frame_cfg_t.amp_min",
+    "AMP_MAX": "frame_cfg_t.amp_max",
+    "WINDOW_LEN": "frame_cfg_t.window_len",
+    "QUIESCENT": "frame_cfg_t.quiescent",
+    "THRESHOLD": "frame_cfg_t.threshold",
+    "WEIGHT": "frame_cfg_t.weight",
+    "ZONE_LO": "frame_cfg_t.zone_lo",
+    "ZONE_HI": "frame_cfg_t.zone_hi",
+    "RATE_EDGE": "frame_cfg_t.rate_edge",
+    "ORDER": "model_cfg_t.order",
+    "BLOCK_LEN": "model_cfg_t.block_len",
+    "SIGMA0": "model_cfg_t.sigma0",
+    "HOST_SAMPLE": "model_cfg_t.host_sample",
+    "EXT_SOURCE": "model_cfg_t.ext_source",
+    "TIME_HI": "TIME_W - TAG_W",
+    "FRAME": "FRAME_W",
+    "INLINE_GATE": "GATE_W",
+    "RING_COUNT": "RING_W + 1",
+    "XTAL_COUNT": "XTAL_W + 1",
+    "COEF": "COEF_W",
+    "RING": "COORD_W",
+}
+
+# value fields of the trace registers, which the package does not describe yet
+VALUE_HEADER_ONLY = {
+    "TRACE_SLOTS": "trace writer not built, the package has no width for it",
+    "TRACE_HEAD": "trace writer not built, the package has no width for it",
+    "TRACE_TAIL": "trace writer not built, the package has no width for it",
+}
+
+# full 32-bit registers without a field, and the package width they carry
+WORD_WIDTHS = {
+    "MIN_COUNT": "frame_cfg_t.min_count",
+    "RESID_LIMIT": "frame_cfg_t.resid_limit",
+    "PIVOT_FLOOR": "model_cfg_t.pivot_floor",
+    "THETA0": "model_cfg_t.theta0",
+    "TIME_LO": "TAG_W",
+}
+
+# register arrays and the packed dimension or constant that sizes them
+ENTRY_COUNTS = {
+    "THRESHOLD": "frame_cfg_t.threshold#",
+    "WEIGHT": "frame_cfg_t.weight#",
+    "ZONE_LO": "frame_cfg_t.zone_lo#",
+    "ZONE_HI": "frame_cfg_t.zone_hi#",
+    "RATE_EDGE": "frame_cfg_t.rate_edge#",
+    "TAP": "model_cfg_t.taps#",
+    "THETA0": "model_cfg_t.theta0#",
+    "GATE_EVENTS": "MAX_GATES",
+    "GATE_DWELL": "MAX_GATES",
+}
+
+# registers whose reset the header cannot give as one number, checked against the block
+VARIANT_RESETS = {"CONFIG", "RING_COUNT"}
 
 PREFIX = "FW_DDG_"
 WORD_MASK = 0xFFFF_FFFF
@@ -46,9 +131,13 @@ def sv_value(text):
     raise ValueError(f"not a literal: {text}")
 
 
+def strip_comments(path):
+    return re.sub(r"//.*", "", path.read_text())
+
+
 def load_package(path):
     """Offsets, fields and constants of the register package, by name."""
-    text = re.sub(r"//.*", "", path.read_text())
+    text = strip_comments(path)
     offsets, ints, values = {}, {}, {}
     for kind, name, value in re.findall(
             r"localparam\s+(int|logic\s*\[[^\]]*\])\s+(\w+)\s*=\s*([^;]+);", text):
@@ -77,6 +166,54 @@ def load_package(path):
         else:
             fields[name] = (sv_value(value), 1)
     return offsets, fields, values
+
+
+class Widths:
+    """Integer parameters of both packages and the members of their packed structs."""
+
+    def __init__(self, *paths):
+        self.params = {}
+        self.structs = {}
+        for path in paths:
+            text = strip_comments(path)
+            for name, value in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
+                self.params[name] = self.evaluate(value)
+            for body, name in re.findall(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*(\w+)\s*;",
+                                         text, re.S):
+                self.structs[name] = self._members(body)
+
+    def evaluate(self, expression):
+        expression = re.sub(r"\b(\d+)'d(\d+)\b", r"\2", expression.strip())
+        return int(eval(expression.replace("/", "//"), {"__builtins__": {}}, dict(self.params)))
+
+    def _members(self, body):
+        members = {}
+        for declaration in body.split(";"):
+            declaration = declaration.strip()
+            if not declaration:
+                continue
+            name = declaration.split()[-1]
+            ranges = [self.evaluate(f"({high}) - ({low}) + 1")
+                      for high, low in re.findall(r"\[([^:\]]+):([^\]]+)\]", declaration)]
+            kind = declaration.split()[0]
+            if kind in self.structs:
+                element = sum(width for width, _ in self.structs[kind].values())
+                members[name] = (element, ranges[0] if ranges else 1)
+            elif ranges:
+                # the last range is the element width, an earlier one counts the entries
+                members[name] = (ranges[-1], ranges[0] if len(ranges) > 1 else 1)
+            else:
+                members[name] = (1, 1)
+        return members
+
+    def width(self, reference):
+        """A struct member width ("type.member"), its entry count ("type.member#") or an
+        expression of parameters."""
+        if "." in reference:
+            struct, member = reference.rstrip("#").split(".")
+            width, entries = self.structs[struct][member]
+            return entries if reference.endswith("#") else width
+        return self.evaluate(reference)
 
 
 def load_header(path):
@@ -154,12 +291,23 @@ class RegisterMap:
         return self.macros.get(f"{PREFIX}{register}_RESET")
 
 
-def compare_header_package(regmap, offsets, fields, values):
+def compare_header_package(regmap, offsets, fields, values, widths):
+    """Every header name is matched in the packages or listed in HEADER_ONLY, and every
+    package name in the header, with offsets, field positions, widths and values equal."""
     errors = []
+    macros = regmap.macros
+    accounted = set()
 
-    header_offsets = {"REG_" + r: (regmap.offsets[r] if r in regmap.offsets else regmap.arrays[r](0))
-                      for r in regmap.registers()}
+    def claim(*names):
+        accounted.update(PREFIX + name for name in names)
+
+    # offsets of registers and windows, both ways
+    header_offsets = {}
+    for register in regmap.registers():
+        array = regmap.arrays.get(register)
+        header_offsets["REG_" + register] = array(0) if array else regmap.offsets[register]
     header_offsets.update(regmap.windows)
+    claim(*header_offsets)
     for name in sorted(set(offsets) | set(header_offsets)):
         if name not in header_offsets:
             errors.append(f"offset {name} is in the package but not in the header")
@@ -169,15 +317,25 @@ def compare_header_package(regmap, offsets, fields, values):
             errors.append(f"offset {name}: header 0x{header_offsets[name]:04x}, "
                           f"package 0x{offsets[name]:04x}")
 
+    # bit fields, both ways; value fields against the width the package gives them
     header_fields = {}
     for field, (shift, mask) in regmap.fields.items():
+        claim(field + "_SHIFT", field + "_MASK")
         if mask is None:
             errors.append(f"field {field} has a shift but no mask")
         elif not contiguous(mask) or (mask & -mask) != 1 << shift:
             errors.append(f"field {field}: mask 0x{mask:08x} does not start at bit {shift}")
-        elif not regmap.value_field(field):
+        elif not regmap.value_field(field) or field in fields:
             header_fields[field] = (shift, mask.bit_count())
-    for name, value in regmap.macros.items():
+        elif field in VALUE_WIDTHS:
+            width = widths.width(VALUE_WIDTHS[field])
+            if (shift, mask.bit_count()) != (0, width):
+                errors.append(f"value field {field}: header (lsb, width) "
+                              f"{(shift, mask.bit_count())}, package {VALUE_WIDTHS[field]} "
+                              f"gives {width} bits at 0")
+        elif field not in VALUE_HEADER_ONLY:
+            errors.append(f"value field {field} has no package width")
+    for name in macros:
         if name.endswith("_MASK") and name[len(PREFIX):-5] not in regmap.fields:
             errors.append(f"mask {name} has no shift")
     for name in sorted(set(fields) | set(header_fields)):
@@ -188,17 +346,78 @@ def compare_header_package(regmap, offsets, fields, values):
         elif header_fields[name] != fields[name]:
             errors.append(f"field {name}: header (lsb, width) {header_fields[name]}, "
                           f"package {fields[name]}")
+    for name in VALUE_WIDTHS:
+        if name not in regmap.fields:
+            errors.append(f"value field {name} is listed but not in the header")
 
+    # whole-word registers
+    for register, reference in WORD_WIDTHS.items():
+        if register not in regmap.registers() or register in regmap.fields:
+            errors.append(f"{register} must be a register without a value field")
+        elif widths.width(reference) != 32:
+            errors.append(f"{register}: package {reference} is {widths.width(reference)} bits")
+    irq_bits = [f for f in header_fields if f.startswith("IRQ_")]
+    if len(irq_bits) != widths.params["IRQ_W"]:
+        errors.append(f"{len(irq_bits)} interrupt bits in the header, IRQ_W is "
+                      f"{widths.params['IRQ_W']}")
+
+    # constants, both ways
     for name, value in sorted(values.items()):
-        header_value = regmap.macros.get(PREFIX + name)
+        claim(name)
+        header_value = macros.get(PREFIX + name)
         if header_value != value:
             errors.append(f"constant {name}: header {header_value}, package {value}")
+
+    # array entry counts
+    for register in sorted(regmap.arrays):
+        claim(register + "_ENTRIES")
+        count = regmap.entries(register)
+        if count is None:
+            errors.append(f"array {register} has no entry count")
+        elif register not in ENTRY_COUNTS:
+            errors.append(f"array {register} has no package size")
+        elif count != widths.width(ENTRY_COUNTS[register]):
+            errors.append(f"array {register}: header {count} entries, package "
+                          f"{ENTRY_COUNTS[register]} gives {widths.width(ENTRY_COUNTS[register])}")
+
+    # reset values belong to registers, and every register has one or is checked on the block
+    for name in macros:
+        if name.endswith("_RESET"):
+            register = name[len(PREFIX):-6]
+            claim(register + "_RESET")
+            if register not in regmap.registers():
+                errors.append(f"reset value {name} names no register")
+    for register in sorted(regmap.registers()):
+        has_reset = regmap.reset(register) is not None
+        if register in VARIANT_RESETS and has_reset:
+            errors.append(f"{register} resets to a variant size but the header gives "
+                          f"{regmap.reset(register):#x}")
+        elif register not in VARIANT_RESETS and register != "ID" and not has_reset:
+            errors.append(f"register {register} has no reset value in the header")
+
+    # header-only names, each checked where the packages allow it
+    claim(*HEADER_ONLY)
+    words = values["COEF_WORDS_PER_BIN"]
+    for rate_bin, word in ((0, 0), (3, 7), (15, 31)):
+        expected = offsets["WIN_COEF"] + 4 * (rate_bin * words + word)
+        if macros[PREFIX + "COEF_ENTRY"](rate_bin, word) != expected:
+            errors.append(f"COEF_ENTRY({rate_bin}, {word}) is not 0x{expected:04x}")
+    for name, window in (("RING_ENTRY", "WIN_RING"), ("XTAL_ENTRY", "WIN_XTAL")):
+        for index in (0, 1, 1023):
+            if macros[PREFIX + name](index) != offsets[window] + 4 * index:
+                errors.append(f"{name}({index}) is not {window} + {4 * index}")
+    for name in ("VARIANT_CLINICAL", "VARIANT_TOTAL_BODY"):
+        if macros.get(PREFIX + name) != widths.params[name]:
+            errors.append(f"constant {name}: header {macros.get(PREFIX + name)}, base package "
+                          f"{widths.params[name]}")
+
+    for name in sorted(set(macros) - accounted):
+        errors.append(f"header name {name} is matched nowhere in the packages")
 
     # every register word is aligned, inside its array and taken once
     seen = {}
     for register in sorted(regmap.registers()):
         if register in regmap.arrays and regmap.entries(register) is None:
-            errors.append(f"array {register} has no entry count")
             continue
         for address in regmap.addresses(register):
             if address % 4:
@@ -209,14 +428,14 @@ def compare_header_package(regmap, offsets, fields, values):
     return errors
 
 
-def port_bus(dut, prefix, bus_class):
-    """A channel bus on ports named i_<prefix><signal> or o_<prefix><signal>."""
+def port_bus(dut, bus_class):
+    """A channel bus on the register ports, named i_s_axil_<signal> or o_s_axil_<signal>."""
     def mapping(signals):
         found = {}
         for signal in signals:
             for direction in ("i_", "o_"):
-                if hasattr(dut, f"{direction}{prefix}{signal}"):
-                    found[signal] = f"{direction}{prefix}{signal}"
+                if hasattr(dut, f"{direction}s_axil_{signal}"):
+                    found[signal] = f"{direction}s_axil_{signal}"
         return found
 
     renamed = type(bus_class.__name__, (bus_class,), {
@@ -231,52 +450,67 @@ class Harness:
     def __init__(self, dut):
         self.dut = dut
         self.variant = int(os.environ["FW_DDG_VARIANT"])
-        prefix = "s_axil_" if hasattr(dut, "i_s_axil_awaddr") else ""
         bus = AxiLiteBus(
-            AxiLiteWriteBus(port_bus(dut, prefix, AxiLiteAWBus), port_bus(dut, prefix, AxiLiteWBus),
-                            port_bus(dut, prefix, AxiLiteBBus)),
-            AxiLiteReadBus(port_bus(dut, prefix, AxiLiteARBus), port_bus(dut, prefix, AxiLiteRBus)))
+            AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus), port_bus(dut, AxiLiteWBus),
+                            port_bus(dut, AxiLiteBBus)),
+            AxiLiteReadBus(port_bus(dut, AxiLiteARBus), port_bus(dut, AxiLiteRBus)))
         self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
-        for name in ("i_s_axis_tvalid", "i_m_axi_awready", "i_m_axi_wready", "i_m_axi_bvalid"):
-            if hasattr(dut, name):
-                getattr(dut, name).value = 0
-        if hasattr(dut, "i_m_axis_tready"):
-            dut.i_m_axis_tready.value = 1
-        for name in ("i_frame_taken", "i_ingress_stats", "i_last_time", "i_open_frame",
-                     "i_scanning", "i_low_zone", "i_frame_reject", "i_marker_sent",
-                     "i_gate_stats", "i_inline_gate"):
-            if hasattr(dut, name):
-                getattr(dut, name).value = 0
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        dut.i_s_axis_tvalid.value = 0
+        dut.i_m_axis_tready.value = 1
+        dut.i_m_axi_awready.value = 0
+        dut.i_m_axi_wready.value = 0
+        dut.i_m_axi_bvalid.value = 0
         dut.i_rst_n.value = 0
         await ClockCycles(dut.i_clk, 5)
         dut.i_rst_n.value = 1
-        await ClockCycles(dut.i_clk, 2)
-        await RisingEdge(dut.i_clk)
+        await ClockCycles(dut.i_clk, 3)
+
+    async def _respond(self, access, what):
+        # a missing response fails the access instead of hanging the test
+        try:
+            return await with_timeout(access, RESPONSE_CYCLES * CLOCK_NS, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"{what}: no response within {RESPONSE_CYCLES} cycles") from None
 
     async def read(self, address):
-        response = await self.axil.read(address, 4)
+        response = await self._respond(self.axil.read(address, 4), f"read 0x{address:04x}")
         assert response.resp == AxiResp.OKAY, f"read 0x{address:04x}: {response.resp}"
         return int.from_bytes(response.data, "little")
 
     async def write(self, address, value):
-        response = await self.axil.write(address, (value & WORD_MASK).to_bytes(4, "little"))
+        response = await self._respond(
+            self.axil.write(address, (value & WORD_MASK).to_bytes(4, "little")),
+            f"write 0x{address:04x}")
         assert response.resp == AxiResp.OKAY, f"write 0x{address:04x}: {response.resp}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_header_against_package(dut):
-    """Offsets, field positions and constants agree by name."""
+    """Every name of the header matched in the packages and back, and RING_COUNT's reset."""
     offsets, fields, values = load_package(PACKAGE)
+    widths = Widths(BASE_PACKAGE, PACKAGE)
     regmap = RegisterMap(load_header(HEADER))
     assert len(offsets) > 50 and len(fields) > 20, "package parse found too little"
-    errors = compare_header_package(regmap, offsets, fields, values)
+    assert {"frame_cfg_t", "model_cfg_t", "tap_t"} <= set(widths.structs), "struct parse failed"
+    errors = compare_header_package(regmap, offsets, fields, values, widths)
     for error in errors:
         dut._log.error(error)
-    assert not errors, f"{len(errors)} mismatches between header and package"
+    assert not errors, f"{len(errors)} mismatches between header and package, first: {errors[0]}"
+
+    # RING_COUNT has no fixed reset in the header, so the block must reset it to RINGS
+    harness = Harness(dut)
+    await harness.reset()
+    rings = VARIANTS[harness.variant]["rings"]
+    config = await harness.read(regmap.offsets["CONFIG"])
+    shift, mask = regmap.fields["CONFIG_RINGS"]
+    assert (config & mask) >> shift == rings, f"CONFIG.RINGS = {(config & mask) >> shift}"
+    ring_count = await harness.read(regmap.offsets["RING_COUNT"])
+    assert ring_count == rings, f"RING_COUNT resets to {ring_count}, expected RINGS = {rings}"
+    assert ring_count <= regmap.fields["RING_COUNT"][1], "RING_COUNT field cannot hold RINGS"
 
 
 def legal(regmap, register, value, sizes):
@@ -315,7 +549,7 @@ def legal(regmap, register, value, sizes):
     return value & WORD_MASK
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_identity_and_reset(dut):
     """ID, CONFIG and every reset value at the header's offsets."""
     harness = Harness(dut)
@@ -346,7 +580,7 @@ async def test_identity_and_reset(dut):
     assert checked > 100, f"only {checked} reset values checked"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_shadow_readback(dut):
     """Every read-write register keeps exactly its header mask of what was written."""
     harness = Harness(dut)

@@ -1,3 +1,5 @@
+import dataclasses
+
 import numpy as np
 import pyuvm
 from scipy import signal
@@ -8,12 +10,23 @@ from model.config import (COEF_BASE, FRAME_GROUP, build_register_map, decode_fra
                           register_address)
 from model.frame_path import FloatFramePath, FramePath, decode_marker
 from model.fw_model import OKAY
-from phantom import (Phantom, coefficients, event_word, pack_beats, ring_table, scripted_words,
-                     time_tag_word, zone_bounds)
+from phantom import (BreathingTrace, Phantom, coefficients, event_word, pack_beats, ring_table,
+                     scripted_words, time_tag_word, zone_bounds)
 
 LATENCY_LIMIT = 4096
 AGREEMENT_TARGET = 0.99
 FILTER_TOLERANCE = 4
+
+# a section of gain -2, exact because b0 = -2.0 is a power of two in the coefficient format
+GAIN_SECTION = [-(1 << 17), 0, 0, 0, 0]
+WEIGHT_ONE = 1 << 14
+WEIGHT_MINUS_TWO = 0x8000
+
+# uniform ring table of the resolution scans, so that zones can carry translated copies of one
+# event pattern; each zone spans BAND ring sums
+UNIFORM_OFFSET = 200
+UNIFORM_PITCH = 4
+BAND = 128
 
 
 class TwinFramePath(FramePath):
@@ -31,6 +44,7 @@ class TwinFramePath(FramePath):
         result = super().close_frame(frame, events, cfg)
         self.last["float"] = self.twin.close_frame(frame, events, cfg)
         self.last["cfg"] = cfg
+        self.last["events"] = events
         return result
 
 
@@ -88,7 +102,17 @@ class FrameTest(FwTest):
         if coefs is not None:
             await self.coefficients(0, coefs)
         if commit:
-            await bench.commit_frame(wait=not self.scanning())
+            await self.commit(wait=not self.scanning())
+
+    async def commit(self, wait=True):
+        bench = self.bench
+        logged = len(bench.model.commit_log)
+        resp = await bench.commit_frame(wait=False)
+        if resp == OKAY:
+            bench.coverage.commit_written(bench.model, len(bench.model.commit_log) > logged)
+            if wait:
+                await bench.wait_commit(1)
+        return resp
 
     async def coefficients(self, rate_bin, words, start=0):
         for i, value in enumerate(words):
@@ -152,6 +176,7 @@ class FrameTest(FwTest):
     async def finish(self, minimum_frames):
         bench = self.bench
         await bench.drain()
+        bench.coverage.sample_bench(bench)
         frames = self.frames()
         assert len(bench.model.frame_path.history) == len(frames), \
             f"{len(frames)} of {len(bench.model.frame_path.history)} markers matched"
@@ -204,6 +229,37 @@ def true_gate_report(frames, truth, log, label):
     return exact
 
 
+def held_cod_changes(words, table, lo, hi, min_count):
+    """Per frame of a one-tag-per-frame word list (opening tag first), the change of the zone's
+    held center of distribution, worked out from the words alone: x(k) - x(k-1), 0 on the
+    first valid frame, before it and while the zone holds."""
+    frames, current = [], []
+    for word in words[1:]:
+        if word >> 62 == 1:
+            frames.append(current)
+            current = []
+        elif word >> 62 == 0:
+            current.append(word)
+    changes, held = [], None
+    for events in frames:
+        net = total = 0
+        for word in events:
+            position = table[(word >> 52) & 0x3FF] + table[(word >> 32) & 0x3FF]
+            if lo <= position <= hi:
+                weight = -1 if (word >> 13) & 1 else 1
+                net += weight
+                total += weight * position
+        if net < max(min_count, 1):
+            changes.append(0)
+            continue
+        quotient = abs(total) * 256 // abs(net)
+        cod = quotient if (total < 0) == (net < 0) else -quotient
+        cod = max(-(1 << 31), min((1 << 31) - 1, cod))
+        changes.append(0 if held is None else cod - held)
+        held = cod
+    return changes
+
+
 @pyuvm.test()
 class test_cod_sums_exact(FrameTest):
     seed = 11
@@ -240,7 +296,7 @@ class test_cod_sums_exact(FrameTest):
             await bench.wait_sent()
             solo = dict(regs, ZONE_ENABLE=1 << zone, BASELINE=15, POLARITY=0, AXIAL_LO=0,
                         AXIAL_HI=0x1FFFF, FRAME_LEN=1)
-            solo[f"WEIGHT{zone}"] = 16384
+            solo[f"WEIGHT{zone}"] = WEIGHT_ONE
             await self.program(solo)
             frames = [self.zone_events(rng.integers(5, 40, zones), rng.integers(0, 4, zones),
                                        spread=0.5) for _ in range(12)]
@@ -248,10 +304,66 @@ class test_cod_sums_exact(FrameTest):
             tag += 12
             self.send_words(more, single=0.2)
 
-        frames = await self.finish(55)
+        # A resolves the cod to its LSB: a scan per zone with BASELINE 0, so d = x(k) - x(k-1),
+        # and four sections of gain -2 at weight 1.0, so y = 16 d, C = 16 d and A = d exactly
+        # while |d| < 2^15
+        exact = []
+        min_count = 6
+        for zone in (0, zones - 1):
+            await bench.drain()
+            await bench.enable(False)
+            setting = dict(regs, ZONE_ENABLE=1 << zone, BASELINE=0, SECTIONS=4, POLARITY=0,
+                           AXIAL_LO=0, AXIAL_HI=0x1FFFF, FRAME_LEN=1, MIN_COUNT=min_count)
+            setting[f"WEIGHT{zone}"] = WEIGHT_ONE
+            setting[f"ZONE_LO{zone}"], setting[f"ZONE_HI{zone}"] = self.bounds[zone]
+            await self.program(setting, coefs=GAIN_SECTION * 4)
+            words = scripted_words(self.table, self.drifting_frames(zone, 20), rng,
+                                   frame_len=1, start_tag=tag + 1)
+            tag += 21
+            first = len(bench.model.frame_path.history)
+            await bench.enable()
+            self.send_words(words, single=0.2)
+            exact.append((zone, words, first))
+
+        frames = await self.finish(95)
         valid = sum(1 for f in frames for z in range(zones) if not f["below"][z])
         self.log.info(f"cod: {len(frames)} frames, {valid} zone results exact, low zones "
                       f"{bench.model.frame_path.low_zone}")
+
+        history = bench.model.frame_path.history
+        for zone, words, first in exact:
+            lo, hi = self.bounds[zone]
+            wanted = held_cod_changes(words, self.table, lo, hi, min_count)
+            scan = history[first:first + len(wanted)]
+            model = [f["amplitude"] for f in scan]
+            held = sum(1 for f in scan if f["below"][zone])
+            self.log.info(f"cod LSB scan of zone {zone}: {len(scan)} frames, {held} held, "
+                          f"A = {model}")
+            assert len(scan) == len(wanted), f"zone {zone}: {len(scan)} of {len(wanted)} frames"
+            assert max(abs(a) for a in wanted) < 1 << 15, f"zone {zone}: cod change too large"
+            assert model == wanted, f"zone {zone}: model A {model}, cod changes {wanted}"
+            assert held >= 2 and sum(1 for a in wanted if a) >= 12, \
+                f"zone {zone}: stimulus missed held frames or cod changes"
+
+    def drifting_frames(self, zone, count):
+        """Frames whose prompts sit within 50 of a centre that wanders by up to 30, so the cod
+        changes by less than 2^15 of its LSBs. Every fifth frame is below MIN_COUNT 6, and every
+        frame has strays in the other zones."""
+        rng = self.rng
+        lo, hi = self.bounds[zone]
+        frames = []
+        for k in range(count):
+            centre = (lo + hi) / 2 + 30 * np.sin(0.9 * k)
+            prompts = int(rng.integers(0, 5)) if k % 5 == 3 else int(rng.integers(12, 30))
+            events = [(rng.uniform(centre - 50, centre + 50), 0) for _ in range(prompts)]
+            events += [(rng.uniform(centre - 50, centre + 50), 1)
+                       for _ in range(int(rng.integers(0, 3)))]
+            for other, (other_lo, other_hi) in enumerate(self.bounds):
+                if other != zone:
+                    events.append((rng.uniform(other_lo + 100, other_hi - 100),
+                                   int(rng.integers(0, 2))))
+            frames.append([events[i] for i in rng.permutation(len(events))])
+        return frames
 
 
 @pyuvm.test()
@@ -269,7 +381,7 @@ class test_filter_vs_sosfilt(FrameTest):
             regs = self.regs(ZONE_ENABLE=1 << zone, POLARITY=0, BASELINE=3, SECTIONS=sections,
                              MIN_COUNT=2)
             for z in range(16):
-                regs[f"WEIGHT{z}"] = 16384 if z == zone else 0
+                regs[f"WEIGHT{z}"] = WEIGHT_ONE if z == zone else 0
             await bench.enable(False)
             await self.program(regs, coefs=words)
             first = len(bench.model.frame_path.history)
@@ -278,9 +390,10 @@ class test_filter_vs_sosfilt(FrameTest):
             await bench.drain()
             programmed.append((kind, sections, zone, words, first,
                                len(bench.model.frame_path.history)))
+        resolved = await self.resolution_scans()
         await bench.enable(False)
 
-        frames = await self.finish(150)
+        frames = await self.finish(340)
         failures = []
         for kind, sections, zone, words, first, last in programmed:
             scan = frames[first:last]
@@ -307,7 +420,126 @@ class test_filter_vs_sosfilt(FrameTest):
                                 f"{seen[start + i]:.0f} vs sosfilt y {reference[i]:.2f}")
             assert np.max(np.abs(y)) > 200, f"{kind}: filter output too small to test"
             assert np.max(np.abs(seen)) < 32767, f"{kind}: amplitude saturated"
+        failures += self.check_resolved(frames, resolved)
         assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+    async def resolution_scans(self):
+        """Scans in which the marker amplitude A carries the output y of the filter under test
+        to one LSB, so the block's filter is compared with sosfilt through the ports.
+
+        A uniform ring table lets several zones carry translated copies of one event pattern,
+        so their cod differ by a whole number of LSBs and their d and y are equal. Clinical:
+        the four zones at weight -2.0 behind a final section of gain -2 give C = -8 y' with y'
+        the output after that section, and A = floor(-y' / 2), which lies within 1 LSB of y
+        (A - y is 0 or -1). Total-body: eight zones at weight -2.0 with their polarity set and
+        no extra section give C = 16 y and A = y exactly. Only the clinical Butterworth low pass
+        is cut to three sections, to leave room for the gain section."""
+        bench, rng = self.bench, self.rng
+        rings = self.sizes.rings
+        table = [UNIFORM_OFFSET + UNIFORM_PITCH * r for r in range(rings)]
+        clinical = self.zones == 4
+        replicas = list(range(4)) if clinical else list(range(0, 16, 2))
+        mask = sum(1 << z for z in replicas)
+        await bench.enable(False)
+        await bench.load_ring_table(table)
+
+        base = self.regs(ZONE_ENABLE=mask, POLARITY=0 if clinical else mask, BASELINE=3,
+                         MIN_COUNT=2, AXIAL_LO=0, AXIAL_HI=0x1FFFF)
+        for z in range(16):
+            base[f"WEIGHT{z}"] = WEIGHT_MINUS_TWO if z in replicas else 0
+            base[f"ZONE_LO{z}"] = 2 * UNIFORM_OFFSET + UNIFORM_PITCH * BAND * z
+            base[f"ZONE_HI{z}"] = 2 * UNIFORM_OFFSET + UNIFORM_PITCH * (BAND * z + BAND - 1)
+
+        runs = []
+        designs = [("butter_low", 3 if clinical else 4), ("cheby_low", 3), ("random", 2),
+                   ("butter_band", 2)]
+        for kind, sections in designs:
+            words = coefficients.quantize(coefficients.design(kind, sections, rng))
+            table_words = words + (GAIN_SECTION if clinical else [])
+            regs = dict(base, SECTIONS=len(table_words) // 5)
+            await bench.enable(False)
+            await self.program(regs, coefs=table_words)
+            first = len(bench.model.frame_path.history)
+            await bench.enable()
+            self.send_words(self.replica_words(48, replicas, rings), single=0.1)
+            await bench.drain()
+            runs.append(dict(kind=kind, sections=sections, words=words, replicas=replicas,
+                             first=first, last=len(bench.model.frame_path.history),
+                             clinical=clinical))
+        return runs
+
+    def replica_words(self, count, replicas, rings):
+        """One scan of count frames. Each frame draws prompts at ring sums around a breathing
+        centre and places the same pattern in every replica zone, BAND ring sums apart."""
+        rng = self.rng
+        trace = BreathingTrace(count, rng, period=10.0)
+        breathing, drift = trace.at(np.arange(count) + 0.5)
+        tag = int(self.bench.model.previous_tag or 0) + 1
+        words = [time_tag_word(tag)]
+        for k in range(count):
+            prompts = int(rng.integers(12, 25))
+            centre = BAND / 2 - 6 + 12 * breathing[k] + 8 * drift[k]
+            local = np.clip(np.round(centre + rng.uniform(-20, 20, prompts)), 0, BAND - 1)
+            events = []
+            for zone in replicas:
+                for ring_sum in BAND * zone + local.astype(int):
+                    ring_a = int(rng.integers(max(0, ring_sum - rings + 1),
+                                              min(rings - 1, ring_sum) + 1))
+                    ring_b = int(ring_sum) - ring_a
+                    if rng.random() < 0.5:
+                        ring_a, ring_b = ring_b, ring_a
+                    events.append(event_word(ring_a, int(rng.integers(0, 1024)), ring_b,
+                                             int(rng.integers(0, 1024)),
+                                             int(rng.integers(-128, 128)), 0,
+                                             int(rng.integers(0, 16)), int(rng.integers(0, 512))))
+            words += [events[i] for i in rng.permutation(len(events))]
+            tag += 1
+            words.append(time_tag_word(tag))
+        return words
+
+    def check_resolved(self, frames, runs):
+        """The model's y of the filter under test against sosfilt, and the marker amplitude,
+        which the scoreboard has matched to the model on every frame, against that y."""
+        failures = []
+        for run in runs:
+            kind, sections, replicas = run["kind"], run["sections"], run["replicas"]
+            scan = frames[run["first"]:run["last"]]
+            zone = replicas[0]
+            assert len(scan) == 48, f"{kind}: {len(scan)} of 48 resolution frames matched"
+            assert all(len({f["y"][z] for z in replicas}) == 1 for f in scan), \
+                f"{kind}: replica zones do not carry the same signal"
+
+            # the filter under test alone, replayed on the same frames
+            alone = FramePath(self.sizes)
+            d, y = [], []
+            for f in scan:
+                alone.close_frame(f["closed"], f["events"],
+                                  dataclasses.replace(f["cfg"], sections=sections))
+                d.append(alone.last["d"][zone])
+                y.append(alone.last["y"][zone])
+            d, y = np.array(d, dtype=float), np.array(y, dtype=float)
+            amplitude = np.array([f["amplitude"] for f in scan], dtype=float)
+            start = next(i for i, f in enumerate(scan) if not f["below"][zone])
+            reference = signal.sosfilt(coefficients.quantized_sos(run["words"], sections),
+                                       d[start:])
+            model_error = np.max(np.abs(y[start:] - reference))
+            offset = amplitude - y
+            allowed = (-1, 0) if run["clinical"] else (0,)
+            port_error = np.max(np.abs(amplitude[start:] - reference))
+            offsets = sorted({int(value) for value in offset})
+            self.log.info(f"{kind} S={sections} at 1 LSB: {len(scan)} frames, model "
+                          f"|y - sosfilt| max {model_error:.3f}, A - y in {offsets}, "
+                          f"|A - sosfilt| max {port_error:.3f}, peak |y| "
+                          f"{np.max(np.abs(y)):.0f}")
+            if model_error > FILTER_TOLERANCE:
+                failures.append(f"{kind} at 1 LSB: y differs from sosfilt by {model_error:.2f}")
+            if not set(offsets) <= set(allowed):
+                failures.append(f"{kind} at 1 LSB: A - y takes {offsets}, expected {allowed}")
+            if port_error > FILTER_TOLERANCE + len(allowed) - 1:
+                failures.append(f"{kind} at 1 LSB: A differs from sosfilt by {port_error:.2f}")
+            assert np.max(np.abs(y)) > 200, f"{kind}: filter output too small to test"
+            assert np.max(np.abs(amplitude)) < 32767, f"{kind}: amplitude saturated"
+        return failures
 
 
 @pyuvm.test()
@@ -638,7 +870,7 @@ class test_coef_partial_update(FrameTest):
         for rate_bin in range(16):
             words = coefficients.quantize(coefficients.design(kinds[rate_bin % 4], 2, rng))
             await self.coefficients(rate_bin, coefficients.table_bin(words))
-        await bench.commit_frame()
+        await self.commit()
         phantom = self.phantom(90, 21, 7.5, 12.0)
         pairs = phantom.beats(self.lanes)
         third = len(pairs) // 3
@@ -649,7 +881,7 @@ class test_coef_partial_update(FrameTest):
         # another bin and a padding word rewritten, bin 0 must survive the swap and copy
         await self.coefficients(7, coefficients.quantize(coefficients.design("random", 4, rng)))
         await self.coefficients(3, [5], start=20)
-        await bench.commit_frame(wait=False)
+        await self.commit(wait=False)
         self.send(pairs[third:2 * third])
         await bench.wait_commit(1)
         await bench.wait_sent()
@@ -657,7 +889,7 @@ class test_coef_partial_update(FrameTest):
         # only section 1 of bin 0 rewritten
         section = coefficients.quantize(coefficients.design("random", 1, rng))
         await self.coefficients(0, section, start=5)
-        await bench.commit_frame(wait=False)
+        await self.commit(wait=False)
         self.send(pairs[2 * third:])
         frames = await self.finish(80)
         sets = len({tuple(f["cfg"].coef[0][:10]) for f in frames})

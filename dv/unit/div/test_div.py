@@ -110,10 +110,11 @@ class Requester:
         self.accepted = 0
         self.on_accept = None
 
-    def drive(self):
-        if self.current is None and self.queue and self.env.rng.random() < self.valid_prob:
+    def drive(self, hold=False):
+        if not hold and self.current is None and self.queue and (
+                self.env.rng.random() < self.valid_prob):
             self.current = self.queue.popleft()
-        if self.current is None:
+        if hold or self.current is None:
             self.valid.value = 0
             self.data.value = self.env.rng.getrandbits(self.width)
         else:
@@ -147,8 +148,8 @@ class Destination:
         self.received = 0
         self.peak = 0
 
-    def drive(self):
-        if self.buffer and self.env.rng.random() < self.drain_prob:
+    def drive(self, hold=False):
+        if not hold and self.buffer and self.env.rng.random() < self.drain_prob:
             self.buffer.popleft()
             self.credit.value = 1
         else:
@@ -191,6 +192,9 @@ class DivEnv:
         self.solve.on_accept = self.solve_accepted
         self.both_cycles = 0
         self.take_log = []
+        self.previous_rst_n = 1
+        self.reset_cycles = 0
+        self.quiet_cycles = 0
 
     def fail(self, message):
         if len(self.errors) < 20:
@@ -255,24 +259,68 @@ class DivEnv:
         while True:
             await FallingEdge(self.dut.i_clk)
             self.cycle += 1
+            rst_n = int(self.dut.i_rst_n.value)
+            quiet = not rst_n or not self.previous_rst_n
+            self.reset_cycles = 0 if rst_n else self.reset_cycles + 1
+            self.previous_rst_n = rst_n
             self.drive_cfg()
-            self.cod.drive()
-            self.solve.drive()
-            self.cod_dest.drive()
-            self.solve_dest.drive()
+            self.cod.drive(hold=not rst_n)
+            self.solve.drive(hold=not rst_n)
+            self.cod_dest.drive(hold=not rst_n)
+            self.solve_dest.drive(hold=not rst_n)
             await ReadOnly()
+
+            # nothing may leave in reset or in the first cycle after it
+            if quiet:
+                self.quiet_cycles += 1
+                self.check_quiet(rst_n)
+                if not rst_n:
+                    continue
             both = self.cod.current is not None and self.solve.current is not None
             cod_took = self.cod.sample()
             solve_took = self.solve.sample()
             if both:
                 self.both_cycles += 1
             self.take_log.append((cod_took, solve_took))
+            if quiet:
+                continue
             self.cod_dest.sample()
             self.solve_dest.sample()
             if int(self.dut.o_low_zone.value):
                 self.low_seen += 1
             if int(self.dut.o_frame_taken.value):
                 self.taken_seen += 1
+
+    def check_quiet(self, rst_n):
+        where = f"in reset cycle {self.reset_cycles}" if not rst_n else \
+            "in the first cycle after reset"
+        outputs = ["o_cod_res_valid", "o_solve_res_valid", "o_low_zone", "o_frame_taken"]
+        for name in outputs:
+            value = getattr(self.dut, name).value
+            if not value.is_resolvable or int(value):
+                self.fail(f"cycle {self.cycle}: {name} is {value} {where}")
+
+    def flush_for_reset(self):
+        """Drop every request, result slot and expectation, as a reset of the block and of
+        both destinations does. Results that leave during the reset are flagged, never matched."""
+        for requester in (self.cod, self.solve):
+            requester.queue.clear()
+            requester.current = None
+        for destination in (self.cod_dest, self.solve_dest):
+            destination.buffer.clear()
+            destination.expected.clear()
+        self.active = dict(epoch=0, min_count=0, zone_enable=0)
+        self.shadow = dict(min_count=0, zone_enable=0)
+        self.next_epoch = 0
+        self.low_expected = self.low_seen
+        self.taken_expected = self.taken_seen
+
+    async def reset_mid_traffic(self, cycles):
+        """Assert reset right after the present clock edge and release it cycles edges later."""
+        self.dut.i_rst_n.value = 0
+        self.flush_for_reset()
+        await self.cycles(cycles)
+        self.dut.i_rst_n.value = 1
 
     async def cycles(self, count):
         for _ in range(count):
@@ -601,26 +649,11 @@ async def test_reset_mid_traffic(dut):
         env.cod.queue.append(random_cod(env))
         env.solve.queue.append(random_solve(env))
     await env.cycles(60)
+    in_flight = len(env.cod_dest.expected) + len(env.solve_dest.expected)
+    assert in_flight > 0 and env.cod.queue, "no division in flight when the reset comes"
 
-    # flush the environment the way a reset would
-    env.dut.i_rst_n.value = 0
-    await env.cycles(3)
-    env.cod.queue.clear()
-    env.solve.queue.clear()
-    env.cod.current = None
-    env.solve.current = None
-    await env.cycles(1)
-    env.cod_dest.buffer.clear()
-    env.solve_dest.buffer.clear()
-    env.cod_dest.expected.clear()
-    env.solve_dest.expected.clear()
-    env.active = dict(epoch=0, min_count=0, zone_enable=0)
-    env.next_epoch = 0
-    env.low_expected = env.low_seen
-    env.taken_expected = env.taken_seen
-    env.dut.i_rst_n.value = 1
-    await env.cycles(1)
-
+    # requests queued during the reset are presented in the first cycle after it
+    await env.reset_mid_traffic(3)
     env.commit(min_count=4, zone_enable=0x00F0)
     env.cod_dest.drain_prob = 0.0
     env.solve_dest.drain_prob = 0.0
@@ -629,6 +662,7 @@ async def test_reset_mid_traffic(dut):
     for _ in range(SOLVE_SLOTS + 5):
         env.solve.queue.append(random_solve(env))
     await env.cycles(300)
+    assert env.quiet_cycles == 4, f"{env.quiet_cycles} cycles checked quiet, expected 4"
     assert len(env.cod_dest.buffer) == COD_SLOTS, "cod credits not restored by reset"
     assert len(env.solve_dest.buffer) == SOLVE_SLOTS, "solve credits not restored by reset"
     env.cod_dest.drain_prob = 1.0
