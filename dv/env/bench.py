@@ -102,6 +102,7 @@ class Scoreboard:
         self.words_out = 0
         self.max_latency = 0
         self.gate_changes = []
+        self.beat_log = []
 
     def _gate_change(self, cycle, **fields):
         self.gate_changes.append(dict(fields, cycle=cycle, gate=self.model.inline_gate,
@@ -170,6 +171,7 @@ class Scoreboard:
     def _consume_beat(self, beat, lanes, cycle):
         model = self.model
         self.last_index = beat.index
+        self.beat_log.append((beat.cycle, cycle))
         if beat.scan_first is not None:
             model.observe_scan_first()
             self._gate_change(cycle, kind="scan", scan=beat.scan_first, beat=beat.index,
@@ -258,7 +260,7 @@ class Bench:
         self.seed = seed
         self.clock = dut.clk
         self.model = FwModel(self.variant, frame_path_factory)
-        self.coverage = Coverage()
+        self.coverage = Coverage(self)
         self.scoreboard = Scoreboard(self)
         self.axil = AxilMaster(dut, dut.clk)
         self.errors = []
@@ -277,13 +279,19 @@ class Bench:
         self.write_log = []
         self.handshakes = []
         self.reset_violations = []
-        self.strict_reset = False
         self.read_log = []
         self.irq_levels = deque(maxlen=256)
         self.s_accepted = []
         self.m_beats = 0
         self.ready_stalls = 0
+        self.stall_log = []
         self.closing_waits = 0
+        self.closing_wait_log = []
+        self.flag_trace = bytearray()
+        self.strict_stalls = False
+        self.stall_credits = 0
+        self.stall_credit_base = 0
+        self.stall_unsure = 0
         self.track_beats = False
         self.first_access = {}
         self.reset_cycle = 0
@@ -307,7 +315,7 @@ class Bench:
         dut.m_axi_wready.value = 0
         dut.m_axi_bvalid.value = 0
         dut.m_axi_bresp.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                       dut.rst_n, reset_active_level=False)
         self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
@@ -341,6 +349,7 @@ class Bench:
         """Hold rst_n low for cycles edges; returns just after the first edge that samples it
         high, so an access started then is the first that may be accepted. Register accesses in
         progress are abandoned (they return None) and queued beats are dropped."""
+        self.coverage.reset_seen(self)
         self.source.clear()
         self.axil.abandon()
         self.dut.rst_n.value = 0
@@ -383,6 +392,7 @@ class Bench:
             cycle = self.cycle
             self.model.now = cycle
             flags = int(flags_handle.value)
+            self.flag_trace.append(flags)
             rst_n = flags & FLAG_RST_N
             self.irq_levels.append((cycle, 1 if flags & FLAG_IRQ else 0))
 
@@ -410,6 +420,8 @@ class Bench:
             if cycle > self.max_cycles:
                 self.error(f"watchdog: {cycle} cycles, limit {self.max_cycles}")
                 raise BenchError("watchdog")
+            if self.strict_stalls and not flags & FLAG_M_READY:
+                self.strict_stalls = False
 
             # registers first, then the stream
             if flags & FLAG_AXIL:
@@ -423,9 +435,12 @@ class Bench:
             if flags & FLAG_S_VALID and not flags & FLAG_S_READY:
                 if flags & FLAG_M_READY:
                     self.ready_stalls += 1
+                    self.stall_log.append(cycle)
                 value = int(s_handle.value)
                 if self.model.would_close(value & data_mask, (value >> width) & keep_mask):
                     self.closing_waits += 1
+                    self.closing_wait_log.append(cycle)
+                    self.model.stall_wait(cycle, certain=self._bank_wait_certain(cycle, flags))
             if s_fire:
                 value = int(s_handle.value)
                 data = value & data_mask
@@ -448,6 +463,32 @@ class Bench:
                 self.scoreboard.output_beat(cycle, data, keep, tlast)
                 self.last_progress = cycle
 
+    def count_stalls_strictly(self, on=True):
+        """With on, m_axis.tready must stay high from now, so a closing beat can wait only
+        for a bank or for a marker, and each marker takes at most one such cycle. Waits beyond
+        the markers closed since then are certain CNT_STALL increments. Any cycle with
+        m_axis.tready low makes every later wait uncertain again."""
+        self.strict_stalls = on
+        self.stall_credit_base = len(self.model.closed_frames)
+        self.stall_credits = 0
+        self.stall_unsure = 0
+
+    def _bank_wait_certain(self, cycle, flags):
+        if not self.strict_stalls or not flags & FLAG_M_READY:
+            self.strict_stalls = False
+            self.stall_unsure += 1
+            return False
+        closed = len(self.model.closed_frames) - self.stall_credit_base
+        if self.stall_credits < closed:
+            self.stall_credits += 1
+            self.stall_unsure += 1
+            return False
+        return True
+
+    def flags_at(self, cycle):
+        """Handshake flags sampled at the edge of a cycle."""
+        return self.flag_trace[cycle - 1]
+
     def irq_level(self, cycle):
         """o_irq as sampled at the edge of a recent cycle (None if no longer kept)."""
         for seen, level in self.irq_levels:
@@ -462,12 +503,10 @@ class Bench:
         where = "with rst_n low" if not rst_n else "in the first cycle rst_n is sampled high"
         message = f"cycle {cycle}: {', '.join(high)} high {where}"
         self.reset_violations.append(message)
-        if self.strict_reset:
-            self.error(message)
-        elif len(self.reset_violations) == 1:
-            self.dut._log.warning(message + " (checked by test_reset_mid_traffic)")
+        self.error(message)
 
     def _enter_reset(self):
+        self.strict_stalls = False
         self.model.reset()
         self.scoreboard.reset()
         self.pending_aw.clear()
@@ -512,6 +551,9 @@ class Bench:
                     resp = int(sig["bresp"].value)
                     reason = self.model.slverr_reason(address, data, strb)
                     allowed = self.model.write(address, data, strb, seen=resp)
+                    if (address & ~3) == config.register_address("COMMIT") and resp == OKAY \
+                            and data & (1 << config.COMMIT_FRAME):
+                        self.coverage.commit_written(self.model)
                     self.write_log.append((cycle, address, data, strb, resp))
                     if resp == SLVERR and reason:
                         self.coverage.slverr[reason if reason != "maybe pending"

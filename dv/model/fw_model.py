@@ -11,6 +11,9 @@ leaves.
 
 Counters and interrupt status bits that are driven by beats are kept as tallies of stamped
 occurrences, so a read gives the range of values that the register may hold in its cycle.
+CNT_STALL and IRQ_STATUS.STALL are tallied from the cycles in which the testbench sees a closing
+beat held on s_axis. Only the testbench can tell which of those cycles must have waited for a
+bank, so the others raise the highest count only.
 """
 
 from collections import deque
@@ -93,8 +96,9 @@ class ExpectedMarker:
 
 
 # counters kept as tallies, and the interrupt bits set by beats
-TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "FRAMES", "MARKERS", "ABORT")
-TALLY_IRQS = (config.IRQ_FRAME_DONE, config.IRQ_MALFORMED, config.IRQ_TAG_GAP)
+TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "ABORT")
+TALLY_IRQS = (config.IRQ_FRAME_DONE, config.IRQ_MALFORMED, config.IRQ_TAG_GAP,
+              config.IRQ_STALL)
 
 # a disable counts CNT_ABORT as part of the write, in its BVALID cycle
 EFFECT_REACH = (0, 0)
@@ -105,34 +109,39 @@ class Tally:
     """Occurrences behind one counter or interrupt status bit.
 
     Each occurrence is stamped with the cycle of its cause and reaches the register between
-    reach[0] and reach[1] cycles later. A clear in cycle B removes an occurrence that reached the
-    register before B for certain, keeps one stamped in or after B, and may do either with the
-    rest (for beats, those stamped in the REACH_MAX cycles before B). bounds(view) gives the
-    lowest and highest count the register may hold in cycle view, narrowed by the last read:
-    a count never falls between clears, and it grows only by occurrences that may have reached
-    the register after that read.
+    reach[0] and reach[1] cycles later. An occurrence that is not certain may or may not be
+    counted at all, so it raises only the highest count. A clear in cycle B removes an
+    occurrence that reached the register before B for certain, keeps one stamped in or after B,
+    and may do either with the rest (for beats, those stamped in the REACH_MAX cycles before B).
+    bounds(view) gives the lowest and highest count the register may hold in cycle view,
+    narrowed by the last read: a count never falls between clears, and it grows only by
+    occurrences that may have reached the register after that read.
     """
 
     def __init__(self):
         self.settled = 0
+        self.optional = 0
         self.recent = deque()
         self.either = []
         self.cleared = None
         self.seen = None
 
-    def add(self, cycle, amount=1, reach=BEAT_REACH):
-        self.recent.append((cycle, amount, reach[0], reach[1]))
+    def add(self, cycle, amount=1, reach=BEAT_REACH, certain=True):
+        self.recent.append((cycle, amount, reach[0], reach[1], certain))
         if len(self.recent) > 64:
             self._settle(cycle)
 
     def _settle(self, now):
         # in every later read and out of every later clear
         while self.recent:
-            cycle, amount, _, latest = self.recent[0]
+            cycle, amount, _, latest, certain = self.recent[0]
             if cycle + latest >= now - 2:
                 break
             self.recent.popleft()
-            self.settled += amount
+            if certain:
+                self.settled += amount
+            else:
+                self.optional += amount
             seen = self.seen
             if seen is not None and seen[2] is not None and cycle + latest > seen[0]:
                 seen[2] += amount
@@ -141,7 +150,7 @@ class Tally:
         kept = deque()
         either = []
         for entry in list(self.either) + list(self.recent):
-            stamp, _, earliest, latest = entry
+            stamp, _, earliest, latest, _ = entry
             if stamp + latest < cycle:
                 continue
             if stamp >= cycle:
@@ -151,27 +160,28 @@ class Tally:
         self.recent = kept
         self.either = either
         self.settled = 0
+        self.optional = 0
         self.cleared = cycle
         self.seen = None
 
     def bounds(self, view):
         self._settle(view)
-        low = high = self.settled
-        for stamp, amount, earliest, latest in self.recent:
-            if stamp + latest <= view:
+        low = self.settled
+        high = self.settled + self.optional
+        for stamp, amount, earliest, latest, certain in self.recent:
+            if certain and stamp + latest <= view:
                 low += amount
             if stamp + earliest <= view:
                 high += amount
-        for stamp, amount, earliest, _ in self.either:
+        for stamp, amount, earliest, _, _ in self.either:
             if stamp + earliest <= view:
                 high += amount
         if self.seen is not None and self.seen[0] <= view:
             seen_view, value, extra = self.seen
             low = max(low, value)
             if extra is not None:
-                later = sum(amount for stamp, amount, earliest, latest
-                            in list(self.recent) + self.either
-                            if stamp + latest > seen_view and stamp + earliest <= view)
+                later = sum(entry[1] for entry in list(self.recent) + self.either
+                            if entry[0] + entry[3] > seen_view and entry[0] + entry[2] <= view)
                 high = min(high, value + extra + later)
         return low, high
 
@@ -265,6 +275,7 @@ class FwModel:
         self.time_lo = 0
         self.inline_gate = 0
         self.scan_clear = None
+        self.scan_start_cycle = None
         self.frame_path = self.frame_path_factory(self.variant)
         self.low_zone_base = 0
         self.reject_base = 0
@@ -283,15 +294,15 @@ class FwModel:
     def reg(self, name):
         return self.regs[register_address(name)]
 
-    def _count(self, name, amount=1, reach=BEAT_REACH):
+    def _count(self, name, amount=1, reach=BEAT_REACH, certain=True):
         if name in self.tallies:
-            self.tallies[name].add(self.now, amount, reach)
+            self.tallies[name].add(self.now, amount, reach, certain)
         else:
             self.counters[name] = (self.counters[name] + amount) & 0xFFFF_FFFF
 
-    def _irq(self, bit):
+    def _irq(self, bit, certain=True):
         if bit in self.irq_tallies:
-            self.irq_tallies[bit].add(self.now)
+            self.irq_tallies[bit].add(self.now, certain=certain)
         else:
             self.irq_status |= 1 << bit
 
@@ -317,6 +328,15 @@ class FwModel:
             self.coef_written = False
         self.pending[config.COMMIT_FRAME] = CAPTURED if captured else FLIGHT
         self.frame_commit_deadline = None
+        if not captured:
+            self._set_commit_deadline(self.now)
+
+    def _set_commit_deadline(self, since):
+        """The frame commit reads 0 at the latest COMMIT_PROCESSING cycles after cycle since,
+        so a read whose value is taken after the deadline must see it cleared."""
+        deadline = since + COMMIT_PROCESSING - 1
+        if self.frame_commit_deadline is None or deadline < self.frame_commit_deadline:
+            self.frame_commit_deadline = deadline
 
     def _low_zone(self):
         return (self.low_zone_base + self.frame_path.low_zone) & 0xFFFF_FFFF
@@ -481,8 +501,9 @@ class FwModel:
 
     def tick(self):
         """Advance timed state to self.now: the model commit clears one cycle after it takes
-        effect, and a captured frame commit at the latest COMMIT_PROCESSING cycles after the
-        first frame that uses it has closed."""
+        effect, and a frame commit by its deadline. That is COMMIT_PROCESSING cycles after the
+        first frame that uses it has closed, after it took effect outside a scan, or after a
+        disable that found it pending, whichever comes first."""
         if self.model_clear_cycle is not None and self.now >= self.model_clear_cycle:
             self.model_clear_cycle = None
             self.pending[config.COMMIT_MODEL] = FLIGHT
@@ -505,10 +526,15 @@ class FwModel:
                 self.frame_path.abort(self.frame_cfg)
                 self.frame_events = []
             self.scanning = False
-            if self.pending[config.COMMIT_FRAME] == WAITING:
+            state = self.pending[config.COMMIT_FRAME]
+            if state == WAITING:
                 self._apply_frame_group()
-            elif self.pending[config.COMMIT_FRAME] == CAPTURED:
+                self.commit_log[-1]["disabled"] = self.now
+            elif state in (CAPTURED, FLIGHT):
                 self.pending[config.COMMIT_FRAME] = FLIGHT
+                self._set_commit_deadline(self.now)
+                if state == CAPTURED:
+                    self.commit_log[-1]["disabled"] = self.now
 
     # register reads
 
@@ -548,7 +574,7 @@ class FwModel:
             expect.value = expect.low & 0xFFFF_FFFF
             expect.on_read = lambda data, view=self.now: tally.observe(view, data)
         elif reg.access == config.CNT:
-            if stream_state or name == "CNT_STALL":
+            if stream_state:
                 expect.care = 0
             expect.value = self._counter_value(name)
         else:
@@ -576,9 +602,8 @@ class FwModel:
         return self.counters[name[4:]]
 
     def _expect_irq_status(self, expect):
-        # STALL follows CNT_STALL, whose cycles the model does not know
         value = self.irq_status
-        unknown = self.irq_unknown | (1 << config.IRQ_STALL)
+        unknown = self.irq_unknown
         if any(state == FLIGHT for state in self.pending.values()):
             unknown |= 1 << config.IRQ_COMMIT_DONE
         view = self.now
@@ -712,6 +737,7 @@ class FwModel:
             return False
         if not self.scanning:
             self.scanning = True
+            self.scan_start_cycle = self.now
             self.frame_path.abort(None)
             self.frame = 0
             self._frame_start()
@@ -746,6 +772,14 @@ class FwModel:
         word = marker_word(closed)
         self.markers.append(ExpectedMarker(word, closed["closed"], index, cycle, closed["scan"],
                                            closed))
+
+    def stall_wait(self, cycle, certain=False):
+        """A beat with a closing tag was presented on s_axis and not accepted in this cycle.
+        CNT_STALL counts the cycle if no bank was free, which the ports show only where no
+        other cause can hold s_axis.tready low, so the testbench says whether it is certain."""
+        self.now = cycle
+        self._count("STALL", certain=certain)
+        self._irq(config.IRQ_STALL, certain=certain)
 
     # observations of the checked output stream
 

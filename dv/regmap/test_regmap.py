@@ -458,7 +458,7 @@ class Harness:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
         dut.i_s_axis_tvalid.value = 0
         dut.i_m_axis_tready.value = 1
         dut.i_m_axi_awready.value = 0

@@ -106,12 +106,9 @@ class FrameTest(FwTest):
 
     async def commit(self, wait=True):
         bench = self.bench
-        logged = len(bench.model.commit_log)
         resp = await bench.commit_frame(wait=False)
-        if resp == OKAY:
-            bench.coverage.commit_written(bench.model, len(bench.model.commit_log) > logged)
-            if wait:
-                await bench.wait_commit(1)
+        if resp == OKAY and wait:
+            await bench.wait_commit(1)
         return resp
 
     async def coefficients(self, rate_bin, words, start=0):

@@ -10,7 +10,7 @@ from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import Beat, beats_of_words, event_word, reserved_word, time_tag_word
 from model import config
-from model.fw_model import OKAY, SLVERR
+from model.fw_model import CAPTURED, OKAY, SLVERR, WAITING
 
 ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "include" / "fw_ddg_regs.h"
@@ -369,6 +369,43 @@ class test_commit_pending(FwTest):
                         f"and close, cleared {bool(cleared)})")
 
 
+def last_bvalid(bench):
+    return [cycle for cycle, kind in bench.handshakes if kind == "b"][-1]
+
+
+async def poll_commit(bench, since, label, bits=1 << config.COMMIT_FRAME):
+    """Poll COMMIT back to back until the bits read 0. Outside a scan the frame commit must
+    read 0 in every read whose value is taken COMMIT_PROCESSING cycles or more after cycle
+    since (the commit or the disable taking effect), so the polls run on through that cycle
+    if needed. Returns the cycles from since to the first read of 0, or None."""
+    deadline = since + config.COMMIT_PROCESSING
+    polls = []
+    while True:
+        data, record = await bench.read_record("COMMIT")
+        if record is None:
+            bench.error(f"{label}: COMMIT poll abandoned")
+            return None
+        polls.append((record.accepted + config.READ_VIEW_DELAY, data & bits))
+        if not data & bits or polls[-1][0] >= deadline + 16:
+            break
+    cleared = [view for view, pending in polls if not pending]
+    late = [view for view, pending in polls if pending and view >= deadline]
+    bench.dut._log.info(f"{label}: {len(polls)} polls of COMMIT from cycle {polls[0][0]}, "
+                        f"bits {bits:#x} first read 0 in cycle {cleared[:1]}, limit {deadline}")
+    bench.check(polls[0][0] < deadline, f"{label}: first COMMIT poll in cycle {polls[0][0]}, "
+                                        f"after the limit {deadline}")
+    bench.check(cleared and not late,
+                f"{label}: COMMIT bits {bits:#x} read pending in cycles {late[:4]}, more than "
+                f"{config.COMMIT_PROCESSING} cycles after it took effect in cycle {since}")
+    return cleared[0] - since if cleared else None
+
+
+async def commit_and_poll(bench, label, bits=1 << config.COMMIT_FRAME):
+    resp = await bench.write("COMMIT", bits)
+    bench.check(resp == OKAY, f"{label}: commit {bits:#x} answered {resp}")
+    return await poll_commit(bench, last_bvalid(bench), label, bits)
+
+
 def bench_event(rng, variant):
     return event_word(rng.randrange(variant.rings), rng.randrange(1024),
                       rng.randrange(variant.rings), rng.randrange(1024),
@@ -388,8 +425,8 @@ class test_commit_while_disabled(FwTest):
         # frame commit while disabled completes without any frame
         regs = random_frame_group(rng, variant, table, frame_len=3)
         await bench.write_many(regs)
-        await bench.commit_frame()
-        await bench.commit_frame()
+        await commit_and_poll(bench, "disabled")
+        await commit_and_poll(bench, "disabled, again")
         status = await bench.read("IRQ_STATUS")
         bench.check(status & (1 << config.IRQ_COMMIT_DONE), "COMMIT_DONE not set")
 
@@ -398,16 +435,16 @@ class test_commit_while_disabled(FwTest):
         bench.check(await bench.commit(2) == OKAY, "model commit refused while disabled")
         bench.check(await bench.commit(2) == OKAY, "second model commit refused")
         await bench.write("ZONE_ENABLE", 1, expect=OKAY)
-        await bench.commit_frame()
+        await commit_and_poll(bench, "disabled, zone 0")
         await bench.enable()
         bench.check(await bench.commit(2) == OKAY, "model commit refused, zones disabled")
-        bench.check(await bench.commit(3) == OKAY, "both groups refused while not scanning")
+        await commit_and_poll(bench, "enabled before the first tag, both groups", bits=3)
         await bench.write("ORDER", 2, expect=OKAY)
 
         # enabled but not yet scanning: applied at once, the scan uses it
         regs = random_frame_group(rng, variant, table, frame_len=2)
         await bench.write_many(regs)
-        await bench.commit_frame()
+        await commit_and_poll(bench, "enabled before the first tag")
         words = []
         for tag in range(50, 80):
             words += [bench_event(rng, variant) for _ in range(6)]
@@ -441,11 +478,10 @@ class test_disable_after_capture(FwTest):
             tag += 1
         bench.send(beats_of_words(words, variant.lanes))
         await bench.drain()
-        bench.check(bench.model.pending[config.COMMIT_FRAME] != 1,
-                    "the commit was not captured by the close")
+        bench.check(bench.model.pending[config.COMMIT_FRAME] == CAPTURED,
+                    "the commit was not captured by the close, or its frame already closed")
         await bench.enable(False)
-        cycles = await bench.wait_commit(1 << config.COMMIT_FRAME, limit=20_000)
-        bench.check(cycles is not None, "commit did not complete after the disable")
+        await poll_commit(bench, last_bvalid(bench), "disable after capture")
         await bench.read_all()
 
         # the next scan runs with the new values everywhere
@@ -463,9 +499,10 @@ class test_disable_after_capture(FwTest):
         # a commit still waiting for a close completes at the disable
         await bench.write("HYSTERESIS", 77, expect=OKAY)
         await bench.write("COMMIT", 1, expect=OKAY)
+        bench.check(bench.model.pending[config.COMMIT_FRAME] == WAITING,
+                    "the commit is not waiting for a close")
         await bench.enable(False)
-        cycles = await bench.wait_commit(1 << config.COMMIT_FRAME)
-        bench.check(cycles is not None, "waiting commit did not complete after the disable")
+        await poll_commit(bench, last_bvalid(bench), "disable while waiting")
         await bench.read_all()
 
 

@@ -4,12 +4,14 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
+from env.bench import FLAG_M_READY
 from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import (Beat, StreamGenerator, StreamMix, beats_of_words, event_word,
                        marker_word, reserved_word, time_tag_word)
 from model import config
 from model.fw_model import OKAY
+from phantom import coefficients
 
 
 def generator(bench, rng, **kwargs):
@@ -90,6 +92,105 @@ class test_passthrough_random(FwTest):
         bench.check(len(gates) > 1, f"the inline gate never changed ({gates})")
 
 
+class ReadyTrace:
+    """m_axis.tready per cycle from the sampled flags, with prefix counts of ready cycles."""
+
+    def __init__(self, bench, end):
+        self.ready = [0]
+        for cycle in range(1, end + 1):
+            high = 1 if bench.flags_at(cycle) & FLAG_M_READY else 0
+            self.ready.append(self.ready[-1] + high)
+
+    def high(self, first, last):
+        """Cycles first to last (inclusive) with m_axis.tready high."""
+        if last < first:
+            return 0
+        return self.ready[last] - self.ready[first - 1]
+
+    def always_high(self, first, last):
+        return self.high(first, last) == last - first + 1
+
+
+def pipeline_latency(bench, trace, first, last):
+    """Longest time from s_axis to m_axis of a beat accepted and forwarded within cycles first
+    to last while m_axis.tready stayed high throughout."""
+    longest = 0
+    for accepted, left in bench.scoreboard.beat_log:
+        if first <= accepted and left <= last and trace.always_high(accepted, left):
+            longest = max(longest, left - accepted)
+    return longest
+
+
+def handshake_levels(flags):
+    return "".join(str(flags >> bit & 1) for bit in range(4))
+
+
+def window_end(trace, left, latency, last):
+    """Last cycle that is at most latency ready cycles after cycle left."""
+    cycle = left
+    while cycle < last and trace.high(left + 1, cycle + 1) <= latency:
+        cycle += 1
+    return cycle
+
+
+def pair_stalls(bench, first, last, label):
+    """Input ready rule over cycles first to last. Every cycle with s_axis.tvalid high,
+    s_axis.tready low and m_axis.tready high is paired with one inserted marker, and a marker
+    takes at most one. A stall can belong to a marker whose closing beat was accepted before
+    it and which left m_axis at most one pipeline latency of ready cycles before it, because the
+    slot the marker takes reaches s_axis no later than a beat crosses the block. Stalls are
+    paired from the last, each with the open marker whose window starts last, which pairs as
+    many as any assignment can. Returns (stall cycles, markers, paired stalls)."""
+    trace = ReadyTrace(bench, last)
+    latency = pipeline_latency(bench, trace, first, last)
+    stalls = [cycle for cycle in bench.stall_log if first <= cycle <= last]
+    markers = [(marker.close_cycle, left) for marker, left in bench.scoreboard.markers_out
+               if first <= marker.close_cycle and left <= last]
+    ends = [window_end(trace, left, latency, last) for _, left in markers]
+    used = [False] * len(markers)
+    unpaired = []
+    for cycle in reversed(stalls):
+        open_markers = [index for index, (close, _) in enumerate(markers)
+                        if not used[index] and close < cycle <= ends[index]]
+        if open_markers:
+            used[max(open_markers, key=lambda index: markers[index][0])] = True
+        else:
+            unpaired.insert(0, cycle)
+    paired = len(stalls) - len(unpaired)
+    bench.dut._log.info(f"{label}: {len(stalls)} cycles with s_axis.tvalid and m_axis.tready "
+                        f"high and s_axis.tready low, {paired} paired with one of {len(markers)} "
+                        f"markers, pipeline latency {latency}, first stalls {stalls[:8]}, "
+                        f"markers (close, left) {markers[:8]}")
+    if unpaired:
+        # ready cycles since m_axis.tready was last low, for each stall left over
+        runs = {}
+        for cycle in unpaired:
+            run = 0
+            while cycle - run > first and bench.flags_at(cycle - run) & FLAG_M_READY:
+                run += 1
+            runs[run] = runs.get(run, 0) + 1
+        around = range(unpaired[0] - 4, unpaired[0] + 3)
+        levels = " ".join(f"{cycle}:{handshake_levels(bench.flags_at(cycle))}"
+                          for cycle in around)
+        bench.error(f"{label}: {len(unpaired)} cycles with s_axis.tvalid and m_axis.tready "
+                    f"high and s_axis.tready low that no inserted marker accounts for (first "
+                    f"in cycles {unpaired[:6]}). By the number of cycles m_axis.tready had been "
+                    f"high, up to and including the stall: {dict(sorted(runs.items()))}. "
+                    f"Cycle:levels of s_axis.tvalid, s_axis.tready, m_axis.tvalid, "
+                    f"m_axis.tready around the first: {levels}")
+    return stalls, markers, paired
+
+
+def frames_long_enough(bench, scan_start, first, last, label, length=4096):
+    """The rule applies only to frames of at least length cycles, so check the premise from the
+    closing beats."""
+    closes = [scan_start] + sorted(marker.close_cycle for marker, _ in bench.scoreboard.markers_out
+                                   if first <= marker.close_cycle <= last)
+    short = [(a, b) for a, b in zip(closes, closes[1:]) if b - a < length]
+    bench.check(not short, f"{label}: frames shorter than {length} cycles between closes "
+                           f"{short[:4]}, so the input ready rule does not apply")
+
+
 @pyuvm.test()
 class test_ready_rule(FwTest):
     seed = 12
@@ -99,23 +200,36 @@ class test_ready_rule(FwTest):
         rng = random.Random(self.seed)
         variant = bench.variant
         table = linear_ring_table(variant.rings)
-        regs = random_frame_group(rng, variant, table, frame_len=8)
+        regs = random_frame_group(rng, variant, table, frame_len=8, sections=4,
+                                  zone_enable=(1 << variant.zones) - 1)
+        words = coefficients.quantize(coefficients.design("butter_low", 4))
+        for index, value in enumerate(coefficients.table_bin(words)):
+            await bench.write(config.COEF_BASE + 4 * index, value & 0x3FFFF, expect=OKAY)
         await prepare(bench, regs, table)
         await bench.enable()
         bench.scoreboard.latency_limit = 4096
-
-        # 8 tags per frame, about 4,400 beats per frame at one beat per cycle
         stream = generator(bench, rng)
         events_per_tag = 550 * variant.lanes
-        beats = stream.frame_beats(tags=8 * 5 + 1, events_per_tag=events_per_tag)
-        bench.ready_stalls = 0
-        bench.send(beats)
-        await bench.drain()
-        markers = len(bench.scoreboard.markers_out)
-        bench.check(markers >= 4, f"{markers} markers, expected at least 4")
-        bench.check(bench.ready_stalls <= markers,
-                    f"s_axis.tready low for {bench.ready_stalls} cycles with m_axis.tready high, "
-                    f"allowed one per marker ({markers})")
+
+        # 8 tags per frame, about 4,400 beats per frame at one beat per cycle
+        phases = []
+        for phase, backpressure, tags in (("m_axis.tready high", 0.0, 8 * 5 + 1),
+                                          ("random m_axis backpressure", 0.3, 8 * 5)):
+            bench.set_backpressure(backpressure)
+            if backpressure:
+                bench.scoreboard.latency_limit = None
+            first = bench.cycle
+            bench.send(stream.frame_beats(tags=tags, events_per_tag=events_per_tag))
+            await bench.drain()
+            phases.append((phase, first, bench.cycle))
+        frames_long_enough(bench, bench.model.scan_start_cycle, phases[0][1], bench.cycle,
+                           "ready rule")
+
+        for phase, first, last in phases:
+            stalls, markers, paired = pair_stalls(bench, first, last, phase)
+            bench.check(len(markers) >= 4, f"{phase}: {len(markers)} markers, expected at least 4")
+            bench.check(paired > 0, f"{phase}: no cycle with s_axis.tready low and m_axis.tready "
+                                    f"high, so the rule was not exercised")
         stall = await bench.read("CNT_STALL")
         bench.check(stall == 0, f"CNT_STALL = {stall} with frames of 4,096 cycles or more")
         await check_registers(bench)
@@ -327,7 +441,6 @@ class test_reset_mid_traffic(FwTest):
     max_cycles = 150_000
 
     async def body(self, bench):
-        bench.strict_reset = True
         bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
         rng = random.Random(self.seed)
         variant = bench.variant
@@ -378,18 +491,36 @@ class test_short_frames_stall(FwTest):
         await bench.enable()
         stream = generator(bench, rng)
         beats = stream.frame_beats(tags=120, events_per_tag=3)
-        bench.closing_waits = 0
+
+        # m_axis.tready stays high, so a closing beat waits for a bank or for a marker
+        waits_before = len(bench.closing_wait_log)
+        bench.count_stalls_strictly()
         bench.send(beats)
+        reader = cocotb.start_soon(read_while_sending(bench, ["CNT_STALL", "IRQ_STATUS"]))
         await bench.drain(limit=40_000)
+        reads = await reader
+        strict = bench.strict_stalls
+        unsure = bench.stall_unsure
+        bench.count_stalls_strictly(False)
         await check_registers(bench)
+
+        # every counted cycle shows at the ports as a closing beat held with tready low
+        waits = len(bench.closing_wait_log) - waits_before
+        markers = len(bench.scoreboard.markers_out)
         stall = await bench.read("CNT_STALL")
-        bench.check(stall > 0, "frames of a few cycles never stalled s_axis")
-        bench.check(stall <= bench.closing_waits,
-                    f"CNT_STALL {stall} exceeds the {bench.closing_waits} cycles a closing beat "
-                    f"waited")
+        bench.dut._log.info(f"CNT_STALL {stall}: {waits} cycles with a closing beat on s_axis "
+                            f"and tready low, {unsure} of them possibly for one of {markers} "
+                            f"markers, {reads} reads during traffic")
+        bench.check(strict, "m_axis.tready went low, so the stall count is not bounded below")
+        bench.check(waits > 0 and stall > 0, "frames of a few cycles never stalled s_axis")
+        bench.check(waits - unsure <= stall <= waits,
+                    f"CNT_STALL {stall}, expected {waits - unsure} to {waits}: {waits} cycles "
+                    f"with a closing beat waiting, of which at most one per marker ({unsure}) "
+                    f"can be a marker's")
+        bench.check(reads >= 20, f"only {reads} reads of CNT_STALL and IRQ_STATUS during traffic")
         status = await bench.read("IRQ_STATUS")
         bench.check(status & (1 << config.IRQ_STALL), "STALL not set")
-        bench.check(len(bench.scoreboard.markers_out) == 119, "a frame was lost")
+        bench.check(markers == 119, f"{markers} markers, expected 119: a frame was lost")
 
 
 @pyuvm.test()

@@ -19,7 +19,9 @@ module fw_reg_slice #(
   logic             take;
   logic             give;
 
-  assign take = i_valid && ready_r;
+  // A full slice still takes a word in a cycle in which it gives one, so the ready seen
+  // upstream follows i_ready without a cycle of delay once downstream frees a place.
+  assign take = i_valid && o_ready;
   assign give = valid_r && i_ready;
 
   // ready is a flop reset low, so nothing is taken in reset or in the first cycle after it
@@ -30,7 +32,7 @@ module fw_reg_slice #(
       skid_valid_r <= 1'b0;
     end else begin
       if (skid_valid_r) begin
-        if (give) begin
+        if (give && !take) begin
           skid_valid_r <= 1'b0;
         end
       end else if (take && valid_r && !give) begin
@@ -45,7 +47,7 @@ module fw_reg_slice #(
         valid_r <= 1'b0;
       end
 
-      ready_r <= skid_valid_r ? give : !(take && valid_r && !give);
+      ready_r <= skid_valid_r ? (give && !take) : !(take && valid_r && !give);
     end
   end
 
@@ -59,12 +61,12 @@ module fw_reg_slice #(
       data_r <= i_data;
     end
 
-    if (take && valid_r && !give && !skid_valid_r) begin
+    if (take && valid_r && (skid_valid_r ? give : !give)) begin
       skid_data_r <= i_data;
     end
   end
 
-  assign o_ready = ready_r;
+  assign o_ready = ready_r || (skid_valid_r && i_ready);
   assign o_valid = valid_r;
   assign o_data  = data_r;
 

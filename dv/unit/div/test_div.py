@@ -238,7 +238,7 @@ class DivEnv:
         assert len(self.dut.o_cod_res) == width_of(COD_RES_FIELDS), "cod_res_t layout"
         assert len(self.dut.i_solve) == width_of(SOLVE_REQ_FIELDS), "div_req_t layout"
         assert len(self.dut.o_solve_res) == width_of(SOLVE_RES_FIELDS), "div_res_t layout"
-        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start(start_high=False))
         await self.reset()
         cocotb.start_soon(self.run())
 
