@@ -220,9 +220,14 @@ def run(args):
 
 
 def narrow(args):
-    """Names the first failing test of each killed row, from the logs of the last run."""
+    """Names the first failing test of each killed row, from the logs of the last run, and moves
+    each row's line number to where its text now stands."""
     rows = read_table()
     for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) == 1:
+            row["line"] = str(matches[0] + 1)
         log = BUILD / f"m{row['id']}" / "run.log"
         if "::" in row["test"] or not log.exists():
             continue
