@@ -42,7 +42,8 @@ and the design review in `doc/design_review.rst`. Software uses `include/fw_ddg_
   ping-pong coefficient table, polarity and weighted combination into one amplitude.
 - Fixed-threshold gating with 2 to 16 gates, hysteresis, a reject gate and a marker stamp delay.
 - One gate marker per frame, inserted as a beat of its own. Input ready stays high whenever
-  output ready is high, except for the marker beat.
+  output ready is high, except for the marker beat and for a closing beat that waits for a free
+  frame bank, which only frames shorter than 4,096 cycles can meet. Nothing is lost.
 - AXI4-Lite registers with shadow and active configuration, commits applied to the same frame in
   every unit, every refusal answered with SLVERR, counters, per-gate event and dwell counts and
   a level interrupt. The C header `include/fw_ddg_regs.h` is checked against the RTL.
@@ -86,8 +87,8 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | input ready low while output ready high, per marker | at most 1 cycle | at most 1 cycle | at most 1 cycle | `make test` (`test_ready_rule`) |
 | formal proofs (tagger order, bank ownership, shadow atomicity) | 12 of 12 tasks | | all | `make formal` |
 | mutants killed, proved equivalent or waived | 21 of 21 rows | | all | `make mutants` |
-| cells after synthesis | 137,994 (6 macros) | TB_CELLS | | `make synth` |
-| worst setup slack at the slow corner, 450 MHz, before placement | +251.8 ps | TB_SLACK | 0 ps or more | `make synth` |
+| cells after synthesis | 137,994 (6 macros) | 208,693 (38 macros) | | `make synth` |
+| worst setup slack at the slow corner, 450 MHz, before placement | +251.8 ps | +359.7 ps | 0 ps or more | `make synth` |
 
 The latency figures come from this build, which has no QR array or prediction, so they are not the
 specification's case of order 8 with 16 zones.
