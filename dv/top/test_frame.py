@@ -136,6 +136,19 @@ class FrameTest(FwTest):
     def send_words(self, words, single=0.1):
         return self.send(pack_beats(words, self.lanes, self.rng, single))
 
+    async def send_phases(self, phases):
+        """Enables the block and sends scripted frames in phases, each phase after its register
+        changes are committed. The frames of all phases form one scan."""
+        await self.bench.enable()
+        tag = 0
+        for change, frames in phases:
+            if change:
+                await self.bench.wait_sent()
+                await self.program(change)
+            words = scripted_words(self.table, frames, self.rng, start_tag=tag)
+            self.send_words(words if tag == 0 else words[1:])
+            tag += len(frames)
+
     async def wait_beats(self, count, limit=400_000):
         bench = self.bench
         start = bench.cycle
@@ -544,7 +557,7 @@ class test_below_threshold(FrameTest):
     seed = 13
 
     async def run(self):
-        bench, zones, rng = self.bench, self.zones, self.rng
+        zones, rng = self.zones, self.rng
         await self.program(self.regs(MIN_COUNT=20, BASELINE=3, GATE_CTRL=gate_ctrl(4)))
 
         def frames_of(count, choices, all_below, quiet=0):
@@ -565,15 +578,7 @@ class test_below_threshold(FrameTest):
             (dict(GATE_CTRL=gate_ctrl(4, reject=1)), frames_of(18, [0, 5, 19, 20, 40], [3, 19])),
             (dict(MIN_COUNT=0), frames_of(12, [0, 1, 2, 30], [0])),
         ]
-        await bench.enable()
-        tag = 0
-        for change, frames in phases:
-            if change:
-                await bench.wait_sent()
-                await self.program(change)
-            words = scripted_words(self.table, frames, rng, start_tag=tag)
-            self.send_words(words if tag == 0 else words[1:])
-            tag += len(frames)
+        await self.send_phases(phases)
 
         frames = await self.finish(49)
         low = sum(1 for f in frames if f["reject"] & 1)
@@ -589,7 +594,7 @@ class test_delayed_outnumber_prompts(FrameTest):
     seed = 14
 
     async def run(self):
-        bench, zones, rng = self.bench, self.zones, self.rng
+        zones, rng = self.zones, self.rng
         low, high = self.low, self.high
         await self.program(self.regs(MIN_COUNT=0, BASELINE=6, GATE_CTRL=gate_ctrl(4, reject=1),
                                      AMP_MIN=(-20000) & 0xFFFF, AMP_MAX=20000))
@@ -618,15 +623,7 @@ class test_delayed_outnumber_prompts(FrameTest):
             (dict(ZONE_ENABLE=(1 << zones) - 1, ZONE_LO0=self.bounds[0][0],
                   ZONE_HI0=self.bounds[0][1], MIN_COUNT=0x8000_0000), ordinary(8)),
         ]
-        await bench.enable()
-        tag = 0
-        for change, frames in phases:
-            if change:
-                await bench.wait_sent()
-                await self.program(change)
-            words = scripted_words(self.table, frames, rng, start_tag=tag)
-            self.send_words(words if tag == 0 else words[1:])
-            tag += len(frames)
+        await self.send_phases(phases)
 
         frames = await self.finish(42)
         negative = sum(1 for f in frames for z in range(zones) if f["sum_w"][z] < 0)
@@ -964,7 +961,7 @@ class test_hysteresis(FrameTest):
     backpressure = 0.1
 
     async def run(self):
-        bench, rng = self.bench, self.rng
+        rng = self.rng
 
         # zone 0 alone at unit weight and a frozen baseline, so A is 16 times the pos_z offset
         lo, hi = self.bounds[0]
