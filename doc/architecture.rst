@@ -196,6 +196,117 @@ center-of-distribution traffic of frame k+1 cannot hold back the solve of
 frame k. The solve port has no requester in this build and its credit input is
 tied off at the top level.
 
+Unit interfaces
+---------------
+
+Units talk over valid/ready handshakes unless the table says the receiver
+always accepts. Types are in ``fw_pkg``. A transfer happens in a cycle with
+valid and ready both high, and valid is held with its data until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 22 38
+
+   * - From, to
+     - Ports
+     - Type
+     - Rule
+   * - ``fw_ingress`` to ``fw_trace``
+     - ``close``
+     - ``frame_close_t``
+     - One per closed frame, with the extended time of the closing tag. Always
+       accepted.
+   * - ``fw_div`` to ``fw_cond``
+     - ``cod_res``, ``cod_side``
+     - ``cod_res_t``, ``cod_side_t``
+     - Credit flow as described under Divider credits. ``cod_side`` travels
+       with each result and carries the sums and transaxial centers.
+   * - ``fw_div`` result to ``fw_trace``
+     - ``cod_res``, ``cod_side``
+     - same
+     - ``fw_trace`` watches the results that ``fw_cond`` takes and always
+       accepts them.
+   * - ``fw_cond`` to ``fw_qrarr``
+     - ``zone``
+     - ``zone_sample_t``
+     - One item per zone 0 to ZONES-1 for every closed frame, in zone order,
+       ``hdr.last`` on the last zone. ``valid_sample`` marks a zone that gives
+       the context a sample, ``restart`` a zone whose learned state is
+       invalidated at this frame. An abort is one item with ``hdr.abort``.
+   * - ``fw_cond`` to ``fw_pred``
+     - ``frame``
+     - ``frame_sample_t``
+     - One per closed frame or abort, after its zone items.
+   * - ``fw_pred`` to ``fw_cond``
+     - ``rate``
+     - bin, valid
+     - One per non-abort frame, the bin for the next frame. ``fw_cond`` starts
+       the biquads of frame k+1 only after the bin of frame k has arrived.
+   * - ``fw_qrarr`` to ``fw_pred``
+     - ``pair``
+     - ``solve_pair_t``
+     - The n solve pairs of one context in index order, ``last`` on the last.
+   * - ``fw_pred`` to ``fw_qrarr``
+     - ``theta``
+     - ``theta_ret_t``
+     - One per solve, the theta that the block reset uses.
+   * - ``fw_qrarr`` to ``fw_pred``
+     - ``theta_load``
+     - ``theta_ret_t``
+     - One per full reset, ``THETA0`` of the group the context took. Always
+       accepted.
+   * - ``fw_qrarr`` to ``fw_pred``
+     - ``operand``
+     - ``pred_operand_t``
+     - Prediction operands of each context and step, written while the array
+       runs. Always accepted. An operand that needs the prediction of an
+       earlier step has ``use_pred`` set with that step in ``src_step`` and
+       the tap's ``negate``. Any other operand is the signed value itself.
+   * - ``fw_qrarr`` to ``fw_pred``
+     - ``mframe``
+     - ``model_frame_t``
+     - One per frame or abort, when every context has taken the frame's
+       sample and finished any solve and reset that the frame started.
+   * - ``fw_pred`` to ``fw_div``
+     - ``solve``
+     - ``div_req_t``, ``div_res_t``
+     - Solve ratios. A request is issued only with a free result slot.
+   * - ``fw_pred`` to ``fw_gate``
+     - ``frame``, ``pred``
+     - ``frame_sample_t``, ``pred_fields_t``
+     - One per closed frame or abort.
+   * - ``fw_gate`` to ``fw_trace``
+     - ``result``
+     - ``frame_result_t``
+     - One per marker, when the marker request is taken. Always accepted.
+   * - ``fw_csr`` to ``fw_qrarr``
+     - ``host_push``, ``model_rd``
+     - context, y, u; address
+     - Host samples, acknowledged by ``host_taken``. Model window reads,
+       answered by ``fw_qrarr`` or, for theta, by ``fw_pred`` within 64
+       cycles.
+   * - ``fw_qrarr`` to ``fw_csr``
+     - ``model_taken``
+     - pulse
+     - Every context has taken the pending model group.
+   * - ``fw_pred`` to ``fw_csr``
+     - ``pivot``
+     - context, valid
+     - A solve with a pivot below the floor.
+   * - ``fw_csr`` and ``fw_trace``
+     - trace registers, head, counts
+     - levels and pulses
+     - Base, slots, tail and enable to the writer. Head, overflow, drop and
+       error back to the registers.
+   * - ``fw_csr`` to ``fw_geom``
+     - ``xtal_wr``
+     - address, 32-bit data
+     - Transaxial table writes, total-body only.
+
+``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
+delay, prediction enable, residual limit, rate registers, polarity and weights
+of each frame.
+
 Configuration epochs
 --------------------
 

@@ -772,6 +772,446 @@ when their frames closed before the disable.
        cycles long, ``o_s_axis_tready`` is low for at most one cycle per
        inserted marker.
 
+Breathing model
+---------------
+
+Each zone z has a model context z (4 in the clinical variant, 16 in the
+total-body variant). A context fits the sample sequence y(t) of its zone with
+y(t) = phi(t)^T theta by block recursive least squares. The data matrix of the
+current block is kept in triangular form [R | b] and is updated by Givens
+rotations computed with CORDIC, following the reference thesis on systolic
+QR-RLS identification with CORDIC (Chapter III, Sections B and C). At the end
+of a block a second triangular pass gives theta, and the context is reset for
+the next block with the new theta, as in Chapter II, Section E (Block
+Processing and Covariance Resetting).
+
+Samples
+~~~~~~~
+
+A context takes one sample per closed frame of the scan from the conditioning
+step when its zone is enabled and has had a valid cod since the scan start or
+since it was enabled (see `Hold`_). The sample y is the zone's filtered and
+delayed signal before polarity and weight (``y_z`` below), and u is the
+external input of the context. In the clinical variant u is the value of
+``HOST_U``. In the total-body variant u is the zone's transaxial signal when
+``EXT_SOURCE[z]`` is set and the value of ``HOST_U`` otherwise. ``HOST_U`` is
+read when the frame's sample reaches the model, so a host that feeds u through
+``HOST_U`` during a scan must hold it stable.
+
+A context whose ``HOST_SAMPLE`` bit is set takes its samples only from the host
+sample port and ignores the frame path. A write to ``HOST_PUSH`` with bit 31
+set hands the pair (``HOST_Y``, ``HOST_U``) to the context named in bits
+[3:0]. ``HOST_PUSH`` bit 31 reads 1 until the context has taken the sample, and
+a push written while it reads 1 is refused with SLVERR. A push to a context
+without its ``HOST_SAMPLE`` bit, or to a context at or above ZONES, is accepted
+and discarded. Host samples are taken whether or not the block is enabled.
+
+Regressor
+~~~~~~~~~
+
+The model order n = ``ORDER`` (1 to 8) is the number of regressor taps in use.
+Tap i < n takes its source (y, or u when ``TAP[i].SRC_U`` is set), its lag L_i
+= ``TAP[i].LAG`` (1 to 32 samples) and its sign (negated when
+``TAP[i].NEGATE`` is set).
+
+::
+
+   phi_i(t) = (NEGATE_i ? -1 : +1) * src_i(t - L_i)        25-bit signed
+
+Each context keeps the last 32 samples of y and of u. A sample older than the
+context's last reset reads as 0.
+
+Number formats
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - y, u, phi_i
+     - signed integer, sample LSB (y and u 24-bit)
+   * - [R | b] elements
+     - signed 40-bit, 8 fraction bits in sample LSB
+   * - theta, ``THETA0``
+     - signed 32-bit, 24 fraction bits
+   * - sigma0 (``SIGMA0``)
+     - unsigned 24-bit, 8 fraction bits in sample LSB
+   * - forgetting scale f (``FORGET.VALUE``)
+     - unsigned 16-bit, 16 fraction bits
+   * - pivot floor (``PIVOT_FLOOR``)
+     - unsigned 32-bit, same LSB as [R | b]
+
+The element row of sample t is x = [phi_1 .. phi_n | y] << 8, in [R | b] units.
+
+CORDIC
+~~~~~~
+
+Every rotation uses one CORDIC of N = 24 iterations on W = 48-bit signed
+values with G = 6 guard bits. All shifts are arithmetic. A vectoring takes the
+pair (a, x), where a is the boundary element of the level and x is the row
+element in the same column. It returns the rotated a and a direction record
+(p, d_0 .. d_23). A rotation takes a pair (r, v) and a direction record and
+returns the rotated r and v.
+
+::
+
+   vectoring (a, x):                       rotation (r, v) with (p, d):
+     a0 = a << G;  x0 = x << G               r0 = r << G;  v0 = v << G
+     p  = (a0 < 0)                           if p: r0 = -r0;  v0 = -v0
+     if p: a0 = -a0;  x0 = -x0
+     for k = 0 .. 23:                        for k = 0 .. 23:
+       d_k = (x_k >= 0)                        if d_k: r' = r + (v >>> k);  v' = v - (r >>> k)
+       if d_k: a' = a + (x >>> k);  x' = x - (a >>> k)
+       else:   a' = a - (x >>> k);  x' = x + (a >>> k)
+                                               else:   r' = r - (v >>> k);  v' = v + (r >>> k)
+     out(a) = comp(a_24)                     out(r) = comp(r_24);  out(v) = comp(v_24)
+
+   comp(w) = sat40( (w * 10188014 + 2^29) >>> 30 )
+
+10188014 is round(2^24 / K) with K = prod over k < 24 of sqrt(1 + 2^-2k), and
+the shift of 30 removes the 24 fraction bits of the constant and the 6 guard
+bits. The vectoring's x output is not used. Every intermediate fits in 48 bits
+for inputs of 40 bits.
+
+Update
+~~~~~~
+
+A sample rotates its row x = [x_1 .. x_n | x_b] into [R | b] level by level.
+With forgetting enabled (``FORGET.ENABLE``) every stored element e that the
+update reads is first scaled, ``e' = (e * f + 2^15) >>> 16``, and the scaled
+value is the one rotated.
+
+::
+
+   for level l = 1 .. n:
+       (R_ll, dir) = vectoring(R_ll, x_l)
+       for j = l+1 .. n:   (R_lj, x_j) = rotation(R_lj, x_j, dir)
+       (b_l, x_b)  = rotation(b_l, x_b, dir)
+
+Each level reads the row elements that the previous level wrote. The update of
+one sample changes no element twice.
+
+For a rotation of exact arithmetic the squared norm of [R | b] grows by the
+squared norm of the row, times f^2 for the stored part when forgetting is
+enabled. With the CORDIC above, each element carries an error of at most
+2^-22 of the norm of its pair plus 1 LSB from the rounding of comp. For a
+sample of order n the squared norm of the updated [R | b] differs from the
+exact figure by at most 2^-20 of that figure plus 2(n+1)(n+2) times the norm in
+LSB, which is the bound the norm invariant is checked against.
+
+Block end and reset
+~~~~~~~~~~~~~~~~~~~
+
+The block length N = ``BLOCK_LEN`` (4 to 1,024) counts the samples of a
+context since its last reset. After the N-th sample's update the context
+solves for theta and resets.
+
+A reset loads [R | b] = [sigma0 I | sigma0 theta] with
+
+::
+
+   R_ii = sigma0                               (24-bit value, 8 fraction bits)
+   R_ij = 0                                    (i < j)
+   b_i  = (sigma0 * theta_i + 2^23) >>> 24
+
+where theta is the context's current theta (a block reset) or ``THETA0`` (a
+full reset). A full reset also sets the context's theta to ``THETA0`` and
+clears its sample history. The initial data matrix is therefore sigma0 I, and
+the implied covariance is sigma0^-2 I. A full reset happens at reset, at a
+model commit that changes the order, the taps, ``HOST_SAMPLE`` or
+``EXT_SOURCE`` of the context, at a model commit taken by an idle context
+(see `Model group`_), and at the frame that changes the learned state of its
+zone (see `Changes that invalidate learned state`_).
+
+Solve
+~~~~~
+
+The solve passes the rows of [R | b] through a second triangle S (n rows,
+columns 1..n and b), which starts at zero. Row k of R enters with its columns
+reversed, so its element in column j sits at position n + 1 - j, and its
+right-hand value is b_k.
+
+::
+
+   for k = n .. 1:
+       m = n + 1 - k                           (row k ends at level m)
+       x = reversed row k;  x_b = b_k
+       for level l = 1 .. m-1:
+           (S_ll, dir) = vectoring(S_ll, x_l)
+           for j = l+1 .. m:   (S_lj, x_j) = rotation(S_lj, x_j, dir)
+           (S_lb, x_b) = rotation(S_lb, x_b, dir)
+       pivot_k = x_m;  rhs_k = x_b
+       S_mm = x_m;  S_mb = x_b;  S_mj = 0 for j > m
+
+When row k reaches level m every other element of the row is zero, so
+theta_k = rhs_k / pivot_k. The quotient is formed by the divider:
+
+::
+
+   theta_k = sat32( trunc( (rhs_k << 24) / pivot_k ) )
+
+A pivot is below the floor when |pivot_k| < max(``PIVOT_FLOOR``, 1). If any
+pivot of a solve is below the floor, the context keeps its previous theta,
+``CNT_PIVOT`` increments by one, ``PIVOT_FLAGS[z]`` and ``IRQ_STATUS.PIVOT``
+are set. Otherwise the n new values replace theta_1 .. theta_n. Parameters at
+or above n keep their values. The block reset that follows uses the theta that
+was kept or replaced.
+
+Model group
+~~~~~~~~~~~
+
+A context is idle when it is not in host-sample mode and its zone is disabled
+or no scan is running, or when it is in host-sample mode and has taken no
+sample since its last reset. A model commit is taken at once by every idle
+context, with a full reset, and by every running context at its next block end,
+after its solve. A running context whose order, taps, ``HOST_SAMPLE`` or
+``EXT_SOURCE`` bit changed takes a full reset there, and any other running
+context a block reset with the new sigma0, block length, forgetting and pivot
+floor. ``COMMIT.MODEL`` reads 1 until every context has taken the group.
+
+Scheduling bound
+~~~~~~~~~~~~~~~~
+
+Every context's update, and at a block end its solve, theta divisions and
+reset, completes within the bound given in the architecture description under
+Breathing model, which is a function of the order and the number of contexts
+with work. The marker timing of `Tagger`_ holds at order 8 with 16 contexts.
+
+Model read-back
+~~~~~~~~~~~~~~~
+
+The window at 0x4000 to 0x5FFF reads the state of context c at
+0x4000 + 0x200 c. Writes to it give SLVERR. A read returns its data within 64
+cycles of its address handshake, and it sees each element either before or
+after any single update of that element.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Data
+   * - 0x000 + 8e
+     - Element e of [R | b], bits [31:0].
+   * - 0x004 + 8e
+     - Element e of [R | b], bits [39:32] sign-extended to 32 bits.
+   * - 0x180 + 4i
+     - theta_i, i = 0 to 7 (``THETA0`` layout).
+   * - 0x1A0
+     - [10:0] samples taken in the current block, [16] idle.
+
+Element e numbers [R | b] row by row for the largest order 8 with zero-based
+indices. Row i (0 to 7) starts at e = 9i - i(i-1)/2 and holds R_ii to R_i7
+followed by b_i. Elements of rows or columns at or above the order are not
+defined. Offsets 0x160 to 0x17F and above 0x1A0 read 0.
+
+Prediction
+----------
+
+After the samples of frame k have been taken, and after the solve of any
+context whose block ended with frame k, every enabled zone's context predicts
+H = 1 + ``GATE_CTRL.DELAY`` samples ahead. Step h (1 to H) forms
+
+::
+
+   yhat(k+h) = sat24( (sum over i < n of theta_i * phi_i(k+h) + 2^23) >>> 24 )
+
+with phi_i(k+h) from the tap rule above, except that a y tap whose sample
+k + h - L_i lies after k uses yhat(k + h - L_i) of an earlier step, and a u tap
+whose sample lies after k uses u(k), the newest u. The zone prediction is
+yhat_z = yhat(k+H). The predicted combined signal and amplitude follow the rule
+of `Polarity and combination`_ with yhat_z in place of y_z and the same
+configuration:
+
+::
+
+   Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
+   Ahat = sat16( Chat >>> 4 )
+
+A zone whose context has taken no sample since its last full reset predicts
+yhat_z = 0.
+
+The residual of frame k compares the measured combined signal with the
+one-step prediction made after frame k-1, Chat1(k), formed like Chat with
+yhat(k) of step 1 in place of yhat_z:
+
+::
+
+   resid(k) = C(k) - Chat1(k)                     25-bit signed
+
+The residual is 0 for the first frame of a scan. The frame is irregular when
+``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and |resid(k)| >
+``RESID_LIMIT``.
+
+Breathing rate
+--------------
+
+The rate estimate follows upward crossings of the combined signal C with
+hysteresis h_r = ``RATE_CTRL.HYST``. The crossing detector is armed when C <=
+-h_r, and an armed detector fires at the first frame with C >= h_r and disarms.
+The interval I is the number of frames since the previous firing, at most
+4,095. The smoothed period P (unsigned 16-bit, 4 fraction bits, in frames)
+follows
+
+::
+
+   first firing of a scan:    no period yet
+   second firing:             P = I << 4
+   later firings:             P = P + ( ((I << 4) - P) >>> RATE_CTRL.SMOOTH )
+
+Low-count frames do not fire and do not disarm, but they count in I. The rate
+bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
+``RATE_EDGE[i]``, and is 0 while there is no period. The bin found after frame
+k selects the coefficient set used to condition frame k+1 and every later frame
+until it changes. The detector and the period restart at every scan start.
+
+Padding delay
+~~~~~~~~~~~~~
+
+Coefficient word 20 of rate bin r holds the padding delay P_r (0 to 7 frames).
+The zone signal after the biquads is delayed by the P of the set used for the
+frame:
+
+::
+
+   y_z(k) = w_z(k - P_r)        w_z: biquad output of frame k, before polarity
+
+where w_z values from before the zone's first valid cod of the scan read as 0.
+The host programs each set so that its filter delay plus P equals
+``GATE_CTRL.DELAY``, so the marker stamp and the prediction horizon stay
+correct across a change of rate bin.
+
+Histogram gating
+----------------
+
+``GATE_CTRL.MODE`` 1 and 2 derive the thresholds from a histogram of recent
+amplitudes instead of ``THRESHOLD``. Everything after the thresholds (the gate
+rule, hysteresis, rejection and the marker) is as for fixed thresholds.
+
+Amplitudes fall into 256 bins:
+
+::
+
+   bin(A) = (A - AMP_MIN) >> HIST_SHIFT        A >= AMP_MIN, 18-bit difference
+
+In modes 1 and 2 the out-of-range flag is also set when bin(A) > 255.
+
+The learning window holds the last W = max(``WINDOW_LEN``, 1) admitted frames
+(at most 1,024), each with its bin and its weight, the frame's net count over
+the enabled zones clamped to 0 .. 2^48 - 1. A frame is admitted when none of
+the low-count, irregular and out-of-range flags is set. Admitting a frame to a
+full window removes the oldest entry. The histogram node sums are 58 bits wide,
+and the window total T is the sum of the weights in the window. The learning
+flag is set while the window, after the frame's admission, holds fewer than W
+frames. The window is emptied at every scan start and at the frame that
+changes the learned state (see `Changes that invalidate learned state`_).
+
+Thresholds are found after the frame's admission. With c(p) the total weight
+of bins 0 to p-1, the cut of a target t is the largest p <= 255 with c(p) <=
+t. The threshold of a cut p is AMP_MIN + (p << HIST_SHIFT), an 18-bit signed
+value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Thresholds
+   * - 1, equal count
+     - THRESHOLD_i = threshold of the cut of (T * Q[G][i]) >> 16 for i = 1 to
+       G-1, with Q[G][i] = floor(i * 2^16 / G).
+   * - 2, quiescent
+     - One threshold, of the cut of (T * ``QUIESCENT``) >> 16. The gate count
+       is 2 whatever ``GATE_CTRL.COUNT`` holds: gate 0 below the threshold,
+       gate 1 at or above it.
+
+Prediction and the inline gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``GATE_CTRL.PRED_EN`` is set, the inline gate rule of `Inline gate`_ uses
+Ahat in place of A. The retrospective gate, the reject flags and the marker's
+amplitude field always use A.
+
+Motion trace
+------------
+
+While ``CTRL.TRACE_ENABLE`` is set, every closed frame whose marker is
+produced yields one record, written to a ring buffer in host memory as one
+AXI4 INCR burst of 64-bit beats (``AWSIZE`` 3, ``WSTRB`` all ones). The ring
+holds ``TRACE_SLOTS`` slots of RS bytes from ``TRACE_BASE`` (bits [11:0]
+ignored, so the base is 4 KB aligned), and slot s starts at ``TRACE_BASE`` + s
+RS. RS is 128 bytes in the clinical variant and 1,024 bytes in the total-body
+variant, so no burst crosses a 4 KB boundary.
+
+The host owns ``TRACE_TAIL``, the slot it will read next, and the block owns
+``TRACE_HEAD``, the slot after the last record published. The ring is empty
+when head equals tail and holds at most ``TRACE_SLOTS`` - 1 records. A write of
+``TRACE_SLOTS`` sets the head to 0. ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` and
+``TRACE_SLOTS`` are refused with SLVERR while ``CTRL.TRACE_ENABLE`` is set.
+
+Records are issued in frame order into consecutive slots. A record is dropped
+whole, counted in ``CNT_TRACE_OVF`` and flagged in
+``IRQ_STATUS.TRACE_OVERFLOW``, when its slot would make the ring full, counting
+every record issued and not yet published as occupying its slot, or when the
+block holds 8 records waiting to be issued. No record is ever written in part.
+Up to four bursts are outstanding. The head advances over a record once its
+write response is OKAY and every earlier record's response was OKAY. When a
+response is SLVERR or DECERR, issue stops, every outstanding response is taken,
+the issue pointer returns to the failed slot, the failed record and every record
+issued after it are counted in ``CNT_TRACE_DROP``, ``IRQ_STATUS.TRACE_ERROR`` is
+set, and issue resumes with the next record into the failed slot.
+
+.. list-table:: Trace record header
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0], [31:16], [35:32], [39:36], [43:40], [47:44], [63:48]
+     - frame number k, marker stamp, retro_gate, inline_gate, reject flags,
+       rate bin, period P
+   * - 1
+     - [47:0], [63:48]
+     - extended time of the closing tag, amplitude A
+   * - 2
+     - [23:0], [47:24], [63:48]
+     - combined signal C, predicted combined signal Chat, predicted amplitude
+       Ahat
+   * - 3
+     - [24:0], [47:32], [63:48]
+     - residual, below-threshold flag per zone, ``ZONE_ENABLE`` of the frame
+
+Signed fields are written in two's complement within their bits. Zone z
+follows the header in 3 words (clinical) or 6 words (total-body). Records are
+16 and 100 words long.
+
+.. list-table:: Trace record zone words
+   :header-rows: 1
+
+   * - Word
+     - Clinical
+     - Total-body
+   * - 0
+     - [47:0] sum_w
+     - [47:0] sum_w
+   * - 1
+     - [47:0] sum_z
+     - [47:0] sum_z
+   * - 2
+     - [31:0] cod
+     - [47:0] sum_x
+   * - 3
+     -
+     - [47:0] sum_y
+   * - 4
+     -
+     - [31:0] cod, [63:32] cod_x
+   * - 5
+     -
+     - [31:0] cod_y
+
+A below-threshold zone carries its sums and a cod of 0. Unused bits are 0.
+
 Registers
 ---------
 
@@ -1057,7 +1497,12 @@ Register map
      - ``RESID_LIMIT``
      - SH frame
      - 0
-     - [31:0] residual limit. Held.
+     - [31:0] residual limit, unsigned.
+   * - 0x13C
+     - ``RATE_CTRL``
+     - SH frame
+     - 0
+     - [15:0] HYST rate hysteresis, unsigned. [19:16] SMOOTH period smoothing shift.
    * - 0x140 + 4i
      - ``THRESHOLD[i]``
      - SH frame
@@ -1068,6 +1513,11 @@ Register map
      - SH frame
      - 0
      - z = 0 to 15. [15:0] zone weight, signed, 14 fraction bits.
+   * - 0x1C0
+     - ``HIST_SHIFT``
+     - SH frame
+     - 0
+     - [3:0] amplitude bin shift of histogram gating.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
@@ -1102,7 +1552,7 @@ Register map
      - ``SIGMA0``
      - SH model
      - 0x0100
-     - [15:0] sigma0, unsigned with 8 fraction bits.
+     - [23:0] sigma0, unsigned with 8 fraction bits.
    * - 0x310
      - ``PIVOT_FLOOR``
      - SH model
@@ -1128,6 +1578,26 @@ Register map
      - SH model
      - 0
      - i = 0 to 7. [31:0] initial parameter i.
+   * - 0x380
+     - ``HOST_Y``
+     - RW
+     - 0
+     - [23:0] host sample y, signed.
+   * - 0x384
+     - ``HOST_U``
+     - RW
+     - 0
+     - [23:0] host sample u and external input u, signed.
+   * - 0x388
+     - ``HOST_PUSH``
+     - RW
+     - 0
+     - [3:0] context. [31] PUSH, reads 1 while a push is pending.
+   * - 0x38C
+     - ``PIVOT_FLAGS``
+     - W1C
+     - 0
+     - [15:0] one bit per context, a solve pivot below the floor.
    * - 0x500
      - ``TRACE_BASE_LO``
      - RW
@@ -1168,6 +1638,11 @@ Register map
      - WO
      - undefined
      - 0x3000 to 0x3FFF. Transaxial coordinate table, total-body only.
+   * - 0x4000
+     - ``model window``
+     - RO
+     - undefined
+     - 0x4000 to 0x5FFF. Model read-back, see `Model read-back`_.
 
 Zone-indexed registers (``WEIGHT``, ``ZONE_LO``, ``ZONE_HI``) exist for 16
 zones in both variants. Entries at or above ZONES read back what was written and

@@ -589,7 +589,9 @@ module fw_cond
               abort: 1'b0
           },
           valid_sample: sign_seen_r,
-          y: sign_s_r
+          restart: 1'b0,
+          y: sign_s_r,
+          u: '0
       };
 
   fw_fifo #(
@@ -625,6 +627,8 @@ module fw_cond
           epoch: frame_epoch_r,
           abort: 1'b1,
           low_count: 1'b0,
+          clear_window: 1'b0,
+          weight: '0,
           combined: '0,
           amplitude: '0
       };
@@ -634,6 +638,8 @@ module fw_cond
           epoch: frame_epoch_r,
           abort: 1'b0,
           low_count: low_count_r,
+          clear_window: 1'b0,
+          weight: '0,
           combined: combined,
           amplitude: amplitude
       };

@@ -164,6 +164,8 @@ package fw_pkg;
     item_hdr_t               hdr;
     logic signed [ACC_W-1:0] sum_z;
     logic signed [ACC_W-1:0] sum_w;
+    logic signed [ACC_W-1:0] sum_x;
+    logic signed [ACC_W-1:0] sum_y;
   } cod_req_t;
 
   // div to cond
@@ -173,6 +175,15 @@ package fw_pkg;
     logic signed [ACC_W-1:0] net;
     logic signed [COD_W-1:0] cod;
   } cod_res_t;
+
+  // sums and transaxial centers of a zone, beside each result for the trace
+  typedef struct packed {
+    logic signed [ACC_W-1:0] sum_z;
+    logic signed [ACC_W-1:0] sum_x;
+    logic signed [ACC_W-1:0] sum_y;
+    logic signed [COD_W-1:0] cod_x;
+    logic signed [COD_W-1:0] cod_y;
+  } cod_side_t;
 
   // solve requester to div
   typedef struct packed {
@@ -194,6 +205,8 @@ package fw_pkg;
     logic                       epoch;
     logic                       abort;
     logic                       low_count;
+    logic                       clear_window;
+    logic [ACC_W-1:0]           weight;
     logic signed [SAMPLE_W-1:0] combined;
     logic signed [AMP_W-1:0]    amplitude;
   } frame_sample_t;
@@ -202,7 +215,9 @@ package fw_pkg;
   typedef struct packed {
     item_hdr_t                  hdr;
     logic                       valid_sample;
+    logic                       restart;
     logic signed [SAMPLE_W-1:0] y;
+    logic signed [SAMPLE_W-1:0] u;
   } zone_sample_t;
 
   // gate to tag
@@ -231,5 +246,102 @@ package fw_pkg;
     logic [1:0]        events;
     logic [1:0]        tags;
   } gate_stats_t;
+
+  // breathing model formats
+  localparam int CTX_W = ZONE_W;
+  localparam int TAP_IDX_W = 3;
+  localparam int LAG_W = 6;
+  localparam int MAX_HORIZON = 8;
+  localparam int PRED_STEP_W = 3;
+  localparam int ARRAY_W = 40;
+  localparam int ARRAY_FRAC = 8;
+  localparam int THETA_W = 32;
+  localparam int THETA_FRAC = 24;
+  localparam int SIGMA0_W = 24;
+  localparam int FORGET_FRAC = 16;
+  localparam int CORDIC_ITER = 24;
+  localparam int CORDIC_GUARD = 6;
+  localparam int CORDIC_W = ARRAY_W + 2 + CORDIC_GUARD;
+  localparam int CORDIC_KINV_W = 24;
+  localparam logic [CORDIC_KINV_W-1:0] CORDIC_KINV = 24'd10188014;
+  localparam int CORDIC_COMP_SHIFT = CORDIC_KINV_W + CORDIC_GUARD;
+  localparam int RB_WORDS = MAX_ORDER * (MAX_ORDER + 3) / 2;
+  localparam int BLOCK_CNT_W = 11;
+  localparam int RESID_W = SAMPLE_W + 1;
+  localparam int PERIOD_W = 16;
+  localparam int RATE_BIN_W = 4;
+
+  // histogram gating
+  localparam int HIST_BINS = 256;
+  localparam int HIST_BIN_W = 8;
+  localparam int HIST_NODE_W = 58;
+  localparam int WINDOW_MAX = 1024;
+
+  // motion trace
+  localparam int TRACE_DATA_W = 64;
+  localparam int TRACE_ADDR_W = 64;
+
+  // solve pair, fw_qrarr to fw_pred
+  typedef struct packed {
+    logic [CTX_W-1:0]           ctx;
+    logic [TAP_IDX_W-1:0]       index;
+    logic                       last;
+    logic signed [ARRAY_W-1:0]  rhs;
+    logic signed [ARRAY_W-1:0]  pivot;
+  } solve_pair_t;
+
+  // theta returned to fw_qrarr at a block end, kept or replaced
+  typedef struct packed {
+    logic [CTX_W-1:0]                           ctx;
+    logic                                       kept;
+    logic [MAX_ORDER-1:0][THETA_W-1:0]          theta;
+  } theta_ret_t;
+
+  // prediction operand written by the tap unit, one tap of one step
+  typedef struct packed {
+    logic [CTX_W-1:0]           ctx;
+    logic [TAP_IDX_W-1:0]       tap;
+    logic [PRED_STEP_W-1:0]     step;
+    logic                       use_pred;
+    logic [PRED_STEP_W-1:0]     src_step;
+    logic                       negate;
+    logic signed [SAMPLE_W:0]   value;
+  } pred_operand_t;
+
+  // fw_qrarr to fw_pred, every context has taken the samples of one frame
+  typedef struct packed {
+    logic [FRAME_W-1:0]         frame;
+    logic                       abort;
+    logic [MAX_ZONES-1:0]       fresh;
+  } model_frame_t;
+
+  // fw_pred to fw_gate, the frame sample with its prediction
+  typedef struct packed {
+    logic                       irregular;
+    logic signed [SAMPLE_W-1:0] pred_combined;
+    logic signed [AMP_W-1:0]    pred_amplitude;
+    logic signed [RESID_W-1:0]  residual;
+    logic [PERIOD_W-1:0]        period;
+    logic [RATE_BIN_W-1:0]      rate_bin;
+  } pred_fields_t;
+
+  // fw_gate to fw_trace, one per frame with a marker
+  typedef struct packed {
+    logic [FRAME_W-1:0]         frame;
+    logic [FRAME_W-1:0]         stamp;
+    logic [GATE_W-1:0]          retro_gate;
+    logic [GATE_W-1:0]          inline_gate;
+    logic [REJECT_W-1:0]        reject;
+    logic signed [SAMPLE_W-1:0] combined;
+    logic signed [AMP_W-1:0]    amplitude;
+    pred_fields_t               pred;
+    logic [MAX_ZONES-1:0]       zone_enable;
+  } frame_result_t;
+
+  // fw_ingress to fw_trace, extended time of each closing tag
+  typedef struct packed {
+    logic [FRAME_W-1:0]         frame;
+    logic [TIME_W-1:0]          time_ext;
+  } frame_close_t;
 
 endpackage
