@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draws one-line RTL faults into the mutant table and runs each against its catching test.
 
-draw: candidate lines of a unit's files are split into control and data lines, and shuf
+draw: candidate lines of a unit's files, less the assignments of reset branches, whose faults
+only flip a reset value, are split into control and data lines, and shuf
 (with a fixed random source) picks half of the unit's share from each. The first operator of
 OPERATORS that applies to the line gives the fault. Rows are only ever appended.
 
@@ -53,6 +54,9 @@ SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|\$|localparam|parameter
                   r"typedef|import|module|endmodule|function|endfunction|logic|wire|`)")
 
 
+RESET_IF = re.compile(r"if\s*\(\s*!\s*i_rst_n\s*\)")
+
+
 def mutate(text):
     for pattern, replacement in OPERATORS:
         if re.search(pattern, text):
@@ -70,13 +74,39 @@ def in_assertion_block(lines, index):
     return depth > 0
 
 
+def reset_branch_lines(lines):
+    """Indices of the lines inside an `if (!i_rst_n)` branch, whose faults only flip reset values."""
+    inside = set()
+    depth = None
+    for index, line in enumerate(lines):
+        code = line.split("//")[0]
+        if depth is None:
+            if RESET_IF.search(code):
+                inside.add(index)
+                if re.search(r"\bbegin\b", code):
+                    depth = 1
+                elif not code.rstrip().endswith(";") and index + 1 < len(lines):
+                    inside.add(index + 1)
+            continue
+        inside.add(index)
+        depth -= len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            depth = None
+            continue
+        depth += len(re.findall(r"\bbegin\b", code))
+    return inside
+
+
 def candidates(files):
     control, data = [], []
     for file in files:
         lines = (ROOT / file).read_text().splitlines()
+        reset_lines = reset_branch_lines(lines)
         for index, line in enumerate(lines):
             code = line.split("//")[0].rstrip()
             if not code.strip() or SKIP.match(code) or in_assertion_block(lines, index):
+                continue
+            if index in reset_lines:
                 continue
             if mutate(code) is None:
                 continue
