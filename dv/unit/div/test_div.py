@@ -10,7 +10,7 @@ SOLVE_SLOTS = 40
 WATCHDOG_CYCLES = 20000
 
 HDR_FIELDS = [("frame", 16), ("zone", 4), ("last", 1), ("epoch", 1), ("abort", 1)]
-COD_REQ_FIELDS = [("hdr", 23), ("sum_z", 48), ("sum_w", 48)]
+COD_REQ_FIELDS = [("hdr", 23), ("sum_z", 48), ("sum_w", 48), ("sum_x", 48), ("sum_y", 48)]
 COD_RES_FIELDS = [("hdr", 23), ("below", 1), ("net", 48), ("cod", 32)]
 SOLVE_REQ_FIELDS = [("tag", 16), ("num", 64), ("den", 48), ("floor", 48)]
 SOLVE_RES_FIELDS = [("tag", 16), ("below", 1), ("quot", 32)]
