@@ -141,6 +141,15 @@ module fw_ddg
   logic [TIME_W-1:0]             last_time;
   logic [FRAME_W-1:0]            open_frame;
   logic                          scanning;
+
+  // closed frames for the trace writer, not yet consumed
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [LANES-1:0]      close_valid;
+  frame_close_t [LANES-1:0]      close;
+  /* verilator lint_on UNUSEDSIGNAL */
+  `pragma diagnostic pop
   logic                          low_zone;
   logic                          frame_reject;
   logic                          marker_sent;
@@ -224,7 +233,9 @@ module fw_ddg
     .o_stats          (ingress_stats),
     .o_last_time      (last_time),
     .o_open_frame     (open_frame),
-    .o_scanning       (scanning)
+    .o_scanning       (scanning),
+    .o_close_valid    (close_valid),
+    .o_close          (close)
   );
 
   fw_geom #(

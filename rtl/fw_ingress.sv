@@ -44,7 +44,11 @@ module fw_ingress
     output ingress_stats_t               o_stats,
     output logic           [ TIME_W-1:0] o_last_time,
     output logic           [FRAME_W-1:0] o_open_frame,
-    output logic                         o_scanning
+    output logic                         o_scanning,
+
+    // closed frames towards the trace writer
+    output logic         [LANES-1:0] o_close_valid,
+    output frame_close_t [LANES-1:0] o_close
 );
 
   typedef stream_lane_t [LANES-1:0] beat_lanes_t;
@@ -149,6 +153,18 @@ module fw_ingress
   logic                              walk_have;
   logic           [       TAG_W-1:0] walk_prev;
   logic           [       TAG_W-1:0] walk_prev_next;
+
+  // closing tags along the time pipeline
+  localparam int HI_W = TIME_W - TAG_W;
+  logic           [       LANES-1:0] close_t1_r;
+  logic           [     FRAME_W-1:0] close_frame_t1_r[LANES];
+  logic           [       LANES-1:0] close_t2_r;
+  logic           [     FRAME_W-1:0] close_frame_t2_r[LANES];
+  logic           [       TAG_W-1:0] close_tag_t2_r  [LANES];
+  logic           [             1:0] close_wrap_t2_r [LANES];
+  logic           [             1:0] lane_wrap_nxt   [LANES];
+  logic           [       LANES-1:0] close_valid_r;
+  frame_close_t   [       LANES-1:0] close_r;
 
   // lane decode
   always_comb begin
@@ -415,8 +431,10 @@ module fw_ingress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_t1_r <= '0;
+      close_t1_r     <= '0;
     end else begin
       tag_valid_t1_r <= lane_tag & {LANES{accept}};
+      close_t1_r     <= lane_close & {LANES{accept}};
     end
   end
 
@@ -424,6 +442,7 @@ module fw_ingress
     for (int i = 0; i < LANES; i++) begin
       tag_t1_r[i]      <= lane_word[i][TAG_W-1:0];
       tag_next_t1_r[i] <= lane_word[i][TAG_W-1:0] + 1'b1;
+      close_frame_t1_r[i] <= lane_frame[i];
     end
   end
 
@@ -435,6 +454,7 @@ module fw_ingress
     gap_nxt        = '0;
     wrap_nxt       = '0;
     for (int i = 0; i < LANES; i++) begin
+      lane_wrap_nxt[i] = '0;
       if (tag_valid_t1_r[i]) begin
         if (walk_have && (tag_t1_r[i] != walk_prev_next)) begin
           gap_nxt = gap_nxt + 1'b1;
@@ -442,6 +462,7 @@ module fw_ingress
         if (walk_have && (tag_t1_r[i] < walk_prev)) begin
           wrap_nxt = wrap_nxt + 1'b1;
         end
+        lane_wrap_nxt[i] = wrap_nxt;
         walk_have      = 1'b1;
         walk_prev      = tag_t1_r[i];
         walk_prev_next = tag_next_t1_r[i];
@@ -455,11 +476,13 @@ module fw_ingress
       gap_t2_r        <= '0;
       wrap_t2_r       <= '0;
       last_valid_t2_r <= 1'b0;
+      close_t2_r      <= '0;
     end else begin
       have_prev_r     <= walk_have;
       gap_t2_r        <= gap_nxt;
       wrap_t2_r       <= wrap_nxt;
       last_valid_t2_r <= |tag_valid_t1_r;
+      close_t2_r      <= close_t1_r;
     end
   end
 
@@ -467,6 +490,11 @@ module fw_ingress
     prev_tag_r    <= walk_prev;
     prev_next_r   <= walk_prev_next;
     last_tag_t2_r <= walk_prev;
+    for (int i = 0; i < LANES; i++) begin
+      close_frame_t2_r[i] <= close_frame_t1_r[i];
+      close_tag_t2_r[i]   <= tag_t1_r[i];
+      close_wrap_t2_r[i]  <= lane_wrap_nxt[i];
+    end
   end
 
   // time tags, third stage: extended time
@@ -479,6 +507,26 @@ module fw_ingress
       time_lo_r <= last_tag_t2_r;
     end
   end
+
+  // closed frames, extended time of the closing tag
+  // time_hi_r holds the wraps of every earlier beat here, so each lane adds its own count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_valid_r <= '0;
+    end else begin
+      close_valid_r <= close_t2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      close_r[i].frame    <= close_frame_t2_r[i];
+      close_r[i].time_ext <= {time_hi_r + HI_W'(close_wrap_t2_r[i]), close_tag_t2_r[i]};
+    end
+  end
+
+  assign o_close_valid = close_valid_r;
+  assign o_close       = close_r;
 
   // status
   always_comb begin
@@ -549,6 +597,9 @@ module fw_ingress
   one_capture_per_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (accept && capture_any) || flush_now |-> !captured_r);
+
+  close_is_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (close_t1_r & ~tag_valid_t1_r) == '0);
 
   remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scanning_r |-> (remain_r != '0));
