@@ -145,8 +145,11 @@
 #define FW_DDG_REG_WINDOW_LEN 0x0130u
 #define FW_DDG_REG_QUIESCENT 0x0134u
 #define FW_DDG_REG_RESID_LIMIT 0x0138u
+#define FW_DDG_REG_RATE_CTRL 0x013Cu
 #define FW_DDG_REG_THRESHOLD(i) (0x0140u + 4u * (i))
 #define FW_DDG_REG_WEIGHT(z) (0x0180u + 4u * (z))
+#define FW_DDG_REG_HIST_SHIFT 0x01C0u
+#define FW_DDG_REG_TOF_CTRL 0x01C4u
 #define FW_DDG_REG_ZONE_LO(z) (0x0200u + 8u * (z))
 #define FW_DDG_REG_ZONE_HI(z) (0x0204u + 8u * (z))
 #define FW_DDG_REG_RATE_EDGE(i) (0x0280u + 4u * (i))
@@ -225,6 +228,19 @@
 
 #define FW_DDG_RESID_LIMIT_RESET 0x00000000u
 
+#define FW_DDG_RATE_CTRL_HYST_SHIFT 0u
+#define FW_DDG_RATE_CTRL_HYST_MASK 0x0000FFFFu
+#define FW_DDG_RATE_CTRL_SMOOTH_SHIFT 16u
+#define FW_DDG_RATE_CTRL_SMOOTH_MASK 0x000F0000u
+#define FW_DDG_RATE_CTRL_RESET 0x00000000u
+
+#define FW_DDG_HIST_SHIFT_SHIFT 0u
+#define FW_DDG_HIST_SHIFT_MASK 0x0000000Fu
+#define FW_DDG_HIST_SHIFT_RESET 0x00000000u
+
+/* all 32 bits are stored, fields as the total-body positions define them */
+#define FW_DDG_TOF_CTRL_RESET 0x00000000u
+
 /* signed 16-bit thresholds, ascending */
 #define FW_DDG_THRESHOLD_SHIFT 0u
 #define FW_DDG_THRESHOLD_MASK 0x0000FFFFu
@@ -276,7 +292,7 @@
 #define FW_DDG_FORGET_RESET 0x00000000u
 
 #define FW_DDG_SIGMA0_SHIFT 0u
-#define FW_DDG_SIGMA0_MASK 0x0000FFFFu
+#define FW_DDG_SIGMA0_MASK 0x00FFFFFFu
 #define FW_DDG_SIGMA0_RESET 0x00000100u
 
 #define FW_DDG_PIVOT_FLOOR_RESET 0x00000000u
@@ -299,7 +315,32 @@
 
 #define FW_DDG_THETA0_RESET 0x00000000u
 
-/* trace writer */
+/* host sample port, in no group; a push while HOST_PUSH.PUSH reads 1 is refused */
+#define FW_DDG_REG_HOST_Y 0x0380u
+#define FW_DDG_REG_HOST_U 0x0384u
+#define FW_DDG_REG_HOST_PUSH 0x0388u
+#define FW_DDG_REG_PIVOT_FLAGS 0x038Cu
+
+/* signed 24-bit samples */
+#define FW_DDG_HOST_Y_SHIFT 0u
+#define FW_DDG_HOST_Y_MASK 0x00FFFFFFu
+#define FW_DDG_HOST_Y_RESET 0x00000000u
+#define FW_DDG_HOST_U_SHIFT 0u
+#define FW_DDG_HOST_U_MASK 0x00FFFFFFu
+#define FW_DDG_HOST_U_RESET 0x00000000u
+
+#define FW_DDG_HOST_PUSH_CONTEXT_SHIFT 0u
+#define FW_DDG_HOST_PUSH_CONTEXT_MASK 0x0000000Fu
+#define FW_DDG_HOST_PUSH_PUSH_SHIFT 31u
+#define FW_DDG_HOST_PUSH_PUSH_MASK 0x80000000u
+#define FW_DDG_HOST_PUSH_RESET 0x00000000u
+
+/* one bit per context, write 1 to clear */
+#define FW_DDG_PIVOT_FLAGS_SHIFT 0u
+#define FW_DDG_PIVOT_FLAGS_MASK 0x0000FFFFu
+#define FW_DDG_PIVOT_FLAGS_RESET 0x00000000u
+
+/* trace writer; BASE_LO, BASE_HI and SLOTS are refused while CTRL.TRACE_ENABLE is set */
 #define FW_DDG_REG_TRACE_BASE_LO 0x0500u
 #define FW_DDG_REG_TRACE_BASE_HI 0x0504u
 #define FW_DDG_REG_TRACE_SLOTS 0x0508u
@@ -339,5 +380,10 @@
 #define FW_DDG_WIN_XTAL 0x3000u
 #define FW_DDG_WIN_XTAL_END 0x3FFFu
 #define FW_DDG_XTAL_ENTRY(crystal) (FW_DDG_WIN_XTAL + 4u * (crystal))
+
+/* read only, answered within 64 cycles */
+#define FW_DDG_WIN_MODEL 0x4000u
+#define FW_DDG_WIN_MODEL_END 0x5FFFu
+#define FW_DDG_MODEL_ENTRY(context, offset) (FW_DDG_WIN_MODEL + 0x200u * (context) + (offset))
 
 #endif

@@ -38,6 +38,35 @@ module fw_csr
     output logic                          o_model_pending,
     output logic       [        RING_W:0] o_ring_count,
     output logic       [        XTAL_W:0] o_xtal_count,
+    input  logic                          i_model_taken,
+
+    // host sample port
+    output logic                      o_host_push_valid,
+    output logic [         CTX_W-1:0] o_host_push_ctx,
+    output logic [      SAMPLE_W-1:0] o_host_y,
+    output logic [      SAMPLE_W-1:0] o_host_u,
+    input  logic                      i_host_push_taken,
+
+    // model window read
+    output logic                      o_model_rd_valid,
+    output logic [MODEL_WINDOW_W-1:0] o_model_rd_addr,
+    input  logic                      i_model_rd_done,
+    input  logic [        DATA_W-1:0] i_model_rd_data,
+
+    // solve pivots below the floor
+    input logic             i_pivot_valid,
+    input logic [CTX_W-1:0] i_pivot_ctx,
+
+    // trace writer
+    output logic                    o_trace_enable,
+    output logic [TRACE_ADDR_W-1:0] o_trace_base,
+    output logic [   POINTER_W-1:0] o_trace_slots,
+    output logic [   POINTER_W-1:0] o_trace_tail,
+    output logic                    o_trace_restart,
+    input  logic [   POINTER_W-1:0] i_trace_head,
+    input  logic                    i_trace_ovf,
+    input  logic [             2:0] i_trace_drop,
+    input  logic                    i_trace_error,
 
     // table writes
     output logic                   o_ring_wr_valid,
@@ -46,6 +75,9 @@ module fw_csr
     output logic                   o_coef_wr_valid,
     output logic [COEF_ADDR_W-1:0] o_coef_wr_addr,
     output logic [     COEF_W-1:0] o_coef_wr_data,
+    output logic                   o_xtal_wr_valid,
+    output logic [     XTAL_W-1:0] o_xtal_wr_addr,
+    output logic [     DATA_W-1:0] o_xtal_wr_data,
 
     // status and counter increments
     input ingress_stats_t               i_ingress_stats,
@@ -93,6 +125,8 @@ module fw_csr
   logic                                   wr_model_group;
   logic                                   wr_needs_idle;
   logic                                   wr_is_commit;
+  logic                                   wr_is_push;
+  logic                                   wr_trace_locked;
   logic                                   rd_exec;
   target_t                                rd_decoded;
   logic                                   rd_refused;
@@ -102,6 +136,7 @@ module fw_csr
   logic                                   control_write;
   logic                                   frame_write;
   logic                                   model_write;
+  logic                                   host_write;
   logic                                   trace_write;
   logic                                   counter_clear;
   logic                                   frame_commit;
@@ -126,6 +161,26 @@ module fw_csr
   logic    [ MODEL_SLOTS-1:0][DATA_W-1:0] model_reg_nxt;
   logic    [ TRACE_SLOTS-1:0][DATA_W-1:0] trace_reg_r;
   logic    [ TRACE_SLOTS-1:0][DATA_W-1:0] trace_reg_nxt;
+  logic                                   trace_restart_r;
+
+  // host sample port
+  logic    [    SAMPLE_W-1:0]             host_y_r;
+  logic    [    SAMPLE_W-1:0]             host_u_r;
+  logic    [       CTX_W-1:0]             push_ctx_r;
+  logic                                   push_pending_r;
+  logic    [       CTX_W-1:0]             push_target_r;
+  logic    [    SAMPLE_W-1:0]             push_y_r;
+  logic    [    SAMPLE_W-1:0]             push_u_r;
+  logic                                   push_start;
+  logic    [   MAX_ZONES-1:0]             pivot_flags_r;
+  logic    [   MAX_ZONES-1:0]             pivot_set;
+  logic    [   MAX_ZONES-1:0]             pivot_clear;
+  logic    [      DATA_W-1:0]             host_value;
+
+  // model window read
+  logic                                   window_start;
+  logic                                   window_wait_r;
+  logic                                   window_done;
 
   // commit control
   logic                                   frame_pending_r;
@@ -134,6 +189,7 @@ module fw_csr
   logic    [FRAME_OWNERS-1:0]             taken_seen_nxt;
   logic                                   frame_done;
   logic                                   model_pending_r;
+  logic                                   model_done;
   logic                                   coef_dirty_r;
   logic                                   coef_swap_r;
 
@@ -144,6 +200,9 @@ module fw_csr
   logic                                   coef_wr_valid_r;
   logic    [ COEF_ADDR_W-1:0]             coef_wr_addr_r;
   logic    [      COEF_W-1:0]             coef_wr_data_r;
+  logic                                   xtal_wr_valid_r;
+  logic    [      XTAL_W-1:0]             xtal_wr_addr_r;
+  logic    [      DATA_W-1:0]             xtal_wr_data_r;
 
   // protection attributes are ignored
   `pragma diagnostic push
@@ -204,6 +263,8 @@ module fw_csr
       .o_wr_model_group(wr_model_group),
       .o_wr_needs_idle (wr_needs_idle),
       .o_wr_is_commit  (wr_is_commit),
+      .o_wr_is_push    (wr_is_push),
+      .o_wr_trace_locked(wr_trace_locked),
       .o_rd_exec       (rd_exec),
       .o_rd_target     (rd_decoded),
       .o_rd_refused    (rd_refused)
@@ -214,13 +275,15 @@ module fw_csr
   assign wr_error = wr_refused || (wr_frame_group && frame_pending_r) ||
       (wr_model_group && model_pending_r) || (wr_needs_idle && ctrl_r[CTRL_ENABLE]) ||
       (wr_is_commit && ((wr_data[COMMIT_FRAME] && frame_pending_r) ||
-                          (wr_data[COMMIT_MODEL] && model_pending_r)));
+                          (wr_data[COMMIT_MODEL] && model_pending_r))) ||
+      (wr_is_push && push_pending_r) || (wr_trace_locked && ctrl_r[CTRL_TRACE_ENABLE]);
   assign wr_done = wr_exec;
   assign wr_commit = wr_exec && !wr_error;
 
   assign control_write = wr_commit && wr_decoded.space == SPACE_CONTROL;
   assign frame_write = wr_commit && wr_decoded.space == SPACE_FRAME;
   assign model_write = wr_commit && wr_decoded.space == SPACE_MODEL;
+  assign host_write = wr_commit && wr_decoded.space == SPACE_HOST;
   assign trace_write = wr_commit && wr_decoded.space == SPACE_TRACE;
   assign counter_clear = wr_commit && wr_decoded.space == SPACE_COUNTER;
   assign frame_commit = control_write && int'(wr_decoded.index) == SLOT_COMMIT &&
@@ -295,8 +358,90 @@ module fw_csr
     end
   end
 
+  // trace ring restart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_restart_r <= 1'b0;
+    end else begin
+      trace_restart_r <= trace_write && int'(wr_decoded.index) == SLOT_TRACE_SLOTS;
+    end
+  end
+
+  // host sample port
+  // A push to a context at or above ZONES is accepted and dropped here. The pushed context and
+  // pair are copied, so they hold with the valid while the host rewrites HOST_Y, HOST_U and
+  // the context field.
+  assign push_start = host_write && int'(wr_decoded.index) == SLOT_HOST_PUSH &&
+      wr_data[HOST_PUSH_PUSH] && int'(wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W]) < ZONES;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_y_r       <= '0;
+      host_u_r       <= '0;
+      push_ctx_r     <= '0;
+      push_pending_r <= 1'b0;
+    end else begin
+      if (host_write && int'(wr_decoded.index) == SLOT_HOST_Y) begin
+        host_y_r <= wr_data[SAMPLE_W-1:0];
+      end
+      if (host_write && int'(wr_decoded.index) == SLOT_HOST_U) begin
+        host_u_r <= wr_data[SAMPLE_W-1:0];
+      end
+      if (host_write && int'(wr_decoded.index) == SLOT_HOST_PUSH) begin
+        push_ctx_r <= wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W];
+      end
+      if (push_start) begin
+        push_pending_r <= 1'b1;
+      end else if (i_host_push_taken) begin
+        push_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_start) begin
+      push_target_r <= wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W];
+      push_y_r <= host_y_r;
+      push_u_r <= host_u_r;
+    end
+  end
+
+  // pivot flags, a report wins over a clear of the same bit
+  always_comb begin
+    pivot_set = '0;
+    if (i_pivot_valid) begin
+      pivot_set[i_pivot_ctx] = 1'b1;
+    end
+  end
+
+  assign pivot_clear = (host_write && int'(wr_decoded.index) == SLOT_PIVOT_FLAGS) ?
+      wr_data[MAX_ZONES-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pivot_flags_r <= '0;
+    end else begin
+      pivot_flags_r <= (pivot_flags_r & ~pivot_clear) | pivot_set;
+    end
+  end
+
+  // model window read, answered within MODEL_READ_LIMIT cycles
+  assign window_start = rd_exec && rd_decoded.space == SPACE_WINDOW;
+  assign window_done  = (window_wait_r || window_start) && i_model_rd_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_wait_r <= 1'b0;
+    end else if (window_done) begin
+      window_wait_r <= 1'b0;
+    end else if (window_start) begin
+      window_wait_r <= 1'b1;
+    end
+  end
+
   // commit control
   assign frame_done = frame_pending_r && &(taken_seen_r | i_frame_taken);
+  assign model_done = model_pending_r && i_model_taken;
 
   always_comb begin
     frame_pending_nxt = frame_pending_r;
@@ -322,7 +467,7 @@ module fw_csr
     end else begin
       frame_pending_r <= frame_pending_nxt;
       taken_seen_r <= taken_seen_nxt;
-      model_pending_r <= model_commit;
+      model_pending_r <= model_commit || (model_pending_r && !i_model_taken);
       if (frame_commit) begin
         coef_swap_r  <= coef_dirty_r;
         coef_dirty_r <= 1'b0;
@@ -341,14 +486,20 @@ module fw_csr
       coef_wr_valid_r <= 1'b0;
       coef_wr_addr_r  <= '0;
       coef_wr_data_r  <= '0;
+      xtal_wr_valid_r <= 1'b0;
+      xtal_wr_addr_r  <= '0;
+      xtal_wr_data_r  <= '0;
     end else begin
       ring_wr_valid_r <= wr_commit && wr_decoded.space == SPACE_RING;
       coef_wr_valid_r <= wr_commit && wr_decoded.space == SPACE_COEF;
+      xtal_wr_valid_r <= wr_commit && wr_decoded.space == SPACE_XTAL;
       if (wr_commit) begin
         ring_wr_addr_r <= wr_decoded.index[RING_W-1:0];
         ring_wr_data_r <= wr_data[COORD_W-1:0];
         coef_wr_addr_r <= wr_decoded.index[COEF_ADDR_W-1:0];
         coef_wr_data_r <= wr_data[COEF_W-1:0];
+        xtal_wr_addr_r <= wr_decoded.index[XTAL_W-1:0];
+        xtal_wr_data_r <= wr_data;
       end
     end
   end
@@ -362,6 +513,9 @@ module fw_csr
       .i_frame_reject (i_frame_reject),
       .i_marker_sent  (i_marker_sent),
       .i_gate_stats   (i_gate_stats),
+      .i_pivot        (i_pivot_valid),
+      .i_trace_ovf    (i_trace_ovf),
+      .i_trace_drop   (i_trace_drop),
       .i_clear_valid  (counter_clear),
       .i_clear_slot   (wr_decoded.index[COUNTER_SLOT_W-1:0]),
       .i_read_slot    (rd_decoded.index[COUNTER_SLOT_W-1:0]),
@@ -376,7 +530,10 @@ module fw_csr
                                i_ingress_stats.bad_range};
     irq_set[IRQ_TAG_GAP] = |i_ingress_stats.tag_gap;
     irq_set[IRQ_STALL] = i_ingress_stats.stall;
-    irq_set[IRQ_COMMIT_DONE] = frame_done || model_pending_r;
+    irq_set[IRQ_COMMIT_DONE] = frame_done || model_done;
+    irq_set[IRQ_PIVOT] = i_pivot_valid;
+    irq_set[IRQ_TRACE_ERROR] = i_trace_error;
+    irq_set[IRQ_TRACE_OVERFLOW] = i_trace_ovf;
   end
 
   assign irq_clear = (control_write && int'(wr_decoded.index) == SLOT_IRQ_STATUS) ?
@@ -429,19 +586,41 @@ module fw_csr
   end
 
   always_comb begin
+    host_value = '0;
+    case (int'(rd_decoded.index[HOST_SLOT_W-1:0]))
+      SLOT_HOST_Y: host_value = DATA_W'(host_y_r);
+      SLOT_HOST_U: host_value = DATA_W'(host_u_r);
+      SLOT_HOST_PUSH: begin
+        host_value[HOST_PUSH_CONTEXT_LSB+:CTX_W] = push_ctx_r;
+        host_value[HOST_PUSH_PUSH] = push_pending_r;
+      end
+      SLOT_PIVOT_FLAGS: host_value = DATA_W'(pivot_flags_r);
+      default: host_value = '0;
+    endcase
+  end
+
+  always_comb begin
     case (rd_decoded.space)
       SPACE_CONTROL: read_value = control_value;
       SPACE_COUNTER: read_value = counter_value;
       SPACE_FRAME: read_value = frame_reg_r[rd_decoded.index[FRAME_SLOT_W-1:0]];
       SPACE_MODEL: read_value = model_reg_r[rd_decoded.index[MODEL_SLOT_W-1:0]];
-      SPACE_TRACE: read_value = trace_reg_r[rd_decoded.index[TRACE_SLOT_W-1:0]];
+      SPACE_HOST: read_value = host_value;
+      SPACE_TRACE: begin
+        if (int'(rd_decoded.index[TRACE_SLOT_W-1:0]) == SLOT_TRACE_HEAD) begin
+          read_value = DATA_W'(i_trace_head);
+        end else begin
+          read_value = trace_reg_r[rd_decoded.index[TRACE_SLOT_W-1:0]];
+        end
+      end
       default: read_value = '0;
     endcase
   end
 
-  assign rd_done  = rd_exec;
-  assign rd_error = rd_refused;
-  assign rd_data  = rd_refused ? '0 : read_value;
+  // a window read answers when the model does, every other read in the decode cycle
+  assign rd_done  = (rd_exec && !window_start) || window_done;
+  assign rd_error = rd_exec && rd_refused;
+  assign rd_data  = window_done ? i_model_rd_data : rd_refused ? '0 : read_value;
 
   // frame group fields
   always_comb begin
@@ -478,6 +657,12 @@ module fw_csr
     for (int i = 0; i < RATE_BINS - 1; i++) begin
       o_frame_cfg.rate_edge[i] = frame_reg_r[SLOT_RATE_EDGE+i][15:0];
     end
+    o_frame_cfg.rate_hyst =
+        frame_reg_r[SLOT_RATE_CTRL][RATE_CTRL_HYST_LSB+:RATE_CTRL_HYST_W];
+    o_frame_cfg.rate_smooth =
+        frame_reg_r[SLOT_RATE_CTRL][RATE_CTRL_SMOOTH_LSB+:RATE_CTRL_SMOOTH_W];
+    o_frame_cfg.hist_shift = frame_reg_r[SLOT_HIST_SHIFT][HIST_SHIFT_W-1:0];
+    o_frame_cfg.tof_ctrl = frame_reg_r[SLOT_TOF_CTRL];
   end
 
   // model group fields
@@ -487,7 +672,7 @@ module fw_csr
     o_model_cfg.block_len = model_reg_r[SLOT_BLOCK_LEN][BLOCK_LEN_W-1:0];
     o_model_cfg.forget_en = model_reg_r[SLOT_FORGET][FORGET_ENABLE];
     o_model_cfg.forget = model_reg_r[SLOT_FORGET][FORGET_VALUE_LSB+:16];
-    o_model_cfg.sigma0 = model_reg_r[SLOT_SIGMA0][15:0];
+    o_model_cfg.sigma0 = model_reg_r[SLOT_SIGMA0][SIGMA0_W-1:0];
     o_model_cfg.pivot_floor = model_reg_r[SLOT_PIVOT_FLOOR];
     o_model_cfg.host_sample = model_reg_r[SLOT_HOST_SAMPLE][MAX_ZONES-1:0];
     o_model_cfg.ext_source = model_reg_r[SLOT_EXT_SOURCE][MAX_ZONES-1:0];
@@ -510,6 +695,25 @@ module fw_csr
   assign o_coef_wr_valid = coef_wr_valid_r;
   assign o_coef_wr_addr = coef_wr_addr_r;
   assign o_coef_wr_data = coef_wr_data_r;
+  assign o_xtal_wr_valid = xtal_wr_valid_r;
+  assign o_xtal_wr_addr = xtal_wr_addr_r;
+  assign o_xtal_wr_data = xtal_wr_data_r;
+
+  assign o_host_push_valid = push_pending_r;
+  assign o_host_push_ctx = push_target_r;
+  assign o_host_y = push_y_r;
+  assign o_host_u = push_pending_r ? push_u_r : host_u_r;
+
+  assign o_model_rd_valid = window_start;
+  assign o_model_rd_addr = {rd_decoded.index, 2'b00};
+
+  assign o_trace_enable = ctrl_r[CTRL_TRACE_ENABLE];
+  assign o_trace_base = {trace_reg_r[SLOT_TRACE_BASE_HI],
+                         trace_reg_r[SLOT_TRACE_BASE_LO][DATA_W-1:TRACE_BASE_ALIGN],
+                         TRACE_BASE_ALIGN'(0)};
+  assign o_trace_slots = trace_reg_r[SLOT_TRACE_SLOTS][POINTER_W-1:0];
+  assign o_trace_tail = trace_reg_r[SLOT_TRACE_TAIL][POINTER_W-1:0];
+  assign o_trace_restart = trace_restart_r;
   assign o_irq = i_rst_n & irq_r;
 
 `ifndef SYNTHESIS
@@ -523,7 +727,7 @@ module fw_csr
       o_frame_cfg
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    model_pending_r |=> !model_pending_r && $stable(
+    model_pending_r |=> !model_pending_r || $stable(
       o_model_cfg
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_valid |-> !frame_pending_r);

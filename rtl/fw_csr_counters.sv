@@ -14,6 +14,9 @@ module fw_csr_counters
     input logic           i_frame_reject,
     input logic           i_marker_sent,
     input gate_stats_t    i_gate_stats,
+    input logic           i_pivot,
+    input logic           i_trace_ovf,
+    input logic [2:0]     i_trace_drop,
 
     // register access
     input  logic              i_clear_valid,
@@ -22,7 +25,7 @@ module fw_csr_counters
     output logic [DATA_W-1:0] o_read_data
 );
 
-  localparam int STEP_W = 2;
+  localparam int STEP_W = 3;
 
   function automatic int slot_of(logic [ADDR_W-1:0] addr);
     return (int'(addr) - int'(REG_CNT_KEEP)) >>> 2;
@@ -44,11 +47,11 @@ module fw_csr_counters
   localparam int SLOT_GATE_EVENTS = slot_of(REG_GATE_EVENTS);
   localparam int SLOT_GATE_DWELL = slot_of(REG_GATE_DWELL);
 
-  // counters with a source in this build; pivot and trace counters read zero
   function automatic logic counted(int slot);
     return slot == SLOT_KEEP || slot == SLOT_TYPE || slot == SLOT_RANGE || slot == SLOT_GAP ||
         slot == SLOT_STALL || slot == SLOT_FRAMES || slot == SLOT_MARKERS ||
         slot == SLOT_LOW_ZONE || slot == SLOT_REJECT || slot == SLOT_ABORT ||
+        slot == SLOT_PIVOT || slot == SLOT_TRACE_OVF || slot == SLOT_TRACE_DROP ||
         (slot >= SLOT_GATE_EVENTS && slot < SLOT_GATE_EVENTS + MAX_GATES) ||
         (slot >= SLOT_GATE_DWELL && slot < SLOT_GATE_DWELL + MAX_GATES);
   endfunction
@@ -60,20 +63,23 @@ module fw_csr_counters
   // increments per cycle
   always_comb begin
     step = '0;
-    step[SLOT_KEEP] = i_ingress_stats.keep_drop;
-    step[SLOT_TYPE] = i_ingress_stats.bad_type;
-    step[SLOT_RANGE] = i_ingress_stats.bad_range;
-    step[SLOT_GAP] = i_ingress_stats.tag_gap;
+    step[SLOT_KEEP] = STEP_W'(i_ingress_stats.keep_drop);
+    step[SLOT_TYPE] = STEP_W'(i_ingress_stats.bad_type);
+    step[SLOT_RANGE] = STEP_W'(i_ingress_stats.bad_range);
+    step[SLOT_GAP] = STEP_W'(i_ingress_stats.tag_gap);
     step[SLOT_STALL] = STEP_W'(i_ingress_stats.stall);
-    step[SLOT_FRAMES] = i_ingress_stats.frames;
+    step[SLOT_FRAMES] = STEP_W'(i_ingress_stats.frames);
     step[SLOT_MARKERS] = STEP_W'(i_marker_sent);
     step[SLOT_LOW_ZONE] = STEP_W'(i_low_zone);
     step[SLOT_REJECT] = STEP_W'(i_frame_reject);
     step[SLOT_ABORT] = STEP_W'(i_ingress_stats.abort);
+    step[SLOT_PIVOT] = STEP_W'(i_pivot);
+    step[SLOT_TRACE_OVF] = STEP_W'(i_trace_ovf);
+    step[SLOT_TRACE_DROP] = i_trace_drop;
     for (int g = 0; g < MAX_GATES; g++) begin
       if (i_gate_stats.valid && int'(i_gate_stats.gate) == g) begin
-        step[SLOT_GATE_EVENTS+g] = i_gate_stats.events;
-        step[SLOT_GATE_DWELL+g]  = i_gate_stats.tags;
+        step[SLOT_GATE_EVENTS+g] = STEP_W'(i_gate_stats.events);
+        step[SLOT_GATE_DWELL+g]  = STEP_W'(i_gate_stats.tags);
       end
     end
   end
@@ -112,7 +118,7 @@ module fw_csr_counters
   // clears come only from mapped counter addresses
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> counted(
       int'(i_clear_slot)
-  ) || int'(i_clear_slot) inside {SLOT_PIVOT, SLOT_TRACE_OVF, SLOT_TRACE_DROP});
+  ));
 `endif
 
 endmodule

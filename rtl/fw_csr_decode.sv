@@ -24,6 +24,8 @@ module fw_csr_decode
     output logic    o_wr_model_group,
     output logic    o_wr_needs_idle,
     output logic    o_wr_is_commit,
+    output logic    o_wr_is_push,
+    output logic    o_wr_trace_locked,
 
     // decoded read, one cycle later
     output logic    o_rd_exec,
@@ -43,7 +45,9 @@ module fw_csr_decode
       SPACE_COUNTER: return counter_mapped(slot);
       SPACE_FRAME: return frame_mask(slot, ZONES) != '0;
       SPACE_MODEL: return model_mask(slot) != '0;
+      SPACE_HOST: return host_mask(slot) != '0;
       SPACE_TRACE: return slot == SLOT_TRACE_HEAD || trace_mask(slot) != '0;
+      SPACE_WINDOW: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -56,6 +60,7 @@ module fw_csr_decode
       SPACE_COUNTER: return counter_mapped(slot);
       SPACE_FRAME: return frame_mask(slot, ZONES) != '0;
       SPACE_MODEL: return model_mask(slot) != '0;
+      SPACE_HOST: return host_mask(slot) != '0;
       SPACE_TRACE: return trace_mask(slot) != '0;
       SPACE_COEF: return 1'b1;
       SPACE_RING: return slot < RINGS;
@@ -124,6 +129,8 @@ module fw_csr_decode
       o_wr_model_group <= 1'b0;
       o_wr_needs_idle <= 1'b0;
       o_wr_is_commit <= 1'b0;
+      o_wr_is_push <= 1'b0;
+      o_wr_trace_locked <= 1'b0;
       o_rd_exec <= 1'b0;
       o_rd_target <= '0;
       o_rd_refused <= 1'b0;
@@ -142,6 +149,10 @@ module fw_csr_decode
             (wr_target.space == SPACE_CONTROL &&
              int'(wr_target.index) inside {SLOT_RING_COUNT, SLOT_XTAL_COUNT});
         o_wr_is_commit <= wr_target.space == SPACE_CONTROL && int'(wr_target.index) == SLOT_COMMIT;
+        o_wr_is_push <= wr_target.space == SPACE_HOST && int'(wr_target.index) == SLOT_HOST_PUSH &&
+            i_wr_data[HOST_PUSH_PUSH];
+        o_wr_trace_locked <= wr_target.space == SPACE_TRACE &&
+            int'(wr_target.index) inside {SLOT_TRACE_BASE_LO, SLOT_TRACE_BASE_HI, SLOT_TRACE_SLOTS};
       end
       o_rd_exec <= i_rd_start;
       if (i_rd_start) begin

@@ -78,6 +78,7 @@ module fw_ddg
   frame_cfg_t                    frame_cfg;
   logic                          frame_pending;
   logic [FRAME_OWNERS-1:0]       frame_taken;
+  logic                          model_taken;
   logic [RING_W:0]               ring_count;
   logic [XTAL_W:0]               xtal_count;
 
@@ -93,6 +94,29 @@ module fw_ddg
   logic                          coef_wr_valid;
   logic [COEF_ADDR_W-1:0]        coef_wr_addr;
   logic [COEF_W-1:0]             coef_wr_data;
+
+  // host sample port, model window and transaxial table, consumed by units outside this build
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTX_W-1:0]              host_push_ctx;
+  logic [SAMPLE_W-1:0]           host_y;
+  logic [SAMPLE_W-1:0]           host_u;
+  logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
+  logic                          xtal_wr_valid;
+  logic [XTAL_W-1:0]             xtal_wr_addr;
+  logic [DATA_W-1:0]             xtal_wr_data;
+  logic                          trace_enable;
+  logic [TRACE_ADDR_W-1:0]       trace_base;
+  logic [fw_csr_pkg::POINTER_W-1:0] trace_slots;
+  logic [fw_csr_pkg::POINTER_W-1:0] trace_tail;
+  logic                          trace_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
+  `pragma diagnostic pop
+  logic                          host_push_valid;
+  logic                          host_push_taken;
+  logic                          model_rd_valid;
+  logic                          model_rd_done;
 
   // pass-through path
   logic                          beat_valid;
@@ -188,12 +212,36 @@ module fw_ddg
     .o_model_pending  (model_pending),
     .o_ring_count     (ring_count),
     .o_xtal_count     (xtal_count),
+    .i_model_taken    (model_taken),
+    .o_host_push_valid(host_push_valid),
+    .o_host_push_ctx  (host_push_ctx),
+    .o_host_y         (host_y),
+    .o_host_u         (host_u),
+    .i_host_push_taken(host_push_taken),
+    .o_model_rd_valid (model_rd_valid),
+    .o_model_rd_addr  (model_rd_addr),
+    .i_model_rd_done  (model_rd_done),
+    .i_model_rd_data  ('0),
+    .i_pivot_valid    (1'b0),
+    .i_pivot_ctx      ('0),
+    .o_trace_enable   (trace_enable),
+    .o_trace_base     (trace_base),
+    .o_trace_slots    (trace_slots),
+    .o_trace_tail     (trace_tail),
+    .o_trace_restart  (trace_restart),
+    .i_trace_head     ('0),
+    .i_trace_ovf      (1'b0),
+    .i_trace_drop     ('0),
+    .i_trace_error    (1'b0),
     .o_ring_wr_valid  (ring_wr_valid),
     .o_ring_wr_addr   (ring_wr_addr),
     .o_ring_wr_data   (ring_wr_data),
     .o_coef_wr_valid  (coef_wr_valid),
     .o_coef_wr_addr   (coef_wr_addr),
     .o_coef_wr_data   (coef_wr_data),
+    .o_xtal_wr_valid  (xtal_wr_valid),
+    .o_xtal_wr_addr   (xtal_wr_addr),
+    .o_xtal_wr_data   (xtal_wr_data),
     .i_ingress_stats  (ingress_stats),
     .i_last_time      (last_time),
     .i_open_frame     (open_frame),
@@ -349,6 +397,23 @@ module fw_ddg
     .o_marker_sent    (marker_sent),
     .o_inline_gate    (inline_gate)
   );
+
+  // Temporary connections until the QR array and prediction units are merged: the model group,
+  // a host push and a window read are each answered one cycle after they are raised (a window
+  // read returns 0), and the prediction owner takes a frame commit with the gate unit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_taken     <= 1'b0;
+      host_push_taken <= 1'b0;
+      model_rd_done   <= 1'b0;
+    end else begin
+      model_taken     <= model_pending && !model_taken;
+      host_push_taken <= host_push_valid && !host_push_taken;
+      model_rd_done   <= model_rd_valid;
+    end
+  end
+
+  assign frame_taken[OWNER_PRED] = frame_taken[OWNER_GATE];
 
   // no solve requester and no rate estimate in this build
   assign solve_valid = 1'b0;

@@ -47,6 +47,7 @@ HEADER_ONLY = {
     "COEF_ENTRY": "window entry address, checked against WIN_COEF and COEF_WORDS_PER_BIN",
     "RING_ENTRY": "window entry address, checked against WIN_RING",
     "XTAL_ENTRY": "window entry address, checked against WIN_XTAL",
+    "MODEL_ENTRY": "window entry address, checked against WIN_MODEL",
     "VARIANT_CLINICAL": "variant code, checked against the base package",
     "VARIANT_TOTAL_BODY": "variant code, checked against the base package",
 }
@@ -71,11 +72,15 @@ VALUE_WIDTHS = {
     "ZONE_LO": "frame_cfg_t.zone_lo",
     "ZONE_HI": "frame_cfg_t.zone_hi",
     "RATE_EDGE": "frame_cfg_t.rate_edge",
+    "HIST_SHIFT": "frame_cfg_t.hist_shift",
     "ORDER": "model_cfg_t.order",
     "BLOCK_LEN": "model_cfg_t.block_len",
     "SIGMA0": "model_cfg_t.sigma0",
     "HOST_SAMPLE": "model_cfg_t.host_sample",
     "EXT_SOURCE": "model_cfg_t.ext_source",
+    "HOST_Y": "SAMPLE_W",
+    "HOST_U": "SAMPLE_W",
+    "PIVOT_FLAGS": "MAX_ZONES",
     "TIME_HI": "TIME_W - TAG_W",
     "FRAME": "FRAME_W",
     "INLINE_GATE": "GATE_W",
@@ -96,6 +101,7 @@ VALUE_HEADER_ONLY = {
 WORD_WIDTHS = {
     "MIN_COUNT": "frame_cfg_t.min_count",
     "RESID_LIMIT": "frame_cfg_t.resid_limit",
+    "TOF_CTRL": "frame_cfg_t.tof_ctrl",
     "PIVOT_FLOOR": "model_cfg_t.pivot_floor",
     "THETA0": "model_cfg_t.theta0",
     "TIME_LO": "TAG_W",
@@ -257,7 +263,9 @@ class RegisterMap:
                         if name.startswith(PREFIX + "WIN_")}
         self.fields = {}
         for name, value in macros.items():
-            if name.startswith(PREFIX) and name.endswith("_SHIFT"):
+            # FW_DDG_REG_HIST_SHIFT is an offset that only looks like a shift
+            if (name.startswith(PREFIX) and name.endswith("_SHIFT")
+                    and not name.startswith(PREFIX + "REG_")):
                 field = name[len(PREFIX):-6]
                 mask = macros.get(PREFIX + field + "_MASK")
                 self.fields[field] = (value, mask)
@@ -406,6 +414,10 @@ def compare_header_package(regmap, offsets, fields, values, widths):
         for index in (0, 1, 1023):
             if macros[PREFIX + name](index) != offsets[window] + 4 * index:
                 errors.append(f"{name}({index}) is not {window} + {4 * index}")
+    for context, offset in ((0, 0), (3, 0x1A0), (15, 0x1FC)):
+        expected = offsets["WIN_MODEL"] + 0x200 * context + offset
+        if macros[PREFIX + "MODEL_ENTRY"](context, offset) != expected:
+            errors.append(f"MODEL_ENTRY({context}, 0x{offset:x}) is not 0x{expected:04x}")
     for name in ("VARIANT_CLINICAL", "VARIANT_TOTAL_BODY"):
         if macros.get(PREFIX + name) != widths.params[name]:
             errors.append(f"constant {name}: header {macros.get(PREFIX + name)}, base package "
@@ -481,11 +493,19 @@ class Harness:
         assert response.resp == AxiResp.OKAY, f"read 0x{address:04x}: {response.resp}"
         return int.from_bytes(response.data, "little")
 
-    async def write(self, address, value):
+    async def write_resp(self, address, value):
         response = await self._respond(
             self.axil.write(address, (value & WORD_MASK).to_bytes(4, "little")),
             f"write 0x{address:04x}")
-        assert response.resp == AxiResp.OKAY, f"write 0x{address:04x}: {response.resp}"
+        return response.resp
+
+    async def write(self, address, value):
+        resp = await self.write_resp(address, value)
+        assert resp == AxiResp.OKAY, f"write 0x{address:04x}: {resp}"
+
+    async def read_resp(self, address):
+        response = await self._respond(self.axil.read(address, 4), f"read 0x{address:04x}")
+        return response.resp, int.from_bytes(response.data, "little")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -589,9 +609,9 @@ async def test_shadow_readback(dut):
     await harness.reset()
 
     frame_group = range(regmap.offsets["FRAME_LEN"], regmap.offsets["ORDER"])
-    model_group = range(regmap.offsets["ORDER"], regmap.offsets["TRACE_BASE_LO"])
+    model_group = range(regmap.offsets["ORDER"], regmap.offsets["HOST_Y"])
     others = {"IRQ_ENABLE", "RING_COUNT", "XTAL_COUNT", "TRACE_BASE_LO", "TRACE_BASE_HI",
-              "TRACE_SLOTS", "TRACE_TAIL"}
+              "TRACE_SLOTS", "TRACE_TAIL", "HOST_Y", "HOST_U"}
     registers = sorted(r for r in regmap.registers()
                        if regmap.addresses(r)[0] in frame_group
                        or regmap.addresses(r)[0] in model_group or r in others)
@@ -616,3 +636,64 @@ async def test_shadow_readback(dut):
             read = await harness.read(address)
             assert read == value, (f"{pattern}: {register} at 0x{address:04x} reads "
                                    f"0x{read:08x}, expected 0x{value:08x}")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ports_outside_groups(dut):
+    """Host sample registers, pivot flags, the model window, the transaxial window and the
+    trace registers locked by CTRL.TRACE_ENABLE, at the header's addresses."""
+    harness = Harness(dut)
+    regmap = RegisterMap(load_header(HEADER))
+    macros = regmap.macros
+    await harness.reset()
+
+    def field(name, value):
+        shift, mask = regmap.fields[name]
+        return (value << shift) & mask
+
+    # the context field is kept, PUSH is not stored
+    host_push = regmap.offsets["HOST_PUSH"]
+    await harness.write(host_push, field("HOST_PUSH_CONTEXT", 5))
+    value = await harness.read(host_push)
+    assert value == field("HOST_PUSH_CONTEXT", 5), f"HOST_PUSH reads 0x{value:08x}"
+
+    # pivot flags clear on 1 and are never set without a solve
+    pivot_flags = regmap.offsets["PIVOT_FLAGS"]
+    await harness.write(pivot_flags, WORD_MASK)
+    assert await harness.read(pivot_flags) == 0
+
+    # model window: reads answer OKAY, writes are refused
+    for context, offset in ((0, 0), (1, 0x180), (15, 0x1A0)):
+        address = macros[PREFIX + "MODEL_ENTRY"](context, offset)
+        resp, _ = await harness.read_resp(address)
+        assert resp == AxiResp.OKAY, f"model window read 0x{address:04x}: {resp}"
+        resp = await harness.write_resp(address, 1)
+        assert resp == AxiResp.SLVERR, f"model window write 0x{address:04x}: {resp}"
+
+    # transaxial window: total-body only, and only while disabled
+    ctrl = regmap.offsets["CTRL"]
+    enable = regmap.fields["CTRL_ENABLE"][1]
+    trace_enable = regmap.fields["CTRL_TRACE_ENABLE"][1]
+    crystal = macros[PREFIX + "XTAL_ENTRY"](7)
+    expected = AxiResp.OKAY if harness.variant == 1 else AxiResp.SLVERR
+    resp = await harness.write_resp(crystal, 0x1234_5678)
+    assert resp == expected, f"transaxial write while disabled: {resp}"
+    await harness.write(ctrl, enable)
+    resp = await harness.write_resp(crystal, 0x1234_5678)
+    assert resp == AxiResp.SLVERR, f"transaxial write while enabled: {resp}"
+    await harness.write(ctrl, 0)
+
+    # base and slots are refused while the trace writer is enabled, the tail is not
+    locked = {"TRACE_BASE_LO": 0x0000_3000, "TRACE_BASE_HI": 0x0000_0012, "TRACE_SLOTS": 64}
+    for name, value in locked.items():
+        await harness.write(regmap.offsets[name], value)
+    await harness.write(ctrl, trace_enable)
+    for name, value in locked.items():
+        resp = await harness.write_resp(regmap.offsets[name], value + 1)
+        assert resp == AxiResp.SLVERR, f"{name} written while the trace writer is enabled: {resp}"
+        assert await harness.read(regmap.offsets[name]) == value, f"{name} changed"
+    await harness.write(regmap.offsets["TRACE_TAIL"], 9)
+    assert await harness.read(regmap.offsets["TRACE_TAIL"]) == 9
+    await harness.write(ctrl, 0)
+    await harness.write(regmap.offsets["TRACE_SLOTS"], 65)
+    assert await harness.read(regmap.offsets["TRACE_SLOTS"]) == 65

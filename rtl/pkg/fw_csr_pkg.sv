@@ -4,7 +4,12 @@ package fw_csr_pkg;
   import fw_reg_pkg::*;
 
   localparam int STRB_W = DATA_W / 8;
-  localparam int INDEX_W = RING_W;
+
+  // model window, byte offsets of 16 contexts
+  localparam int MODEL_WINDOW_W = 13;
+  localparam int MODEL_READ_LIMIT = 64;
+
+  localparam int INDEX_W = MODEL_WINDOW_W - 2;
   localparam int CONTROL_SLOTS = (int'(REG_CNT_KEEP) - int'(REG_ID)) >> 2;
   localparam int COUNTER_SLOTS = (int'(REG_FRAME_LEN) - int'(REG_CNT_KEEP)) >> 2;
   localparam int COUNTER_SLOT_W = $clog2(COUNTER_SLOTS);
@@ -12,9 +17,12 @@ package fw_csr_pkg;
   localparam int FRAME_SLOT_W = $clog2(FRAME_SLOTS);
   localparam int MODEL_SLOTS = 32;
   localparam int MODEL_SLOT_W = $clog2(MODEL_SLOTS);
+  localparam int HOST_SLOTS = 4;
+  localparam int HOST_SLOT_W = $clog2(HOST_SLOTS);
   localparam int TRACE_SLOTS = 8;
   localparam int TRACE_SLOT_W = $clog2(TRACE_SLOTS);
   localparam logic [ADDR_W-1:0] MODEL_END = REG_ORDER + ADDR_W'(4 * MODEL_SLOTS);
+  localparam logic [ADDR_W-1:0] HOST_END = REG_HOST_Y + ADDR_W'(4 * HOST_SLOTS);
   localparam logic [ADDR_W-1:0] TRACE_END = REG_TRACE_BASE_LO + ADDR_W'(4 * TRACE_SLOTS);
 
   // field widths and limits
@@ -24,6 +32,9 @@ package fw_csr_pkg;
   localparam int ORDER_W = 4;
   localparam int BLOCK_LEN_W = 11;
   localparam int POINTER_W = 16;
+  localparam int TRACE_BASE_ALIGN = 12;
+  localparam int HIST_SHIFT_W = 4;
+  localparam int TOF_CTRL_W = 32;
   localparam int MIN_GATES = 2;
   localparam int MIN_BLOCK_LEN = 4;
   localparam int MAX_BLOCK_LEN = 1024;
@@ -41,10 +52,12 @@ package fw_csr_pkg;
     SPACE_COUNTER,
     SPACE_FRAME,
     SPACE_MODEL,
+    SPACE_HOST,
     SPACE_TRACE,
     SPACE_COEF,
     SPACE_RING,
-    SPACE_XTAL
+    SPACE_XTAL,
+    SPACE_WINDOW
   } space_e;
 
   typedef struct packed {
@@ -106,6 +119,9 @@ package fw_csr_pkg;
   localparam int SLOT_WINDOW_LEN = slot_of(REG_WINDOW_LEN, REG_FRAME_LEN);
   localparam int SLOT_QUIESCENT = slot_of(REG_QUIESCENT, REG_FRAME_LEN);
   localparam int SLOT_RESID_LIMIT = slot_of(REG_RESID_LIMIT, REG_FRAME_LEN);
+  localparam int SLOT_RATE_CTRL = slot_of(REG_RATE_CTRL, REG_FRAME_LEN);
+  localparam int SLOT_HIST_SHIFT = slot_of(REG_HIST_SHIFT, REG_FRAME_LEN);
+  localparam int SLOT_TOF_CTRL = slot_of(REG_TOF_CTRL, REG_FRAME_LEN);
   localparam int SLOT_THRESHOLD = slot_of(REG_THRESHOLD, REG_FRAME_LEN);
   localparam int SLOT_WEIGHT = slot_of(REG_WEIGHT, REG_FRAME_LEN);
   localparam int SLOT_ZONE_LO = slot_of(REG_ZONE_LO, REG_FRAME_LEN);
@@ -123,6 +139,12 @@ package fw_csr_pkg;
   localparam int SLOT_EXT_SOURCE = slot_of(REG_EXT_SOURCE, REG_ORDER);
   localparam int SLOT_TAP = slot_of(REG_TAP, REG_ORDER);
   localparam int SLOT_THETA0 = slot_of(REG_THETA0, REG_ORDER);
+
+  // host sample slots
+  localparam int SLOT_HOST_Y = slot_of(REG_HOST_Y, REG_HOST_Y);
+  localparam int SLOT_HOST_U = slot_of(REG_HOST_U, REG_HOST_Y);
+  localparam int SLOT_HOST_PUSH = slot_of(REG_HOST_PUSH, REG_HOST_Y);
+  localparam int SLOT_PIVOT_FLAGS = slot_of(REG_PIVOT_FLAGS, REG_HOST_Y);
 
   // trace slots
   localparam int SLOT_TRACE_BASE_LO = slot_of(REG_TRACE_BASE_LO, REG_TRACE_BASE_LO);
@@ -146,6 +168,16 @@ package fw_csr_pkg;
       16
   ) << FORGET_VALUE_LSB) | bit_at(
       FORGET_ENABLE
+  );
+  localparam logic [DATA_W-1:0] RATE_CTRL_MASK = (ones(
+      RATE_CTRL_HYST_W
+  ) << RATE_CTRL_HYST_LSB) | (ones(
+      RATE_CTRL_SMOOTH_W
+  ) << RATE_CTRL_SMOOTH_LSB);
+  localparam logic [DATA_W-1:0] HOST_PUSH_MASK = (ones(
+      HOST_PUSH_CONTEXT_W
+  ) << HOST_PUSH_CONTEXT_LSB) | bit_at(
+      HOST_PUSH_PUSH
   );
   localparam logic [DATA_W-1:0] TAP_MASK = (ones(
       TAP_LAG_W
@@ -178,6 +210,12 @@ package fw_csr_pkg;
       mask = ones(AMP_W);
     end else if (slot == SLOT_WINDOW_LEN) begin
       mask = ones(WINDOW_LEN_W);
+    end else if (slot == SLOT_RATE_CTRL) begin
+      mask = RATE_CTRL_MASK;
+    end else if (slot == SLOT_HIST_SHIFT) begin
+      mask = ones(HIST_SHIFT_W);
+    end else if (slot == SLOT_TOF_CTRL) begin
+      mask = ones(TOF_CTRL_W);
     end else if (slot >= SLOT_THRESHOLD && slot < SLOT_THRESHOLD + MAX_GATES - 1) begin
       mask = ones(AMP_W);
     end else if (slot >= SLOT_WEIGHT && slot < SLOT_WEIGHT + MAX_ZONES) begin
@@ -214,8 +252,10 @@ package fw_csr_pkg;
       mask = ones(BLOCK_LEN_W);
     end else if (slot == SLOT_FORGET) begin
       mask = FORGET_MASK;
-    end else if (slot == SLOT_SIGMA0 || slot == SLOT_HOST_SAMPLE || slot == SLOT_EXT_SOURCE) begin
-      mask = ones(16);
+    end else if (slot == SLOT_SIGMA0) begin
+      mask = ones(SIGMA0_W);
+    end else if (slot == SLOT_HOST_SAMPLE || slot == SLOT_EXT_SOURCE) begin
+      mask = ones(MAX_ZONES);
     end else if (slot == SLOT_PIVOT_FLOOR) begin
       mask = ones(DATA_W);
     end else if (slot >= SLOT_TAP && slot < SLOT_TAP + MAX_ORDER) begin
@@ -237,6 +277,20 @@ package fw_csr_pkg;
       value = DATA_W'(SIGMA0_RESET);
     end
     return value;
+  endfunction
+
+  // HOST_PUSH keeps its context, bit 31 reads the pending push
+  function automatic logic [DATA_W-1:0] host_mask(int slot);
+    logic [DATA_W-1:0] mask;
+    mask = '0;
+    if (slot == SLOT_HOST_Y || slot == SLOT_HOST_U) begin
+      mask = ones(SAMPLE_W);
+    end else if (slot == SLOT_HOST_PUSH) begin
+      mask = HOST_PUSH_MASK;
+    end else if (slot == SLOT_PIVOT_FLAGS) begin
+      mask = ones(MAX_ZONES);
+    end
+    return mask;
   endfunction
 
   function automatic logic [DATA_W-1:0] trace_mask(int slot);
@@ -267,6 +321,9 @@ package fw_csr_pkg;
     end else if (addr < MODEL_END) begin
       target.space = SPACE_MODEL;
       target.index = INDEX_W'((addr - REG_ORDER) >> 2);
+    end else if (addr >= REG_HOST_Y && addr < HOST_END) begin
+      target.space = SPACE_HOST;
+      target.index = INDEX_W'((addr - REG_HOST_Y) >> 2);
     end else if (addr >= REG_TRACE_BASE_LO && addr < TRACE_END) begin
       target.space = SPACE_TRACE;
       target.index = INDEX_W'((addr - REG_TRACE_BASE_LO) >> 2);
@@ -279,6 +336,9 @@ package fw_csr_pkg;
     end else if (addr >= WIN_XTAL && addr <= WIN_XTAL_END) begin
       target.space = SPACE_XTAL;
       target.index = INDEX_W'((addr - WIN_XTAL) >> 2);
+    end else if (addr >= WIN_MODEL && addr <= WIN_MODEL_END) begin
+      target.space = SPACE_WINDOW;
+      target.index = INDEX_W'((addr - WIN_MODEL) >> 2);
     end
     return target;
   endfunction

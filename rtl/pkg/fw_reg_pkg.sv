@@ -55,8 +55,11 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_WINDOW_LEN = 16'h0130;
   localparam logic [ADDR_W-1:0] REG_QUIESCENT = 16'h0134;
   localparam logic [ADDR_W-1:0] REG_RESID_LIMIT = 16'h0138;
+  localparam logic [ADDR_W-1:0] REG_RATE_CTRL = 16'h013C;
   localparam logic [ADDR_W-1:0] REG_THRESHOLD = 16'h0140;
   localparam logic [ADDR_W-1:0] REG_WEIGHT = 16'h0180;
+  localparam logic [ADDR_W-1:0] REG_HIST_SHIFT = 16'h01C0;
+  localparam logic [ADDR_W-1:0] REG_TOF_CTRL = 16'h01C4;
   localparam logic [ADDR_W-1:0] REG_ZONE_LO = 16'h0200;
   localparam logic [ADDR_W-1:0] REG_ZONE_HI = 16'h0204;
   localparam logic [ADDR_W-1:0] REG_RATE_EDGE = 16'h0280;
@@ -72,6 +75,12 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_TAP = 16'h0320;
   localparam logic [ADDR_W-1:0] REG_THETA0 = 16'h0340;
 
+  // host sample port and pivot flags
+  localparam logic [ADDR_W-1:0] REG_HOST_Y = 16'h0380;
+  localparam logic [ADDR_W-1:0] REG_HOST_U = 16'h0384;
+  localparam logic [ADDR_W-1:0] REG_HOST_PUSH = 16'h0388;
+  localparam logic [ADDR_W-1:0] REG_PIVOT_FLAGS = 16'h038C;
+
   // trace writer
   localparam logic [ADDR_W-1:0] REG_TRACE_BASE_LO = 16'h0500;
   localparam logic [ADDR_W-1:0] REG_TRACE_BASE_HI = 16'h0504;
@@ -86,6 +95,8 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] WIN_RING_END = 16'h2FFF;
   localparam logic [ADDR_W-1:0] WIN_XTAL = 16'h3000;
   localparam logic [ADDR_W-1:0] WIN_XTAL_END = 16'h3FFF;
+  localparam logic [ADDR_W-1:0] WIN_MODEL = 16'h4000;
+  localparam logic [ADDR_W-1:0] WIN_MODEL_END = 16'h5FFF;
 
   localparam int COEF_WORDS_PER_BIN = 32;
   localparam int COEF_PER_SECTION = 5;
@@ -141,6 +152,15 @@ package fw_reg_pkg;
   localparam int FORGET_VALUE_W = 16;
   localparam int FORGET_ENABLE = 16;
 
+  localparam int RATE_CTRL_HYST_LSB = 0;
+  localparam int RATE_CTRL_HYST_W = 16;
+  localparam int RATE_CTRL_SMOOTH_LSB = 16;
+  localparam int RATE_CTRL_SMOOTH_W = 4;
+
+  localparam int HOST_PUSH_CONTEXT_LSB = 0;
+  localparam int HOST_PUSH_CONTEXT_W = 4;
+  localparam int HOST_PUSH_PUSH = 31;
+
   typedef enum logic [1:0] {
     GATE_MODE_FIXED     = 2'd0,
     GATE_MODE_EQUAL     = 2'd1,
@@ -153,7 +173,8 @@ package fw_reg_pkg;
   localparam int OWNER_DIV = 2;
   localparam int OWNER_COND = 3;
   localparam int OWNER_GATE = 4;
-  localparam int FRAME_OWNERS = 5;
+  localparam int OWNER_PRED = 5;
+  localparam int FRAME_OWNERS = 6;
 
   typedef struct packed {
     logic [FRAME_W-1:0]                        frame_len;
@@ -181,6 +202,10 @@ package fw_reg_pkg;
     logic [15:0]                               quiescent;
     logic [31:0]                               resid_limit;
     logic [RATE_BINS-2:0][15:0]                rate_edge;
+    logic [RATE_CTRL_HYST_W-1:0]               rate_hyst;
+    logic [RATE_CTRL_SMOOTH_W-1:0]             rate_smooth;
+    logic [3:0]                                hist_shift;
+    logic [31:0]                               tof_ctrl;
   } frame_cfg_t;
 
   typedef struct packed {
@@ -194,7 +219,7 @@ package fw_reg_pkg;
     logic [10:0]                 block_len;
     logic                        forget_en;
     logic [15:0]                 forget;
-    logic [15:0]                 sigma0;
+    logic [SIGMA0_W-1:0]         sigma0;
     logic [31:0]                 pivot_floor;
     logic [MAX_ZONES-1:0]        host_sample;
     logic [MAX_ZONES-1:0]        ext_source;
