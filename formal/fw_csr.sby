@@ -1,10 +1,13 @@
-# shadow update atomicity of the frame group (and the model group) in the register block
-# size: clinical (VARIANT 0), the whole register block with a free AXI4-Lite master and owners
-# prove task: mode prove, k-induction depth 12 (smtbmc yices)
-# cover task: mode cover, depth 16
+# shadow update atomicity of the frame group and the model group in the register block
+# size: clinical (VARIANT 0) and total-body (VARIANT 1), the whole register block with a free
+# AXI4-Lite master, owners and model
+# prove tasks: mode prove, k-induction depth 12 (smtbmc yices)
+# cover tasks: mode cover, depth 16
 [tasks]
-prove
-cover
+prove_clinical: prove clinical
+prove_total_body: prove total_body
+cover_clinical: cover clinical
+cover_total_body: cover total_body
 
 [options]
 prove: mode prove
@@ -16,7 +19,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -GVARIANT=0 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
+clinical: read_slang -DSYNTHESIS -GVARIANT=0 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
+total_body: read_slang -DSYNTHESIS -GVARIANT=1 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
 prep -top fw_csr_harness
 
 [files]

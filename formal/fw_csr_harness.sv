@@ -18,7 +18,17 @@ module fw_csr_harness
     input logic [             2:0] i_arprot,
     input logic                    i_arvalid,
     input logic                    i_rready,
-    input logic [FRAME_OWNERS-1:0] i_frame_taken
+    input logic [FRAME_OWNERS-1:0] i_frame_taken,
+    input logic                    i_model_taken,
+    input logic                    i_host_push_taken,
+    input logic                    i_model_rd_done,
+    input logic [      DATA_W-1:0] i_model_rd_data,
+    input logic                    i_pivot_valid,
+    input logic [       CTX_W-1:0] i_pivot_ctx,
+    input logic [            15:0] i_trace_head,
+    input logic                    i_trace_ovf,
+    input logic [             2:0] i_trace_drop,
+    input logic                    i_trace_error
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -45,6 +55,24 @@ module fw_csr_harness
   logic       [COEF_ADDR_W-1:0] coef_wr_addr;
   logic       [     COEF_W-1:0] coef_wr_data;
   logic                         irq;
+  logic                         host_push_valid;
+  logic                         model_rd_valid;
+
+  // outputs of the ports that play no part in the commit logic
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [      CTX_W-1:0] host_push_ctx;
+  logic       [   SAMPLE_W-1:0] host_y;
+  logic       [   SAMPLE_W-1:0] host_u;
+  logic       [           12:0] model_rd_addr;
+  logic                         xtal_wr_valid;
+  logic       [     XTAL_W-1:0] xtal_wr_addr;
+  logic       [     DATA_W-1:0] xtal_wr_data;
+  logic                         trace_enable;
+  logic       [           63:0] trace_base;
+  logic       [           15:0] trace_slots;
+  logic       [           15:0] trace_tail;
+  logic                         trace_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // status inputs play no part in the commit logic
   fw_csr #(
@@ -79,12 +107,36 @@ module fw_csr_harness
       .o_model_pending(model_pending),
       .o_ring_count   (ring_count),
       .o_xtal_count   (xtal_count),
+      .i_model_taken  (i_model_taken),
+      .o_host_push_valid(host_push_valid),
+      .o_host_push_ctx(host_push_ctx),
+      .o_host_y       (host_y),
+      .o_host_u       (host_u),
+      .i_host_push_taken(i_host_push_taken),
+      .o_model_rd_valid(model_rd_valid),
+      .o_model_rd_addr(model_rd_addr),
+      .i_model_rd_done(i_model_rd_done),
+      .i_model_rd_data(i_model_rd_data),
+      .i_pivot_valid  (i_pivot_valid),
+      .i_pivot_ctx    (i_pivot_ctx),
+      .o_trace_enable (trace_enable),
+      .o_trace_base   (trace_base),
+      .o_trace_slots  (trace_slots),
+      .o_trace_tail   (trace_tail),
+      .o_trace_restart(trace_restart),
+      .i_trace_head   (i_trace_head),
+      .i_trace_ovf    (i_trace_ovf),
+      .i_trace_drop   (i_trace_drop),
+      .i_trace_error  (i_trace_error),
       .o_ring_wr_valid(ring_wr_valid),
       .o_ring_wr_addr (ring_wr_addr),
       .o_ring_wr_data (ring_wr_data),
       .o_coef_wr_valid(coef_wr_valid),
       .o_coef_wr_addr (coef_wr_addr),
       .o_coef_wr_data (coef_wr_data),
+      .o_xtal_wr_valid(xtal_wr_valid),
+      .o_xtal_wr_addr (xtal_wr_addr),
+      .o_xtal_wr_data (xtal_wr_data),
       .i_ingress_stats('0),
       .i_last_time    ('0),
       .i_open_frame   ('0),
@@ -104,6 +156,15 @@ module fw_csr_harness
 
   always_comb begin
     if (!started) assume (!i_rst_n);
+  end
+
+  // the model and the trace writer answer only what was asked of them
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!i_model_taken || model_pending);
+      assume (!i_host_push_taken || host_push_valid);
+      assume (!i_model_rd_done || model_rd_valid || u_dut.window_wait_r);
+    end
   end
 
   // master holds each request until it is taken
@@ -183,6 +244,7 @@ module fw_csr_harness
   frame_cfg_t                    frame_cfg_r;
   model_cfg_t                    model_cfg_r;
   logic                          model_pending_r;
+  logic                          model_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,11 +252,13 @@ module fw_csr_harness
       pending_r       <= 1'b0;
       all_taken_r     <= 1'b0;
       model_pending_r <= 1'b0;
+      model_taken_r   <= 1'b0;
     end else begin
       seen_r          <= frame_pending ? seen_r | i_frame_taken : '0;
       pending_r       <= frame_pending;
       all_taken_r     <= frame_pending && &(seen_r | i_frame_taken);
       model_pending_r <= model_pending;
+      model_taken_r   <= i_model_taken;
     end
     frame_cfg_r <= frame_cfg;
     model_cfg_r <= model_cfg;
@@ -219,6 +283,15 @@ module fw_csr_harness
 
   pending_clears_when_taken :
   assert property (@(posedge i_clk) !(i_rst_n && all_taken_r && frame_pending));
+
+  // the model group stays pending until the model has taken it, and then clears
+  model_pending_until_taken :
+  assert property (@(posedge i_clk) !(i_rst_n && model_pending_r && !model_pending &&
+      !model_taken_r));
+
+  model_pending_clears_when_taken :
+  assert property (@(posedge i_clk) !(i_rst_n && model_pending_r && model_taken_r &&
+      model_pending));
 
   // a shadow or coefficient write while pending is refused
   frame_write_refused :
@@ -284,6 +357,13 @@ module fw_csr_harness
 
   cover_commit_done :
   cover property (@(posedge i_clk) i_rst_n && pending_r && !frame_pending);
+
+  cover_model_commit_done :
+  cover property (@(posedge i_clk) i_rst_n && model_pending_r && !model_pending);
+
+  cover_model_write_refused :
+  cover property (@(posedge i_clk) i_rst_n && response && model_target && model_pending_r &&
+      bresp == RESP_SLVERR);
 
   cover_shadow_changed :
   cover property (@(posedge i_clk) i_rst_n && response && frame_target && frame_cfg != frame_cfg_r);

@@ -21,8 +21,10 @@ proofs=(
   "fw_codacc ownership_total_body"
   "fw_codacc credit_total_body"
   "fw_codacc cover_total_body"
-  "fw_csr prove"
-  "fw_csr cover"
+  "fw_csr prove_clinical"
+  "fw_csr prove_total_body"
+  "fw_csr cover_clinical"
+  "fw_csr cover_total_body"
 )
 
 mkdir -p "$build"
