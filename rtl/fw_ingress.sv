@@ -110,7 +110,12 @@ module fw_ingress
   logic                              close_any;
   logic                              start_any;
   logic                              capture_any;
-  logic                              close_wait;
+  logic                              bank_wait;
+  logic                              geom_close_r;
+  logic                              close_release;
+  logic                              abort_held_r;
+  logic           [     FRAME_W-1:0] abort_frame_r;
+  logic                              abort_epoch_r;
   logic                              accept;
   logic                              abort_now;
   logic                              flush_now;
@@ -258,17 +263,38 @@ module fw_ingress
   assign capture_any = |lane_capture;
 
   // handshake
-  // A beat holding a closing tag waits here for a bank. The decision reads the waiting beat,
-  // so tready has a short path from tdata and tkeep. Reset is ANDed in because the flops
-  // behind tready still hold their old state in the first cycle of a reset.
-  assign close_wait  = i_s_tvalid && close_any && (credit_r == '0);
-  assign o_s_tready  = i_rst_n && slice_ready && !close_wait;
+  // A closing beat is accepted whether or not a bank is free, and its geometry item is held in
+  // the output register until a credit arrives. tready then depends on flops only, and on
+  // m_axis.tready through the register slices. Reset is ANDed in because the flops behind
+  // tready still hold their old state in the first cycle of a reset.
+  assign bank_wait   = geom_valid_r && geom_close_r && (credit_r == '0);
+  assign o_s_tready  = i_rst_n && slice_ready && !bank_wait && !abort_held_r;
   assign accept      = i_s_tvalid && o_s_tready;
   assign close_taken = accept && close_any;
 
   // disable and flush
+  // A disable during a bank wait ends the scan at once, and its abort item is kept until the
+  // waiting close has left. A flush waits for both.
   assign abort_now   = scanning_r && !i_enable;
-  assign flush_now   = i_frame_pending && !captured_r && !scanning_r && !(accept && start_any);
+  assign flush_now   = i_frame_pending && !captured_r && !scanning_r && !(accept && start_any) &&
+      !bank_wait && !abort_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_held_r <= 1'b0;
+    end else if (abort_now && bank_wait) begin
+      abort_held_r <= 1'b1;
+    end else if (!bank_wait) begin
+      abort_held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (abort_now && bank_wait) begin
+      abort_frame_r <= frame_r;
+      abort_epoch_r <= epoch_r;
+    end
+  end
 
   // frame state
   always_ff @(posedge i_clk) begin
@@ -311,7 +337,7 @@ module fw_ingress
         captured_r <= 1'b1;
       end
 
-      credit_r <= credit_r + CREDIT_W'(i_bank_credit) - CREDIT_W'(close_taken);
+      credit_r <= credit_r + CREDIT_W'(i_bank_credit) - CREDIT_W'(close_release);
     end
   end
 
@@ -383,6 +409,10 @@ module fw_ingress
       geom_lanes_nxt[0].kind  = LANE_ABORT;
       geom_lanes_nxt[0].frame = frame_r;
       geom_lanes_nxt[0].epoch = flush_now ? !epoch_r : epoch_r;
+    end else if (abort_held_r) begin
+      geom_lanes_nxt[0].kind  = LANE_ABORT;
+      geom_lanes_nxt[0].frame = abort_frame_r;
+      geom_lanes_nxt[0].epoch = abort_epoch_r;
     end
 
     geom_valid_nxt = 1'b0;
@@ -393,20 +423,26 @@ module fw_ingress
     end
   end
 
+  // a closing item spends its credit when it leaves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       geom_valid_r <= 1'b0;
-    end else begin
+      geom_close_r <= 1'b0;
+    end else if (!bank_wait) begin
       geom_valid_r <= geom_valid_nxt;
+      geom_close_r <= close_taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    geom_lanes_r <= geom_lanes_nxt;
+    if (!bank_wait) begin
+      geom_lanes_r <= geom_lanes_nxt;
+    end
   end
 
-  assign o_geom_valid = geom_valid_r;
-  assign o_geom_lanes = geom_lanes_r;
+  assign close_release = geom_valid_r && geom_close_r && !bank_wait;
+  assign o_geom_valid  = geom_valid_r && !bank_wait;
+  assign o_geom_lanes  = geom_lanes_r;
 
   // counter increments
   always_comb begin
@@ -414,7 +450,7 @@ module fw_ingress
     stats_nxt.keep_drop = count_lanes(lane_partial & {LANES{accept}});
     stats_nxt.bad_type  = count_lanes(lane_reserved & {LANES{accept}});
     stats_nxt.bad_range = count_lanes(lane_bad_range & {LANES{accept}});
-    stats_nxt.stall     = close_wait;
+    stats_nxt.stall     = (bank_wait || abort_held_r) && i_s_tvalid;
     stats_nxt.frames    = count_lanes(lane_close & {LANES{accept}});
     stats_nxt.abort     = abort_now;
   end
@@ -565,15 +601,25 @@ module fw_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX);
 
   close_needs_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_taken |-> (credit_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_release |-> (credit_r != '0));
 
   credit_return_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bank_credit |-> (credit_r < CREDIT_MAX) || close_taken);
+    i_bank_credit |-> (credit_r < CREDIT_MAX) || close_release);
 
   ready_unless_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slice_ready && !close_wait |-> o_s_tready);
+    slice_ready && !bank_wait && !abort_held_r |-> o_s_tready);
+
+  // a waiting close holds its item and takes no beat
+  close_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bank_wait |=> geom_valid_r && geom_close_r && $stable(
+      geom_lanes_r
+  ));
+
+  no_accept_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wait |-> !accept);
 
   ready_needs_slice :
   assert property (@(posedge i_clk) o_s_tready |-> slice_ready);
@@ -593,6 +639,10 @@ module fw_ingress
 
   scanning_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> !scanning_r);
+
+  abort_held_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    abort_held_r |-> !accept && !abort_now && !flush_now);
 
   one_capture_per_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,9 @@ set_load 4 [all_outputs]
 # time of a neighbouring flop reached with no logic in between.
 
 # list-mode stream, registered at both ends by the coincidence processor and the downstream stage
-# beside the block
+# beside the block. o_s_axis_tready is driven by flops, by i_rst_n and by i_m_axis_tready through
+# the full register slices, so i_m_axis_tready to o_s_axis_tready is the only stream path that
+# crosses the block without a flop.
 set stream_in [get_ports {i_s_axis_* i_m_axis_tready}]
 set stream_out [get_ports {o_m_axis_* o_s_axis_tready}]
 set_input_delay -max 600 -clock clk $stream_in

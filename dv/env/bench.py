@@ -287,6 +287,7 @@ class Bench:
         self.stall_log = []
         self.closing_waits = 0
         self.closing_wait_log = []
+        self.closing_held = False
         self.flag_trace = bytearray()
         self.strict_stalls = False
         self.stall_credits = 0
@@ -436,8 +437,8 @@ class Bench:
                 if flags & FLAG_M_READY:
                     self.ready_stalls += 1
                     self.stall_log.append(cycle)
-                value = int(s_handle.value)
-                if self.model.would_close(value & data_mask, (value >> width) & keep_mask):
+                # a closing beat is taken at once and the beats behind it wait for its bank
+                if self.closing_held:
                     self.closing_waits += 1
                     self.closing_wait_log.append(cycle)
                     self.model.stall_wait(cycle, certain=self._bank_wait_certain(cycle, flags))
@@ -448,6 +449,7 @@ class Bench:
                 tlast = (value >> (width + width // 8)) & 1
                 self._note_first("s_axis", cycle)
                 closes = self.model.accept_beat(cycle, data, keep, tlast)
+                self.closing_held = bool(closes)
                 self._cover_beat()
                 if len(closes) > 1:
                     self.coverage.two_closes += 1
@@ -507,6 +509,7 @@ class Bench:
 
     def _enter_reset(self):
         self.strict_stalls = False
+        self.closing_held = False
         self.model.reset()
         self.scoreboard.reset()
         self.pending_aw.clear()

@@ -492,7 +492,8 @@ class test_short_frames_stall(FwTest):
         stream = generator(bench, rng)
         beats = stream.frame_beats(tags=120, events_per_tag=3)
 
-        # m_axis.tready stays high, so a closing beat waits for a bank or for a marker
+        # m_axis.tready stays high, so the beat behind a closing beat waits for a bank or for a
+        # marker
         waits_before = len(bench.closing_wait_log)
         bench.count_stalls_strictly()
         bench.send(beats)
@@ -504,19 +505,20 @@ class test_short_frames_stall(FwTest):
         bench.count_stalls_strictly(False)
         await check_registers(bench)
 
-        # every counted cycle shows at the ports as a closing beat held with tready low
+        # every counted cycle shows at the ports as a beat held with tready low behind a closing
+        # beat
         waits = len(bench.closing_wait_log) - waits_before
         markers = len(bench.scoreboard.markers_out)
         stall = await bench.read("CNT_STALL")
-        bench.dut._log.info(f"CNT_STALL {stall}: {waits} cycles with a closing beat on s_axis "
-                            f"and tready low, {unsure} of them possibly for one of {markers} "
+        bench.dut._log.info(f"CNT_STALL {stall}: {waits} cycles with tready low behind a "
+                            f"closing beat, {unsure} of them possibly for one of {markers} "
                             f"markers, {reads} reads during traffic")
         bench.check(strict, "m_axis.tready went low, so the stall count is not bounded below")
         bench.check(waits > 0 and stall > 0, "frames of a few cycles never stalled s_axis")
         bench.check(waits - unsure <= stall <= waits,
                     f"CNT_STALL {stall}, expected {waits - unsure} to {waits}: {waits} cycles "
-                    f"with a closing beat waiting, of which at most one per marker ({unsure}) "
-                    f"can be a marker's")
+                    f"with a beat waiting behind a closing beat, of which at most one per "
+                    f"marker ({unsure}) can be a marker's")
         bench.check(reads >= 20, f"only {reads} reads of CNT_STALL and IRQ_STATUS during traffic")
         status = await bench.read("IRQ_STATUS")
         bench.check(status & (1 << config.IRQ_STALL), "STALL not set")
