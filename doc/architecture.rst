@@ -178,8 +178,11 @@ Bank credits
 ~~~~~~~~~~~~
 
 Ingress holds one credit after reset, which stands for the bank that is not
-open. A beat that contains a closing tag is accepted only with a credit and
-spends it. ``fw_codacc`` returns the credit when the drained bank is cleared
+open. A beat that contains a closing tag is accepted without looking at the
+credit, so ``o_s_axis_tready`` is driven from flops and from
+``i_m_axis_tready`` through the register slices only. The geometry item of the
+closing beat stays in the ingress output register until a credit is held, and
+spends it when it leaves. While it waits, tready is low. ``fw_codacc`` returns the credit when the drained bank is cleared
 and its drain, with any zero frame queued behind it, has been handed to
 ``fw_div``. Two frames can therefore be held at once, and a frame shorter than
 the processing time stalls the input at its closing beat. The stall is counted
@@ -212,10 +215,11 @@ valid and ready both high, and valid is held with its data until then.
      - Type
      - Rule
    * - ``fw_ingress`` to ``fw_trace``
-     - ``close``
-     - ``frame_close_t``
-     - One per closed frame, with the extended time of the closing tag. Always
-       accepted.
+     - ``close_valid``, ``close``
+     - LANES x ``frame_close_t``
+     - One per closed frame, with the extended time of the closing tag, in lane
+       order, the inner frame of two closes in one beat included. Three cycles
+       after the closing beat is accepted. Always accepted.
    * - ``fw_div`` to ``fw_cond``
      - ``cod_res``, ``cod_side``
      - ``cod_res_t``, ``cod_side_t``
@@ -307,18 +311,105 @@ valid and ready both high, and valid is held with its data until then.
 delay, prediction enable, residual limit, rate registers, polarity and weights
 of each frame.
 
+Register block ports
+~~~~~~~~~~~~~~~~~~~~
+
+Beside the configuration groups and the table write ports, ``fw_csr`` has the
+ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Port
+     - Dir
+     - Width
+     - Rule
+   * - ``o_host_push_valid``
+     - out
+     - 1
+     - A host push is pending. Held until ``i_host_push_taken``. A push to a
+       context at or above ZONES is dropped in ``fw_csr`` and never raised.
+   * - ``o_host_push_ctx``, ``o_host_y``
+     - out
+     - 4, 24
+     - Context and y of the push, copied at the push and held with the valid.
+   * - ``o_host_u``
+     - out
+     - 24
+     - u of the pending push, otherwise ``HOST_U``, which is also the external
+       input of contexts in frame mode.
+   * - ``i_host_push_taken``
+     - in
+     - 1
+     - Pulse, the context has taken the push. Only while the push is pending.
+   * - ``o_model_rd_valid``, ``o_model_rd_addr``
+     - out
+     - 1, 13
+     - Pulse and byte offset of a model window read, in the decode cycle of the
+       read.
+   * - ``i_model_rd_done``, ``i_model_rd_data``
+     - in
+     - 1, 32
+     - Pulse with the read data, at most 64 cycles after the request, possibly
+       in the same cycle. ``RVALID`` follows one cycle later.
+   * - ``i_model_taken``
+     - in
+     - 1
+     - Pulse, every context has taken the pending model group. Only while
+       ``o_model_pending`` is high.
+   * - ``i_pivot_valid``, ``i_pivot_ctx``
+     - in
+     - 1, 4
+     - Pulse per solve with a pivot below the floor. Counts ``CNT_PIVOT``, sets
+       the context's ``PIVOT_FLAGS`` bit and ``IRQ_STATUS.PIVOT``.
+   * - ``o_trace_enable``
+     - out
+     - 1
+     - ``CTRL.TRACE_ENABLE``.
+   * - ``o_trace_base``, ``o_trace_slots``, ``o_trace_tail``
+     - out
+     - 64, 16, 16
+     - Ring base with bits [11:0] zero, slots and tail. Base and slots hold
+       while the enable is set.
+   * - ``o_trace_restart``
+     - out
+     - 1
+     - Pulse after every accepted ``TRACE_SLOTS`` write. The writer sets its
+       head to 0.
+   * - ``i_trace_head``
+     - in
+     - 16
+     - Head pointer, read as ``TRACE_HEAD``.
+   * - ``i_trace_ovf``, ``i_trace_drop``, ``i_trace_error``
+     - in
+     - 1, 3, 1
+     - Records lost to overflow (pulse), records dropped after a write error
+       in this cycle (0 to 7) and a write error (pulse). They count
+       ``CNT_TRACE_OVF`` and ``CNT_TRACE_DROP`` and set ``IRQ_STATUS``
+       bits 7 and 6.
+   * - ``o_xtal_wr_valid``, ``o_xtal_wr_addr``, ``o_xtal_wr_data``
+     - out
+     - 1, 10, 32
+     - Transaxial table write, total-body only and only while disabled.
+
+Until the QR array, prediction and trace units are merged, ``fw_ddg`` answers
+the model group, a host push and a window read one cycle after each is raised
+(a window read returns 0), ties the pivot and trace inputs to 0, and takes the
+``OWNER_PRED`` report from ``fw_gate``.
+
 Configuration epochs
 --------------------
 
 ``fw_csr`` drives the shadow frame group to every owner and keeps it stable
 while the commit is pending. The owners are ``fw_ingress``, ``fw_geom``,
-``fw_div``, ``fw_cond`` and ``fw_gate``. Only ``fw_ingress`` captures a commit,
-at the next frame start, and it toggles a one-bit epoch that every item of the
-frame carries. Each other owner keeps an active copy and an active epoch. When
+``fw_div``, ``fw_cond``, ``fw_gate`` and ``fw_pred``. Only ``fw_ingress``
+captures a commit, at the next frame start, and it toggles a one-bit epoch that
+every item of the frame carries. Each other owner keeps an active copy and an active epoch. When
 an item with a different epoch reaches it, the owner processes that item with
 the shadow values, copies the shadow into its active copy and reports that it
 has taken the group. ``fw_cond`` reports only after its coefficient bank copy
-is done. ``fw_csr`` clears the pending bit once all five owners have reported.
+is done. ``fw_csr`` clears the pending bit once every owner has reported.
 
 When the block is not scanning, ingress applies a commit at once by sending an
 ABORT lane that carries the new epoch. The abort item travels through every
@@ -327,9 +418,10 @@ while scanning, so a commit that was captured by the abandoned frame still
 reaches every owner. One epoch bit is enough, because a new commit cannot be
 requested until the previous one has been taken everywhere.
 
-The model group has no owner in this build, and ``fw_csr`` clears its pending
-bit in the cycle after the commit. With ``fw_qrarr`` each running context will
-take the group at its next block boundary and an idle context at once.
+``fw_csr`` clears the model pending bit on ``i_model_taken``, which the top
+level answers one cycle after the commit until ``fw_qrarr`` is merged. With
+``fw_qrarr`` each running context will take the group at its next block
+boundary and an idle context at once.
 
 Latency budget
 --------------

@@ -538,13 +538,16 @@ with its current value changes nothing.
 Bank stall
 ~~~~~~~~~~
 
-Frame sums are kept in two banks. A beat that contains a closing tag is
-accepted only when a free bank exists, so at most two frames are held before the
-first has been drained. Frames shorter than the processing time of about 4,096
-cycles can therefore hold ``o_s_axis_tready`` low at their closing beat until a
-bank is free. Nothing is lost. ``CNT_STALL`` counts every cycle in which a beat
-that contains a closing tag is presented on ``s_axis`` and no bank is free, and
-``IRQ_STATUS.STALL`` is set when it increments.
+Frame sums are kept in two banks, so at most two frames are held before the
+first has been drained. A beat that contains a closing tag is accepted whether
+or not a bank is free. When none is free, the beat is held inside the block and
+``o_s_axis_tready`` is low from the next cycle until a bank is free, so frames
+shorter than the processing time of about 4,096 cycles can stall the input
+behind their closing beat. Nothing is lost. ``CNT_STALL`` counts every cycle in
+which a beat is presented on ``s_axis`` while a closing beat waits for a bank,
+and ``IRQ_STATUS.STALL`` is set when it increments. A disable that takes effect
+while a closing beat waits ends the scan at once, and ``o_s_axis_tready`` stays
+low for one more cycle after the bank is free.
 
 Geometry and accumulation
 -------------------------
@@ -1254,7 +1257,9 @@ that the register holds two cycles after its address handshake, and ``RVALID``
 rises in the cycle after that. A read accepted in the same cycle as a write to
 the same register therefore returns the old value, and a read accepted one cycle
 or more after the write returns the new value. These rules hold for every
-register, including commits, counter clears and W1C writes.
+register, including commits, counter clears and W1C writes. Reads of the model
+window are the one exception: their ``RVALID`` rises within 64 cycles of the
+address handshake (see `Model read-back`_).
 
 Counter increments and interrupt status bits reach the register between one and
 four cycles after the beat that causes them is accepted on ``s_axis`` (for the
@@ -1518,6 +1523,12 @@ Register map
      - SH frame
      - 0
      - [3:0] amplitude bin shift of histogram gating.
+   * - 0x1C4
+     - ``TOF_CTRL``
+     - SH frame
+     - 0
+     - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
+       fraction bits. Total-body only, no effect in the clinical variant.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
@@ -1693,7 +1704,8 @@ Register fields
      - 1 enables gating and starts a scan at the next time tag.
    * - 1
      - TRACE_ENABLE
-     - Trace writer enable. No effect in this build.
+     - Trace writer enable. ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` and
+       ``TRACE_SLOTS`` are refused while it is set.
 
 .. list-table:: ``COMMIT``
    :header-rows: 1
@@ -1754,13 +1766,13 @@ OKAY.
      - A pending bit of ``COMMIT`` clears.
    * - 5
      - PIVOT
-     - A solve pivot is below the floor. Never set in this build.
+     - A solve pivot is below the floor (``CNT_PIVOT`` increments).
    * - 6
      - TRACE_ERROR
-     - A trace write response is not OKAY. Never set in this build.
+     - A trace write response is not OKAY.
    * - 7
      - TRACE_OVERFLOW
-     - A trace record is dropped. Never set in this build.
+     - A trace record is dropped on overflow (``CNT_TRACE_OVF`` increments).
 
 ``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. A status bit is
 set by its event whether or not it is enabled.
@@ -1804,6 +1816,36 @@ set by its event whether or not it is enabled.
      - NEGATE
      - 1 negates the tap.
 
+.. list-table:: ``RATE_CTRL``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [15:0]
+     - HYST
+     - Rate detector hysteresis h_r, unsigned.
+   * - [19:16]
+     - SMOOTH
+     - Period smoothing shift.
+
+.. list-table:: ``HOST_PUSH``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [3:0]
+     - CONTEXT
+     - Context that takes the pushed sample. Read back as written.
+   * - [31]
+     - PUSH
+     - Write 1 to hand (``HOST_Y``, ``HOST_U``) to CONTEXT. Reads 1 until the
+       context has taken the sample. A write of 1 while it reads 1 is refused.
+
+A write of ``HOST_Y`` or ``HOST_U`` while a push is pending does not change the
+pushed sample.
+
 Counters
 ~~~~~~~~
 
@@ -1835,6 +1877,10 @@ Table windows
      - 0x2000 + 4 * ring, ring < RINGS
      - [15:0] axial coordinate z, unsigned.
      - Only while disabled. Rings at or above RINGS are refused.
+   * - Model read-back
+     - 0x4000 + 0x200 * context + offset, context 0 to 15
+     - See `Model read-back`_.
+     - Never. The window is read only.
    * - Transaxial coordinate
      - 0x3000 + 4 * crystal, crystal 0 to 1023
      - One 32-bit word per crystal. Not stored in this build.
@@ -1874,6 +1920,13 @@ A refused access changes no state and returns SLVERR. Read data with SLVERR is 0
      - write
    * - Transaxial window in the clinical variant
      - write
+   * - Model window
+     - write
+   * - ``HOST_PUSH`` with PUSH set while a push is pending
+     - write
+   * - ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` or ``TRACE_SLOTS`` while
+       ``CTRL.TRACE_ENABLE`` is set
+     - write
    * - ``FRAME_LEN`` = 0, ``SECTIONS`` > 4, ``GATE_CTRL.COUNT`` outside 2 to
        16, ``GATE_CTRL.MODE`` = 3, ``GATE_CTRL.REJECT_EN`` with COUNT = 16
      - write
@@ -1892,8 +1945,9 @@ Registers that shape processing belong to one of two groups, each with a shadow
 copy that the host writes and an active copy that the logic uses. The frame
 group contains every register marked "SH frame" and the coefficient table. The
 model group contains every register marked "SH model". ``CTRL``,
-``IRQ_ENABLE``, ``RING_COUNT``, ``XTAL_COUNT``, the trace registers and the
-ring and transaxial tables belong to no group and take effect when written.
+``IRQ_ENABLE``, ``RING_COUNT``, ``XTAL_COUNT``, the host sample registers
+(``HOST_Y``, ``HOST_U``, ``HOST_PUSH``), ``PIVOT_FLAGS``, the trace registers and
+the ring and transaxial tables belong to no group and take effect when written.
 
 Frame group
 ~~~~~~~~~~~
@@ -1936,9 +1990,11 @@ Before its first write after reset an entry is undefined.
 Model group
 ~~~~~~~~~~~
 
-The host writes the model group and then writes 1 to ``COMMIT.MODEL``. No step
-of this build uses the model group, so ``COMMIT.MODEL`` clears in the cycle
-after the commit takes effect and ``IRQ_STATUS.COMMIT_DONE`` is set. With the
+The host writes the model group and then writes 1 to ``COMMIT.MODEL``.
+``COMMIT.MODEL`` reads 1 until the QR array reports that every context has
+taken the group, and then clears and ``IRQ_STATUS.COMMIT_DONE`` is set. No step
+of this build uses the model group, so the group is taken at once and
+``COMMIT.MODEL`` clears two cycles after the commit takes effect. With the
 QR-RLS model, each running context takes the group at its next block boundary
 and a context that is idle (zone disabled, block disabled, or a host-sample
 context with no sample in its current block) takes it at once, with a reset.

@@ -745,6 +745,94 @@ module fw_csr
 
   // interrupt low in reset and in the cycle after
   assert property (@(posedge i_clk) !i_rst_n |=> !o_irq);
+
+  // shadow atomicity: owners seen since the commit, from the ports
+  logic [FRAME_OWNERS-1:0] owners_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owners_seen_r <= '0;
+    end else begin
+      owners_seen_r <= o_frame_pending ? owners_seen_r | i_frame_taken : '0;
+    end
+  end
+
+  frame_pending_until_all_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_pending && !(&(owners_seen_r | i_frame_taken)) |=> o_frame_pending);
+
+  frame_pending_clears_when_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_pending && &(owners_seen_r | i_frame_taken) |=> !o_frame_pending);
+
+  model_pending_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_model_pending && !i_model_taken |=> o_model_pending);
+
+  model_pending_clears_when_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_model_pending && i_model_taken |=> !o_model_pending);
+
+  frame_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_exec && wr_frame_group && frame_pending_r |-> wr_error);
+
+  model_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_exec && wr_model_group && model_pending_r |-> wr_error);
+
+  refused_commit_no_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_exec && wr_is_commit && wr_error |=> !$rose(
+      frame_pending_r
+  ) && !$rose(
+      model_pending_r
+  ));
+
+  // the model and the trace writer answer only what was asked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_model_taken |-> model_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_push_taken |-> push_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_model_rd_done |-> window_wait_r || window_start);
+
+  // a push holds its context and pair until taken, and a second push is refused
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_host_push_valid && !i_host_push_taken |=> o_host_push_valid && $stable(
+      o_host_push_ctx
+  ) && $stable(
+      o_host_y
+  ) && $stable(
+      o_host_u
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_exec && wr_is_push && push_pending_r |-> wr_error);
+
+  // trace base and size hold while the writer is enabled
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trace_enable && $past(
+      o_trace_enable
+  ) |-> $stable(
+      o_trace_base
+  ) && $stable(
+      o_trace_slots
+  ));
+
+  // window reads are answered within their bound
+  localparam int AGE_W = $clog2(MODEL_READ_LIMIT + 1);
+
+  logic [AGE_W-1:0] window_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !window_wait_r) begin
+      window_age_r <= '0;
+    end else if (window_age_r != AGE_W'(MODEL_READ_LIMIT)) begin
+      window_age_r <= window_age_r + 1'b1;
+    end
+  end
+
+  window_read_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_age_r < AGE_W'(MODEL_READ_LIMIT));
 `endif
 
 endmodule

@@ -209,6 +209,106 @@ module fw_tag
       inline_r
   ));
 
+  // order: a reference copy of every item taken, built from the input ports and the word
+  // format, must leave in the same order and unchanged but for the gate field
+  typedef struct packed {
+    logic [STREAM_W-1:0]      data;
+    logic [STREAM_KEEP_W-1:0] keep;
+    logic                     last;
+  } ref_item_t;
+
+  localparam int REF_DEPTH = 4;
+  localparam int REF_PTR_W = $clog2(REF_DEPTH);
+
+  logic                 ref_beat_in;
+  logic                 ref_marker_in;
+  logic                 ref_out;
+  logic [   GATE_W-1:0] ref_gate_r;
+  logic [   GATE_W-1:0] ref_beat_gate;
+  ref_item_t            ref_in;
+  ref_item_t            ref_items_r [REF_DEPTH];
+  ref_item_t            ref_head;
+  logic [REF_PTR_W-1:0] ref_wr_r;
+  logic [REF_PTR_W-1:0] ref_rd_r;
+  logic [  REF_PTR_W:0] ref_count_r;
+
+  assign ref_beat_in   = i_beat_valid && o_beat_ready;
+  assign ref_marker_in = i_marker_valid && o_marker_ready;
+  assign ref_out       = o_m_tvalid && i_m_tready;
+  assign ref_beat_gate = i_beat_restart ? '0 : ref_gate_r;
+
+  always_comb begin
+    ref_in = '0;
+    if (ref_marker_in) begin
+      ref_in.data[63:62]      = 2'b10;
+      ref_in.data[57:42]      = i_marker.frame;
+      ref_in.data[41:38]      = i_marker.retro_gate;
+      ref_in.data[37:34]      = i_marker.inline_gate;
+      ref_in.data[33:30]      = i_marker.reject;
+      ref_in.data[29:14]      = i_marker.amplitude;
+      ref_in.keep[KEEP_W-1:0] = '1;
+    end else begin
+      ref_in.last = i_beat_last;
+      for (int i = 0; i < LANES; i++) begin
+        if (i_beat_lanes[i].valid) begin
+          ref_in.data[WORD_W*i+:WORD_W] = i_beat_lanes[i].word;
+          if (i_beat_lanes[i].retag) begin
+            ref_in.data[WORD_W*i+GATE_LSB+:GATE_W] = ref_beat_gate;
+          end
+          ref_in.keep[KEEP_W*i+:KEEP_W] = '1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_gate_r  <= '0;
+      ref_wr_r    <= '0;
+      ref_rd_r    <= '0;
+      ref_count_r <= '0;
+    end else begin
+      if (ref_marker_in) begin
+        ref_gate_r <= i_marker.inline_gate;
+      end else if (ref_beat_in) begin
+        ref_gate_r <= ref_beat_gate;
+      end
+      if (ref_marker_in || ref_beat_in) begin
+        ref_wr_r <= ref_wr_r + 1'b1;
+      end
+      if (ref_out) begin
+        ref_rd_r <= ref_rd_r + 1'b1;
+      end
+      ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(ref_marker_in || ref_beat_in) -
+          (REF_PTR_W + 1)'(ref_out);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ref_marker_in || ref_beat_in) begin
+      ref_items_r[ref_wr_r] <= ref_in;
+    end
+  end
+
+  assign ref_head = ref_items_r[ref_rd_r];
+
+  order_no_invented_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_out |-> ref_count_r != '0);
+
+  order_item_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ref_out |-> o_m_tdata == ref_head.data && o_m_tkeep == ref_head.keep &&
+      o_m_tlast == ref_head.last);
+
+  order_held_item_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_count_r != '0 |-> o_m_tvalid);
+
+  order_two_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_count_r <= 2);
+
+  order_inline_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inline_gate == ref_gate_r);
+
   for (genvar i = 0; i < LANES; i++) begin : g_lane_checks
     lane_keep_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
