@@ -81,7 +81,8 @@ registers exist, take writes and hold their values.
      - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
        interrupt bits 5 to 7 stay 0.
    * - Host sample port and model read-back
-     - Not present. No address is assigned to them yet.
+     - Not present. A push is taken at once and discarded, and a model window
+       read returns 0.
 
 Ports
 -----

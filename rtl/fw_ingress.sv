@@ -651,6 +651,36 @@ module fw_ingress
   close_is_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (close_t1_r & ~tag_valid_t1_r) == '0);
 
+  // a close in the last lane carries the time that TIME_LO and TIME_HI show for its beat
+  close_time_is_last_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_close_valid[LANES-1] |-> o_close[LANES-1].time_ext == o_last_time);
+
+  // closed frames count up from 0 at each scan start, in lane order
+  logic [FRAME_W-1:0] close_expect[LANES+1];
+  logic [FRAME_W-1:0] close_next_r;
+
+  always_comb begin
+    close_expect[0] = close_next_r;
+    for (int i = 0; i < LANES; i++) begin
+      close_expect[i+1] = o_close_valid[i] ? o_close[i].frame + 1'b1 : close_expect[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_next_r <= '0;
+    end else begin
+      close_next_r <= close_expect[LANES];
+    end
+  end
+
+  for (genvar i = 0; i < LANES; i++) begin : g_close_order
+    close_frame_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_close_valid[i] |-> o_close[i].frame == close_expect[i] || o_close[i].frame == '0);
+  end
+
   remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scanning_r |-> (remain_r != '0));
 `endif
