@@ -79,9 +79,9 @@ so the model takes them from the checked output stream. There the inline gate
 changes at each marker and at the first beat of each scan.
 
 ``CNT_STALL`` and ``IRQ_STATUS.STALL`` are tallied from the cycles in which a
-beat that would close a frame is held on ``s_axis`` with ``tready`` low. Such
-a beat can also wait for a marker slot or for output backpressure, which the
-ports do not tell apart from a missing bank. A test can therefore ask for
+beat is held on ``s_axis`` with ``tready`` low right behind an accepted beat
+that closed a frame. Such a beat can also wait for a marker slot or for output
+backpressure, which the ports do not tell apart from a missing bank. A test can therefore ask for
 strict counting while ``m_axis.tready`` stays high. Each frame closed since
 then excuses one held cycle, for its marker, and every further held cycle
 must be counted. Any other held cycle raises only the upper bound, so outside
@@ -320,8 +320,8 @@ the same sequence one word per beat.
        frames are far shorter than the processing time. ``m_axis.tready``
        stays high and the bench counts stalls strictly. ``CNT_STALL`` and
        ``IRQ_STATUS`` are read continuously during traffic.
-     - ``m_axis.tready`` never fell. With W the cycles in which a closing beat
-       was held on ``s_axis`` and U those that a marker may explain (at most one
+     - ``m_axis.tready`` never fell. With W the cycles in which a beat was held
+       on ``s_axis`` behind a closing beat and U those that a marker may explain (at most one
        per closed frame), W - U <= ``CNT_STALL`` <= W, and W and ``CNT_STALL``
        are above 0. At least 20 reads during traffic, each within the model's
        bounds. STALL is set. 119 markers leave, none lost.
@@ -901,12 +901,12 @@ expressions over the ports and a few internal signals.
      - smtbmc yices
      - 40
    * - ``fw_csr.sby``
-     - ``prove``
+     - ``prove_clinical``, ``prove_total_body``
      - prove (k-induction)
      - smtbmc yices
      - 12
    * - ``fw_csr.sby``
-     - ``cover``
+     - ``cover_clinical``, ``cover_total_body``
      - cover
      - smtbmc yices
      - 16
@@ -943,11 +943,12 @@ expressions over the ports and a few internal signals.
        that a credit returns within ZONES x LANES + 5 ready cycles, leaving
        out the sums.
    * - ``fw_csr``
-     - Clinical variant, the whole register block with a free AXI4-Lite
-       master and owners
+     - Both variants, the whole register block with a free AXI4-Lite master,
+       owners and model
      - The frame and model group shadows hold while their commit is pending,
-       and no coefficient write reaches the shadow bank. Pending clears only
-       after every owner has taken the group, and then at once. Shadow,
+       and no coefficient write reaches the shadow bank. Frame pending clears
+       only after every owner has taken the group, and model pending only
+       after the model has taken it, each then at once. Shadow,
        coefficient and commit writes to a pending group are refused, a refused
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
@@ -957,7 +958,8 @@ marker gate on an event, a restart that clears the gate, a marker gate after a
 restart, a tracked beat and a tracked marker, and two items in flight
 (``fw_tag``). A second handover, a drain beside adds, an abort while draining
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
-write, a completed commit and a changed shadow (``fw_csr``).
+write, a refused model write, a completed frame commit, a completed model
+commit and a changed shadow (``fw_csr``).
 
 Mutants
 -------
@@ -1261,9 +1263,11 @@ Not verified in this build
      - Status
    * - Formal proofs
      - The CORDIC scheduler bound is not proved, because ``fw_qrarr`` is not
-       built. The shadow atomicity proof covers the clinical variant only. The
-       harness properties run in SymbiYosys and are not compiled into the
-       simulations.
+       built. The tagger order, bank ownership and shadow atomicity properties
+       also run as concurrent assertions in ``fw_tag``, ``fw_codacc`` and
+       ``fw_csr`` in every top-level test. The tagger order assertions compare
+       the output with a reference copy of every item taken, in place of the
+       harness's single tracked item.
    * - Line and branch coverage
      - Verilator builds without ``--coverage``, so the RTL's line and branch
        coverage is not measured and no exclusion is listed.
