@@ -182,10 +182,11 @@ open. A beat that contains a closing tag is accepted without looking at the
 credit, so ``o_s_axis_tready`` is driven from flops and from
 ``i_m_axis_tready`` through the register slices only. The geometry item of the
 closing beat stays in the ingress output register until a credit is held, and
-spends it when it leaves. While it waits, tready is low. ``fw_codacc`` returns the credit when the drained bank is cleared
-and its drain, with any zero frame queued behind it, has been handed to
-``fw_div``. Two frames can therefore be held at once, and a frame shorter than
-the processing time stalls the input at its closing beat. The stall is counted
+spends it when it leaves. While it waits, tready is low. ``fw_codacc`` returns
+the credit when the drained bank is cleared and its drain, with any zero frame
+queued behind it, has been handed to ``fw_div``. Two frames can therefore be
+held at once, and a frame shorter than the processing time stalls the input
+behind its closing beat. The stall is counted
 and nothing is lost.
 
 Divider credits

@@ -1378,7 +1378,7 @@ Register map
      - ``CNT_STALL``
      - CNT
      - 0
-     - Cycles a closing beat waits for a bank.
+     - Cycles a beat waits behind a closing beat that waits for a bank.
    * - 0x054
      - ``CNT_FRAMES``
      - CNT
@@ -2094,7 +2094,8 @@ stream resource. Where the order is free, it says so.
      - Two frames close. The inner frame holds no event and gets its own
        marker.
    * - Closing beat and no free bank
-     - The beat waits. ``CNT_STALL`` counts the cycles.
+     - The beat is accepted and the beats behind it wait. ``CNT_STALL`` counts
+       the cycles.
    * - Marker and input beat ready at the tagger in the same cycle
      - The marker goes first.
    * - Marker of a frame closed before a disable

@@ -321,8 +321,8 @@ the same sequence one word per beat.
        stays high and the bench counts stalls strictly. ``CNT_STALL`` and
        ``IRQ_STATUS`` are read continuously during traffic.
      - ``m_axis.tready`` never fell. With W the cycles in which a beat was held
-       on ``s_axis`` behind a closing beat and U those that a marker may explain (at most one
-       per closed frame), W - U <= ``CNT_STALL`` <= W, and W and ``CNT_STALL``
+       on ``s_axis`` behind a closing beat and U those that a marker may explain
+       (at most one per closed frame), W - U <= ``CNT_STALL`` <= W, and W and ``CNT_STALL``
        are above 0. At least 20 reads during traffic, each within the model's
        bounds. STALL is set. 119 markers leave, none lost.
      - Bank stall
@@ -741,7 +741,7 @@ collect no cover points.
      - Beats that close two frames
    * - ``top.stream.stall``
      - none, stalled
-     - Whether a closing beat was held on ``s_axis`` in the test
+     - Whether a beat was held on ``s_axis`` behind a closing beat in the test
    * - ``top.reset.traffic``
      - idle, mid traffic
      - Each reset, mid traffic when beats, markers or a register access were
