@@ -163,7 +163,7 @@ module fw_csr_harness
     if (i_rst_n) begin
       assume (!i_model_taken || model_pending);
       assume (!i_host_push_taken || host_push_valid);
-      assume (!i_model_rd_done || model_rd_valid || u_dut.window_wait_r);
+      assume (!i_model_rd_done || model_rd_valid || u_dut.u_host.window_wait_r);
     end
   end
 

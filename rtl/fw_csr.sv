@@ -163,23 +163,10 @@ module fw_csr
   logic    [ TRACE_SLOTS-1:0][DATA_W-1:0] trace_reg_nxt;
   logic                                   trace_restart_r;
 
-  // host sample port
-  logic    [    SAMPLE_W-1:0]             host_y_r;
-  logic    [    SAMPLE_W-1:0]             host_u_r;
-  logic    [       CTX_W-1:0]             push_ctx_r;
-  logic                                   push_pending_r;
-  logic    [       CTX_W-1:0]             push_target_r;
-  logic    [    SAMPLE_W-1:0]             push_y_r;
-  logic    [    SAMPLE_W-1:0]             push_u_r;
-  logic                                   push_start;
-  logic    [   MAX_ZONES-1:0]             pivot_flags_r;
-  logic    [   MAX_ZONES-1:0]             pivot_set;
-  logic    [   MAX_ZONES-1:0]             pivot_clear;
+  // host sample port and model window
+  logic                                   push_pending;
   logic    [      DATA_W-1:0]             host_value;
-
-  // model window read
   logic                                   window_start;
-  logic                                   window_wait_r;
   logic                                   window_done;
 
   // commit control
@@ -276,7 +263,7 @@ module fw_csr
       (wr_model_group && model_pending_r) || (wr_needs_idle && ctrl_r[CTRL_ENABLE]) ||
       (wr_is_commit && ((wr_data[COMMIT_FRAME] && frame_pending_r) ||
                           (wr_data[COMMIT_MODEL] && model_pending_r))) ||
-      (wr_is_push && push_pending_r) || (wr_trace_locked && ctrl_r[CTRL_TRACE_ENABLE]);
+      (wr_is_push && push_pending) || (wr_trace_locked && ctrl_r[CTRL_TRACE_ENABLE]);
   assign wr_done = wr_exec;
   assign wr_commit = wr_exec && !wr_error;
 
@@ -367,77 +354,34 @@ module fw_csr
     end
   end
 
-  // host sample port
-  // A push to a context at or above ZONES is accepted and dropped here. The pushed context and
-  // pair are copied, so they hold with the valid while the host rewrites HOST_Y, HOST_U and
-  // the context field.
-  assign push_start = host_write && int'(wr_decoded.index) == SLOT_HOST_PUSH &&
-      wr_data[HOST_PUSH_PUSH] && int'(wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W]) < ZONES;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      host_y_r       <= '0;
-      host_u_r       <= '0;
-      push_ctx_r     <= '0;
-      push_pending_r <= 1'b0;
-    end else begin
-      if (host_write && int'(wr_decoded.index) == SLOT_HOST_Y) begin
-        host_y_r <= wr_data[SAMPLE_W-1:0];
-      end
-      if (host_write && int'(wr_decoded.index) == SLOT_HOST_U) begin
-        host_u_r <= wr_data[SAMPLE_W-1:0];
-      end
-      if (host_write && int'(wr_decoded.index) == SLOT_HOST_PUSH) begin
-        push_ctx_r <= wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W];
-      end
-      if (push_start) begin
-        push_pending_r <= 1'b1;
-      end else if (i_host_push_taken) begin
-        push_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push_start) begin
-      push_target_r <= wr_data[HOST_PUSH_CONTEXT_LSB+:CTX_W];
-      push_y_r <= host_y_r;
-      push_u_r <= host_u_r;
-    end
-  end
-
-  // pivot flags, a report wins over a clear of the same bit
-  always_comb begin
-    pivot_set = '0;
-    if (i_pivot_valid) begin
-      pivot_set[i_pivot_ctx] = 1'b1;
-    end
-  end
-
-  assign pivot_clear = (host_write && int'(wr_decoded.index) == SLOT_PIVOT_FLAGS) ?
-      wr_data[MAX_ZONES-1:0] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pivot_flags_r <= '0;
-    end else begin
-      pivot_flags_r <= (pivot_flags_r & ~pivot_clear) | pivot_set;
-    end
-  end
-
-  // model window read, answered within MODEL_READ_LIMIT cycles
+  // host sample port, pivot flags and model window
   assign window_start = rd_exec && rd_decoded.space == SPACE_WINDOW;
-  assign window_done  = (window_wait_r || window_start) && i_model_rd_done;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_wait_r <= 1'b0;
-    end else if (window_done) begin
-      window_wait_r <= 1'b0;
-    end else if (window_start) begin
-      window_wait_r <= 1'b1;
-    end
-  end
+  fw_csr_host #(
+      .VARIANT(VARIANT)
+  ) u_host (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (host_write),
+      .i_write_slot     (wr_decoded.index[HOST_SLOT_W-1:0]),
+      .i_write_data     (wr_data),
+      .i_read_slot      (rd_decoded.index[HOST_SLOT_W-1:0]),
+      .o_read_data      (host_value),
+      .o_push_pending   (push_pending),
+      .i_window_start   (window_start),
+      .i_window_index   (rd_decoded.index),
+      .o_window_done    (window_done),
+      .o_host_push_valid(o_host_push_valid),
+      .o_host_push_ctx  (o_host_push_ctx),
+      .o_host_y         (o_host_y),
+      .o_host_u         (o_host_u),
+      .i_host_push_taken(i_host_push_taken),
+      .o_model_rd_valid (o_model_rd_valid),
+      .o_model_rd_addr  (o_model_rd_addr),
+      .i_model_rd_done  (i_model_rd_done),
+      .i_pivot_valid    (i_pivot_valid),
+      .i_pivot_ctx      (i_pivot_ctx)
+  );
 
   // commit control
   assign frame_done = frame_pending_r && &(taken_seen_r | i_frame_taken);
@@ -586,20 +530,6 @@ module fw_csr
   end
 
   always_comb begin
-    host_value = '0;
-    case (int'(rd_decoded.index[HOST_SLOT_W-1:0]))
-      SLOT_HOST_Y: host_value = DATA_W'(host_y_r);
-      SLOT_HOST_U: host_value = DATA_W'(host_u_r);
-      SLOT_HOST_PUSH: begin
-        host_value[HOST_PUSH_CONTEXT_LSB+:CTX_W] = push_ctx_r;
-        host_value[HOST_PUSH_PUSH] = push_pending_r;
-      end
-      SLOT_PIVOT_FLAGS: host_value = DATA_W'(pivot_flags_r);
-      default: host_value = '0;
-    endcase
-  end
-
-  always_comb begin
     case (rd_decoded.space)
       SPACE_CONTROL: read_value = control_value;
       SPACE_COUNTER: read_value = counter_value;
@@ -699,14 +629,6 @@ module fw_csr
   assign o_xtal_wr_addr = xtal_wr_addr_r;
   assign o_xtal_wr_data = xtal_wr_data_r;
 
-  assign o_host_push_valid = push_pending_r;
-  assign o_host_push_ctx = push_target_r;
-  assign o_host_y = push_y_r;
-  assign o_host_u = push_pending_r ? push_u_r : host_u_r;
-
-  assign o_model_rd_valid = window_start;
-  assign o_model_rd_addr = {rd_decoded.index, 2'b00};
-
   assign o_trace_enable = ctrl_r[CTRL_TRACE_ENABLE];
   assign o_trace_base = {trace_reg_r[SLOT_TRACE_BASE_HI],
                          trace_reg_r[SLOT_TRACE_BASE_LO][DATA_W-1:TRACE_BASE_ALIGN],
@@ -789,23 +711,12 @@ module fw_csr
       model_pending_r
   ));
 
-  // the model and the trace writer answer only what was asked
+  // the model takes only a pending group
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_model_taken |-> model_pending_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_push_taken |-> push_pending_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_model_rd_done |-> window_wait_r || window_start);
 
-  // a push holds its context and pair until taken, and a second push is refused
+  // a second push while one is pending is refused
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_host_push_valid && !i_host_push_taken |=> o_host_push_valid && $stable(
-      o_host_push_ctx
-  ) && $stable(
-      o_host_y
-  ) && $stable(
-      o_host_u
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_exec && wr_is_push && push_pending_r |-> wr_error);
+    wr_exec && wr_is_push && push_pending |-> wr_error);
 
   // trace base and size hold while the writer is enabled
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -816,23 +727,6 @@ module fw_csr
   ) && $stable(
       o_trace_slots
   ));
-
-  // window reads are answered within their bound
-  localparam int AGE_W = $clog2(MODEL_READ_LIMIT + 1);
-
-  logic [AGE_W-1:0] window_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !window_wait_r) begin
-      window_age_r <= '0;
-    end else if (window_age_r != AGE_W'(MODEL_READ_LIMIT)) begin
-      window_age_r <= window_age_r + 1'b1;
-    end
-  end
-
-  window_read_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    window_age_r < AGE_W'(MODEL_READ_LIMIT));
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ common/fw_reg_slice.sv
 fw_csr_axil.sv
 fw_csr_decode.sv
 fw_csr_counters.sv
+fw_csr_host.sv
 fw_csr.sv
 fw_ingress.sv
 fw_geom.sv
