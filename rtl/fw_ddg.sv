@@ -112,6 +112,10 @@ module fw_ddg
   logic                          cod_req_ready;
   logic                          cod_res_valid;
   cod_res_t                      cod_res;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  cod_side_t                     cod_side;
+  `pragma diagnostic pop
   logic                          cod_res_credit;
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
@@ -267,6 +271,7 @@ module fw_ddg
     .o_cod_ready        (cod_req_ready),
     .o_cod_res_valid    (cod_res_valid),
     .o_cod_res          (cod_res),
+    .o_cod_side         (cod_side),
     .i_cod_res_credit   (cod_res_credit),
     .i_solve_valid      (solve_valid),
     .i_solve            (solve_req),

@@ -13,8 +13,9 @@ module fw_div
     input  cod_req_t i_cod,
     output logic     o_cod_ready,
     output logic     o_cod_res_valid,
-    output cod_res_t o_cod_res,
-    input  logic     i_cod_res_credit,
+    output cod_res_t  o_cod_res,
+    output cod_side_t o_cod_side,
+    input  logic      i_cod_res_credit,
 
     // model solve
     input  logic     i_solve_valid,
@@ -127,6 +128,19 @@ module fw_div
   logic      [         QUO_W-1:0] last_quo;
   logic      [         DEN_W-1:0] last_den;
   item_hdr_t                      res_hdr;
+
+  // sums that bypass the divide stages
+  typedef struct packed {
+    logic signed [ACC_W-1:0] sum_z;
+    logic signed [ACC_W-1:0] sum_x;
+    logic signed [ACC_W-1:0] sum_y;
+  } side_sums_t;
+
+  side_sums_t                     side_in;
+  side_sums_t                     side_out;
+  logic                           side_ready;
+  logic                           side_valid;
+  logic      [  COD_CREDIT_W-1:0] side_count;
 
   // round robin between the ports, a port without credit steps aside
   assign cod_credit_ok = run_r && (cod_credit_r != '0);
@@ -370,9 +384,50 @@ module fw_div
     o_solve_res.quot  = res_quo_r;
   end
 
+  // side FIFO, in request order, never deeper than the result credits
+  always_comb begin
+    side_in = '0;
+    if (!i_cod.hdr.abort) begin
+      side_in.sum_z = i_cod.sum_z;
+      side_in.sum_x = i_cod.sum_x;
+      side_in.sum_y = i_cod.sum_y;
+    end
+  end
+
+  fw_fifo #(
+      .WIDTH($bits(side_sums_t)),
+      .DEPTH(COD_RES_SLOTS)
+  ) u_side (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cod_take),
+      .i_data (side_in),
+      .o_ready(side_ready),
+      .o_valid(side_valid),
+      .o_data (side_out),
+      .i_ready(o_cod_res_valid),
+      .o_count(side_count)
+  );
+
+  always_comb begin
+    o_cod_side = '0;
+    o_cod_side.sum_z = side_out.sum_z;
+    o_cod_side.sum_x = side_out.sum_x;
+    o_cod_side.sum_y = side_out.sum_y;
+  end
+
   assign o_low_zone = o_cod_res_valid && res_ctl_r.zone_on && res_ctl_r.below;
 
 `ifndef SYNTHESIS
+  // side FIFO follows the results
+  a_side_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cod_take |-> side_ready);
+  a_side_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(side_count) + 32'(cod_credit_r) <= COD_RES_SLOTS);
+  a_side_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cod_res_valid |-> side_valid);
+
   // credits within range
   a_cod_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cod_credit_r <= COD_CREDIT_W'(COD_RES_SLOTS));

@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
+
+// zone sums and transaxial centers beside each result feed the trace writer and conditioning
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"

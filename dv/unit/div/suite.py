@@ -5,6 +5,7 @@ SUITES = [
         sources=[
             "rtl/pkg/fw_pkg.sv",
             "rtl/pkg/fw_reg_pkg.sv",
+            "rtl/common/fw_fifo.sv",
             "rtl/fw_div.sv",
         ],
         # enough credits to cover the round trip when both ports share the pipe
