@@ -5,7 +5,7 @@ Fireweed-DDG is a data-driven respiratory gating block for PET list-mode. It
 passes a stream of 64-bit list-mode words from an AXI4-Stream input to an
 AXI4-Stream output in the same order and writes an amplitude gate into the gate
 field of every well-formed event word. Beside the stream, a frame path measures
-the axial center of distribution of each zone over a frame of time tags,
+the center of distribution of each zone over a frame of time tags,
 conditions it into a respiratory signal, and gates it. After every frame the
 block inserts one gate marker word into the output stream, and from that marker
 on the events carry the gate that the marker announces. Registers sit on
@@ -74,9 +74,6 @@ registers exist, take writes and hold their values.
      - Not present. The word is accepted and has no effect.
    * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
      - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
-   * - Transaxial center of distribution and TOF shift (total-body)
-     - Not present. The TOF field is not used and the transaxial window
-       stores nothing.
    * - Pivot, trace error and trace overflow reporting
      - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
        interrupt bits 5 to 7 stay 0.
@@ -549,25 +546,98 @@ that contains a closing tag is presented on ``s_axis`` and no bank is free, and
 Geometry and accumulation
 -------------------------
 
-Every well-formed event accepted while scanning is placed by its rings. The
-ring coordinate table holds one 16-bit unsigned axial coordinate z per ring.
+Every well-formed event accepted while scanning is placed by its two crystals A
+(ring_a, xtal_a) and B (ring_b, xtal_b). The ring coordinate table holds one
+16-bit unsigned axial coordinate z per ring. In the total-body variant the
+transaxial coordinate table holds one signed 16-bit pair (x, y) per transaxial
+index, the same for every ring. All positions are kept at twice the coordinate,
+so the midpoint of the line of response (LOR) is exact.
+
+Clinical positions
+~~~~~~~~~~~~~~~~~~
 
 ::
 
-   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned, twice the midpoint
+   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned
+
+The TOF field is not used in the clinical variant.
+
+Total-body positions
+~~~~~~~~~~~~~~~~~~~~
+
+The total-body variant shifts the LOR midpoint m along the LOR by the TOF
+offset d of the event, p = m + (d / L)(B - A), where L = \|B - A\|. A positive
+TOF bin moves the position towards crystal B. The offset is the TOF bin times
+``TOF_CTRL.BIN_WIDTH``, a bin width in coordinate units with 4 fraction bits,
+and 1/L comes from a reciprocal square root with a fixed integer rule. Every
+quantity below is an integer. ``>>`` on a non-negative value and ``>>>`` on a
+signed value are floor divisions by a power of two, ``clamp(v, lo, hi)``
+limits v to [lo, hi], and isqrt(n) is the largest integer whose square is at
+most n.
+
+::
+
+   zA, zB = z[ring_a], z[ring_b]                unsigned 16-bit
+   xA, yA = x[xtal_a], y[xtal_a]                signed 16-bit
+   xB, yB = x[xtal_b], y[xtal_b]
+
+   dx = xB - xA,  dy = yB - yA,  dz = zB - zA   signed 17-bit
+   s  = dx*dx + dy*dy + dz*dz                   unsigned, below 2^34
+
+When s = 0 (A and B at the same position, L = 0) the direction is taken as
+zero, cx = cy = cz = 0. Otherwise the reciprocal square root is formed as
+follows.
+
+::
+
+   e  = floor(log2(s) / 2)                       0 to 16, 4^e <= s < 4^(e+1)
+   m  = (s << (32 - 2e)) >> 10                   2^22 <= m < 2^24
+   i  = (m >> 18) - 16                           0 to 47
+   y0 = SEED[i] = isqrt(floor(2^45 / (2i + 33)))
+
+   repeat twice (y1 from y0, then y2 from y1):
+     t1 = (y * y) >> 20
+     t2 = (t1 * m) >> 22
+     t3 = 3 * 2^20 - t2
+     y  = (y * t3) >> 21
+
+   cx = clamp((dx * y2) >>> e, -2^20, 2^20)     direction cosines, 20 fraction bits
+   cy = clamp((dy * y2) >>> e, -2^20, 2^20)
+   cz = clamp((dz * y2) >>> e, -2^20, 2^20)
+
+y2 is 2^20 / sqrt(m / 2^22) to within 3 parts in 10^6 and never exceeds 2^20.
+t3 is always positive. The shift and the positions follow.
+
+::
+
+   D  = tof * BIN_WIDTH                          signed, tof signed 8-bit
+   shift_k = (D * ck + 2^22) >>> 23              k = x, y, z, twice the offset
+
+   pos_x = clamp(xA + xB + shift_x, -2^17, 2^17 - 1)     signed 18-bit
+   pos_y = clamp(yA + yB + shift_y, -2^17, 2^17 - 1)     signed 18-bit
+   pos_z = clamp(zA + zB + shift_z, 0, 2^17 - 1)         unsigned 17-bit
+
+With a TOF bin of 0, a bin width of 0 or L = 0 the shift is 0 and the
+positions are the plain sums. A shift that carries a position past the end of
+its range is clamped, and the event is then placed and accumulated at the
+clamped value.
+
+Window, zone and sums
+~~~~~~~~~~~~~~~~~~~~~
 
 The event is accumulated only if ``AXIAL_LO`` <= pos_z <= ``AXIAL_HI`` and it
 falls in a zone. Its zone is the lowest-numbered zone i < ZONES with
-``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. The weight
-is +1 for a prompt and -1 for a delayed event. For each frame and zone the block
-keeps two sums, 48-bit two's complement, wrapping modulo 2^48.
+``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. In the
+total-body variant these compares use the TOF-shifted pos_z. The weight w is
++1 for a prompt and -1 for a delayed event. For each frame and zone the block
+keeps these sums, 48-bit two's complement, wrapping modulo 2^48.
 
 ::
 
-   sum_w = sum of weight             net count
-   sum_z = sum of weight * pos_z
-
-The TOF field is not used in this build.
+   sum_w = sum of w                  net count
+   sum_z = sum of w * pos_z
+   sum_x = sum of w * pos_x          total-body only, 0 in the clinical variant
+   sum_y = sum of w * pos_y          total-body only, 0 in the clinical variant
 
 Center of distribution
 ----------------------
@@ -578,14 +648,20 @@ below threshold when sum_w (signed 48-bit) is less than max(``MIN_COUNT``, 1)
 always below threshold. ``CNT_LOW_ZONE`` counts each enabled zone below
 threshold. Disabled zones are not counted.
 
-A zone that is not below threshold has a center of distribution in pos_z units
-with 8 fraction bits.
+A zone that is not below threshold has centers of distribution in position
+units (twice the coordinate) with 8 fraction bits. The quotient is truncated
+toward zero and saturated to signed 32-bit.
 
 ::
 
-   cod = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod   = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod_x = sat32( trunc(sum_x * 2^8 / sum_w) )       total-body only
+   cod_y = sat32( trunc(sum_y * 2^8 / sum_w) )       total-body only
 
-The quotient is truncated toward zero and saturated to signed 32-bit.
+A below-threshold zone has cod, cod_x and cod_y of 0, and in the clinical
+variant cod_x and cod_y are always 0. The axial cod feeds conditioning. The
+sums, cod_x and cod_y go to the motion trace, and cod_y also serves as the
+zone's transaxial signal.
 
 Conditioning
 ------------
@@ -1518,6 +1594,12 @@ Register map
      - SH frame
      - 0
      - [3:0] amplitude bin shift of histogram gating.
+   * - 0x1C4
+     - ``TOF_CTRL``
+     - SH frame
+     - 0
+     - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
+       fraction bits. Total-body only, no effect in the clinical variant.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
@@ -1837,12 +1919,12 @@ Table windows
      - Only while disabled. Rings at or above RINGS are refused.
    * - Transaxial coordinate
      - 0x3000 + 4 * crystal, crystal 0 to 1023
-     - One 32-bit word per crystal. Not stored in this build.
+     - [15:0] x, [31:16] y, both signed.
      - Total-body only, and only while disabled. Always refused in the
        clinical variant.
 
-The unused upper bits of a table write are ignored. A ring table write takes
-effect like any register write. The coefficient window writes the shadow bank,
+The unused upper bits of a table write are ignored. A ring or transaxial table
+write takes effect like any register write. The coefficient window writes the shadow bank,
 which the next frame commit makes active (see `Configuration groups`_).
 
 SLVERR
