@@ -261,6 +261,7 @@ module fw_ddg
   );
 
   fw_div #(
+    .VARIANT          (VARIANT),
     .COD_RES_SLOTS    (COD_RES_SLOTS),
     .SOLVE_RES_SLOTS  (SOLVE_RES_SLOTS)
   ) u_div (

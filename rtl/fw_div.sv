@@ -2,6 +2,7 @@ module fw_div
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
+    parameter int VARIANT         = VARIANT_CLINICAL,
     parameter int COD_RES_SLOTS   = 8,
     parameter int SOLVE_RES_SLOTS = 4
 ) (
@@ -43,12 +44,22 @@ module fw_div
   localparam int COD_CREDIT_W = $clog2(COD_RES_SLOTS + 1);
   localparam int SOLVE_CREDIT_W = $clog2(SOLVE_RES_SLOTS + 1);
 
+  localparam bit TRANSAXIAL = (VARIANT == VARIANT_TOTAL_BODY);
+
   localparam logic [QUO_W-1:0] QUO_MAX = {1'b0, {(QUO_W - 1) {1'b1}}};
   localparam logic [QUO_W-1:0] QUO_MIN = {1'b1, {(QUO_W - 1) {1'b0}}};
+
+  // a total-body request takes three divider slots, x and y ahead of z
+  typedef enum logic [1:0] {
+    PART_X = 2'd0,
+    PART_Y = 2'd1,
+    PART_Z = 2'd2
+  } part_e;
 
   // item state that rides along the pipeline
   typedef struct packed {
     logic              solve_class;
+    part_e             part;
     logic [META_W-1:0] meta;
     logic              zone_on;
     logic              below;
@@ -59,6 +70,10 @@ module fw_div
 
   // arbitration and credits
   logic                           cod_credit_ok;
+  logic                           cod_slot_ok;
+  logic                           cod_slot;
+  logic                           cod_first;
+  part_e                          part_r;
   logic                           solve_credit_ok;
   logic                           cod_want;
   logic                           solve_want;
@@ -83,6 +98,7 @@ module fw_div
   // accept stage
   logic                           accept_valid_r;
   div_ctl_t                       accept_ctl_r;
+  logic      [         ACC_W-1:0] cod_sum;
   logic      [         NUM_W-1:0] accept_num_r;
   logic      [         DEN_W-1:0] accept_den_r;
   logic      [         DEN_W-1:0] accept_limit_r;
@@ -128,6 +144,9 @@ module fw_div
   logic      [         QUO_W-1:0] last_quo;
   logic      [         DEN_W-1:0] last_den;
   item_hdr_t                      res_hdr;
+  logic                           res_cod;
+  logic      [         QUO_W-1:0] res_x_r;
+  logic      [         QUO_W-1:0] res_y_r;
 
   // sums that bypass the divide stages
   typedef struct packed {
@@ -143,20 +162,24 @@ module fw_div
   logic      [  COD_CREDIT_W-1:0] side_count;
 
   // round robin between the ports, a port without credit steps aside
+  // The credit is spent on the first slot of a request and the request is taken on its last.
+  assign cod_first = (part_r == (TRANSAXIAL ? PART_X : PART_Z));
   assign cod_credit_ok = run_r && (cod_credit_r != '0);
+  assign cod_slot_ok = cod_first ? cod_credit_ok : run_r;
   assign solve_credit_ok = run_r && (solve_credit_r != '0);
-  assign cod_want = i_cod_valid && cod_credit_ok;
+  assign cod_want = i_cod_valid && cod_slot_ok;
   assign solve_want = i_solve_valid && solve_credit_ok;
-  assign o_cod_ready = cod_credit_ok && !(solve_want && prefer_solve_r);
+  assign cod_slot = cod_want && !(solve_want && prefer_solve_r);
+  assign o_cod_ready = cod_slot_ok && !(solve_want && prefer_solve_r) && (part_r == PART_Z);
   assign o_solve_ready = solve_credit_ok && !(cod_want && !prefer_solve_r);
   assign cod_take = i_cod_valid && o_cod_ready;
   assign solve_take = i_solve_valid && o_solve_ready;
 
   always_comb begin
     cod_credit_nxt = cod_credit_r;
-    if (cod_take && !i_cod_res_credit) begin
+    if (cod_slot && cod_first && !i_cod_res_credit) begin
       cod_credit_nxt = cod_credit_r - COD_CREDIT_W'(1);
-    end else if (!cod_take && i_cod_res_credit) begin
+    end else if (!(cod_slot && cod_first) && i_cod_res_credit) begin
       cod_credit_nxt = cod_credit_r + COD_CREDIT_W'(1);
     end
 
@@ -172,11 +195,15 @@ module fw_div
     if (!i_rst_n) begin
       run_r <= 1'b0;
       prefer_solve_r <= 1'b0;
+      part_r <= TRANSAXIAL ? PART_X : PART_Z;
       cod_credit_r <= COD_CREDIT_W'(COD_RES_SLOTS);
       solve_credit_r <= SOLVE_CREDIT_W'(SOLVE_RES_SLOTS);
     end else begin
       run_r <= 1'b1;
-      if (cod_take) begin
+      if (cod_slot && TRANSAXIAL) begin
+        part_r <= (part_r == PART_Z) ? PART_X : part_e'(part_r + 2'd1);
+      end
+      if (cod_slot) begin
         prefer_solve_r <= 1'b1;
       end else if (solve_take) begin
         prefer_solve_r <= 1'b0;
@@ -211,6 +238,14 @@ module fw_div
 
   // operands of the granted request
   always_comb begin
+    case (part_r)
+      PART_X:  cod_sum = i_cod.sum_x;
+      PART_Y:  cod_sum = i_cod.sum_y;
+      default: cod_sum = i_cod.sum_z;
+    endcase
+  end
+
+  always_comb begin
     accept_ctl_nxt = '0;
     if (solve_take) begin
       accept_ctl_nxt.solve_class = 1'b1;
@@ -219,10 +254,11 @@ module fw_div
       accept_den_nxt = i_solve.den;
       accept_limit_nxt = i_solve.floor;
     end else begin
+      accept_ctl_nxt.part = part_r;
       accept_ctl_nxt.meta = META_W'(i_cod.hdr);
       accept_ctl_nxt.zone_on = use_zone_enable[i_cod.hdr.zone] && !i_cod.hdr.abort;
       accept_num_nxt = {
-        {(NUM_W - ACC_W - COD_FRAC) {i_cod.sum_z[ACC_W-1]}}, i_cod.sum_z, COD_FRAC'(0)
+        {(NUM_W - ACC_W - COD_FRAC) {cod_sum[ACC_W-1]}}, cod_sum, COD_FRAC'(0)
       };
       accept_den_nxt = i_cod.sum_w;
       accept_limit_nxt = (use_min_count == '0) ? DEN_W'(1) : DEN_W'(use_min_count);
@@ -233,7 +269,7 @@ module fw_div
     if (!i_rst_n) begin
       accept_valid_r <= 1'b0;
     end else begin
-      accept_valid_r <= cod_take || solve_take;
+      accept_valid_r <= cod_slot || solve_take;
     end
   end
 
@@ -367,7 +403,8 @@ module fw_div
   // results, an abort item carries only its header
   assign res_hdr = item_hdr_t'(res_ctl_r.meta[HDR_W-1:0]);
   // results still in the last stage are dropped in the first cycle of a reset
-  assign o_cod_res_valid = i_rst_n && res_valid_r && !res_ctl_r.solve_class;
+  assign res_cod = res_valid_r && !res_ctl_r.solve_class;
+  assign o_cod_res_valid = i_rst_n && res_cod && (res_ctl_r.part == PART_Z);
   assign o_solve_res_valid = i_rst_n && res_valid_r && res_ctl_r.solve_class;
 
   always_comb begin
@@ -409,11 +446,25 @@ module fw_div
       .o_count(side_count)
   );
 
+  // transaxial quotients wait here for the z quotient of their request
+  always_ff @(posedge i_clk) begin
+    if (res_cod && (res_ctl_r.part == PART_X)) begin
+      res_x_r <= res_quo_r;
+    end
+    if (res_cod && (res_ctl_r.part == PART_Y)) begin
+      res_y_r <= res_quo_r;
+    end
+  end
+
   always_comb begin
     o_cod_side = '0;
     o_cod_side.sum_z = side_out.sum_z;
     o_cod_side.sum_x = side_out.sum_x;
     o_cod_side.sum_y = side_out.sum_y;
+    if (TRANSAXIAL && !res_hdr.abort && !res_ctl_r.below) begin
+      o_cod_side.cod_x = res_x_r;
+      o_cod_side.cod_y = res_y_r;
+    end
   end
 
   assign o_low_zone = o_cod_res_valid && res_ctl_r.zone_on && res_ctl_r.below;
@@ -436,16 +487,22 @@ module fw_div
     solve_credit_r <= SOLVE_CREDIT_W'(SOLVE_RES_SLOTS));
   a_cod_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cod_res_credit && !cod_take |-> cod_credit_r != COD_CREDIT_W'(COD_RES_SLOTS));
+    i_cod_res_credit && !(cod_slot && cod_first) |-> cod_credit_r != COD_CREDIT_W'(COD_RES_SLOTS));
   a_solve_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_solve_res_credit && !solve_take |-> solve_credit_r != SOLVE_CREDIT_W'(SOLVE_RES_SLOTS));
 
   // one grant per cycle, never without credit
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cod_take && solve_take));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cod_slot && solve_take));
   a_cod_grant_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cod_ready |-> cod_credit_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cod_slot && cod_first |-> cod_credit_ok);
+
+  // a request keeps its slots in a row of its own port
+  a_part_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cod_first |-> i_cod_valid);
+  a_part_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_r inside {PART_X, PART_Y, PART_Z});
   a_solve_grant_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_solve_ready |-> solve_credit_ok);
 
@@ -464,7 +521,7 @@ module fw_div
   // a port that lost the round robin wins the next cycle
   a_cod_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cod_valid && cod_credit_ok && !o_cod_ready |=> o_cod_ready);
+    i_cod_valid && cod_slot_ok && !cod_slot |=> cod_slot);
   a_solve_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_solve_valid && solve_credit_ok && !o_solve_ready |=> o_solve_ready);

@@ -25,6 +25,10 @@ FRAME_CFG_FIELDS = [
     ("window_len", 11), ("quiescent", 16), ("resid_limit", 32), ("rate_edge", 15 * 16),
 ]
 
+# the total-body build divides z, x and y for every center-of-distribution request
+TRANSAXIAL = int(os.environ.get("FW_DIV_VARIANT", "0")) == 1
+COD_PARTS = 3 if TRANSAXIAL else 1
+
 Q_MAX = (1 << 31) - 1
 Q_MIN = -(1 << 31)
 
@@ -185,7 +189,7 @@ class DivEnv:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.transaxial = int(os.environ.get("FW_DIV_VARIANT", "0")) == 1
+        self.transaxial = TRANSAXIAL
         self.errors = []
         self.cycle = 0
         self.shadow = dict(min_count=0, zone_enable=0)
@@ -516,11 +520,22 @@ async def test_full_rate_both_ports(dut):
     log = env.take_log[start:]
     busy = [entry for entry in log if entry[0] or entry[1]]
     first = log.index(busy[0])
-    window = log[first:first + 2900]
-    idle = sum(1 for cod_took, solve_took in window if not (cod_took or solve_took))
-    assert idle == 0, f"{idle} cycles without a grant while both ports were waiting"
-    for previous, current in zip(window, window[1:]):
-        assert previous != current, "grants did not alternate between the ports"
+    if TRANSAXIAL:
+        # slots alternate, so solve takes every other cycle and cod every sixth
+        window = log[first:first + 1400]
+        solve_cycles = [index for index, entry in enumerate(window) if entry[1]]
+        cod_cycles = [index for index, entry in enumerate(window) if entry[0]]
+        assert all(b - a == 2 for a, b in zip(solve_cycles, solve_cycles[1:])), \
+            "solve port not served every other cycle"
+        assert all(b - a == 6 for a, b in zip(cod_cycles, cod_cycles[1:])), \
+            "cod requests not taken every sixth cycle"
+        assert len(solve_cycles) >= 690 and len(cod_cycles) >= 230
+    else:
+        window = log[first:first + 2900]
+        idle = sum(1 for cod_took, solve_took in window if not (cod_took or solve_took))
+        assert idle == 0, f"{idle} cycles without a grant while both ports were waiting"
+        for previous, current in zip(window, window[1:]):
+            assert previous != current, "grants did not alternate between the ports"
     env.check()
     assert env.cod_dest.received == 1500 and env.solve_dest.received == 1500
 
@@ -537,7 +552,7 @@ async def test_credits_withheld(dut):
         env.cod.queue.append(random_cod(env))
     for _ in range(300):
         env.solve.queue.append(random_solve(env))
-    await env.cycles(400)
+    await env.cycles(400 * COD_PARTS)
     assert env.cod.accepted == COD_SLOTS, f"cod accepted {env.cod.accepted} with no credit back"
     assert env.solve.accepted == 300, "solve port blocked by the full cod destination"
     assert len(env.cod_dest.buffer) == COD_SLOTS
@@ -552,7 +567,7 @@ async def test_credits_withheld(dut):
         env.solve.queue.append(random_solve(env))
     for _ in range(300):
         env.cod.queue.append(random_cod(env))
-    await env.cycles(400)
+    await env.cycles(400 * COD_PARTS)
     assert env.solve.accepted - accepted_before == SOLVE_SLOTS
     assert env.cod.idle(), "cod port blocked by the full solve destination"
     env.solve_dest.drain_prob = 1.0
