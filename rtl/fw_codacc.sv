@@ -24,6 +24,8 @@ module fw_codacc
   localparam int BANKS = 2;
   localparam int COUNT_SUM_W = $clog2(LANES + 1) + 1;
   localparam int POS_SUM_W = POS_W + $clog2(LANES) + 1;
+  localparam int XY_SUM_W = XY_POS_W + $clog2(LANES) + 1;
+  localparam bit TRANSAXIAL = (VARIANT == VARIANT_TOTAL_BODY);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -42,6 +44,8 @@ module fw_codacc
   typedef struct packed {
     logic [COUNT_SUM_W-1:0] count;
     logic [POS_SUM_W-1:0]   pos;
+    logic [XY_SUM_W-1:0]    pos_x;
+    logic [XY_SUM_W-1:0]    pos_y;
   } zone_add_t;
 
   // frame header of a closing or aborting lane
@@ -73,6 +77,8 @@ module fw_codacc
   logic       [        LANES-1:0]                dec_next_r;
   logic       [        LANES-1:0][   ZONE_W-1:0] dec_zone_r;
   logic       [        LANES-1:0][POS_SUM_W-1:0] dec_pos_r;
+  logic       [        LANES-1:0][ XY_SUM_W-1:0] dec_pos_x_r;
+  logic       [        LANES-1:0][ XY_SUM_W-1:0] dec_pos_y_r;
   logic       [        LANES-1:0]                dec_delayed_r;
   logic                                          dec_close_r;
   logic                                          dec_zero_r;
@@ -107,8 +113,14 @@ module fw_codacc
   logic       [        ZONES-1:0][    ACC_W-1:0] open_pos;
   logic       [        ZONES-1:0][    ACC_W-1:0] next_count;
   logic       [        ZONES-1:0][    ACC_W-1:0] next_pos;
+  logic       [        ZONES-1:0][    ACC_W-1:0] open_pos_x;
+  logic       [        ZONES-1:0][    ACC_W-1:0] open_pos_y;
+  logic       [        ZONES-1:0][    ACC_W-1:0] next_pos_x;
+  logic       [        ZONES-1:0][    ACC_W-1:0] next_pos_y;
   split_sum_t [        BANKS-1:0][    ZONES-1:0] count_r;
   split_sum_t [        BANKS-1:0][    ZONES-1:0] pos_r;
+  split_sum_t [        BANKS-1:0][    ZONES-1:0] pos_x_r;
+  split_sum_t [        BANKS-1:0][    ZONES-1:0] pos_y_r;
 
   // drain queue
   logic                                          stage_valid_r;
@@ -147,6 +159,20 @@ module fw_codacc
 
   function automatic logic [ACC_W-1:0] widen_pos(logic [POS_SUM_W-1:0] value);
     return {{(ACC_W - POS_SUM_W) {value[POS_SUM_W-1]}}, value};
+  endfunction
+
+  function automatic logic [ACC_W-1:0] widen_xy(logic [XY_SUM_W-1:0] value);
+    return {{(ACC_W - XY_SUM_W) {value[XY_SUM_W-1]}}, value};
+  endfunction
+
+  // transaxial positions are weighted like pos_z and are zero in the clinical build
+  function automatic logic [XY_SUM_W-1:0] weigh_xy(logic [XY_POS_W-1:0] pos, logic delayed);
+    logic [XY_SUM_W-1:0] wide;
+    wide = {{(XY_SUM_W - XY_POS_W) {pos[XY_POS_W-1]}}, pos};
+    if (!TRANSAXIAL) begin
+      return '0;
+    end
+    return delayed ? XY_SUM_W'(0) - wide : wide;
   endfunction
 
   // The upper half takes the carry of the previous cycle, so a sum is exact one cycle after its
@@ -214,6 +240,8 @@ module fw_codacc
       dec_delayed_r[l] <= i_lanes[l].delayed;
       dec_pos_r[l]     <= i_lanes[l].delayed ? -POS_SUM_W'(i_lanes[l].pos_z) :
           POS_SUM_W'(i_lanes[l].pos_z);
+      dec_pos_x_r[l] <= weigh_xy(i_lanes[l].pos_x, i_lanes[l].delayed);
+      dec_pos_y_r[l] <= weigh_xy(i_lanes[l].pos_y, i_lanes[l].delayed);
     end
     dec_close_tag_r <= close_tag;
     dec_zero_tag_r  <= zero_tag;
@@ -239,9 +267,13 @@ module fw_codacc
           if (dec_next_r[l]) begin
             next_add[z].count = next_add[z].count + lane_weight(dec_delayed_r[l]);
             next_add[z].pos   = next_add[z].pos + dec_pos_r[l];
+            next_add[z].pos_x = next_add[z].pos_x + dec_pos_x_r[l];
+            next_add[z].pos_y = next_add[z].pos_y + dec_pos_y_r[l];
           end else begin
             open_add[z].count = open_add[z].count + lane_weight(dec_delayed_r[l]);
             open_add[z].pos   = open_add[z].pos + dec_pos_r[l];
+            open_add[z].pos_x = open_add[z].pos_x + dec_pos_x_r[l];
+            open_add[z].pos_y = open_add[z].pos_y + dec_pos_y_r[l];
           end
         end
       end
@@ -304,6 +336,10 @@ module fw_codacc
       open_pos[z]   = mrg_open_hit_r ? widen_pos(mrg_open_add_r[z].pos) : '0;
       next_count[z] = bank_add[!open_r] ? widen_count(mrg_next_add_r[z].count) : '0;
       next_pos[z]   = bank_add[!open_r] ? widen_pos(mrg_next_add_r[z].pos) : '0;
+      open_pos_x[z] = mrg_open_hit_r ? widen_xy(mrg_open_add_r[z].pos_x) : '0;
+      open_pos_y[z] = mrg_open_hit_r ? widen_xy(mrg_open_add_r[z].pos_y) : '0;
+      next_pos_x[z] = bank_add[!open_r] ? widen_xy(mrg_next_add_r[z].pos_x) : '0;
+      next_pos_y[z] = bank_add[!open_r] ? widen_xy(mrg_next_add_r[z].pos_y) : '0;
     end
   end
 
@@ -311,18 +347,26 @@ module fw_codacc
     if (!i_rst_n) begin
       count_r <= '0;
       pos_r   <= '0;
+      pos_x_r <= '0;
+      pos_y_r <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         for (int z = 0; z < ZONES; z++) begin
           if (bank_clear[b]) begin
             count_r[b][z] <= '0;
             pos_r[b][z]   <= '0;
+            pos_x_r[b][z] <= '0;
+            pos_y_r[b][z] <= '0;
           end else if (open_r == (b != 0)) begin
             count_r[b][z] <= split_add(count_r[b][z], open_count[z], bank_restart[b]);
             pos_r[b][z]   <= split_add(pos_r[b][z], open_pos[z], bank_restart[b]);
+            pos_x_r[b][z] <= split_add(pos_x_r[b][z], open_pos_x[z], bank_restart[b]);
+            pos_y_r[b][z] <= split_add(pos_y_r[b][z], open_pos_y[z], bank_restart[b]);
           end else begin
             count_r[b][z] <= split_add(count_r[b][z], next_count[z], 1'b0);
             pos_r[b][z]   <= split_add(pos_r[b][z], next_pos[z], 1'b0);
+            pos_x_r[b][z] <= split_add(pos_x_r[b][z], next_pos_x[z], 1'b0);
+            pos_y_r[b][z] <= split_add(pos_y_r[b][z], next_pos_y[z], 1'b0);
           end
         end
       end
@@ -404,6 +448,8 @@ module fw_codacc
     end else begin
       item.sum_w = signed'({count_r[head.bank][zone_r].hi, count_r[head.bank][zone_r].lo});
       item.sum_z = signed'({pos_r[head.bank][zone_r].hi, pos_r[head.bank][zone_r].lo});
+      item.sum_x = signed'({pos_x_r[head.bank][zone_r].hi, pos_x_r[head.bank][zone_r].lo});
+      item.sum_y = signed'({pos_y_r[head.bank][zone_r].hi, pos_y_r[head.bank][zone_r].lo});
     end
   end
 
@@ -516,7 +562,7 @@ module fw_codacc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && read_bank && (head.bank == (b != 0)) |->
           (open_r != (b != 0)) && draining_r && !count_r[b][zone_r].carry &&
-          !pos_r[b][zone_r].carry);
+          !pos_r[b][zone_r].carry && !pos_x_r[b][zone_r].carry && !pos_y_r[b][zone_r].carry);
   end
 
   drain_side_closed :

@@ -96,6 +96,7 @@ package fw_pkg;
   // fixed-point formats
   localparam int COORD_W = 16;
   localparam int POS_W = COORD_W + 1;
+  localparam int XY_POS_W = COORD_W + 2;
   localparam int ACC_W = 48;
   localparam int ACC_HALF_W = ACC_W / 2;
   localparam int COD_W = 32;
@@ -146,8 +147,10 @@ package fw_pkg;
     logic               epoch;
     logic [FRAME_W-1:0] frame;
     logic [ZONE_W-1:0]  zone;
-    logic               delayed;
-    logic [POS_W-1:0]   pos_z;
+    logic                       delayed;
+    logic [POS_W-1:0]           pos_z;
+    logic signed [XY_POS_W-1:0] pos_x;
+    logic signed [XY_POS_W-1:0] pos_y;
   } geom_lane_t;
 
   // frame path item header, from codacc onwards
