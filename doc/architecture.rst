@@ -137,12 +137,31 @@ This interface has no back-pressure, because ``fw_geom`` and ``fw_codacc``
 run at the full event rate. The frame close travels in band at the exact lane,
 so ``fw_codacc`` switches bank at the right event.
 
-``fw_geom`` is a four-stage pipeline: coordinate read, midpoint sum, window
-and zone compares, and lowest-zone select. The ring table has one copy per
-read port (two per lane). When the first lane of a newly stamped frame arrives,
-it is compared against the shadow values in the same cycle in which the active
-copy takes them, so both lanes of a beat that straddles the swap see the right
-values.
+``fw_geom`` places each event in a fixed number of cycles without back-pressure.
+In the clinical variant it is a four-stage pipeline: coordinate read, midpoint
+sum, window and zone compares, and lowest-zone select. The total-body variant
+reads the transaxial table beside the ring table and inserts the TOF shift
+between the sum and the compares, for 31 stages in all. The shift squares the
+crystal differences, forms the reciprocal length in a 17-stage pipeline (a
+seed table followed by two Newton steps, each with three two-stage
+multipliers), scales the differences into direction cosines, multiplies them
+by the TOF offset and clamps the sums. Every lane has its own shift pipeline.
+When the first lane of a newly stamped frame reaches the compares, it is
+compared against the shadow values in the same cycle in which the active copy
+takes them, so both lanes of a beat that straddles the swap see the right
+values. The bin width is needed at the sum stage, 27 cycles ahead of the
+compares, so that stage keeps an active copy and epoch of its own and takes the
+same shadow value. Only the compare stage reports the group taken, and the
+shadow stays stable until then.
+
+Each coordinate table packs its entries into 64-bit words, four ring entries or
+two transaxial entries to a word, so that every copy fills the width of the
+register-file macro. A read selects the entry from the word in the cycle after
+the RAM read. A host write is a read-modify-write through the read port of
+copy 0 and reaches all copies one cycle later. A write that follows a write to
+the same word in the next cycle takes the merged word from a forwarding
+register, because the RAM read does not yet see it. Table writes are accepted
+only while the block is disabled, so they never meet an event read.
 
 ``fw_codacc`` merges the lanes of one beat that hit the same zone, so every
 zone register takes at most one add per cycle. The 48-bit sums are split 24/24
@@ -157,7 +176,12 @@ the tail of the queue, which leaves the same state downstream.
 
 ``fw_div`` is one restoring divider with one quotient bit per pipeline stage,
 fed round-robin by two requesters: center-of-distribution requests and, later,
-solve ratios from ``fw_pred``. Sign handling, the threshold compare and an
+solve ratios from ``fw_pred``. In the total-body variant a
+center-of-distribution request takes three consecutive slots of its port, for
+x, y and z, and the request is accepted on the last one. Its credit is spent on
+the first. The x and y quotients wait in two registers for the z quotient, and
+the sums travel around the divide stages in an in-order side FIFO as deep as
+the result credits, so ``cod_side`` leaves with the result. Sign handling, the threshold compare and an
 overflow check that selects saturation sit in stages ahead of the 32 divide
 stages. A port without a free result credit steps aside, so a waiting port is
 served within two cycles and results leave each port in request order.
@@ -378,7 +402,8 @@ RAMs
      - This build
    * - ring coordinate table
      - ``fw_geom``
-     - RINGS x 16, one 1R1W copy per read (2 x LANES)
+     - RINGS x 16 packed as RINGS/4 x 64, one 1R1W copy per read
+       (2 x LANES), two 128 x 64 macros per total-body copy
      - present
    * - coefficient table
      - ``fw_cond``
@@ -386,12 +411,13 @@ RAMs
      - present
    * - transaxial coordinate table
      - ``fw_geom``
-     - 1024 x 32, one copy per read (4), total-body only
-     - not built
+     - 1024 x 32 packed as 512 x 64, one 1R1W copy per read (4), four
+       128 x 64 macros per copy, total-body only
+     - present
    * - reciprocal square root seed
      - ``fw_geom``
-     - constant table per lane
-     - not built
+     - 48 x 21 constant table per lane, total-body only
+     - present
    * - context RAM
      - ``fw_qrarr``
      - ZONES x 88 x 32 in six 1R1W banks

@@ -10,6 +10,11 @@ fw_csr_decode.sv
 fw_csr_counters.sv
 fw_csr.sv
 fw_ingress.sv
+fw_geom_mul.sv
+fw_geom_rsqrt_seed.sv
+fw_geom_rsqrt.sv
+fw_geom_shift.sv
+fw_geom_table.sv
 fw_geom.sv
 fw_codacc.sv
 fw_div.sv

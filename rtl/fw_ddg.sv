@@ -102,6 +102,17 @@ module fw_ddg
   logic                          beat_ready;
 
   // frame path
+  // TOF bin width and transaxial table writes come from the register block once it has them
+  logic [31:0]                   tof_ctrl;
+  logic                          xtal_wr_valid;
+  logic [XTAL_W-1:0]             xtal_wr_addr;
+  logic [2*COORD_W-1:0]          xtal_wr_data;
+
+  assign tof_ctrl      = '0;
+  assign xtal_wr_valid = 1'b0;
+  assign xtal_wr_addr  = '0;
+  assign xtal_wr_data  = '0;
+
   logic                          ingress_valid;
   ingress_lane_t [LANES-1:0]     ingress_lanes;
   logic                          geom_valid;
@@ -241,10 +252,14 @@ module fw_ddg
     .o_valid          (geom_valid),
     .o_lanes          (geom_lanes),
     .i_frame_cfg      (frame_cfg),
+    .i_tof_ctrl       (tof_ctrl),
     .o_frame_taken    (frame_taken[OWNER_GEOM]),
     .i_ring_wr_valid  (ring_wr_valid),
     .i_ring_wr_addr   (ring_wr_addr),
-    .i_ring_wr_data   (ring_wr_data)
+    .i_ring_wr_data   (ring_wr_data),
+    .i_xtal_wr_valid  (xtal_wr_valid),
+    .i_xtal_wr_addr   (xtal_wr_addr),
+    .i_xtal_wr_data   (xtal_wr_data)
   );
 
   fw_codacc #(

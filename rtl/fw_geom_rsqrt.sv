@@ -171,7 +171,9 @@ module fw_geom_rsqrt #(
   // The pipeline has no reset, so the checks start once it holds only real operands. The
   // counter is simulation-only and its initial value is the one exception to reset.
   localparam int FILL = 3 + NEWTON_STEPS * STEP_STAGES;
+  /* verilator lint_off PROCASSINIT */
   int filled_r = 0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge i_clk) begin
     if (filled_r < FILL) begin
