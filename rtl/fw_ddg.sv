@@ -103,9 +103,6 @@ module fw_ddg
   logic [SAMPLE_W-1:0]           host_y;
   logic [SAMPLE_W-1:0]           host_u;
   logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
-  logic                          xtal_wr_valid;
-  logic [XTAL_W-1:0]             xtal_wr_addr;
-  logic [DATA_W-1:0]             xtal_wr_data;
   logic                          trace_enable;
   logic [TRACE_ADDR_W-1:0]       trace_base;
   logic [fw_csr_pkg::POINTER_W-1:0] trace_slots;
@@ -113,6 +110,9 @@ module fw_ddg
   logic                          trace_restart;
   /* verilator lint_on UNUSEDSIGNAL */
   `pragma diagnostic pop
+  logic                          xtal_wr_valid;
+  logic [XTAL_W-1:0]             xtal_wr_addr;
+  logic [DATA_W-1:0]             xtal_wr_data;
   logic                          host_push_valid;
   logic                          host_push_taken;
   logic                          model_rd_valid;
@@ -126,17 +126,6 @@ module fw_ddg
   logic                          beat_ready;
 
   // frame path
-  // TOF bin width and transaxial table writes come from the register block once it has them
-  logic [31:0]                   tof_ctrl;
-  logic                          xtal_wr_valid;
-  logic [XTAL_W-1:0]             xtal_wr_addr;
-  logic [2*COORD_W-1:0]          xtal_wr_data;
-
-  assign tof_ctrl      = '0;
-  assign xtal_wr_valid = 1'b0;
-  assign xtal_wr_addr  = '0;
-  assign xtal_wr_data  = '0;
-
   logic                          ingress_valid;
   ingress_lane_t [LANES-1:0]     ingress_lanes;
   logic                          geom_valid;
@@ -311,7 +300,6 @@ module fw_ddg
     .o_valid          (geom_valid),
     .o_lanes          (geom_lanes),
     .i_frame_cfg      (frame_cfg),
-    .i_tof_ctrl       (tof_ctrl),
     .o_frame_taken    (frame_taken[OWNER_GEOM]),
     .i_ring_wr_valid  (ring_wr_valid),
     .i_ring_wr_addr   (ring_wr_addr),

@@ -22,7 +22,6 @@ module fw_geom
     // configuration, only the window, zone and TOF fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t        i_frame_cfg,
-    input  logic       [31:0] i_tof_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_frame_taken,
 
@@ -234,7 +233,7 @@ module fw_geom
     // The bin width is taken at this stage, ahead of the window compares, so it keeps an active
     // copy and epoch of its own. Both take the same shadow because the commit stays pending
     // until the compare stage has taken it too.
-    assign shadow_width = i_tof_ctrl[COORD_W-1:0];
+    assign shadow_width = i_frame_cfg.tof_ctrl[COORD_W-1:0];
 
     always_comb begin
       for (int l = 0; l < LANES; l++) begin

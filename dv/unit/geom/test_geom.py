@@ -85,7 +85,6 @@ class GeomEnv:
         dut.i_xtal_wr_valid.value = 0
         dut.i_xtal_wr_addr.value = 0
         dut.i_xtal_wr_data.value = 0
-        dut.i_tof_ctrl.value = 0
         self.drive_cfg()
         for _ in range(4):
             await RisingEdge(dut.i_clk)
@@ -100,8 +99,8 @@ class GeomEnv:
                                  {str(i): values["zone_lo"][15 - i] for i in range(16)})
         values["zone_hi"] = pack([(str(i), 17) for i in range(16)],
                                  {str(i): values["zone_hi"][15 - i] for i in range(16)})
-        self.dut.i_frame_cfg.value = pack(CFG_HEAD, values) << (total - head)
-        self.dut.i_tof_ctrl.value = self.width
+        # TOF_CTRL is the last field of the frame configuration
+        self.dut.i_frame_cfg.value = (pack(CFG_HEAD, values) << (total - head)) | self.width
 
     async def write_tables(self, gaps):
         """every ring and crystal written in random order, some twice, back to back or with gaps"""
