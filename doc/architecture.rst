@@ -141,7 +141,7 @@ so ``fw_codacc`` switches bank at the right event.
 In the clinical variant it is a four-stage pipeline: coordinate read, midpoint
 sum, window and zone compares, and lowest-zone select. The total-body variant
 reads the transaxial table beside the ring table and inserts the TOF shift
-between the sum and the compares, for 31 stages in all. The shift squares the
+between the sum and the compares, for 32 stages in all. The shift squares the
 crystal differences, forms the reciprocal length in a 17-stage pipeline (a
 seed table followed by two Newton steps, each with three two-stage
 multipliers), scales the differences into direction cosines, multiplies them
@@ -149,7 +149,7 @@ by the TOF offset and clamps the sums. Every lane has its own shift pipeline.
 When the first lane of a newly stamped frame reaches the compares, it is
 compared against the shadow values in the same cycle in which the active copy
 takes them, so both lanes of a beat that straddles the swap see the right
-values. The bin width is needed at the sum stage, 27 cycles ahead of the
+values. The bin width is needed at the sum stage, 29 cycles ahead of the
 compares, so that stage keeps an active copy and epoch of its own and takes the
 same shadow value. Only the compare stage reports the group taken, and the
 shadow stays stable until then.

@@ -44,7 +44,7 @@ module fw_geom
   localparam int RING_ADDR_W = $clog2(RINGS);
   localparam int DIFF_W = COORD_W + 1;
   localparam int OFFSET_W = TOF_W + COORD_W;
-  localparam int SHIFT_LATENCY = 27;
+  localparam int SHIFT_LATENCY = 28;
   localparam int LATENCY = TRANSAXIAL ? 2 + SHIFT_LATENCY + 2 : 4;
 
   typedef struct packed {

@@ -35,12 +35,11 @@ module fw_geom_shift
   localparam int WIDE_W = SHIFT_W - 23 + 2;
   localparam logic signed [COS_W-1:0] COS_MAX = COS_W'(1 << COS_FRAC);
   localparam logic signed [COS_W-1:0] COS_MIN = -COS_W'(1 << COS_FRAC);
-  localparam logic signed [SHIFT_W-1:0] HALF = SHIFT_W'(1 << 22);
 
   // stage timing from the inputs
   localparam int DIFF_AT = 1 + 2 + 1 + RSQRT_LATENCY;
   localparam int OFFSET_AT = DIFF_AT + 3;
-  localparam int SUM_AT = OFFSET_AT + 2;
+  localparam int SUM_AT = OFFSET_AT + 3;
 
   typedef struct packed {
     logic        [   POS_W-1:0] z;
@@ -70,7 +69,7 @@ module fw_geom_shift
   logic signed  [DIR_W-1:0]            direction     [AXES];
   logic signed  [COS_W-1:0]            cosine_r      [AXES];
   logic signed  [SHIFT_W-1:0]          offset_product[AXES];
-  logic signed  [WIDE_W-1:0]           shift         [AXES];
+  logic signed  [WIDE_W-1:0]           shift_r       [AXES];
 
   // positions
   logic signed  [WIDE_W-1:0]           pos_z_wide;
@@ -178,13 +177,16 @@ module fw_geom_shift
         .o_product(offset_product[axis])
     );
 
-    assign shift[axis] = WIDE_W'((offset_product[axis] + HALF) >>> 23);
+    // (p + 2^22) >>> 23 equals ((p >>> 22) + 1) >>> 1, which needs only the upper bits
+    always_ff @(posedge i_clk) begin
+      shift_r[axis] <= WIDE_W'(((offset_product[axis] >>> 22) + 1) >>> 1);
+    end
   end
 
   // positions, clamped to their ranges
-  assign pos_x_wide = WIDE_W'(sums_delay_r[SUM_AT-1].x) + shift[0];
-  assign pos_y_wide = WIDE_W'(sums_delay_r[SUM_AT-1].y) + shift[1];
-  assign pos_z_wide = WIDE_W'({1'b0, sums_delay_r[SUM_AT-1].z}) + shift[2];
+  assign pos_x_wide = WIDE_W'(sums_delay_r[SUM_AT-1].x) + shift_r[0];
+  assign pos_y_wide = WIDE_W'(sums_delay_r[SUM_AT-1].y) + shift_r[1];
+  assign pos_z_wide = WIDE_W'({1'b0, sums_delay_r[SUM_AT-1].z}) + shift_r[2];
 
   always_ff @(posedge i_clk) begin
     if (pos_z_wide < 0) begin

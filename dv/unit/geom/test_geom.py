@@ -14,7 +14,7 @@ LANES = 2 if TOTAL_BODY else 1
 RINGS = 1024 if TOTAL_BODY else 256
 CRYSTALS = 1024
 ZONES = 16 if TOTAL_BODY else 4
-LATENCY = 31 if TOTAL_BODY else 4
+LATENCY = 32 if TOTAL_BODY else 4
 
 KIND_NONE, KIND_EVENT, KIND_CLOSE, KIND_ABORT = range(4)
 INGRESS_FIELDS = [("kind", 2), ("epoch", 1), ("frame", 16), ("ring_a", 10), ("xtal_a", 10),

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-LATENCY = 27
+LATENCY = 28
 ROUNDS = 4000
 
 
