@@ -102,11 +102,14 @@ class GeomEnv:
         # TOF_CTRL is the last field of the frame configuration
         self.dut.i_frame_cfg.value = (pack(CFG_HEAD, values) << (total - head)) | self.width
 
-    async def write_tables(self, gaps):
-        """every ring and crystal written in random order, some twice, back to back or with gaps"""
+    async def write_tables(self, gaps, ascending=False):
+        """every ring and crystal written, some twice, back to back or with gaps. In ascending
+        order every write but the first of a packed word follows a write to the same word."""
         dut = self.dut
         ring_order = list(range(RINGS)) + self.rng.sample(range(RINGS), RINGS // 8)
         self.rng.shuffle(ring_order)
+        if ascending:
+            ring_order = list(range(RINGS))
         for ring in ring_order:
             self.z[ring] = self.rng.choice([self.rng.getrandbits(16), 0, 0xFFFF])
             await FallingEdge(dut.i_clk)
@@ -123,6 +126,8 @@ class GeomEnv:
         # neighbours within one packed word, written in the same and next cycles
         crystal_order = list(range(CRYSTALS)) + [c ^ 1 for c in range(0, CRYSTALS, 7)]
         self.rng.shuffle(crystal_order)
+        if ascending:
+            crystal_order = list(range(CRYSTALS))
         for crystal in crystal_order:
             x = self.rng.choice([self.rng.randrange(-32768, 32768), -32768, 32767])
             y = self.rng.choice([self.rng.randrange(-32768, 32768), -32768, 32767])
@@ -235,7 +240,7 @@ async def test_positions_and_zones(dut):
     """tables written back to back and with gaps, random pairs and TOF bins, zones by pos_z"""
     env = GeomEnv(dut, 31)
     await env.start()
-    await env.write_tables(gaps=False)
+    await env.write_tables(gaps=False, ascending=True)
     await env.write_tables(gaps=True)
     env.width = 0x0123
     env.epoch_width[1] = env.width
@@ -259,7 +264,7 @@ async def test_bin_width_epoch(dut):
     """a new bin width applies from the first lane of its epoch, lane 1 of a beat included"""
     env = GeomEnv(dut, 32)
     await env.start()
-    await env.write_tables(gaps=False)
+    await env.write_tables(gaps=False, ascending=True)
     beats = []
     epoch = 0
     for width in (0x0800, 0xFFFF, 0, 1, 0x0123):
