@@ -1,7 +1,9 @@
 # frame double buffer: exclusive bank ownership, credits, drained sums held
 # size: clinical (VARIANT 0: 1 lane, 4 zones) and total-body (VARIANT 1: 2 lanes, 16 zones,
 # two closes in one beat give a zero frame); two banks of 48-bit carry-split sums, drain queue
-# of 4; one watched bank and zone chosen freely by the solver
+# of 4; one watched bank and zone chosen freely by the solver, whose count, z and x sums must
+# hold while drained (y shares the x logic and is checked only for clearing, to keep the
+# total-body proof near a minute)
 # ownership tasks: prove, k-induction depth 12 (clinical) and 7 (total-body) with smtbmc yices,
 # every assertion but the credit bound
 # credit tasks: prove, abc pdr (unbounded), control assertions and the credit bound of

@@ -125,15 +125,26 @@ module fw_codacc_harness
   logic             watch_owned_r;
   logic [ACC_W-1:0] free_count;
   logic [ACC_W-1:0] free_pos;
+  logic [ACC_W-1:0] watch_pos_x;
+  logic [ACC_W-1:0] watch_pos_x_r;
+  logic [ACC_W-1:0] free_pos_x;
+  logic [ACC_W-1:0] free_pos_y;
+  logic             free_zero;
 
   assign watch_count = settled(u_dut.count_r[watch_bank_r][watch_zone_r]);
   assign watch_pos   = settled(u_dut.pos_r[watch_bank_r][watch_zone_r]);
   assign free_count  = settled(u_dut.count_r[!open_bank][watch_zone_r]);
   assign free_pos    = settled(u_dut.pos_r[!open_bank][watch_zone_r]);
+  assign watch_pos_x = settled(u_dut.pos_x_r[watch_bank_r][watch_zone_r]);
+  assign free_pos_x  = settled(u_dut.pos_x_r[!open_bank][watch_zone_r]);
+  assign free_pos_y  = settled(u_dut.pos_y_r[!open_bank][watch_zone_r]);
+  assign free_zero   = (free_count == '0) && (free_pos == '0) && (free_pos_x == '0) &&
+      (free_pos_y == '0);
 
   always_ff @(posedge i_clk) begin
     watch_count_r <= watch_count;
     watch_pos_r   <= watch_pos;
+    watch_pos_x_r <= watch_pos_x;
     watch_owned_r <= i_rst_n && drain_owned_r[watch_bank_r] && !u_dut.bank_clear[watch_bank_r];
   end
 
@@ -181,6 +192,9 @@ module fw_codacc_harness
   drained_pos_held :
   assert property (@(posedge i_clk) !(i_rst_n && watch_owned_r && watch_pos != watch_pos_r));
 
+  drained_pos_x_held :
+  assert property (@(posedge i_clk) !(i_rst_n && watch_owned_r && watch_pos_x != watch_pos_x_r));
+
   // credits: never more than one out, returned only once its bank is cleared and free
   credit_bounded :
   assert property (@(posedge i_clk) !(i_rst_n && credit_r > CREDIT_W'(1)));
@@ -189,13 +203,11 @@ module fw_codacc_harness
   assert property (@(posedge i_clk) !(i_rst_n && bank_credit && drain_owned_r != '0));
 
   credit_bank_cleared :
-  assert property (@(posedge i_clk) !(i_rst_n && bank_credit &&
-      (free_count != '0 || free_pos != '0)));
+  assert property (@(posedge i_clk) !(i_rst_n && bank_credit && !free_zero));
 
   // the bank off both sides is clear, so the accumulate side always takes a cleared bank
   free_bank_clear :
-  assert property (@(posedge i_clk) !(i_rst_n && !drain_owned_r[!open_bank] &&
-      (free_count != '0 || free_pos != '0)));
+  assert property (@(posedge i_clk) !(i_rst_n && !drain_owned_r[!open_bank] && !free_zero));
 
   // internal state that the harness view rests on
   // a drain holds the credit from the close until its zero frame, if any, has been issued
