@@ -1599,7 +1599,8 @@ Register map
      - SH frame
      - 0
      - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
-       fraction bits. Total-body only, no effect in the clinical variant.
+       fraction bits. [31:16] are stored and have no effect. Total-body
+       only, no effect in the clinical variant.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
