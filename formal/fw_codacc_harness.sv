@@ -132,12 +132,12 @@ module fw_codacc_harness
   logic             free_zero;
 
   assign watch_count = settled(u_dut.count_r[watch_bank_r][watch_zone_r]);
-  assign watch_pos   = settled(u_dut.pos_r[watch_bank_r][watch_zone_r]);
-  assign free_count  = settled(u_dut.count_r[!open_bank][watch_zone_r]);
-  assign free_pos    = settled(u_dut.pos_r[!open_bank][watch_zone_r]);
+  assign watch_pos = settled(u_dut.pos_r[watch_bank_r][watch_zone_r]);
+  assign free_count = settled(u_dut.count_r[!open_bank][watch_zone_r]);
+  assign free_pos = settled(u_dut.pos_r[!open_bank][watch_zone_r]);
   assign watch_pos_x = settled(u_dut.pos_x_r[watch_bank_r][watch_zone_r]);
-  assign free_pos_x  = settled(u_dut.pos_x_r[!open_bank][watch_zone_r]);
-  assign free_pos_y  = settled(u_dut.pos_y_r[!open_bank][watch_zone_r]);
+  assign free_pos_x = settled(u_dut.pos_x_r[!open_bank][watch_zone_r]);
+  assign free_pos_y = settled(u_dut.pos_y_r[!open_bank][watch_zone_r]);
   assign free_zero   = (free_count == '0) && (free_pos == '0) && (free_pos_x == '0) &&
       (free_pos_y == '0);
 

@@ -10,10 +10,10 @@ module fw_div
     input logic i_rst_n,
 
     // center of distribution
-    input  logic     i_cod_valid,
-    input  cod_req_t i_cod,
-    output logic     o_cod_ready,
-    output logic     o_cod_res_valid,
+    input  logic      i_cod_valid,
+    input  cod_req_t  i_cod,
+    output logic      o_cod_ready,
+    output logic      o_cod_res_valid,
     output cod_res_t  o_cod_res,
     output cod_side_t o_cod_side,
     input  logic      i_cod_res_credit,
@@ -155,11 +155,11 @@ module fw_div
     logic signed [ACC_W-1:0] sum_y;
   } side_sums_t;
 
-  side_sums_t                     side_in;
-  side_sums_t                     side_out;
-  logic                           side_ready;
-  logic                           side_valid;
-  logic      [  COD_CREDIT_W-1:0] side_count;
+  side_sums_t                    side_in;
+  side_sums_t                    side_out;
+  logic                          side_ready;
+  logic                          side_valid;
+  logic       [COD_CREDIT_W-1:0] side_count;
 
   // round robin between the ports, a port without credit steps aside
   // The credit is spent on the first slot of a request and the request is taken on its last.
@@ -257,9 +257,7 @@ module fw_div
       accept_ctl_nxt.part = part_r;
       accept_ctl_nxt.meta = META_W'(i_cod.hdr);
       accept_ctl_nxt.zone_on = use_zone_enable[i_cod.hdr.zone] && !i_cod.hdr.abort;
-      accept_num_nxt = {
-        {(NUM_W - ACC_W - COD_FRAC) {cod_sum[ACC_W-1]}}, cod_sum, COD_FRAC'(0)
-      };
+      accept_num_nxt = {{(NUM_W - ACC_W - COD_FRAC) {cod_sum[ACC_W-1]}}, cod_sum, COD_FRAC'(0)};
       accept_den_nxt = i_cod.sum_w;
       accept_limit_nxt = (use_min_count == '0) ? DEN_W'(1) : DEN_W'(use_min_count);
     end

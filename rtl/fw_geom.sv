@@ -21,9 +21,9 @@ module fw_geom
 
     // configuration, only the window, zone and TOF fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_cfg_t        i_frame_cfg,
+    input  frame_cfg_t i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic              o_frame_taken,
+    output logic       o_frame_taken,
 
     // ring coordinate table writes, upper address bits are unused with fewer rings
     input logic               i_ring_wr_valid,
@@ -64,44 +64,44 @@ module fw_geom
   } lane_info_t;
 
   // coordinate read
-  logic       [LANES-1:0]                  read_en;
-  logic       [2*LANES-1:0]                ring_rd_en;
+  logic       [  LANES-1:0]                  read_en;
+  logic       [2*LANES-1:0]                  ring_rd_en;
   logic       [2*LANES-1:0][RING_ADDR_W-1:0] ring_rd_addr;
-  logic       [2*LANES-1:0][  COORD_W-1:0] ring_rd_data;
-  logic       [LANES-1:0][COORD_W-1:0]     coord_a;
-  logic       [LANES-1:0][COORD_W-1:0]     coord_b;
-  logic                                    read_valid_r;
-  lane_info_t [LANES-1:0]                  read_info_r;
+  logic       [2*LANES-1:0][    COORD_W-1:0] ring_rd_data;
+  logic       [  LANES-1:0][    COORD_W-1:0] coord_a;
+  logic       [  LANES-1:0][    COORD_W-1:0] coord_b;
+  logic                                      read_valid_r;
+  lane_info_t [  LANES-1:0]                  read_info_r;
 
   // positions before the window and zone compares
-  logic                                    pos_valid;
-  lane_info_t [LANES-1:0]                  pos_info;
-  logic       [LANES-1:0][  POS_W-1:0]     pos_z;
-  logic       [LANES-1:0][XY_POS_W-1:0]    pos_x;
-  logic       [LANES-1:0][XY_POS_W-1:0]    pos_y;
+  logic                                      pos_valid;
+  lane_info_t [  LANES-1:0]                  pos_info;
+  logic       [  LANES-1:0][      POS_W-1:0] pos_z;
+  logic       [  LANES-1:0][   XY_POS_W-1:0] pos_x;
+  logic       [  LANES-1:0][   XY_POS_W-1:0] pos_y;
 
   // window and zone compares
-  geom_cfg_t                               shadow_cfg;
-  geom_cfg_t                               active_cfg_r;
-  logic                                    active_epoch_r;
-  logic       [LANES-1:0]                  lane_new_epoch;
-  logic                                    cfg_take;
-  logic                                    frame_taken_r;
-  geom_cfg_t  [LANES-1:0]                  lane_cfg;
-  logic       [LANES-1:0]                  in_window;
-  logic       [LANES-1:0][  ZONES-1:0]     zone_hit;
-  logic                                    cmp_valid_r;
-  lane_info_t [LANES-1:0]                  cmp_info_r;
-  logic       [LANES-1:0][  POS_W-1:0]     cmp_pos_r;
-  logic       [LANES-1:0][XY_POS_W-1:0]    cmp_pos_x_r;
-  logic       [LANES-1:0][XY_POS_W-1:0]    cmp_pos_y_r;
-  logic       [LANES-1:0]                  cmp_window_r;
-  logic       [LANES-1:0][  ZONES-1:0]     cmp_hit_r;
+  geom_cfg_t                                 shadow_cfg;
+  geom_cfg_t                                 active_cfg_r;
+  logic                                      active_epoch_r;
+  logic       [  LANES-1:0]                  lane_new_epoch;
+  logic                                      cfg_take;
+  logic                                      frame_taken_r;
+  geom_cfg_t  [  LANES-1:0]                  lane_cfg;
+  logic       [  LANES-1:0]                  in_window;
+  logic       [  LANES-1:0][      ZONES-1:0] zone_hit;
+  logic                                      cmp_valid_r;
+  lane_info_t [  LANES-1:0]                  cmp_info_r;
+  logic       [  LANES-1:0][      POS_W-1:0] cmp_pos_r;
+  logic       [  LANES-1:0][   XY_POS_W-1:0] cmp_pos_x_r;
+  logic       [  LANES-1:0][   XY_POS_W-1:0] cmp_pos_y_r;
+  logic       [  LANES-1:0]                  cmp_window_r;
+  logic       [  LANES-1:0][      ZONES-1:0] cmp_hit_r;
 
   // zone select
-  geom_lane_t [LANES-1:0]                  out_lanes;
-  logic                                    out_valid_r;
-  geom_lane_t [LANES-1:0]                  out_lanes_r;
+  geom_lane_t [  LANES-1:0]                  out_lanes;
+  logic                                      out_valid_r;
+  geom_lane_t [  LANES-1:0]                  out_lanes_r;
 
   // ring table, one copy per read, ring A of lane l on copy 2l and ring B on copy 2l + 1
   always_comb begin
@@ -178,26 +178,26 @@ module fw_geom
   end else begin : g_transaxial
     localparam int XY_W = 2 * COORD_W;
 
-    logic        [2*LANES-1:0]             xtal_rd_en;
-    logic        [2*LANES-1:0][XTAL_W-1:0] xtal_rd_addr;
-    logic        [2*LANES-1:0][  XY_W-1:0] xtal_rd_data;
-    logic        [COORD_W-1:0]             shadow_width;
-    logic        [COORD_W-1:0]             front_width_r;
-    logic                                  front_epoch_r;
-    logic        [LANES-1:0]               front_new_epoch;
-    logic        [LANES-1:0][COORD_W-1:0]  lane_width;
-    logic                                  sum_valid_r;
-    lane_info_t  [LANES-1:0]               sum_info_r;
-    logic        [LANES-1:0][POS_W-1:0]    sum_z_r;
-    logic        [LANES-1:0][XY_POS_W-1:0] sum_x_r;
-    logic        [LANES-1:0][XY_POS_W-1:0] sum_y_r;
-    logic        [LANES-1:0][DIFF_W-1:0]   diff_z_r;
-    logic        [LANES-1:0][DIFF_W-1:0]   diff_x_r;
-    logic        [LANES-1:0][DIFF_W-1:0]   diff_y_r;
-    logic        [LANES-1:0][OFFSET_W-1:0] offset_r;
-    logic        [LANES-1:0][TOF_W-1:0]    read_tof_r;
-    logic        [SHIFT_LATENCY-1:0]       shift_valid_r;
-    lane_info_t  [LANES-1:0]               shift_info_r [SHIFT_LATENCY];
+    logic       [      2*LANES-1:0]               xtal_rd_en;
+    logic       [      2*LANES-1:0][  XTAL_W-1:0] xtal_rd_addr;
+    logic       [      2*LANES-1:0][    XY_W-1:0] xtal_rd_data;
+    logic       [      COORD_W-1:0]               shadow_width;
+    logic       [      COORD_W-1:0]               front_width_r;
+    logic                                         front_epoch_r;
+    logic       [        LANES-1:0]               front_new_epoch;
+    logic       [        LANES-1:0][ COORD_W-1:0] lane_width;
+    logic                                         sum_valid_r;
+    lane_info_t [        LANES-1:0]               sum_info_r;
+    logic       [        LANES-1:0][   POS_W-1:0] sum_z_r;
+    logic       [        LANES-1:0][XY_POS_W-1:0] sum_x_r;
+    logic       [        LANES-1:0][XY_POS_W-1:0] sum_y_r;
+    logic       [        LANES-1:0][  DIFF_W-1:0] diff_z_r;
+    logic       [        LANES-1:0][  DIFF_W-1:0] diff_x_r;
+    logic       [        LANES-1:0][  DIFF_W-1:0] diff_y_r;
+    logic       [        LANES-1:0][OFFSET_W-1:0] offset_r;
+    logic       [        LANES-1:0][   TOF_W-1:0] read_tof_r;
+    logic       [SHIFT_LATENCY-1:0]               shift_valid_r;
+    lane_info_t [        LANES-1:0]               shift_info_r    [SHIFT_LATENCY];
 
     // transaxial table, crystal A of lane l on copy 2l and crystal B on copy 2l + 1
     always_comb begin

@@ -1,8 +1,8 @@
 module fw_geom_rsqrt #(
-    localparam int S_W     = 34,
-    localparam int E_W     = 5,
-    localparam int M_W     = 24,
-    localparam int Y_W     = 21
+    localparam int S_W = 34,
+    localparam int E_W = 5,
+    localparam int M_W = 24,
+    localparam int Y_W = 21
 ) (
     input logic i_clk,
 
@@ -27,26 +27,26 @@ module fw_geom_rsqrt #(
   } scale_t;
 
   // exponent
-  logic [S_W-1:0] square_r;
-  logic [E_W-1:0] exponent;
-  logic [E_W-1:0] exponent_r;
-  logic           zero_r;
+  logic   [ S_W-1:0] square_r;
+  logic   [ E_W-1:0] exponent;
+  logic   [ E_W-1:0] exponent_r;
+  logic              zero_r;
 
   // mantissa
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [S_W+31:0] shifted;
+  logic   [S_W+31:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  scale_t          norm_r;
+  scale_t            norm_r;
 
   // seed
-  logic [      5:0] seed_index;
-  logic [  Y_W-1:0] seed;
-  logic [  Y_W-1:0] seed_r;
-  scale_t           seed_scale_r;
+  logic   [     5:0] seed_index;
+  logic   [ Y_W-1:0] seed;
+  logic   [ Y_W-1:0] seed_r;
+  scale_t            seed_scale_r;
 
   // Newton steps
-  logic   [Y_W-1:0] step_root    [NEWTON_STEPS+1];
-  scale_t           step_scale   [NEWTON_STEPS+1];
+  logic   [ Y_W-1:0] step_root    [NEWTON_STEPS+1];
+  scale_t            step_scale   [NEWTON_STEPS+1];
 
   // exponent, half the index of the leading one
   always_comb begin
@@ -93,16 +93,16 @@ module fw_geom_rsqrt #(
   for (genvar n = 0; n < NEWTON_STEPS; n++) begin : g_step
     // each step keeps only the middle bits of its products
     /* verilator lint_off UNUSEDSIGNAL */
-    logic   [2*Y_W-1:0]      square_product;
-    logic   [T1_W+M_W-1:0]   scaled_product;
-    logic   [Y_W+T3_W-1:0]   root_product;
+    logic   [   2*Y_W-1:0] square_product;
+    logic   [T1_W+M_W-1:0] scaled_product;
+    logic   [Y_W+T3_W-1:0] root_product;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic   [T1_W-1:0]       t1;
-    logic   [T2_W-1:0]       t2;
-    logic   [T3_W-1:0]       t3_r;
-    logic   [Y_W-1:0]        root_delay_r [5];
-    scale_t                  scale_delay_r[STEP_STAGES];
-    logic   [Y_W-1:0]        root_next;
+    logic   [    T1_W-1:0] t1;
+    logic   [    T2_W-1:0] t2;
+    logic   [    T3_W-1:0] t3_r;
+    logic   [     Y_W-1:0] root_delay_r   [          5];
+    scale_t                scale_delay_r  [STEP_STAGES];
+    logic   [     Y_W-1:0] root_next;
 
     // y * y
     fw_geom_mul #(

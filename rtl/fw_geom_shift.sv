@@ -42,42 +42,42 @@ module fw_geom_shift
   localparam int SUM_AT = OFFSET_AT + 3;
 
   typedef struct packed {
-    logic        [   POS_W-1:0] z;
+    logic [POS_W-1:0]           z;
     logic signed [XY_POS_W-1:0] x;
     logic signed [XY_POS_W-1:0] y;
   } sums_t;
 
   // operand delays
-  logic  signed [DIFF_W-1:0]           diff          [AXES];
-  logic  signed [DIFF_W-1:0]           diff_delay_r  [DIFF_AT][AXES];
-  logic  signed [OFFSET_W-1:0]         offset_delay_r[OFFSET_AT];
-  sums_t                               sums_in;
-  sums_t                               sums_delay_r  [SUM_AT];
+  logic signed [  DIFF_W-1:0] diff             [     AXES];
+  logic signed [  DIFF_W-1:0] diff_delay_r     [  DIFF_AT] [AXES];
+  logic signed [OFFSET_W-1:0] offset_delay_r   [OFFSET_AT];
+  sums_t                      sums_in;
+  sums_t                      sums_delay_r     [   SUM_AT];
 
   // squared length
-  logic         [ MAG_W-1:0]           magnitude_r   [AXES];
-  logic         [SQUARE_W-1:0]         square        [AXES];
-  logic         [  NORM_W-1:0]         length_sq_r;
+  logic        [   MAG_W-1:0] magnitude_r      [     AXES];
+  logic        [SQUARE_W-1:0] square           [     AXES];
+  logic        [  NORM_W-1:0] length_sq_r;
 
   // reciprocal length
-  logic         [  ROOT_W-1:0]         root;
-  logic         [   EXP_W-1:0]         exponent;
-  logic         [   EXP_W-1:0]         exponent_r;
-  logic         [   EXP_W-1:0]         exponent_delay_r;
+  logic        [  ROOT_W-1:0] root;
+  logic        [   EXP_W-1:0] exponent;
+  logic        [   EXP_W-1:0] exponent_r;
+  logic        [   EXP_W-1:0] exponent_delay_r;
 
   // direction cosines and offsets
-  logic signed  [DIR_W-1:0]            direction     [AXES];
-  logic signed  [COS_W-1:0]            cosine_r      [AXES];
-  logic signed  [SHIFT_W-1:0]          offset_product[AXES];
-  logic signed  [WIDE_W-1:0]           shift_r       [AXES];
+  logic signed [   DIR_W-1:0] direction        [     AXES];
+  logic signed [   COS_W-1:0] cosine_r         [     AXES];
+  logic signed [ SHIFT_W-1:0] offset_product   [     AXES];
+  logic signed [  WIDE_W-1:0] shift_r          [     AXES];
 
   // positions
-  logic signed  [WIDE_W-1:0]           pos_z_wide;
-  logic signed  [WIDE_W-1:0]           pos_x_wide;
-  logic signed  [WIDE_W-1:0]           pos_y_wide;
-  logic         [   POS_W-1:0]         pos_z_r;
-  logic signed  [XY_POS_W-1:0]         pos_x_r;
-  logic signed  [XY_POS_W-1:0]         pos_y_r;
+  logic signed [  WIDE_W-1:0] pos_z_wide;
+  logic signed [  WIDE_W-1:0] pos_x_wide;
+  logic signed [  WIDE_W-1:0] pos_y_wide;
+  logic        [   POS_W-1:0] pos_z_r;
+  logic signed [XY_POS_W-1:0] pos_x_r;
+  logic signed [XY_POS_W-1:0] pos_y_r;
 
   assign diff[0] = i_diff_x;
   assign diff[1] = i_diff_y;

@@ -27,21 +27,21 @@ module fw_geom_table #(
   localparam int WORD_ADDR_W = ADDR_W - SLOT_W;
 
   // write pipeline
-  logic                               merge_valid_r;
-  logic [WORD_ADDR_W-1:0]             merge_word_r;
-  logic [     SLOT_W-1:0]             merge_slot_r;
-  logic [    ENTRY_W-1:0]             merge_data_r;
-  logic [     WORD_W-1:0]             merge_base;
-  logic [     WORD_W-1:0]             merged;
-  logic                               last_valid_r;
-  logic [WORD_ADDR_W-1:0]             last_word_r;
-  logic [     WORD_W-1:0]             last_data_r;
+  logic                                    merge_valid_r;
+  logic [WORD_ADDR_W-1:0]                  merge_word_r;
+  logic [     SLOT_W-1:0]                  merge_slot_r;
+  logic [    ENTRY_W-1:0]                  merge_data_r;
+  logic [     WORD_W-1:0]                  merge_base;
+  logic [     WORD_W-1:0]                  merged;
+  logic                                    last_valid_r;
+  logic [WORD_ADDR_W-1:0]                  last_word_r;
+  logic [     WORD_W-1:0]                  last_data_r;
 
   // reads
-  logic [      READS-1:0]             ram_rd_en;
+  logic [      READS-1:0]                  ram_rd_en;
   logic [      READS-1:0][WORD_ADDR_W-1:0] ram_rd_addr;
-  logic [     WORD_W-1:0]             ram_rd_data[READS];
-  logic [      READS-1:0][SLOT_W-1:0] rd_slot_r;
+  logic [     WORD_W-1:0]                  ram_rd_data   [READS];
+  logic [      READS-1:0][     SLOT_W-1:0] rd_slot_r;
 
   // A write reads its word through copy 0 in the cycle it arrives. Table writes are accepted only
   // while the block is disabled, when no event reads the table.
