@@ -103,9 +103,6 @@ module fw_ddg
   logic [SAMPLE_W-1:0]           host_y;
   logic [SAMPLE_W-1:0]           host_u;
   logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
-  logic                          xtal_wr_valid;
-  logic [XTAL_W-1:0]             xtal_wr_addr;
-  logic [DATA_W-1:0]             xtal_wr_data;
   logic                          trace_enable;
   logic [TRACE_ADDR_W-1:0]       trace_base;
   logic [fw_csr_pkg::POINTER_W-1:0] trace_slots;
@@ -113,6 +110,9 @@ module fw_ddg
   logic                          trace_restart;
   /* verilator lint_on UNUSEDSIGNAL */
   `pragma diagnostic pop
+  logic                          xtal_wr_valid;
+  logic [XTAL_W-1:0]             xtal_wr_addr;
+  logic [DATA_W-1:0]             xtal_wr_data;
   logic                          host_push_valid;
   logic                          host_push_taken;
   logic                          model_rd_valid;
@@ -136,6 +136,10 @@ module fw_ddg
   logic                          cod_req_ready;
   logic                          cod_res_valid;
   cod_res_t                      cod_res;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  cod_side_t                     cod_side;
+  `pragma diagnostic pop
   logic                          cod_res_credit;
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
@@ -299,7 +303,10 @@ module fw_ddg
     .o_frame_taken    (frame_taken[OWNER_GEOM]),
     .i_ring_wr_valid  (ring_wr_valid),
     .i_ring_wr_addr   (ring_wr_addr),
-    .i_ring_wr_data   (ring_wr_data)
+    .i_ring_wr_data   (ring_wr_data),
+    .i_xtal_wr_valid  (xtal_wr_valid),
+    .i_xtal_wr_addr   (xtal_wr_addr),
+    .i_xtal_wr_data   (xtal_wr_data)
   );
 
   fw_codacc #(
@@ -316,6 +323,7 @@ module fw_ddg
   );
 
   fw_div #(
+    .VARIANT          (VARIANT),
     .COD_RES_SLOTS    (COD_RES_SLOTS),
     .SOLVE_RES_SLOTS  (SOLVE_RES_SLOTS)
   ) u_div (
@@ -326,6 +334,7 @@ module fw_ddg
     .o_cod_ready        (cod_req_ready),
     .o_cod_res_valid    (cod_res_valid),
     .o_cod_res          (cod_res),
+    .o_cod_side         (cod_side),
     .i_cod_res_credit   (cod_res_credit),
     .i_solve_valid      (solve_valid),
     .i_solve            (solve_req),
