@@ -206,13 +206,17 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``regmap_clinical``, ``regmap_total_body``
      - ``fw_ddg``
      - ``dv/regmap/test_regmap.py``
-     - 3
+     - 4
+   * - ``csr_ports_clinical``, ``csr_ports_total_body``
+     - ``fw_csr``
+     - ``dv/regmap/test_csr_ports.py``
+     - 6
    * - ``div``
      - ``fw_div``
      - ``dv/unit/div/test_div.py``
      - 11
 
-The nine suites hold 77 tests. Verilator builds with ``--assert``, so the
+The eleven suites hold 91 tests. Verilator builds with ``--assert``, so the
 concurrent assertions of the RTL units run in all tests, and a failing
 assertion stops the simulation and fails the test. ``--x-assign unique`` and
 ``--x-initial unique`` with ``+verilator+rand+reset+2`` give flops and RAMs
@@ -448,9 +452,10 @@ Register tests
        registers that have no legality check.
      - At least 150 registers in the header, each at the specification's
        address, all specification registers in the header, reset values
-       equal (``RING_COUNT`` excepted), header addresses equal to the register
-       package for at least half of the names, every header address answers
-       OKAY, and each all-ones write reads back the header mask.
+       equal (``RING_COUNT`` excepted), every header address answers OKAY,
+       and each all-ones write reads back the header mask. The header is
+       matched name for name against the register package in
+       ``test_header_against_package``.
      - Register map
 
 The register map suites (``regmap_clinical``, ``regmap_total_body``) run on
@@ -489,6 +494,59 @@ past its simulated time limit (2 ms, or 5 ms for ``test_shadow_readback``).
        all zeros and two random patterns made legal, reads back the value
        under its header mask.
      - Register map, Access
+   * - ``test_ports_outside_groups``
+     - ``HOST_PUSH`` keeps its context, ``PIVOT_FLAGS`` reads 0 after a clear,
+       model window reads answer OKAY and writes SLVERR, transaxial writes are
+       accepted only in the total-body variant while disabled, and
+       ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` and ``TRACE_SLOTS`` are refused
+       and unchanged while ``CTRL.TRACE_ENABLE`` is set, ``TRACE_TAIL`` not.
+     - Register map, SLVERR
+
+The register block port suites (``csr_ports_clinical``,
+``csr_ports_total_body``) run on ``fw_csr`` alone, with the same master, and
+drive the ports that the top level ties off until the QR array, prediction and
+trace units are merged. Expected values follow the register map and the
+register block ports in the architecture description.
+
+.. list-table:: ``dv/regmap/test_csr_ports.py``
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``test_pivot_reports``
+     - Three pivot pulses give ``CNT_PIVOT`` 3, one ``PIVOT_FLAGS`` bit per
+       context and ``IRQ_STATUS.PIVOT``. A W1C write clears only its bit.
+     - Counters, Interrupts
+   * - ``test_trace_registers``
+     - Overflow and drop pulses give ``CNT_TRACE_OVF`` 2 and ``CNT_TRACE_DROP``
+       15, with interrupt bits 7 and then 6. ``TRACE_HEAD`` reads the head
+       input. The base leaves with bits [11:0] clear, one ``TRACE_SLOTS``
+       write gives one restart pulse, and base and slots are locked while the
+       writer is enabled.
+     - Trace registers, SLVERR
+   * - ``test_host_push``
+     - A push raises the port with its context and pair, reads PUSH 1, holds
+       through rewrites of ``HOST_Y`` and ``HOST_U``, refuses a second push and
+       drops on the taken pulse. A push to a context at or above ZONES is
+       accepted and never raised.
+     - Host sample port, SLVERR
+   * - ``test_model_window``
+     - Window reads answered after 3 and 60 cycles return the model's data,
+       not before, with the byte offset of context and entry on the request.
+       A window write is refused and never reaches the model.
+     - Model read-back
+   * - ``test_model_commit_handshake``
+     - ``COMMIT.MODEL`` stays pending until the taken pulse, model shadow and
+       second commit writes are refused meanwhile, and ``COMMIT_DONE`` is set
+       when it clears.
+     - Model group
+   * - ``test_transaxial_writes``
+     - A transaxial write reaches the write port with its crystal and data in
+       the total-body variant while disabled, and is refused while enabled and
+       in the clinical variant.
+     - Table windows
 
 Frame path tests
 ----------------
