@@ -398,9 +398,10 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // Temporary connections until the QR array and prediction units are merged: the model group,
+  // Temporary connections until the QR array and prediction units are merged. The model group,
   // a host push and a window read are each answered one cycle after they are raised (a window
-  // read returns 0), and the prediction owner takes a frame commit with the gate unit.
+  // read returns 0), and the prediction owner takes a frame commit with the gate unit, so the
+  // block behaves as before except that COMMIT.MODEL clears one cycle later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       model_taken     <= 1'b0;
