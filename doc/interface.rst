@@ -68,10 +68,6 @@ registers exist, take writes and hold their values.
      - Not present. Modes 1 and 2 behave as mode 0.
    * - Residual rejection (``RESID_LIMIT``) and learning flag
      - Not present. Reject bits 1 and 3 are always 0.
-   * - Breathing-rate estimate (``RATE_EDGE``)
-     - Not present. The coefficient rate bin is always 0.
-   * - Padding delay (coefficient word 20)
-     - Not present. The word is accepted and has no effect.
    * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
      - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
    * - Transaxial center of distribution and TOF shift (total-body)
@@ -639,8 +635,31 @@ start and is set to 0 again when the zone's first valid cod arrives. Sections at
 or above S are not run and keep their state. A change of coefficients or of S
 does not clear any state.
 
-The coefficients come from the active bank of the coefficient table, rate bin
-0, section s, words 5s to 5s+4.
+The coefficients come from the active bank of the coefficient table, section
+s, words 5s to 5s+4 of the rate bin that `Breathing rate`_ selects for the
+frame. The biquad output w_z (the value y above) is then delayed as described
+under `Padding delay`_, which gives the zone signal y_z.
+
+Transaxial signal
+~~~~~~~~~~~~~~~~~
+
+Every zone also forms a transaxial signal v_z from its transaxial center cod_y
+(`Center of distribution`_). It uses the hold and baseline rules above with
+cod_y in place of cod, its own baseline and the same shift k, and no biquads
+and no padding delay:
+
+::
+
+   first valid cod:   By = xy << 16;  dy = 0
+   every later frame: dy = xy - (By >>> 16)
+                      By = By + ((dy << 16) >>> k)
+   v_z = sat24(dy)
+
+The value xy is cod_y when the zone is not below threshold and the last valid
+cod_y otherwise. The first valid cod, the no-valid-cod state and the scan start
+are those of the axial signal of the same zone, so v_z is 0 whenever y_z is
+held at 0. In the clinical variant cod_y is 0 and so is v_z. The model uses
+v_z as its external input u where ``EXT_SOURCE`` selects it (see `Samples`_).
 
 Polarity and combination
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -654,6 +673,11 @@ Polarity and combination
 ``WEIGHT[z]`` is signed 16-bit with 14 fraction bits. The sum is exact. A frame
 is low-count when every enabled zone is below threshold, which includes a frame
 with no zone enabled.
+
+A frame commit affects zone z (see `Changes that invalidate learned state`_)
+when it changes the zone's own entry of ``POLARITY``, ``WEIGHT``,
+``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES. The learning
+window is cleared at the stamped frame when any zone is affected.
 
 Gating
 ------
@@ -1008,78 +1032,126 @@ defined. Offsets 0x160 to 0x17F and above 0x1A0 read 0.
 Prediction
 ----------
 
-After the samples of frame k have been taken, and after the solve of any
-context whose block ended with frame k, every enabled zone's context predicts
-H = 1 + ``GATE_CTRL.DELAY`` samples ahead. Step h (1 to H) forms
+After the samples of frame k have been taken, and after the solve and reset of
+any context whose block ended with frame k, every enabled zone's context
+predicts H = 1 + D samples ahead, with D = ``GATE_CTRL.DELAY`` of frame k. The
+prediction uses the context's theta at that point, which is the new theta when
+a solve replaced it. Step h (1 to H) forms
 
 ::
 
    yhat(k+h) = sat24( (sum over i < n of theta_i * phi_i(k+h) + 2^23) >>> 24 )
 
-with phi_i(k+h) from the tap rule above, except that a y tap whose sample
-k + h - L_i lies after k uses yhat(k + h - L_i) of an earlier step, and a u tap
-whose sample lies after k uses u(k), the newest u. The zone prediction is
-yhat_z = yhat(k+H). The predicted combined signal and amplitude follow the rule
-of `Polarity and combination`_ with yhat_z in place of y_z and the same
-configuration:
+The sum of the n products (signed 32-bit times signed 25-bit) is exact. The
+regressor phi_i(k+h) follows the tap rule of `Regressor`_ for the sample index
+t = k + h - L_i, with these exceptions for samples that do not exist yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap source
+     - t <= k
+     - t > k
+   * - y
+     - y(t) from the context's history
+     - yhat(t), the result of step t - k of this prediction
+   * - u
+     - u(t) from the context's history
+     - u(k), the newest u, held
+
+The tap's sign applies in every case, so a negated y tap past the newest
+sample uses -yhat(t) (25-bit, no saturation). The history holds the samples
+that the context has taken, so a sample older than the context's last full
+reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
+yhat(k+H). A zone whose context has taken no sample since its last full reset
+predicts yhat_z = 0 at every step.
+
+The predicted combined signal and amplitude follow `Polarity and combination`_
+with yhat_z in place of y_z and the polarity, weights and zone enables of frame
+k:
 
 ::
 
    Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
    Ahat = sat16( Chat >>> 4 )
+   s(y) = POLARITY[z] ? sat24(-y) : y
 
-A zone whose context has taken no sample since its last full reset predicts
-yhat_z = 0.
+A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
+formed for every closed frame, low-count or not, and whether or not
+``GATE_CTRL.PRED_EN`` is set. It goes into the trace record of frame k and,
+with ``PRED_EN``, into the inline gate (see `Prediction and the inline gate`_).
 
-The residual of frame k compares the measured combined signal with the
-one-step prediction made after frame k-1, Chat1(k), formed like Chat with
-yhat(k) of step 1 in place of yhat_z:
+Residual
+~~~~~~~~
+
+After frame k-1 the block also forms the one-step combined prediction Chat1,
+exactly like Chat but with yhat(k) of step 1 in place of yhat_z, and with the
+configuration of frame k-1. The residual of frame k compares the measured
+combined signal with it:
 
 ::
 
-   resid(k) = C(k) - Chat1(k)                     25-bit signed
+   resid(k) = C(k) - Chat1                        25-bit signed, exact
 
-The residual is 0 for the first frame of a scan. The frame is irregular when
-``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and |resid(k)| >
-``RESID_LIMIT``.
+The residual is 0 for the first closed frame of a scan (see `Scans and
+frames`_), which has no Chat1. The frame is irregular when
+``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and abs(resid(k)) >
+``RESID_LIMIT`` (unsigned 32-bit compare). The irregular flag is reject flag 1
+of the frame.
 
 Breathing rate
 --------------
 
-The rate estimate follows upward crossings of the combined signal C with
-hysteresis h_r = ``RATE_CTRL.HYST``. The crossing detector is armed when C <=
--h_r, and an armed detector fires at the first frame with C >= h_r and disarms.
-The interval I is the number of frames since the previous firing, at most
-4,095. The smoothed period P (unsigned 16-bit, 4 fraction bits, in frames)
-follows
+The rate estimate follows upward crossings of the combined signal C of each
+closed frame with the hysteresis h = ``RATE_CTRL.HYST`` (unsigned 16-bit) and
+the smoothing shift m = ``RATE_CTRL.SMOOTH`` of that frame. The detector keeps
+an armed bit, a frame count I (unsigned, saturating at 4,095) and the smoothed
+period P (unsigned 16-bit, 4 fraction bits, in frames). Every closed frame k
+that is not low-count runs the steps below in order, with C as signed 24-bit
+and h as a non-negative value:
 
 ::
 
-   first firing of a scan:    no period yet
-   second firing:             P = I << 4
-   later firings:             P = P + ( ((I << 4) - P) >>> RATE_CTRL.SMOOTH )
+   I = min(I + 1, 4095)
+   if armed and C >= h:                             a firing
+       if no firing yet in this scan:   (no period)
+       elif exactly one firing yet:     P = I << 4
+       else:                            P = P + ( ((I << 4) - P) >>> m )
+       I = 0;  armed = 0
+   elif C <= -h:
+       armed = 1
 
-Low-count frames do not fire and do not disarm, but they count in I. The rate
-bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
-``RATE_EDGE[i]``, and is 0 while there is no period. The bin found after frame
-k selects the coefficient set used to condition frame k+1 and every later frame
-until it changes. The detector and the period restart at every scan start.
+A low-count frame only increments I (saturating), so it counts in the interval
+but never arms, fires or disarms. The difference in the smoothing step is
+signed 17-bit and the shift is arithmetic, so P stays between its old value
+and I << 4. At every scan start the detector is disarmed, I is 0, there is no
+period and the rate bin is 0.
+
+The rate bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
+``RATE_EDGE[i]`` (unsigned 16-bit compare), and 0 while there is no period. The
+bin found after frame k, with the edges of frame k, selects the coefficient set
+that conditions frame k+1, and holds for every later frame until it changes.
+Frame 0 of a scan uses bin 0. The trace record of frame k carries P (0 while
+there is no period) and the bin found after frame k.
 
 Padding delay
 ~~~~~~~~~~~~~
 
-Coefficient word 20 of rate bin r holds the padding delay P_r (0 to 7 frames).
-The zone signal after the biquads is delayed by the P of the set used for the
-frame:
+Coefficient word 20 of rate bin r holds the padding delay P_r in bits [2:0] (0
+to 7 frames). The other bits of the word are ignored. Each enabled zone keeps
+its last seven biquad outputs, and its signal is the output of P_r frames
+earlier, where r is the bin that conditions frame k:
 
 ::
 
-   y_z(k) = w_z(k - P_r)        w_z: biquad output of frame k, before polarity
+   y_z(k) = w_z(k - P_r)        w_z: biquad output, before polarity
 
-where w_z values from before the zone's first valid cod of the scan read as 0.
-The host programs each set so that its filter delay plus P equals
-``GATE_CTRL.DELAY``, so the marker stamp and the prediction horizon stay
-correct across a change of rate bin.
+A zone's delay line is cleared at its first valid cod (see `Hold`_), so every
+w_z from before the zone's first valid cod of the scan, or before it was last
+enabled, reads as 0. The line moves once per closed frame in which the zone is
+enabled, whatever the rate bin. The host programs each set so that its filter
+delay plus P_r equals ``GATE_CTRL.DELAY``, so the marker stamp and the
+prediction horizon stay correct across a change of rate bin.
 
 Histogram gating
 ----------------
@@ -1960,16 +2032,6 @@ block. This rule applies once histogram gating and the QR-RLS model are
 present. In this build such a change takes effect at the stamped frame and
 clears no conditioning state, except that a zone that becomes enabled starts
 from the no-valid-cod state of `Hold`_.
-
-Padding delay
-~~~~~~~~~~~~~
-
-Each coefficient set carries a padding delay P (coefficient word 20, 0 to 7
-frames). The conditioned signal of a set is delayed by P frames after the
-biquads, and the host programs P so that every set has the same total delay as
-``GATE_CTRL.DELAY``. A switch of rate bin then leaves the marker stamp and the
-prediction horizon correct. The padding delay is not applied in this build,
-where the rate bin is always 0.
 
 Histogram sizes
 ~~~~~~~~~~~~~~~
