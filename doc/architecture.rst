@@ -307,6 +307,65 @@ valid and ready both high, and valid is held with its data until then.
 delay, prediction enable, residual limit, rate registers, polarity and weights
 of each frame.
 
+``fw_gate`` ports
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset.
+   * - ``i_frame_valid``, ``o_frame_ready``
+     - in, out
+     - logic
+     - Handshake of one frame sample or abort item.
+   * - ``i_frame``
+     - in
+     - ``frame_sample_t``
+     - Frame number, epoch, abort, low count, clear_window, weight, C and A.
+   * - ``i_pred``
+     - in
+     - ``pred_fields_t``
+     - Prediction of the same item (irregular flag, Chat, Ahat, residual,
+       period, rate bin). Zero until ``fw_pred`` is present.
+   * - ``o_marker_valid``, ``i_marker_ready``
+     - out, in
+     - logic
+     - Handshake of one marker request per frame that is not an abort.
+   * - ``o_marker``
+     - out
+     - ``marker_req_t``
+     - Stamp k - D, retrospective and inline gate, reject flags, A.
+   * - ``o_result_valid``
+     - out
+     - logic
+     - High for one cycle in the cycle the marker request is taken. There is
+       no ready, the trace writer always accepts.
+   * - ``o_result``
+     - out
+     - ``frame_result_t``
+     - Frame k, stamp, gates, reject flags, C, A, the prediction fields and
+       the frame's ``ZONE_ENABLE``. Valid with ``o_result_valid``.
+   * - ``i_frame_cfg``
+     - in
+     - ``frame_cfg_t``
+     - Shadow frame group, taken at the first item of a new epoch.
+   * - ``o_frame_taken``
+     - out
+     - logic
+     - Pulse when the group has been taken.
+   * - ``o_reject``
+     - out
+     - logic
+     - Pulse per frame with any reject flag set, for ``CNT_REJECT``.
+
 Configuration epochs
 --------------------
 

@@ -116,6 +116,14 @@ module fw_ddg
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
+  pred_fields_t                  frame_pred;
+
+  // frame results feed the trace writer, which is outside this build
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic                          frame_result_valid;
+  frame_result_t                 frame_result;
+  `pragma diagnostic pop
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
@@ -307,10 +315,13 @@ module fw_ddg
     .i_rst_n          (i_rst_n),
     .i_frame_valid    (frame_sample_valid),
     .i_frame          (frame_sample),
+    .i_pred           (frame_pred),
     .o_frame_ready    (frame_sample_ready),
     .o_marker_valid   (marker_valid),
     .o_marker         (marker),
     .i_marker_ready   (marker_ready),
+    .o_result_valid   (frame_result_valid),
+    .o_result         (frame_result),
     .i_frame_cfg      (frame_cfg),
     .o_frame_taken    (frame_taken[OWNER_GATE]),
     .o_reject         (frame_reject)
@@ -338,6 +349,9 @@ module fw_ddg
     .o_marker_sent    (marker_sent),
     .o_inline_gate    (inline_gate)
   );
+
+  // fw_gate takes the conditioned frame directly, with no prediction, until fw_pred is built
+  assign frame_pred = '0;
 
   // no solve requester and no rate estimate in this build
   assign solve_valid = 1'b0;

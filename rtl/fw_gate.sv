@@ -5,9 +5,15 @@ module fw_gate
     input logic i_clk,
     input logic i_rst_n,
 
-    // conditioned frame amplitude
+    // frame sample with its prediction
     input  logic          i_frame_valid,
     input  frame_sample_t i_frame,
+    `pragma diagnostic push
+    `pragma diagnostic ignore="-Wunused-port"
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pred_fields_t  i_pred,
+    /* verilator lint_on UNUSEDSIGNAL */
+    `pragma diagnostic pop
     output logic          o_frame_ready,
 
     // marker request to the tagger
@@ -15,7 +21,11 @@ module fw_gate
     output marker_req_t o_marker,
     input  logic        i_marker_ready,
 
-    // configuration and counters, the histogram fields are not used by fixed thresholds
+    // frame result to the trace writer, always accepted
+    output logic          o_result_valid,
+    output frame_result_t o_result,
+
+    // configuration and counters
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -320,6 +330,20 @@ module fw_gate
 
   assign o_marker_valid = out_valid_r;
   assign o_marker = out_marker_r;
+
+  // frame result beside the marker
+  always_comb begin
+    o_result = '0;
+    o_result.frame = out_marker_r.frame + FRAME_W'(active_delay_r);
+    o_result.stamp = out_marker_r.frame;
+    o_result.retro_gate = out_marker_r.retro_gate;
+    o_result.inline_gate = out_marker_r.inline_gate;
+    o_result.reject = out_marker_r.reject;
+    o_result.amplitude = out_marker_r.amplitude;
+    o_result.zone_enable = i_frame_cfg.zone_enable;
+  end
+
+  assign o_result_valid = out_valid_r && i_marker_ready;
 
 `ifndef SYNTHESIS
   // handshakes hold until taken

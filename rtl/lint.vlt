@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
+
+// frame results have no consumer until the trace writer is built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'frame_result*"
