@@ -12,6 +12,7 @@ module fw_cond
     // fields used only by other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  cod_res_t                        i_res,
+    input  cod_side_t                       i_side,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            o_res_credit,
     output logic                            o_frame_valid,
@@ -20,7 +21,8 @@ module fw_cond
     output logic                            o_zone_valid,
     output zone_sample_t                    o_zone,
     input  logic                            i_zone_ready,
-    input  logic          [            3:0] i_rate_bin,
+    input  logic                            i_rate_valid,
+    input  logic          [ RATE_BIN_W-1:0] i_rate_bin,
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t                      i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -44,7 +46,11 @@ module fw_cond
   localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
   localparam int SUM_W = SAMPLE_W + WEIGHT_W + 4;
   localparam int SCALED_W = SUM_W - WEIGHT_FRAC;
-  localparam int HOLD_W = COD_W + BASE_W;
+  localparam int HOLD_W = 2 * (COD_W + BASE_W);
+  localparam int PAD_W = 3;
+  localparam int PAD_DEPTH = 7;
+  localparam int NET_SUM_W = ACC_W + 5;
+  localparam logic [ACC_W-1:0] WEIGHT_LIMIT = '1;
   localparam int ENTRY_W = ZONE_IDX_W + VALUE_W + 2;
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
@@ -52,6 +58,7 @@ module fw_cond
   localparam logic signed [AMP_W-1:0] AMP_MIN = signed'({1'b1, {(AMP_W - 1) {1'b0}}});
 
   typedef logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] coef_set_t;
+  typedef logic [PAD_DEPTH-1:0][SAMPLE_W-1:0] line_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -65,7 +72,9 @@ module fw_cond
   typedef struct packed {
     item_hdr_t               hdr;
     logic                    below;
+    logic signed [ACC_W-1:0] net;
     logic signed [COD_W-1:0] cod;
+    logic signed [COD_W-1:0] cod_y;
   } res_item_t;
 
   typedef struct packed {
@@ -123,7 +132,9 @@ module fw_cond
   logic                                                  take;
   logic                                                  taken_r;
   logic                                                  swap;
-  logic          [  $clog2(RATE_BINS)-1:0]               bin_r;
+  logic          [         RATE_BIN_W-1:0]               bin_r;
+  logic                                                  bin_wait_r;
+  logic                                                  start;
   logic                                                  low_count_r;
   logic                                                  frame_done;
   logic                                                  abort_load;
@@ -136,8 +147,14 @@ module fw_cond
   logic          [                    2:0]               sections_r;
   logic          [              ZONES-1:0]               polarity_r;
   logic          [              ZONES-1:0][WEIGHT_W-1:0] weight_r;
-  logic          [         ZONE_IDX_W-1:0]               last_zone_r;
-  logic          [         ZONE_IDX_W-1:0]               last_enabled;
+  logic          [              ZONES-1:0][   POS_W-1:0] zone_lo_r;
+  logic          [              ZONES-1:0][   POS_W-1:0] zone_hi_r;
+
+  // learned state changes and frame weight
+  logic          [              ZONES-1:0]               changed;
+  logic          [              ZONES-1:0]               restart_r;
+  logic signed   [          NET_SUM_W-1:0]               net_sum_r;
+  logic          [              ACC_W-1:0]               net_clamped;
 
   // result buffer
   logic                                                  res_ready;
@@ -164,6 +181,11 @@ module fw_cond
   logic                                                  load_enabled_r;
   logic                                                  load_below_r;
   logic signed   [              COD_W-1:0]               load_cod_r;
+  logic signed   [              COD_W-1:0]               load_cod_y_r;
+  logic signed   [              COD_W-1:0]               held_y;
+  logic signed   [             BASE_W-1:0]               base_y;
+  logic signed   [              COD_W-1:0]               load_x_y;
+  logic signed   [             DIFF_W-1:0]               load_diff_y;
   logic          [              ZONES-1:0]               seen_r;
   logic signed   [              COD_W-1:0]               held;
   logic signed   [             BASE_W-1:0]               base;
@@ -176,6 +198,13 @@ module fw_cond
 
   // baseline stage 2
   logic                                                  step_valid_r;
+  logic                                                  step_enabled_r;
+  logic signed   [              COD_W-1:0]               step_x_y_r;
+  logic signed   [             BASE_W-1:0]               step_base_y_r;
+  logic signed   [             DIFF_W-1:0]               step_diff_y_r;
+  logic signed   [               BASE_W:0]               base_step_y;
+  logic signed   [             BASE_W-1:0]               base_next_y;
+  logic          [              ZONES-1:0][SAMPLE_W-1:0] transaxial_r;
   logic          [         ZONE_IDX_W-1:0]               step_zone_r;
   logic                                                  step_first_r;
   logic                                                  step_keep_r;
@@ -204,6 +233,7 @@ module fw_cond
   logic signed   [            VALUE_W-1:0]               filter_v;
   logic                                                  filter_seen;
   logic                                                  filter_busy;
+  logic          [              PAD_W-1:0]               pad;
 
   // output, polarity and weight
   logic                                                  scale_valid_r;
@@ -211,6 +241,13 @@ module fw_cond
   logic                                                  scale_seen_r;
   logic signed   [           SAMPLE_W-1:0]               scale_y_r;
   logic signed   [   VALUE_W-GUARD_BITS:0]               y_scaled;
+  line_t         [              ZONES-1:0]               line_r;
+  logic signed   [           SAMPLE_W-1:0]               padded;
+  logic                                                  pad_valid_r;
+  logic          [         ZONE_IDX_W-1:0]               pad_zone_r;
+  logic                                                  pad_seen_r;
+  logic signed   [           SAMPLE_W-1:0]               pad_y_r;
+  logic signed   [           SAMPLE_W-1:0]               sign_y_r;
   logic                                                  sign_valid_r;
   logic          [         ZONE_IDX_W-1:0]               sign_zone_r;
   logic          [             ZONE_W-1:0]               sign_zone_full;
@@ -234,7 +271,13 @@ module fw_cond
   logic                                                  frame_valid_r;
 
   // result buffer, one credit back per item taken
-  assign res_in = '{hdr: i_res.hdr, below: i_res.below, cod: i_res.cod};
+  assign res_in = '{
+          hdr: i_res.hdr,
+          below: i_res.below,
+          net: i_res.net,
+          cod: i_res.cod,
+          cod_y: i_side.cod_y
+      };
 
   fw_fifo #(
       .WIDTH($bits(res_item_t)),
@@ -266,23 +309,26 @@ module fw_cond
 
   assign o_res_credit = credit_r;
 
-  // highest enabled zone of the group being taken
+  // zones whose meaning changes with the group being taken
   always_comb begin
-    last_enabled = '0;
     for (int z = 0; z < ZONES; z++) begin
-      if (i_frame_cfg.zone_enable[z]) begin
-        last_enabled = z[ZONE_IDX_W-1:0];
-      end
+      changed[z] = (i_frame_cfg.zone_enable[z] != zone_enable_r[z])
+          || (i_frame_cfg.polarity[z] != polarity_r[z])
+          || (i_frame_cfg.weight[z] != weight_r[z])
+          || (i_frame_cfg.zone_lo[z] != zone_lo_r[z])
+          || (i_frame_cfg.zone_hi[z] != zone_hi_r[z]);
     end
   end
 
   // frame sequence
   // A frame starts only after the previous one has left the filter and the weight stages. The
-  // zone state reads of a frame therefore never overtake a write back of the frame before.
-  assign take = (state_r == ST_IDLE) && head_valid && (head.hdr.epoch != epoch_r);
+  // zone state reads of a frame therefore never overtake a write back of the frame before. It
+  // also waits for the rate bin of the frame before, which selects its coefficient set.
+  assign start = (state_r == ST_IDLE) && head_valid && !bin_wait_r;
+  assign take = start && (head.hdr.epoch != epoch_r);
   assign swap = take && i_frame_cfg.coef_swap;
   assign frame_free = !frame_valid_r || i_frame_ready;
-  assign abort_load = (state_r == ST_ABORT) && frame_free;
+  assign abort_load = (state_r == ST_ABORT) && frame_free && (zone_credit_r != '0);
   assign finish_load = (state_r == ST_FINISH) && frame_free;
   assign frame_done = !load_valid_r && !step_valid_r && (in_flight_r == '0);
   assign clear_all = abort_load;
@@ -297,7 +343,9 @@ module fw_cond
       sections_r    <= '0;
       polarity_r    <= '0;
       weight_r      <= '0;
-      last_zone_r   <= '0;
+      zone_lo_r     <= '0;
+      zone_hi_r     <= '0;
+      restart_r     <= '0;
     end else begin
       taken_r <= take && !i_frame_cfg.coef_swap;
 
@@ -308,12 +356,20 @@ module fw_cond
         sections_r    <= i_frame_cfg.sections;
         polarity_r    <= i_frame_cfg.polarity[ZONES-1:0];
         weight_r      <= i_frame_cfg.weight[ZONES-1:0];
-        last_zone_r   <= last_enabled;
+        zone_lo_r     <= i_frame_cfg.zone_lo[ZONES-1:0];
+        zone_hi_r     <= i_frame_cfg.zone_hi[ZONES-1:0];
+      end
+
+      // a change taken with an abort restarts the zones at the next frame
+      if (take) begin
+        restart_r <= restart_r | changed;
+      end else if (finish_load) begin
+        restart_r <= '0;
       end
 
       case (state_r)
         ST_IDLE: begin
-          if (head_valid) begin
+          if (start) begin
             state_r <= head.hdr.abort ? ST_ABORT : ST_FETCH;
           end
         end
@@ -348,26 +404,59 @@ module fw_cond
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_IDLE) && head_valid) begin
-      frame_num_r <= head.hdr.frame;
+    if (start) begin
+      frame_num_r   <= head.hdr.frame;
       frame_epoch_r <= head.hdr.epoch;
-      bin_r <= i_rate_bin;
+    end
+  end
+
+  // rate bin, one answer per frame sent, back to bin 0 at a scan end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin_r      <= '0;
+      bin_wait_r <= 1'b0;
+    end else begin
+      if (finish_load) begin
+        bin_wait_r <= 1'b1;
+      end else if (i_rate_valid) begin
+        bin_wait_r <= 1'b0;
+      end
+
+      if (abort_load) begin
+        bin_r <= '0;
+      end else if (i_rate_valid) begin
+        bin_r <= i_rate_bin;
+      end
     end
   end
 
   assign o_frame_taken = taken_r || copy_done;
 
-  // low count over the enabled zones
+  // low count and net count over the enabled zones
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE) begin
       low_count_r <= 1'b1;
-    end else if (pop_zone && head_enabled && !head.below) begin
-      low_count_r <= 1'b0;
+      net_sum_r   <= '0;
+    end else if (pop_zone && head_enabled) begin
+      if (!head.below) begin
+        low_count_r <= 1'b0;
+      end
+      net_sum_r <= net_sum_r + NET_SUM_W'(head.net);
     end
   end
 
-  // zone credits cover the entry queue and the zone output queue
-  assign credit_take = pop_zone && head_enabled;
+  always_comb begin
+    if (net_sum_r < 0) begin
+      net_clamped = '0;
+    end else if (net_sum_r > NET_SUM_W'(WEIGHT_LIMIT)) begin
+      net_clamped = WEIGHT_LIMIT;
+    end else begin
+      net_clamped = ACC_W'(net_sum_r);
+    end
+  end
+
+  // zone credits cover the entry queue and the zone output queue, every zone and abort takes one
+  assign credit_take = pop_zone || abort_load;
   assign credit_give = o_zone_valid && i_zone_ready;
   assign flight_done = product_valid_r;
 
@@ -377,7 +466,7 @@ module fw_cond
       in_flight_r   <= '0;
     end else begin
       zone_credit_r <= zone_credit_r - CREDIT_W'(credit_take) + CREDIT_W'(credit_give);
-      in_flight_r   <= in_flight_r + FLIGHT_W'(credit_take) - FLIGHT_W'(flight_done);
+      in_flight_r   <= in_flight_r + FLIGHT_W'(pop_zone) - FLIGHT_W'(flight_done);
     end
   end
 
@@ -387,9 +476,9 @@ module fw_cond
       .DEPTH(ZONES)
   ) u_hold (
       .i_clk    (i_clk),
-      .i_wr_en  (step_valid_r && step_keep_r),
+      .i_wr_en  (step_valid_r && step_enabled_r && step_keep_r),
       .i_wr_addr(step_zone_r),
-      .i_wr_data({step_x_r, base_next}),
+      .i_wr_data({step_x_r, base_next, step_x_y_r, base_next_y}),
       .i_rd_en  (pop_zone),
       .i_rd_addr(head_zone),
       .o_rd_data(hold_rd_data)
@@ -409,16 +498,20 @@ module fw_cond
       load_enabled_r <= head_enabled;
       load_below_r   <= head.below;
       load_cod_r     <= head.cod;
+      load_cod_y_r   <= head.cod_y;
     end
   end
 
   // baseline stage 1: hold, first valid value, difference
-  assign {held, base} = hold_rd_data;
+  assign {held, base, held_y, base_y} = hold_rd_data;
   assign load_seen = seen_r[load_zone_r];
   assign load_first = !load_below_r && !load_seen;
   assign load_keep = load_seen || !load_below_r;
   assign load_x = load_below_r ? held : load_cod_r;
   assign load_diff = load_first ? DIFF_W'(0) : DIFF_W'(load_x) - DIFF_W'(base >>> BASE_FRAC);
+  assign load_x_y = load_below_r ? held_y : load_cod_y_r;
+  assign load_diff_y = load_first ? DIFF_W'(0)
+      : DIFF_W'(load_x_y) - DIFF_W'(base_y >>> BASE_FRAC);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -434,11 +527,15 @@ module fw_cond
     if (!i_rst_n) begin
       step_valid_r <= 1'b0;
     end else begin
-      step_valid_r <= load_valid_r && load_enabled_r;
+      step_valid_r <= load_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    step_enabled_r <= load_enabled_r;
+    step_x_y_r     <= load_x_y;
+    step_base_y_r  <= base_y;
+    step_diff_y_r  <= load_diff_y;
     step_zone_r  <= load_zone_r;
     step_first_r <= load_first;
     step_keep_r  <= load_keep;
@@ -453,13 +550,25 @@ module fw_cond
       : BASE_W'((BASE_W + 1)'(step_base_r) + base_step);
   assign diff_sat = sat_diff(step_diff_r);
 
+  // transaxial signal, same hold and baseline, no filter
+  assign base_step_y = ((BASE_W + 1)'(step_diff_y_r) <<< BASE_FRAC) >>> shift_r;
+  assign base_next_y = step_first_r ? (BASE_W'(step_x_y_r) <<< BASE_FRAC)
+      : BASE_W'((BASE_W + 1)'(step_base_y_r) + base_step_y);
+
+  always_ff @(posedge i_clk) begin
+    if (step_valid_r) begin
+      transaxial_r[step_zone_r] <= (step_enabled_r && step_keep_r) ? sat_diff(step_diff_y_r) : '0;
+    end
+  end
+
+  // disabled zones pass the filter as bypass entries to keep zone order
   assign entry_push = step_valid_r;
   always_comb begin
     entry_in.zone = step_zone_r;
     entry_in.u = '0;
-    entry_in.bypass = !step_keep_r || (sections_r == '0);
-    entry_in.seen = step_keep_r;
-    if (step_keep_r) begin
+    entry_in.bypass = !step_enabled_r || !step_keep_r || (sections_r == '0);
+    entry_in.seen = step_enabled_r && step_keep_r;
+    if (step_enabled_r && step_keep_r) begin
       entry_in.u = VALUE_W'(diff_sat) <<< GUARD_BITS;
     end
   end
@@ -491,7 +600,8 @@ module fw_cond
       .o_copy_done  (copy_done),
       .i_bin        (bin_r),
       .o_cache_ready(cache_ready),
-      .o_coef       (coef)
+      .o_coef       (coef),
+      .o_pad        (pad)
   );
 
   // biquad cascade
@@ -525,11 +635,13 @@ module fw_cond
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
+      pad_valid_r <= 1'b0;
       sign_valid_r <= 1'b0;
       product_valid_r <= 1'b0;
     end else begin
       scale_valid_r <= filter_valid;
-      sign_valid_r <= scale_valid_r;
+      pad_valid_r <= scale_valid_r;
+      sign_valid_r <= pad_valid_r;
       product_valid_r <= sign_valid_r;
     end
   end
@@ -540,19 +652,41 @@ module fw_cond
     scale_y_r    <= sat_output(y_scaled);
   end
 
-  // polarity, the negation saturates
-  always_comb begin
-    s_value = scale_y_r;
-    if (polarity_r[scale_zone_r]) begin
-      s_value = (scale_y_r == SAMPLE_MIN) ? SAMPLE_MAX : -scale_y_r;
+  // padding delay line, cleared at the first valid cod of the zone
+  assign padded = (pad == '0) ? scale_y_r : line_r[scale_zone_r][pad-1'b1];
+
+  always_ff @(posedge i_clk) begin
+    for (int z = 0; z < ZONES; z++) begin
+      if (clear_all || (load_valid_r && load_enabled_r && load_first
+                        && (load_zone_r == z[ZONE_IDX_W-1:0]))) begin
+        line_r[z] <= '0;
+      end else if (scale_valid_r && zone_enable_r[z] && (scale_zone_r == z[ZONE_IDX_W-1:0])) begin
+        line_r[z] <= line_t'({line_r[z][PAD_DEPTH-2:0], scale_y_r});
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sign_zone_r   <= scale_zone_r;
-    sign_seen_r   <= scale_seen_r;
+    pad_zone_r <= scale_zone_r;
+    pad_seen_r <= scale_seen_r;
+    pad_y_r    <= padded;
+  end
+
+  // polarity, the negation saturates
+  always_comb begin
+    s_value = pad_y_r;
+    if (polarity_r[pad_zone_r]) begin
+      s_value = (pad_y_r == SAMPLE_MIN) ? SAMPLE_MAX : -pad_y_r;
+    end
+  end
+
+  // disabled zones add nothing to the sum
+  always_ff @(posedge i_clk) begin
+    sign_zone_r   <= pad_zone_r;
+    sign_seen_r   <= pad_seen_r;
+    sign_y_r      <= pad_y_r;
     sign_s_r      <= s_value;
-    sign_weight_r <= $signed(weight_r[scale_zone_r]);
+    sign_weight_r <= zone_enable_r[pad_zone_r] ? $signed(weight_r[pad_zone_r]) : '0;
   end
 
   // weight, the product in two halves of the sample
@@ -579,20 +713,32 @@ module fw_cond
     sign_zone_full[ZONE_IDX_W-1:0] = sign_zone_r;
   end
 
-  assign zone_push = sign_valid_r;
-  assign zone_in = '{
+  assign zone_push = sign_valid_r || abort_load;
+  always_comb begin
+    if (abort_load) begin
+      zone_in = '{
+          hdr: '{frame: frame_num_r, zone: '0, last: 1'b1, epoch: frame_epoch_r, abort: 1'b1},
+          valid_sample: 1'b0,
+          restart: 1'b0,
+          y: '0,
+          u: '0
+      };
+    end else begin
+      zone_in = '{
           hdr: '{
               frame: frame_num_r,
               zone: sign_zone_full,
-              last: (sign_zone_r == last_zone_r),
+              last: (int'(sign_zone_r) == ZONES - 1),
               epoch: frame_epoch_r,
               abort: 1'b0
           },
           valid_sample: sign_seen_r,
-          restart: 1'b0,
-          y: sign_s_r,
-          u: '0
+          restart: restart_r[sign_zone_r],
+          y: sign_y_r,
+          u: transaxial_r[sign_zone_r]
       };
+    end
+  end
 
   fw_fifo #(
       .WIDTH($bits(zone_sample_t)),
@@ -638,8 +784,8 @@ module fw_cond
           epoch: frame_epoch_r,
           abort: 1'b0,
           low_count: low_count_r,
-          clear_window: 1'b0,
-          weight: '0,
+          clear_window: (restart_r != '0),
+          weight: net_clamped,
           combined: combined,
           amplitude: amplitude
       };
@@ -725,6 +871,16 @@ module fw_cond
     o_zone_valid && !i_zone_ready |=> o_zone_valid && $stable(
       o_zone
   ));
+
+  rate_only_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rate_valid |-> bin_wait_r);
+
+  abort_item_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_load |-> !sign_valid_r);
+
+  bin_steady_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_FETCH, ST_RUN, ST_DRAIN}) |-> $stable(bin_r));
 
   taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(taken_r && copy_done));

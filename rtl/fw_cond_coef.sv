@@ -2,7 +2,8 @@ module fw_cond_coef
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    localparam int BIN_W = $clog2(RATE_BINS)
+    localparam int BIN_W = $clog2(RATE_BINS),
+    localparam int PAD_W = 3
 ) (
     input  logic                                                      i_clk,
     input  logic                                                      i_rst_n,
@@ -14,7 +15,8 @@ module fw_cond_coef
     output logic                                                      o_copy_done,
     input  logic [       BIN_W-1:0]                                   i_bin,
     output logic                                                      o_cache_ready,
-    output logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] o_coef
+    output logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] o_coef,
+    output logic [       PAD_W-1:0]                                   o_pad
 );
 
   localparam int BANKS = 2;
@@ -48,9 +50,11 @@ module fw_cond_coef
   logic      [ SECTION_W-1:0]             fetch_section_r;
   logic      [   INDEX_W-1:0]             fetch_index_r;
   logic                                   fetch_last;
+  logic                                   fetch_pad_r;
+  logic                                   fetch_ret_pad_r;
+  logic      [     PAD_W-1:0]             pad_r;
   logic                                   fetch_rd;
   logic                                   fetch_ret_r;
-  logic                                   fetch_ret_last_r;
   logic      [ SECTION_W-1:0]             fetch_ret_section_r;
   logic      [   INDEX_W-1:0]             fetch_ret_index_r;
 
@@ -127,23 +131,30 @@ module fw_cond_coef
       cache_valid_r    <= 1'b0;
       fetching_r       <= 1'b0;
       fetch_ret_r      <= 1'b0;
-      fetch_ret_last_r <= 1'b0;
+      fetch_ret_pad_r  <= 1'b0;
+      fetch_pad_r      <= 1'b0;
     end else if (i_swap) begin
-      cache_valid_r <= 1'b0;
-      fetching_r    <= 1'b0;
-      fetch_ret_r   <= 1'b0;
+      cache_valid_r   <= 1'b0;
+      fetching_r      <= 1'b0;
+      fetch_ret_r     <= 1'b0;
+      fetch_ret_pad_r <= 1'b0;
+      fetch_pad_r     <= 1'b0;
     end else begin
-      fetch_ret_r      <= fetch_rd;
-      fetch_ret_last_r <= fetch_rd && fetch_last;
+      fetch_ret_r     <= fetch_rd;
+      fetch_ret_pad_r <= fetch_rd && fetch_pad_r;
 
+      // the padding word follows the last coefficient of the bin
       if (fetch_start) begin
         cache_valid_r <= 1'b0;
         fetching_r    <= 1'b1;
+      end else if (fetching_r && fetch_pad_r) begin
+        fetching_r  <= 1'b0;
+        fetch_pad_r <= 1'b0;
       end else if (fetching_r && fetch_last) begin
-        fetching_r <= 1'b0;
+        fetch_pad_r <= 1'b1;
       end
 
-      if (fetch_ret_r && fetch_ret_last_r) begin
+      if (fetch_ret_pad_r) begin
         cache_valid_r <= 1'b1;
       end
     end
@@ -169,13 +180,18 @@ module fw_cond_coef
     fetch_ret_section_r <= fetch_section_r;
     fetch_ret_index_r   <= fetch_index_r;
 
-    if (fetch_ret_r) begin
+    if (fetch_ret_r && !fetch_ret_pad_r) begin
       cache_r[fetch_ret_section_r][fetch_ret_index_r] <= rd_data;
+    end
+
+    if (fetch_ret_pad_r) begin
+      pad_r <= rd_data[PAD_W-1:0];
     end
   end
 
   assign o_cache_ready = cache_valid_r && !need_fetch && !fetching_r;
   assign o_coef = cache_r;
+  assign o_pad = pad_r;
 
   // banks, reads from the active one and writes to the shadow one
   assign rd_addr = fetch_rd ? fetch_addr_r : copy_addr_r;

@@ -146,7 +146,8 @@ module fw_ddg
   logic                          solve_res_valid;
   div_res_t                      solve_res;
   `pragma diagnostic pop
-  logic [3:0]                    rate_bin;
+  logic                          rate_valid;
+  logic [RATE_BIN_W-1:0]         rate_bin;
 
   // status and counter increments
   ingress_stats_t                ingress_stats;
@@ -300,6 +301,7 @@ module fw_ddg
     .i_rst_n          (i_rst_n),
     .i_res_valid      (cod_res_valid),
     .i_res            (cod_res),
+    .i_side           (cod_side),
     .o_res_credit     (cod_res_credit),
     .o_frame_valid    (frame_sample_valid),
     .o_frame          (frame_sample),
@@ -307,6 +309,7 @@ module fw_ddg
     .o_zone_valid     (zone_sample_valid),
     .o_zone           (zone_sample),
     .i_zone_ready     (1'b1),
+    .i_rate_valid     (rate_valid),
     .i_rate_bin       (rate_bin),
     .i_frame_cfg      (frame_cfg),
     .o_frame_taken    (frame_taken[OWNER_COND]),
@@ -362,6 +365,7 @@ module fw_ddg
   assign solve_valid = 1'b0;
   assign solve_req = '0;
   assign rate_bin = '0;
+  assign rate_valid = frame_sample_valid && frame_sample_ready && !frame_sample.abort;
 
   // trace write master held idle until the trace writer is built
   assign o_m_axi_awaddr = '0;
