@@ -245,7 +245,9 @@ valid and ready both high, and valid is held with its data until then.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``pair``
      - ``solve_pair_t``
-     - The n solve pairs of one context in index order, ``last`` on the last.
+     - The n solve pairs of a solve, from index n-1 down to 0, ``last`` on
+       index 0. Pairs of different contexts may interleave. Each pair carries
+       the pivot floor of the context (``floor``).
    * - ``fw_pred`` to ``fw_qrarr``
      - ``theta``
      - ``theta_ret_t``
@@ -302,6 +304,98 @@ valid and ready both high, and valid is held with its data until then.
      - ``xtal_wr``
      - address, 32-bit data
      - Transaxial table writes, total-body only.
+
+The ports of ``fw_qrarr`` and ``fw_pred_solve`` are listed below. A
+``fw_pred_solve`` instance sits inside ``fw_pred`` and keeps the theta store
+of every context.
+
+.. list-table:: ``fw_qrarr`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_zone_valid``, ``i_zone``, ``o_zone_ready``
+     - in
+     - Zone samples from ``fw_cond`` (``zone_sample_t``).
+   * - ``i_host_push_valid``, ``i_host_push_ctx``, ``i_host_y``
+     - in
+     - Host sample push, held until ``o_host_taken`` pulses.
+   * - ``i_host_u``
+     - in
+     - ``HOST_U``, the u of host samples and of frame samples without
+       ``EXT_SOURCE``.
+   * - ``o_host_taken``
+     - out
+     - One-cycle pulse, the pushed sample was taken or discarded.
+   * - ``i_model_cfg``, ``i_model_pending``
+     - in
+     - Shadow model group, stable while pending.
+   * - ``o_model_taken``
+     - out
+     - One-cycle pulse, every context has taken the pending group.
+   * - ``i_scanning``, ``i_zone_enable``
+     - in
+     - Scan state and the active zone enables, for the idle rule.
+   * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
+     - out
+     - Solve pairs (``solve_pair_t``).
+   * - ``i_theta_valid``, ``i_theta``, ``o_theta_ready``
+     - in
+     - Theta for the block reset (``theta_ret_t``).
+   * - ``o_theta_load_valid``, ``o_theta_load``
+     - out
+     - ``THETA0`` at every full reset. Always accepted.
+   * - ``o_operand_valid``, ``o_operand``
+     - out
+     - Prediction operands (``pred_operand_t``). Always accepted.
+   * - ``o_mframe_valid``, ``o_mframe``, ``i_mframe_ready``
+     - out
+     - Frame completion (``model_frame_t``).
+   * - ``i_model_rd_valid``, ``i_model_rd_addr``
+     - in
+     - Model window read, context in the upper bits and byte offset in the
+       lower ``MODEL_OFFSET_W`` bits.
+   * - ``o_model_rd_valid``, ``o_model_rd_data``
+     - out
+     - Answer to every read outside the theta offsets.
+
+.. list-table:: ``fw_pred_solve`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_pair_valid``, ``i_pair``, ``o_pair_ready``
+     - in
+     - Solve pairs from ``fw_qrarr``.
+   * - ``o_theta_valid``, ``o_theta``, ``i_theta_ready``
+     - out
+     - One ``theta_ret_t`` per solve, to ``fw_qrarr``.
+   * - ``i_theta_load_valid``, ``i_theta_load``
+     - in
+     - Full reset from ``fw_qrarr``. Always accepted.
+   * - ``o_div_valid``, ``o_div``, ``i_div_ready``
+     - out
+     - Ratio requests to the ``fw_div`` solve port, den made non-negative.
+   * - ``i_div_res_valid``, ``i_div_res``, ``o_div_res_credit``
+     - in
+     - Ratio results, always taken. One credit pulse per result.
+   * - ``o_pivot_valid``, ``o_pivot_ctx``
+     - out
+     - One-cycle pulse per solve with a pivot below the floor.
+   * - ``i_theta_rd_ctx``, ``o_theta_rd``
+     - in, out
+     - Prediction read. ``o_theta_rd`` holds the 8 parameters of the
+       context given one cycle earlier.
+   * - ``i_host_rd_valid``, ``i_host_rd_addr``
+     - in
+     - Model window read, same request as ``fw_qrarr`` gets.
+   * - ``o_host_rd_valid``, ``o_host_rd_data``
+     - out
+     - Answer one cycle later to reads of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
 delay, prediction enable, residual limit, rate registers, polarity and weights

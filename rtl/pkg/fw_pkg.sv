@@ -270,6 +270,8 @@ package fw_pkg;
   localparam int RESID_W = SAMPLE_W + 1;
   localparam int PERIOD_W = 16;
   localparam int RATE_BIN_W = 4;
+  localparam int MODEL_OFFSET_W = 9;
+  localparam int MODEL_ADDR_W = CTX_W + MODEL_OFFSET_W;
 
   // histogram gating
   localparam int HIST_BINS = 256;
@@ -288,6 +290,7 @@ package fw_pkg;
     logic                       last;
     logic signed [ARRAY_W-1:0]  rhs;
     logic signed [ARRAY_W-1:0]  pivot;
+    logic [31:0]                floor;
   } solve_pair_t;
 
   // theta returned to fw_qrarr at a block end, kept or replaced
