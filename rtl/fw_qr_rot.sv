@@ -1,0 +1,191 @@
+module fw_qr_rot
+  import fw_pkg::*;
+#(
+    parameter int META_W = 8,
+    parameter int SLOTS = 2,
+    localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int DIR_W = CORDIC_ITER + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                       i_valid,
+    input logic        [  META_W-1:0] i_meta,
+    input logic        [  SLOT_W-1:0] i_slot,
+    input logic                       i_pass,
+    input logic signed [ ARRAY_W-1:0] i_value,
+    input logic        [SIGMA0_W-1:0] i_factor,
+    input logic                       i_scale,
+    input logic                       i_wide,
+    input logic signed [ ARRAY_W-1:0] i_x,
+
+    // direction records of the vectoring pipeline
+    input logic [SLOTS-1:0][DIR_W-1:0] i_dir,
+
+    output logic                      o_valid,
+    output logic       [  META_W-1:0] o_meta,
+    output logic signed [ARRAY_W-1:0] o_value,
+    output logic signed [ARRAY_W-1:0] o_x
+);
+
+  localparam int SCALE_STAGES = 3;
+  localparam int COMP_STAGES = 4;
+  localparam int W = CORDIC_W;
+
+  typedef struct packed {
+    logic              valid;
+    logic              pass;
+    logic [SLOT_W-1:0] slot;
+    logic [META_W-1:0] meta;
+  } ctl_t;
+
+  ctl_t                        front_r     [SCALE_STAGES];
+  logic signed [ ARRAY_W-1:0]  x_r         [SCALE_STAGES];
+  logic signed [ ARRAY_W-1:0]  scaled;
+
+  ctl_t                        ctl_r       [CORDIC_ITER+1];
+  logic signed [       W-1:0]  a_r         [CORDIC_ITER+1];
+  logic signed [       W-1:0]  xs_r        [CORDIC_ITER+1];
+  logic signed [       W-1:0]  a_pre;
+  logic signed [       W-1:0]  x_pre;
+  logic                        pre_negate;
+
+  ctl_t                        back_r      [COMP_STAGES];
+
+  fw_qr_scale u_scale (
+      .i_clk   (i_clk),
+      .i_value (i_value),
+      .i_factor(i_factor),
+      .i_enable(i_scale),
+      .i_wide  (i_wide),
+      .o_value (scaled)
+  );
+
+  // control and row operand beside the scale multiply
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SCALE_STAGES; s++) begin
+        front_r[s].valid <= 1'b0;
+      end
+    end else begin
+      front_r[0].valid <= i_valid;
+      for (int s = 1; s < SCALE_STAGES; s++) begin
+        front_r[s].valid <= front_r[s-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    front_r[0].pass <= i_pass;
+    front_r[0].slot <= i_slot;
+    front_r[0].meta <= i_meta;
+    x_r[0] <= i_x;
+    for (int s = 1; s < SCALE_STAGES; s++) begin
+      front_r[s].pass <= front_r[s-1].pass;
+      front_r[s].slot <= front_r[s-1].slot;
+      front_r[s].meta <= front_r[s-1].meta;
+      x_r[s] <= x_r[s-1];
+    end
+  end
+
+  // pre-rotation as recorded by the vectoring
+  assign a_pre = W'(scaled) <<< CORDIC_GUARD;
+  assign x_pre = W'(x_r[SCALE_STAGES-1]) <<< CORDIC_GUARD;
+  assign pre_negate = i_dir[front_r[SCALE_STAGES-1].slot][CORDIC_ITER]
+      && !front_r[SCALE_STAGES-1].pass;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k <= CORDIC_ITER; k++) begin
+        ctl_r[k].valid <= 1'b0;
+      end
+    end else begin
+      ctl_r[0].valid <= front_r[SCALE_STAGES-1].valid;
+      for (int k = 1; k <= CORDIC_ITER; k++) begin
+        ctl_r[k].valid <= ctl_r[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctl_r[0].pass <= front_r[SCALE_STAGES-1].pass;
+    ctl_r[0].slot <= front_r[SCALE_STAGES-1].slot;
+    ctl_r[0].meta <= front_r[SCALE_STAGES-1].meta;
+    a_r[0] <= pre_negate ? -a_pre : a_pre;
+    xs_r[0] <= pre_negate ? -x_pre : x_pre;
+  end
+
+  // one iteration per stage, a pass operation keeps its value
+  for (genvar k = 0; k < CORDIC_ITER; k++) begin : g_iter
+    logic                  up;
+    logic signed [W-1:0] a_shift;
+    logic signed [W-1:0] x_shift;
+    logic signed [W-1:0] a_step;
+    logic signed [W-1:0] x_step;
+
+    assign up = i_dir[ctl_r[k].slot][k];
+    assign a_shift = xs_r[k] >>> k;
+    assign x_shift = a_r[k] >>> k;
+    assign a_step = ctl_r[k].pass ? '0 : a_shift;
+    assign x_step = ctl_r[k].pass ? '0 : x_shift;
+
+    always_ff @(posedge i_clk) begin
+      ctl_r[k+1].pass <= ctl_r[k].pass;
+      ctl_r[k+1].slot <= ctl_r[k].slot;
+      ctl_r[k+1].meta <= ctl_r[k].meta;
+      a_r[k+1] <= up ? a_r[k] + a_step : a_r[k] - a_step;
+      xs_r[k+1] <= up ? xs_r[k] - x_step : xs_r[k] + x_step;
+    end
+  end
+
+
+  // gain compensation of both outputs
+  fw_qr_comp u_comp_r (
+      .i_clk  (i_clk),
+      .i_value(a_r[CORDIC_ITER]),
+      .i_pass (ctl_r[CORDIC_ITER].pass),
+      .o_value(o_value)
+  );
+
+  fw_qr_comp u_comp_v (
+      .i_clk  (i_clk),
+      .i_value(xs_r[CORDIC_ITER]),
+      .i_pass (ctl_r[CORDIC_ITER].pass),
+      .o_value(o_x)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < COMP_STAGES; s++) begin
+        back_r[s].valid <= 1'b0;
+      end
+    end else begin
+      back_r[0].valid <= ctl_r[CORDIC_ITER].valid;
+      for (int s = 1; s < COMP_STAGES; s++) begin
+        back_r[s].valid <= back_r[s-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    back_r[0].pass <= ctl_r[CORDIC_ITER].pass;
+    back_r[0].slot <= ctl_r[CORDIC_ITER].slot;
+    back_r[0].meta <= ctl_r[CORDIC_ITER].meta;
+    for (int s = 1; s < COMP_STAGES; s++) begin
+      back_r[s].pass <= back_r[s-1].pass;
+      back_r[s].slot <= back_r[s-1].slot;
+      back_r[s].meta <= back_r[s-1].meta;
+    end
+  end
+
+  assign o_valid = back_r[COMP_STAGES-1].valid;
+  assign o_meta  = back_r[COMP_STAGES-1].meta;
+
+`ifndef SYNTHESIS
+  pass_keeps_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctl_r[CORDIC_ITER].valid && ctl_r[CORDIC_ITER].pass
+        |-> a_r[CORDIC_ITER][CORDIC_GUARD-1:0] == '0);
+`endif
+
+endmodule
