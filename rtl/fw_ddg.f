@@ -16,6 +16,10 @@ fw_div.sv
 fw_cond_coef.sv
 fw_cond_biquad.sv
 fw_cond.sv
+fw_pred_solve.sv
+fw_pred_rate.sv
+fw_pred_step.sv
+fw_pred.sv
 fw_gate.sv
 fw_tag.sv
 fw_ddg.sv

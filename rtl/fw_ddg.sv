@@ -120,6 +120,9 @@ module fw_ddg
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
+  logic                          pred_frame_valid;
+  frame_sample_t                 pred_frame;
+  logic                          pred_frame_ready;
   pred_fields_t                  frame_pred;
 
   // frame results feed the trace writer, which is outside this build
@@ -128,26 +131,46 @@ module fw_ddg
   logic                          frame_result_valid;
   frame_result_t                 frame_result;
   `pragma diagnostic pop
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
-  `pragma diagnostic pop
   logic                          marker_valid;
   marker_req_t                   marker;
   logic                          marker_ready;
 
-  // solve requests arrive with the prediction unit
+  // solve ratios and rate bin
   logic                          solve_valid;
   div_req_t                      solve_req;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          solve_ready;
   logic                          solve_res_valid;
   div_res_t                      solve_res;
-  `pragma diagnostic pop
+  logic                          solve_res_credit;
   logic                          rate_valid;
   logic [RATE_BIN_W-1:0]         rate_bin;
+
+  // model array to prediction
+  logic                          mframe_valid;
+  model_frame_t                  mframe;
+  logic                          mframe_ready;
+  logic                          operand_valid;
+  pred_operand_t                 operand;
+  logic                          pair_valid;
+  solve_pair_t                   pair;
+  logic                          theta_load_valid;
+  theta_ret_t                    theta_load;
+  logic                          model_rd_valid;
+  logic [MODEL_ADDR_W-1:0]       model_rd_addr;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic                          pair_ready;
+  logic                          theta_valid;
+  theta_ret_t                    theta;
+  logic                          pivot_valid;
+  logic [CTX_W-1:0]              pivot_ctx;
+  logic                          theta_rd_valid;
+  logic [31:0]                   theta_rd_data;
+  logic                          mframe_room;
+  logic [1:0]                    mframe_count;
+  `pragma diagnostic pop
 
   // status and counter increments
   ingress_stats_t                ingress_stats;
@@ -287,7 +310,7 @@ module fw_ddg
     .o_solve_ready      (solve_ready),
     .o_solve_res_valid  (solve_res_valid),
     .o_solve_res        (solve_res),
-    .i_solve_res_credit (1'b0),
+    .i_solve_res_credit (solve_res_credit),
     .i_frame_cfg        (frame_cfg),
     .o_frame_taken      (frame_taken[OWNER_DIV]),
     .o_low_zone         (low_zone)
@@ -318,13 +341,56 @@ module fw_ddg
     .i_coef_wr_data   (coef_wr_data)
   );
 
+  fw_pred #(
+    .VARIANT(VARIANT)
+  ) u_pred (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_frame_valid      (frame_sample_valid),
+    .i_frame            (frame_sample),
+    .o_frame_ready      (frame_sample_ready),
+    .o_rate_valid       (rate_valid),
+    .o_rate_bin         (rate_bin),
+    .o_frame_valid      (pred_frame_valid),
+    .o_frame            (pred_frame),
+    .o_pred             (frame_pred),
+    .i_frame_ready      (pred_frame_ready),
+    .i_mframe_valid     (mframe_valid),
+    .i_mframe           (mframe),
+    .o_mframe_ready     (mframe_ready),
+    .i_operand_valid    (operand_valid),
+    .i_operand          (operand),
+    .i_pair_valid       (pair_valid),
+    .i_pair             (pair),
+    .o_pair_ready       (pair_ready),
+    .o_theta_valid      (theta_valid),
+    .o_theta            (theta),
+    .i_theta_ready      (1'b1),
+    .i_theta_load_valid (theta_load_valid),
+    .i_theta_load       (theta_load),
+    .o_div_valid        (solve_valid),
+    .o_div              (solve_req),
+    .i_div_ready        (solve_ready),
+    .i_div_res_valid    (solve_res_valid),
+    .i_div_res          (solve_res),
+    .o_div_res_credit   (solve_res_credit),
+    .i_frame_cfg        (frame_cfg),
+    .o_frame_taken      (frame_taken[OWNER_PRED]),
+    .o_pivot_valid      (pivot_valid),
+    .o_pivot_ctx        (pivot_ctx),
+    .i_host_rd_valid    (model_rd_valid),
+    .i_host_rd_addr     (model_rd_addr),
+    .o_host_rd_valid    (theta_rd_valid),
+    .o_host_rd_data     (theta_rd_data)
+  );
+
   fw_gate u_gate (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_frame_valid    (frame_sample_valid),
-    .i_frame          (frame_sample),
+    .i_frame_valid    (pred_frame_valid),
+    .i_frame          (pred_frame),
     .i_pred           (frame_pred),
-    .o_frame_ready    (frame_sample_ready),
+    .o_frame_ready    (pred_frame_ready),
     .o_marker_valid   (marker_valid),
     .o_marker         (marker),
     .i_marker_ready   (marker_ready),
@@ -358,14 +424,32 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // fw_gate takes the conditioned frame directly, with no prediction, until fw_pred is built
-  assign frame_pred = '0;
+  // Temporary connection until fw_qrarr is wired here: every frame's last zone item or abort
+  // completes the frame with no context fresh, so fw_pred predicts 0 and the frame path runs.
+  // At most two frames are open, because fw_cond waits for the rate of the frame before.
+  fw_fifo #(
+    .WIDTH($bits(model_frame_t)),
+    .DEPTH(2)
+  ) u_mframe_fifo (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_valid          (zone_sample_valid && zone_sample.hdr.last),
+    .i_data           ({zone_sample.hdr.frame, zone_sample.hdr.abort, {MAX_ZONES{1'b0}}}),
+    .o_ready          (mframe_room),
+    .o_valid          (mframe_valid),
+    .o_data           (mframe),
+    .i_ready          (mframe_ready),
+    .o_count          (mframe_count)
+  );
 
-  // no solve requester and no rate estimate in this build
-  assign solve_valid = 1'b0;
-  assign solve_req = '0;
-  assign rate_bin = '0;
-  assign rate_valid = frame_sample_valid && frame_sample_ready && !frame_sample.abort;
+  assign operand_valid = 1'b0;
+  assign operand = '0;
+  assign pair_valid = 1'b0;
+  assign pair = '0;
+  assign theta_load_valid = 1'b0;
+  assign theta_load = '0;
+  assign model_rd_valid = 1'b0;
+  assign model_rd_addr = '0;
 
   // trace write master held idle until the trace writer is built
   assign o_m_axi_awaddr = '0;

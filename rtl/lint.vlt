@@ -19,3 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"
 
 // frame results have no consumer until the trace writer is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'frame_result*"
+
+// solve, pivot and theta read-back outputs of the prediction unit go to the QR array and the
+// register block once they are wired, and the completion queue stands in for the QR array
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'pair_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'theta*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'pivot_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'mframe_room'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'mframe_count'*"

@@ -153,7 +153,8 @@ package fw_reg_pkg;
   localparam int OWNER_DIV = 2;
   localparam int OWNER_COND = 3;
   localparam int OWNER_GATE = 4;
-  localparam int FRAME_OWNERS = 5;
+  localparam int OWNER_PRED = 5;
+  localparam int FRAME_OWNERS = 6;
 
   typedef struct packed {
     logic [FRAME_W-1:0]                        frame_len;
@@ -180,6 +181,8 @@ package fw_reg_pkg;
     logic [10:0]                               window_len;
     logic [15:0]                               quiescent;
     logic [31:0]                               resid_limit;
+    logic [15:0]                               rate_hyst;
+    logic [3:0]                                rate_smooth;
     logic [RATE_BINS-2:0][15:0]                rate_edge;
   } frame_cfg_t;
 
