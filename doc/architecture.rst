@@ -261,14 +261,22 @@ valid and ready both high, and valid is held with its data until then.
      - ``operand``
      - ``pred_operand_t``
      - Prediction operands of each context and step, written while the array
-       runs. Always accepted. An operand that needs the prediction of an
-       earlier step has ``use_pred`` set with that step in ``src_step`` and
-       the tap's ``negate``. Any other operand is the signed value itself.
+       runs. Always accepted. ``step`` and ``src_step`` count from 0 for
+       step 1. An operand that needs the prediction of an earlier step has
+       ``use_pred`` set with that step in ``src_step`` and the tap's
+       ``negate``. Any other operand is the signed value itself. Taps at or
+       above the order are not written. An operand not written since the last
+       ``mframe`` was taken reads as 0, because ``fw_pred`` empties the banks
+       when it takes an ``mframe``. The operands of a frame must therefore be
+       written after the ``mframe`` of the frame before has been taken.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``mframe``
      - ``model_frame_t``
      - One per frame or abort, when every context has taken the frame's
        sample and finished any solve and reset that the frame started.
+       ``fresh[c]`` is set when context c has taken a sample since its last
+       full reset. ``fw_pred`` takes it once every step of the frame has read
+       its operands.
    * - ``fw_pred`` to ``fw_div``
      - ``solve``
      - ``div_req_t``, ``div_res_t``
@@ -555,8 +563,8 @@ RAMs
      - not built
    * - prediction operand banks
      - ``fw_pred``
-     - 8 banks x ZONES x 8 steps x 24, flops
-     - not built
+     - 8 banks x ZONES x 8 steps x 30, flops
+     - present
    * - histogram (Fenwick tree)
      - ``fw_gate``
      - 256 nodes x 58, 1R1W

@@ -42,6 +42,7 @@ from model.frame_path import FramePath, decode_marker
 from model.fw_model import GATE_MASK, GATE_SHIFT, OKAY, SLVERR, TIME_TAG, FwModel
 
 CLOCK_NS = 2
+PAD_WORD = 20
 
 FLAG_S_VALID = 1 << 0
 FLAG_S_READY = 1 << 1
@@ -670,6 +671,13 @@ class Bench:
     async def load_ring_table(self, table):
         for ring, value in enumerate(table):
             await self.write(config.RING_BASE + 4 * ring, value, expect=OKAY)
+
+    async def load_padding(self, delays=None):
+        """Padding delay word of every rate bin (0 unless given); the table is not reset."""
+        for rate_bin in range(config.RATE_BINS):
+            delay = delays[rate_bin] if delays else 0
+            await self.write(config.COEF_BASE + 4 * (32 * rate_bin + PAD_WORD), delay,
+                             expect=OKAY)
 
     async def load_coefficients(self, bank):
         """bank: 16 lists of 32 signed coefficients (written to the shadow bank)."""

@@ -56,10 +56,12 @@ def random_frame_group(rng, variant, table, frame_len=4, sections=0, reject=None
 
 
 async def prepare(bench, regs, table=None, commit=True):
-    """Load the ring table (block disabled), write a frame group and commit it."""
+    """Load the ring table (block disabled) and padding words, write a frame group and commit
+    it."""
     if table is None:
         table = linear_ring_table(bench.variant.rings)
     await bench.load_ring_table(table)
+    await bench.load_padding()
     await bench.write_many(regs)
     if commit:
         await bench.commit_frame()

@@ -6,7 +6,7 @@ from scipy import signal
 
 from env.uvm import FwTest
 from env.words import Beat
-from model.config import (COEF_BASE, RATE_BINS, FRAME_GROUP, build_register_map, decode_frame_config,
+from model.config import (COEF_BASE, FRAME_GROUP, build_register_map, decode_frame_config,
                           register_address)
 from model.frame_path import FloatFramePath, FramePath, decode_marker
 from model.fw_model import OKAY
@@ -47,9 +47,6 @@ class TwinFramePath(FramePath):
         self.last["events"] = events
         return result
 
-# coefficient word of each rate bin that holds its padding delay
-PAD_WORD = 20
-
 
 class FrameTest(FwTest):
     frame_path_factory = TwinFramePath
@@ -65,8 +62,7 @@ class FrameTest(FwTest):
         self.table = ring_table(self.sizes.rings)
         self.bounds, (self.low, self.high) = zone_bounds(self.table, self.zones)
         await bench.load_ring_table(self.table)
-        for rate_bin in range(RATE_BINS):
-            await self.coefficients(rate_bin, [0], start=PAD_WORD)
+        await bench.load_padding()
         await self.run()
 
     async def run(self):

@@ -1,0 +1,12 @@
+SUITES = [
+    dict(
+        name="pred_step",
+        toplevel="fw_pred_step",
+        sources=[
+            "rtl/pkg/fw_pkg.sv",
+            "rtl/fw_pred_step.sv",
+        ],
+        parameters={"ZONES": 16},
+        test_module="test_pred_step",
+    )
+]
