@@ -32,7 +32,9 @@ module fw_qrarr
     output solve_pair_t o_pair,
     input  logic        i_pair_ready,
     input  logic        i_theta_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  theta_ret_t  i_theta,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_theta_ready,
     output logic        o_theta_load_valid,
     output theta_ret_t  o_theta_load,
@@ -50,5 +52,904 @@ module fw_qrarr
     output logic                    o_model_rd_valid,
     output logic [            31:0] o_model_rd_data
 );
+
+  localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
+  localparam int PAIR_SLOTS = 4;
+  localparam int DIAG_DEPTH = ZONES * MAX_ORDER;
+  localparam int OFF_DEPTH = ZONES * MAX_ORDER * 4;
+  localparam int DIAG_AW = $clog2(DIAG_DEPTH);
+  localparam int OFF_AW = $clog2(OFF_DEPTH);
+  localparam int ROW_WORDS = MAX_ORDER + 1;
+  localparam int PIPE_LATENCY = 32;
+  localparam int RET_LATENCY = PIPE_LATENCY + 4;
+
+  // pipeline side data, written back when the operation leaves
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0]  ctx;
+    logic                  ram_we;
+    logic                  scratch;
+    logic [4:0]            addr;
+    logic                  row_we;
+    logic [QR_LEVEL_W-1:0] row_index;
+    logic                  row_from_value;
+    logic                  last;
+  } meta_t;
+
+  typedef enum logic [1:0] {
+    SRC_RAM,
+    SRC_ROW,
+    SRC_CONST
+  } src_e;
+
+  // operand plan of one operation, between the RAM read and the pipeline
+  typedef struct packed {
+    logic                       valid;
+    meta_t                      meta;
+    logic                       pass;
+    logic                       scale;
+    logic                       wide;
+    logic                       zero;
+    src_e                       src;
+    logic signed [ARRAY_W-1:0]  constant;
+    logic        [SIGMA0_W-1:0] factor;
+    logic                       slot;
+    logic                       pivot;
+    logic                       emit;
+  } plan_t;
+
+  typedef enum logic [1:0] {
+    FD_IDLE,
+    FD_WAIT,
+    FD_DRAIN,
+    FD_FRAME
+  } feed_e;
+
+  // configuration, the shadow for contexts that took the pending group
+  model_cfg_t                                   active_r;
+  logic        [ZONES-1:0]                      took_r;
+  logic                                         taken_done_r;
+  logic                                         model_live;
+  logic                                         all_took;
+  logic        [ZONES-1:0][QR_LEVEL_W-1:0]      ctx_order;
+  logic        [ZONES-1:0][BLOCK_CNT_W-1:0]     ctx_block_len;
+  logic        [ZONES-1:0]                      ctx_host;
+  logic        [ZONES-1:0]                      ctx_ext;
+  logic        [ZONES-1:0]                      ctx_changed;
+
+  // scheduler
+  logic        [ZONES-1:0]                      wait_theta;
+  logic        [ZONES-1:0]                      busy;
+  logic        [ZONES-1:0][BLOCK_CNT_W-1:0]     count;
+  logic                                         sched_start;
+  logic        [CTX_IDX_W-1:0]                  sched_start_ctx;
+  logic                                         sched_start_reset;
+  logic                                         theta_take;
+  logic                                         reset_issued;
+  logic        [CTX_IDX_W-1:0]                  reset_ctx;
+  logic                                         quiet;
+  logic                                         hold_issue;
+  qr_op_t                                       vec_op;
+  qr_op_t                                       rot_a_op;
+  qr_op_t                                       rot_b_op;
+  logic                                         ret_valid;
+  logic        [CTX_IDX_W-1:0]                  ret_ctx;
+
+  // feeder
+  feed_e                                        feed_r;
+  logic        [ZONES-1:0]                      init_r;
+  logic        [ZONES-1:0]                      sampled_r;
+  logic        [ZONES-1:0]                      full_r;
+  logic        [CTX_IDX_W-1:0]                  wait_ctx_r;
+  logic signed [SAMPLE_W-1:0]                   wait_y_r;
+  logic signed [SAMPLE_W-1:0]                   wait_u_r;
+  logic        [FRAME_W-1:0]                    frame_r;
+  logic                                         abort_r;
+  logic        [ZONES-1:0]                      idle_ctx;
+  logic        [ZONES-1:0]                      init_ready;
+  logic        [ZONES-1:0]                      take_ready;
+  logic                                         init_found;
+  logic        [CTX_IDX_W-1:0]                  init_ctx;
+  logic                                         take_found;
+  logic        [CTX_IDX_W-1:0]                  take_ctx;
+  logic        [CTX_IDX_W-1:0]                  zone_ctx;
+  logic                                         zone_known;
+  logic        [CTX_IDX_W-1:0]                  host_ctx;
+  logic                                         host_known;
+  logic                                         full_start;
+  logic        [CTX_IDX_W-1:0]                  full_ctx;
+  logic                                         full_take;
+  logic                                         tap_start;
+  logic        [CTX_IDX_W-1:0]                  tap_ctx;
+  logic signed [SAMPLE_W-1:0]                   tap_y;
+  logic signed [SAMPLE_W-1:0]                   tap_u;
+  logic                                         taps_idle;
+  logic                                         zone_take;
+  logic                                         host_take;
+  logic                                         mframe_valid_r;
+  logic                                         mframe_last_r;
+
+  // taps
+  logic                                         row_valid;
+  logic        [CTX_IDX_W-1:0]                  row_ctx;
+  logic        [QR_LEVEL_W-1:0]                 row_index;
+  logic signed [ARRAY_W-1:0]                    row_value;
+  logic                                         row_done;
+
+  // theta hold of the one block reset in flight
+  logic                                         hold_busy_r;
+  logic        [MAX_ORDER-1:0][THETA_W-1:0]     hold_theta_r;
+  logic        [3:0]                            hold_release_r;
+  logic        [CTX_IDX_W-1:0]                  theta_ctx;
+  logic                                         theta_full;
+  logic                                         load_valid_r;
+  theta_ret_t                                   load_r;
+
+  // row buffer, one update or solve row per context
+  logic signed [ARRAY_W-1:0]                    row_r        [ZONES][ROW_WORDS];
+
+  // operation stages
+  qr_op_t                                       op_r         [3];
+  plan_t                                        plan         [3];
+  plan_t                                        plan_r       [3];
+  logic signed [ARRAY_W-1:0]                    x_r          [3];
+  logic signed [ARRAY_W-1:0]                    stored       [3];
+  logic signed [ARRAY_W-1:0]                    value        [3];
+  logic        [3:0]                            x_index      [3];
+  logic                                         rd_scratch   [3];
+  logic                                         rd_en        [3];
+
+  // banks
+  logic        [ARRAY_W-1:0]                    rb_rd_data   [3];
+  logic        [ARRAY_W-1:0]                    sc_rd_data   [3];
+  logic                                         rb_we        [3];
+  logic                                         sc_we        [3];
+  logic        [OFF_AW-1:0]                     wr_addr      [3];
+  logic        [OFF_AW-1:0]                     rd_addr      [3];
+  logic signed [ARRAY_W-1:0]                    wr_data      [3];
+  logic        [OFF_AW-1:0]                     bank_rd_addr [3];
+  logic                                         bank_rd_rb   [3];
+
+  // pipelines
+  logic [1:0][CORDIC_ITER:0]                    dir;
+  logic                                         out_valid    [3];
+  meta_t                                        out_meta     [3];
+  logic signed [ARRAY_W-1:0]                    out_value    [3];
+  logic signed [ARRAY_W-1:0]                    out_x        [3];
+
+  // pairs
+  logic signed [ARRAY_W-1:0]                    pivot_r;
+  logic                                         pair_push;
+  solve_pair_t                                  pair_in;
+  logic                                         pair_push_ready;
+  logic        [$clog2(PAIR_SLOTS+1)-1:0]       pair_count;
+  logic                                         pair_pop;
+  logic        [QR_LEVEL_W-1:0]                 place_span;
+
+  // model window
+  logic                                         rd_pending_r;
+  logic [MODEL_ADDR_W-1:0]                      rd_addr_r;
+  logic                                         rd_go_r;
+  logic                                         rd_data_r;
+  logic                                         rd_ram;
+  logic [1:0]                                   rd_pipe;
+  logic [4:0]                                   rd_elem_addr;
+  logic                                         rd_hi;
+  logic                                         rd_theta;
+  logic                                         rd_valid_r;
+  logic [31:0]                                  rd_word_r;
+  logic [1:0]                                   rd_pipe_r;
+  logic                                         rd_hi_r;
+  logic [CTX_IDX_W-1:0]                         rd_ctx;
+
+  function automatic model_cfg_t cfg_of(input logic took);
+    return took ? i_model_cfg : active_r;
+  endfunction
+
+  function automatic logic [QR_LEVEL_W-1:0] clamp_order(input logic [3:0] order);
+    if (order == '0) begin
+      return QR_LEVEL_W'(1);
+    end else if (order > 4'(MAX_ORDER)) begin
+      return QR_LEVEL_W'(MAX_ORDER);
+    end
+    return QR_LEVEL_W'(order);
+  endfunction
+
+  // model group take
+  assign model_live = i_model_pending && !taken_done_r;
+  assign all_took = &took_r;
+
+  always_comb begin
+    for (int c = 0; c < ZONES; c++) begin
+      ctx_order[c] = clamp_order(cfg_of(took_r[c]).order);
+      ctx_block_len[c] = cfg_of(took_r[c]).block_len;
+      ctx_host[c] = cfg_of(took_r[c]).host_sample[c];
+      ctx_ext[c] = cfg_of(took_r[c]).ext_source[c];
+      ctx_changed[c] = (i_model_cfg.order != active_r.order) || (i_model_cfg.taps != active_r.taps)
+          || (i_model_cfg.host_sample[c] != active_r.host_sample[c])
+          || (i_model_cfg.ext_source[c] != active_r.ext_source[c]);
+      idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
+          : (!i_zone_enable[c] || !i_scanning);
+      init_ready[c] = init_r[c] && !busy[c];
+      take_ready[c] = model_live && !took_r[c] && idle_ctx[c] && !busy[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= i_model_cfg;
+      took_r <= '0;
+      taken_done_r <= 1'b0;
+      o_model_taken <= 1'b0;
+    end else begin
+      o_model_taken <= 1'b0;
+      if (!i_model_pending) begin
+        taken_done_r <= 1'b0;
+      end
+      if (model_live && all_took) begin
+        active_r <= i_model_cfg;
+        took_r <= '0;
+        taken_done_r <= 1'b1;
+        o_model_taken <= 1'b1;
+      end else begin
+        if (full_start && full_take) begin
+          took_r[full_ctx] <= 1'b1;
+        end
+        if (theta_take && model_live && !took_r[theta_ctx]) begin
+          took_r[theta_ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // first waiting context in index order
+  always_comb begin
+    init_found = 1'b0;
+    init_ctx = '0;
+    take_found = 1'b0;
+    take_ctx = '0;
+    for (int c = ZONES - 1; c >= 0; c--) begin
+      if (init_ready[c]) begin
+        init_found = 1'b1;
+        init_ctx = CTX_IDX_W'(c);
+      end
+      if (take_ready[c]) begin
+        take_found = 1'b1;
+        take_ctx = CTX_IDX_W'(c);
+      end
+    end
+  end
+
+  // feeder: full resets, host samples and zone samples, one at a time through the taps
+  assign zone_ctx = CTX_IDX_W'(i_zone.hdr.zone);
+  assign zone_known = (32'(i_zone.hdr.zone) < ZONES);
+  assign host_ctx = CTX_IDX_W'(i_host_push_ctx);
+  assign host_known = (32'(i_host_push_ctx) < ZONES) && ctx_host[host_ctx];
+
+  always_comb begin
+    full_start = 1'b0;
+    full_ctx = '0;
+    full_take = 1'b0;
+    tap_start = 1'b0;
+    tap_ctx = '0;
+    tap_y = '0;
+    tap_u = '0;
+    zone_take = 1'b0;
+    host_take = 1'b0;
+    if (feed_r == FD_IDLE && taps_idle && !row_done) begin
+      if (init_found) begin
+        full_start = 1'b1;
+        full_ctx = init_ctx;
+      end else if (take_found) begin
+        full_start = 1'b1;
+        full_ctx = take_ctx;
+        full_take = 1'b1;
+      end else if (i_host_push_valid && !host_known) begin
+        host_take = 1'b1;
+      end else if (i_host_push_valid && !busy[host_ctx]) begin
+        host_take = 1'b1;
+        tap_start = 1'b1;
+        tap_ctx = host_ctx;
+        tap_y = i_host_y;
+        tap_u = i_host_u;
+      end else if (i_zone_valid) begin
+        if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]) begin
+          zone_take = 1'b1;
+        end else if (!busy[zone_ctx]) begin
+          zone_take = 1'b1;
+          if (i_zone.restart) begin
+            full_start = 1'b1;
+            full_ctx = zone_ctx;
+          end else if (i_zone.valid_sample) begin
+            tap_start = 1'b1;
+            tap_ctx = zone_ctx;
+            tap_y = i_zone.y;
+            tap_u = ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
+          end
+        end
+      end
+    end else if (feed_r == FD_WAIT && taps_idle && !row_done && !busy[wait_ctx_r]) begin
+      tap_start = 1'b1;
+      tap_ctx = wait_ctx_r;
+      tap_y = wait_y_r;
+      tap_u = wait_u_r;
+    end
+  end
+
+  assign o_zone_ready = zone_take;
+  assign o_host_taken = host_take;
+  assign sched_start = row_done || full_start;
+  assign sched_start_ctx = row_done ? row_ctx : full_ctx;
+  assign sched_start_reset = !row_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feed_r <= FD_IDLE;
+      init_r <= '1;
+      sampled_r <= '0;
+      full_r <= '0;
+      mframe_valid_r <= 1'b0;
+      frame_r <= '0;
+      abort_r <= 1'b0;
+      wait_ctx_r <= '0;
+    end else begin
+      case (feed_r)
+        FD_IDLE: begin
+          if (zone_take) begin
+            if (i_zone.restart && i_zone.valid_sample && !i_zone.hdr.abort && zone_known
+                && !ctx_host[zone_ctx]) begin
+              feed_r <= FD_WAIT;
+              wait_ctx_r <= zone_ctx;
+            end else if (i_zone.hdr.last || i_zone.hdr.abort) begin
+              feed_r <= FD_DRAIN;
+            end
+            frame_r <= i_zone.hdr.frame;
+            abort_r <= i_zone.hdr.abort;
+          end
+        end
+        FD_WAIT: begin
+          if (tap_start) begin
+            feed_r <= mframe_last_r ? FD_DRAIN : FD_IDLE;
+          end
+        end
+        FD_DRAIN: begin
+          if (taps_idle && !row_done && (busy == '0) && !sched_start) begin
+            feed_r <= FD_FRAME;
+            mframe_valid_r <= 1'b1;
+          end
+        end
+        default: begin
+          if (i_mframe_ready) begin
+            feed_r <= FD_IDLE;
+            mframe_valid_r <= 1'b0;
+          end
+        end
+      endcase
+      if (full_start) begin
+        init_r[full_ctx] <= 1'b0;
+        sampled_r[full_ctx] <= 1'b0;
+        full_r[full_ctx] <= 1'b1;
+      end
+      if (theta_take) begin
+        full_r[theta_ctx] <= theta_full;
+        if (theta_full) begin
+          sampled_r[theta_ctx] <= 1'b0;
+        end
+      end
+      if (tap_start) begin
+        sampled_r[tap_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (feed_r == FD_IDLE && zone_take) begin
+      wait_y_r <= i_zone.y;
+      wait_u_r <= ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
+      mframe_last_r <= i_zone.hdr.last;
+    end
+  end
+
+  assign o_mframe_valid = mframe_valid_r;
+  always_comb begin
+    o_mframe = '0;
+    o_mframe.frame = frame_r;
+    o_mframe.abort = abort_r;
+    o_mframe.fresh = MAX_ZONES'(sampled_r);
+  end
+
+  // regressor history and taps
+  fw_qr_taps #(
+      .CONTEXTS(ZONES)
+  ) u_taps (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (tap_start),
+      .i_ctx          (tap_ctx),
+      .i_y            (tap_y),
+      .i_u            (tap_u),
+      .i_order        (ctx_order[tap_ctx]),
+      .i_taps         (cfg_of(took_r[tap_ctx]).taps),
+      .o_idle         (taps_idle),
+      .i_clear        (load_valid_r),
+      .i_clear_ctx    (CTX_IDX_W'(load_r.ctx)),
+      .o_row_valid    (row_valid),
+      .o_row_ctx      (row_ctx),
+      .o_row_index    (row_index),
+      .o_row_value    (row_value),
+      .o_row_done     (row_done),
+      .o_operand_valid(o_operand_valid),
+      .o_operand      (o_operand)
+  );
+
+  // theta back from the solve, and THETA0 out at every full reset
+  assign theta_ctx = CTX_IDX_W'(i_theta.ctx);
+  assign theta_full = model_live && !took_r[theta_ctx] && ctx_changed[theta_ctx];
+  assign o_theta_ready = !hold_busy_r && !full_start && wait_theta[theta_ctx];
+  assign theta_take = i_theta_valid && o_theta_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_busy_r <= 1'b0;
+      hold_release_r <= '0;
+      load_valid_r <= 1'b0;
+    end else begin
+      hold_release_r <= {hold_release_r[2:0], reset_issued && !full_r[reset_ctx]};
+      if (theta_take && !theta_full) begin
+        hold_busy_r <= 1'b1;
+      end else if (hold_release_r[3]) begin
+        hold_busy_r <= 1'b0;
+      end
+      load_valid_r <= full_start || (theta_take && theta_full);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (theta_take) begin
+      hold_theta_r <= i_theta.theta;
+    end
+    load_r.kept <= 1'b0;
+    if (full_start) begin
+      load_r.ctx <= CTX_W'(full_ctx);
+      load_r.theta <= cfg_of(took_r[full_ctx] || full_take).theta0;
+    end else begin
+      load_r.ctx <= CTX_W'(theta_ctx);
+      load_r.theta <= i_model_cfg.theta0;
+    end
+  end
+
+  assign o_theta_load_valid = load_valid_r;
+  assign o_theta_load = load_r;
+
+  // scheduler
+  fw_qr_sched #(
+      .CONTEXTS   (ZONES),
+      .PAIR_SLOTS (PAIR_SLOTS),
+      .ORDER_MAX  (MAX_ORDER),
+      .RET_LATENCY(RET_LATENCY)
+  ) u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_order       (ctx_order),
+      .i_block_len   (ctx_block_len),
+      .i_start_valid (sched_start),
+      .i_start_ctx   (sched_start_ctx),
+      .i_start_reset (sched_start_reset),
+      .o_wait_theta  (wait_theta),
+      .i_theta_take  (theta_take),
+      .i_theta_ctx   (theta_ctx),
+      .o_reset_issued(reset_issued),
+      .o_reset_ctx   (reset_ctx),
+      .o_busy        (busy),
+      .o_count       (count),
+      .i_hold        (hold_issue),
+      .i_pair_pop    (pair_pop),
+      .o_quiet       (quiet),
+      .o_vec_op      (vec_op),
+      .o_rot_a_op    (rot_a_op),
+      .o_rot_b_op    (rot_b_op),
+      .i_ret_valid   (ret_valid),
+      .i_ret_ctx     (ret_ctx)
+  );
+
+  // row buffer writes from the taps and from the pipelines
+  always_ff @(posedge i_clk) begin
+    if (row_valid) begin
+      row_r[row_ctx][row_index] <= row_value;
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (out_valid[p] && out_meta[p].row_we) begin
+        row_r[out_meta[p].ctx][out_meta[p].row_index] <=
+            out_meta[p].row_from_value ? out_value[p] : out_x[p];
+      end
+    end
+  end
+
+  // issue stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < 3; p++) begin
+        op_r[p].valid <= 1'b0;
+      end
+    end else begin
+      op_r[0].valid <= vec_op.valid;
+      op_r[1].valid <= rot_a_op.valid;
+      op_r[2].valid <= rot_b_op.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_r[0][$bits(qr_op_t)-2:0] <= vec_op[$bits(qr_op_t)-2:0];
+    op_r[1][$bits(qr_op_t)-2:0] <= rot_a_op[$bits(qr_op_t)-2:0];
+    op_r[2][$bits(qr_op_t)-2:0] <= rot_b_op[$bits(qr_op_t)-2:0];
+  end
+
+  // operand plan of each operation
+  for (genvar p = 0; p < 3; p++) begin : g_plan
+    logic [QR_LEVEL_W-1:0] level;
+    logic [QR_LEVEL_W-1:0] order;
+    logic [QR_LEVEL_W-1:0] span;
+    logic [QR_LEVEL_W-1:0] q;
+    logic [QR_LEVEL_W-1:0] column;
+    logic [CTX_IDX_W-1:0]  ctx;
+    /* verilator lint_off UNUSEDSIGNAL */
+    model_cfg_t            cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign level = op_r[p].level;
+    assign order = op_r[p].order;
+    assign span = op_r[p].span;
+    assign q = (p == 0) ? '0 : QR_LEVEL_W'(op_r[p].q);
+    assign column = level + q;
+    assign ctx = CTX_IDX_W'(op_r[p].ctx);
+    assign cfg = cfg_of(took_r[ctx]);
+
+    always_comb begin
+      plan[p] = '0;
+      plan[p].valid = op_r[p].valid;
+      plan[p].meta.ctx = ctx;
+      plan[p].meta.last = op_r[p].last;
+      plan[p].meta.addr = {3'(level - 1'b1), q[2:1]};
+      plan[p].slot = op_r[p].slot;
+      plan[p].src = SRC_RAM;
+      plan[p].factor = SIGMA0_W'(cfg.forget);
+      rd_scratch[p] = 1'b0;
+      rd_en[p] = op_r[p].valid;
+      x_index[p] = (p != 0 && q == '0) ? 4'(MAX_ORDER) : 4'(column - 1'b1);
+      case (op_r[p].kind)
+        QR_UPDATE: begin
+          plan[p].scale = cfg.forget_en;
+          plan[p].meta.ram_we = 1'b1;
+          plan[p].meta.row_we = (p != 0);
+          plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
+        end
+        QR_SOLVE: begin
+          rd_scratch[p] = 1'b1;
+          plan[p].zero = (p != 0) && (q != '0) && (column == span);
+          plan[p].meta.scratch = 1'b1;
+          plan[p].meta.ram_we = 1'b1;
+          plan[p].meta.row_we = (p != 0);
+          plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
+        end
+        QR_LOAD: begin
+          plan[p].pass = 1'b1;
+          plan[p].meta.row_we = 1'b1;
+          plan[p].meta.row_from_value = 1'b1;
+          plan[p].meta.row_index = (p != 0 && q == '0) ? QR_LEVEL_W'(MAX_ORDER) : order - column;
+        end
+        QR_PLACE: begin
+          rd_en[p] = 1'b0;
+          plan[p].pass = 1'b1;
+          plan[p].src = SRC_ROW;
+          plan[p].meta.scratch = 1'b1;
+          plan[p].meta.ram_we = 1'b1;
+          plan[p].pivot = (p == 0);
+          plan[p].emit = (p != 0);
+        end
+        default: begin
+          rd_en[p] = 1'b0;
+          plan[p].pass = 1'b1;
+          plan[p].src = SRC_CONST;
+          plan[p].meta.ram_we = 1'b1;
+          if (p == 0) begin
+            plan[p].constant = ARRAY_W'(cfg.sigma0);
+          end else if (q == '0) begin
+            plan[p].scale = 1'b1;
+            plan[p].wide = 1'b1;
+            plan[p].factor = SIGMA0_W'(cfg.sigma0);
+            plan[p].constant = ARRAY_W'(signed'(full_r[ctx] ? cfg.theta0[level-1'b1]
+                                                             : hold_theta_r[level-1'b1]));
+          end
+        end
+      endcase
+      rd_addr[p] = {ctx, plan[p].meta.addr};
+    end
+  end
+
+  // the model window takes a bank read port in a cycle without an operation
+  always_comb begin
+    for (int p = 0; p < 3; p++) begin
+      bank_rd_addr[p] = rd_addr[p];
+      bank_rd_rb[p] = rd_en[p] && !rd_scratch[p];
+      if (rd_go_r && rd_ram) begin
+        bank_rd_addr[p] = {CTX_IDX_W'(rd_addr_r[MODEL_ADDR_W-1:MODEL_OFFSET_W]), rd_elem_addr};
+        bank_rd_rb[p] = (rd_pipe == 2'(p));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 3; p++) begin : g_bank
+    localparam int DEPTH = (p == 0) ? DIAG_DEPTH : OFF_DEPTH;
+    localparam int AW = (p == 0) ? DIAG_AW : OFF_AW;
+    logic [AW-1:0] rd_a;
+    logic [AW-1:0] wr_a;
+    logic [AW-1:0] rd_b;
+
+    if (p == 0) begin : g_diag
+      assign rd_a = bank_rd_addr[p][OFF_AW-1:2];
+      assign wr_a = wr_addr[p][OFF_AW-1:2];
+      assign rd_b = rd_addr[p][OFF_AW-1:2];
+    end else begin : g_off
+      assign rd_a = bank_rd_addr[p];
+      assign wr_a = wr_addr[p];
+      assign rd_b = rd_addr[p];
+    end
+
+    fw_ram_1r1w #(
+        .WIDTH(ARRAY_W),
+        .DEPTH(DEPTH)
+    ) u_rb (
+        .i_clk    (i_clk),
+        .i_wr_en  (rb_we[p]),
+        .i_wr_addr(wr_a),
+        .i_wr_data(wr_data[p]),
+        .i_rd_en  (bank_rd_rb[p]),
+        .i_rd_addr(rd_a),
+        .o_rd_data(rb_rd_data[p])
+    );
+
+    fw_ram_1r1w #(
+        .WIDTH(ARRAY_W),
+        .DEPTH(DEPTH)
+    ) u_scratch (
+        .i_clk    (i_clk),
+        .i_wr_en  (sc_we[p]),
+        .i_wr_addr(wr_a),
+        .i_wr_data(wr_data[p]),
+        .i_rd_en  (rd_en[p] && rd_scratch[p]),
+        .i_rd_addr(rd_b),
+        .o_rd_data(sc_rd_data[p])
+    );
+  end
+
+  // operand stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < 3; p++) begin
+        plan_r[p].valid <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < 3; p++) begin
+        plan_r[p].valid <= plan[p].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 3; p++) begin
+      plan_r[p][$bits(plan_t)-2:0] <= plan[p][$bits(plan_t)-2:0];
+      x_r[p] <= row_r[CTX_IDX_W'(op_r[p].ctx)][x_index[p]];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 3; p++) begin
+      stored[p] = plan_r[p].meta.scratch ? signed'(sc_rd_data[p]) : signed'(rb_rd_data[p]);
+      case (plan_r[p].src)
+        SRC_ROW: value[p] = x_r[p];
+        SRC_CONST: value[p] = plan_r[p].constant;
+        default: value[p] = plan_r[p].zero ? '0 : stored[p];
+      endcase
+    end
+  end
+
+  // CORDIC pipelines
+  fw_qr_vec #(
+      .META_W($bits(meta_t)),
+      .SLOTS (2)
+  ) u_vec (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (plan_r[0].valid),
+      .i_meta  (plan_r[0].meta),
+      .i_slot  (plan_r[0].slot),
+      .i_pass  (plan_r[0].pass),
+      .i_value (value[0]),
+      .i_factor(plan_r[0].factor),
+      .i_scale (plan_r[0].scale),
+      .i_wide  (plan_r[0].wide),
+      .i_x     (x_r[0]),
+      .o_valid (out_valid[0]),
+      .o_meta  (out_meta[0]),
+      .o_value (out_value[0]),
+      .o_dir   (dir)
+  );
+
+  assign out_x[0] = '0;
+
+  for (genvar p = 1; p < 3; p++) begin : g_rot
+    fw_qr_rot #(
+        .META_W($bits(meta_t)),
+        .SLOTS (2)
+    ) u_rot (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (plan_r[p].valid),
+        .i_meta  (plan_r[p].meta),
+        .i_slot  (plan_r[p].slot),
+        .i_pass  (plan_r[p].pass),
+        .i_value (value[p]),
+        .i_factor(plan_r[p].factor),
+        .i_scale (plan_r[p].scale),
+        .i_wide  (plan_r[p].wide),
+        .i_x     (x_r[p]),
+        .i_dir   (dir),
+        .o_valid (out_valid[p]),
+        .o_meta  (out_meta[p]),
+        .o_value (out_value[p]),
+        .o_x     (out_x[p])
+    );
+  end
+
+  // write back
+  always_comb begin
+    for (int p = 0; p < 3; p++) begin
+      rb_we[p] = out_valid[p] && out_meta[p].ram_we && !out_meta[p].scratch;
+      sc_we[p] = out_valid[p] && out_meta[p].ram_we && out_meta[p].scratch;
+      wr_addr[p] = {out_meta[p].ctx, out_meta[p].addr};
+      wr_data[p] = out_value[p];
+    end
+  end
+
+  assign ret_valid = (out_valid[1] && out_meta[1].last) || (out_valid[2] && out_meta[2].last);
+  assign ret_ctx = (out_valid[2] && out_meta[2].last) ? out_meta[2].ctx : out_meta[1].ctx;
+
+  // solve pairs leave with the b operand of each place
+  always_ff @(posedge i_clk) begin
+    if (plan_r[0].valid && plan_r[0].pivot) begin
+      pivot_r <= x_r[0];
+    end
+  end
+
+  assign pair_push = plan_r[1].valid && plan_r[1].emit;
+
+  always_comb begin
+    pair_in = '0;
+    pair_in.ctx = CTX_W'(plan_r[1].meta.ctx);
+    pair_in.index = TAP_IDX_W'(ctx_order[plan_r[1].meta.ctx] - place_span);
+    pair_in.last = (place_span == ctx_order[plan_r[1].meta.ctx]);
+    pair_in.rhs = x_r[1];
+    pair_in.pivot = pivot_r;
+    pair_in.floor = cfg_of(took_r[plan_r[1].meta.ctx]).pivot_floor;
+  end
+
+  assign place_span = QR_LEVEL_W'(plan_r[1].meta.addr[4:2]) + QR_LEVEL_W'(1);
+
+  fw_fifo #(
+      .WIDTH($bits(solve_pair_t)),
+      .DEPTH(PAIR_SLOTS)
+  ) u_pairs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pair_push),
+      .i_data (pair_in),
+      .o_ready(pair_push_ready),
+      .o_valid(o_pair_valid),
+      .o_data (o_pair),
+      .i_ready(i_pair_ready),
+      .o_count(pair_count)
+  );
+
+  assign pair_pop = o_pair_valid && i_pair_ready;
+
+  // model window: elements of [R | b], the block count and the idle flag
+  always_comb begin
+    logic [MODEL_OFFSET_W-1:0] offset;
+    logic [5:0] element;
+    logic [3:0] row;
+    logic [5:0] start;
+    logic [3:0] column;
+    offset = rd_addr_r[MODEL_OFFSET_W-1:0];
+    element = offset[8:3];
+    rd_hi = offset[2];
+    row = '0;
+    start = '0;
+    for (int i = 1; i < MAX_ORDER; i++) begin
+      if (element >= 6'(9 * i - i * (i - 1) / 2)) begin
+        row = 4'(i);
+        start = 6'(9 * i - i * (i - 1) / 2);
+      end
+    end
+    column = 4'(element - start);
+    rd_ram = (offset < MODEL_OFFSET_W'('h160));
+    if (column == 4'(MAX_ORDER) - row) begin
+      rd_pipe = 2'd1;
+      rd_elem_addr = {3'(row), 2'd0};
+    end else if (column == '0) begin
+      rd_pipe = 2'd0;
+      rd_elem_addr = {3'(row), 2'd0};
+    end else begin
+      rd_pipe = column[0] ? 2'd2 : 2'd1;
+      rd_elem_addr = {3'(row), column[2:1]};
+    end
+  end
+
+  assign rd_theta = (rd_addr_r[MODEL_OFFSET_W-1:5] == 4'hC);
+  assign rd_ctx = CTX_IDX_W'(rd_addr_r[MODEL_ADDR_W-1:MODEL_OFFSET_W]);
+  assign hold_issue = rd_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pending_r <= 1'b0;
+      rd_go_r <= 1'b0;
+      rd_data_r <= 1'b0;
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_go_r <= 1'b0;
+      if (i_model_rd_valid) begin
+        rd_pending_r <= 1'b1;
+      end else if (rd_pending_r && quiet) begin
+        rd_go_r <= 1'b1;
+        rd_pending_r <= 1'b0;
+      end
+      rd_data_r <= rd_go_r && rd_ram;
+      rd_valid_r <= (rd_go_r && !rd_ram && !rd_theta) || rd_data_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_model_rd_valid) begin
+      rd_addr_r <= i_model_rd_addr;
+    end
+    if (rd_go_r) begin
+      rd_pipe_r <= rd_pipe;
+      rd_hi_r <= rd_hi;
+      rd_word_r <= '0;
+      if (rd_addr_r[MODEL_OFFSET_W-1:0] == MODEL_OFFSET_W'('h1A0)) begin
+        rd_word_r <= {15'd0, idle_ctx[rd_ctx], 5'd0, count[rd_ctx]};
+      end
+    end else if (rd_data_r) begin
+      if (rd_hi_r) begin
+        rd_word_r <= 32'(signed'(rb_rd_data[rd_pipe_r][ARRAY_W-1:32]));
+      end else begin
+        rd_word_r <= rb_rd_data[rd_pipe_r][31:0];
+      end
+    end
+  end
+
+  assign o_model_rd_valid = rd_valid_r;
+  assign o_model_rd_data = rd_word_r;
+
+`ifndef SYNTHESIS
+  pair_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_push |-> pair_push_ready);
+
+  pair_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pair_count) <= PAIR_SLOTS);
+
+  one_theta_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_start && theta_take && theta_full));
+
+  pair_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pair_valid && !i_pair_ready |=> o_pair_valid && $stable(o_pair));
+
+  mframe_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mframe_valid && !i_mframe_ready |=> o_mframe_valid && $stable(o_mframe));
+
+  read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_pending_r |-> !i_model_rd_valid);
+`endif
 
 endmodule

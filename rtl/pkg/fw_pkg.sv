@@ -318,6 +318,43 @@ package fw_pkg;
     logic [MAX_ZONES-1:0]       fresh;
   } model_frame_t;
 
+  // QR array jobs, each one vectoring and up to MAX_ORDER rotations of one context
+  typedef enum logic [2:0] {
+    QR_UPDATE = 3'd0,
+    QR_LOAD   = 3'd1,
+    QR_SOLVE  = 3'd2,
+    QR_PLACE  = 3'd3,
+    QR_RESET  = 3'd4
+  } qr_job_e;
+
+  localparam int QR_LEVEL_W = 4;
+  localparam int QR_Q_W = 3;
+
+  // one operation of the QR scheduler, q = 0 is the b column
+  typedef struct packed {
+    logic                  valid;
+    logic [CTX_W-1:0]      ctx;
+    qr_job_e               kind;
+    logic [QR_LEVEL_W-1:0] level;
+    logic [QR_LEVEL_W-1:0] span;
+    logic [QR_LEVEL_W-1:0] order;
+    logic [QR_Q_W-1:0]     q;
+    logic                  last;
+    logic                  slot;
+  } qr_op_t;
+
+  // cycles a context may spend in the scheduler for one sample, its solve and its reset,
+  // with the theta round trip excluded
+  function automatic int qr_bound(int order, int contexts, int order_max, int latency);
+    int pairs;
+    int job;
+    int jobs;
+    pairs = (order_max + 1) / 2;
+    job = (contexts + 2) * (pairs + 1) + latency + 2;
+    jobs = order + order * (order + 1) / 2 + order + order;
+    return jobs * job;
+  endfunction
+
   // fw_pred to fw_gate, the frame sample with its prediction
   typedef struct packed {
     logic                       irregular;

@@ -1,0 +1,33 @@
+SOURCES = [
+    "rtl/pkg/fw_pkg.sv",
+    "rtl/pkg/fw_reg_pkg.sv",
+    "rtl/common/fw_ram_1r1w.sv",
+    "rtl/common/fw_fifo.sv",
+    "rtl/fw_div.sv",
+    "rtl/fw_qr_scale.sv",
+    "rtl/fw_qr_comp.sv",
+    "rtl/fw_qr_vec.sv",
+    "rtl/fw_qr_rot.sv",
+    "rtl/fw_qr_sched.sv",
+    "rtl/fw_qr_taps.sv",
+    "rtl/fw_qrarr.sv",
+    "rtl/fw_pred_solve.sv",
+    "dv/unit/qrarr_smoke/qrarr_smoke_top.sv",
+]
+
+SUITES = [
+    dict(
+        name="qrarr_smoke",
+        toplevel="qrarr_smoke_top",
+        sources=SOURCES,
+        parameters={"VARIANT": 0},
+        test_module="test_qrarr_smoke",
+    ),
+    dict(
+        name="qrarr_smoke_total_body",
+        toplevel="qrarr_smoke_top",
+        sources=SOURCES,
+        parameters={"VARIANT": 1},
+        test_module="test_qrarr_smoke",
+    ),
+]

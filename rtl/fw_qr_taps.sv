@@ -1,0 +1,277 @@
+module fw_qr_taps
+  import fw_pkg::*;
+  import fw_reg_pkg::*;
+#(
+    parameter int CONTEXTS = 4,
+    localparam int CTX_IDX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // one sample of one context
+    input  logic                                i_start,
+    input  logic        [       CTX_IDX_W-1:0]  i_ctx,
+    input  logic signed [        SAMPLE_W-1:0]  i_y,
+    input  logic signed [        SAMPLE_W-1:0]  i_u,
+    input  logic        [      QR_LEVEL_W-1:0]  i_order,
+    input  tap_t        [       MAX_ORDER-1:0]  i_taps,
+    output logic                                o_idle,
+
+    // history clear of a full reset
+    input logic                 i_clear,
+    input logic [CTX_IDX_W-1:0] i_clear_ctx,
+
+    // update row into the row buffer, index MAX_ORDER is the b column
+    output logic                        o_row_valid,
+    output logic        [CTX_IDX_W-1:0] o_row_ctx,
+    output logic        [ QR_LEVEL_W-1:0] o_row_index,
+    output logic signed [  ARRAY_W-1:0] o_row_value,
+    output logic                        o_row_done,
+
+    // prediction operands
+    output logic          o_operand_valid,
+    output pred_operand_t o_operand
+);
+
+  localparam int HIST_DEPTH = 32;
+  localparam int SLOT_W = $clog2(HIST_DEPTH);
+  localparam int HIST_W = 2 * SAMPLE_W;
+  localparam int FILL_W = SLOT_W + 1;
+  localparam int PHI_W = SAMPLE_W + 1;
+
+  typedef enum logic [1:0] {
+    PH_IDLE,
+    PH_ROW,
+    PH_INSERT,
+    PH_PRED
+  } phase_e;
+
+  // per-context ring of the last 32 samples
+  logic        [   SLOT_W-1:0]               head_r      [CONTEXTS];
+  logic        [   FILL_W-1:0]               fill_r      [CONTEXTS];
+
+  // sample in progress
+  phase_e                                    phase_r;
+  logic        [CTX_IDX_W-1:0]               ctx_r;
+  logic signed [ SAMPLE_W-1:0]               y_r;
+  logic signed [ SAMPLE_W-1:0]               u_r;
+  logic        [QR_LEVEL_W-1:0]              order_r;
+  tap_t        [MAX_ORDER-1:0]               taps_r;
+  logic        [TAP_IDX_W-1:0]               tap_r;
+  logic        [PRED_STEP_W-1:0]             step_r;
+  logic        [   SLOT_W-1:0]               head;
+  logic        [   FILL_W-1:0]               fill;
+  tap_t                                      tap;
+  logic                                      last_tap;
+
+  // history reads
+  logic                                      rd_en;
+  logic        [   SLOT_W-1:0]               rd_slot;
+  logic        [TAP_LAG_W-1:0]               lag;
+  logic        [TAP_LAG_W-1:0]               pred_back;
+  logic                                      lag_ok;
+  logic                                      use_pred;
+  logic        [   HIST_W-1:0]               rd_data;
+  logic                                      wr_en;
+  logic        [   HIST_W-1:0]               wr_data;
+  logic        [CTX_IDX_W+SLOT_W-1:0]        wr_addr;
+
+  // read result stage
+  logic                                      back_row_r;
+  logic                                      back_pred_r;
+  logic                                      back_ok_r;
+  logic                                      back_use_pred_r;
+  logic                                      back_src_u_r;
+  logic                                      back_negate_r;
+  logic        [TAP_IDX_W-1:0]               back_index_r;
+  logic        [PRED_STEP_W-1:0]             back_step_r;
+  logic        [PRED_STEP_W-1:0]             back_src_step_r;
+  logic                                      back_last_r;
+  logic signed [ SAMPLE_W-1:0]               back_value;
+  logic signed [    PHI_W-1:0]               back_phi;
+
+  assign head = head_r[ctx_r];
+  assign fill = fill_r[ctx_r];
+  assign tap = taps_r[tap_r];
+  assign last_tap = (QR_LEVEL_W'(tap_r) + QR_LEVEL_W'(1)) >= order_r;
+  assign o_idle = (phase_r == PH_IDLE) && !back_row_r && !back_pred_r;
+
+  // row taps read before the insert, so lag 32 still finds its sample
+  always_comb begin
+    lag = tap.lag;
+    pred_back = '0;
+    use_pred = 1'b0;
+    rd_en = 1'b0;
+    rd_slot = '0;
+    lag_ok = 1'b0;
+    if (phase_r == PH_ROW) begin
+      rd_en = 1'b1;
+      rd_slot = head - SLOT_W'(lag - 1'b1);
+      lag_ok = (FILL_W'(lag) <= fill) && (lag != '0);
+    end else if (phase_r == PH_PRED) begin
+      rd_en = 1'b1;
+      if (lag > TAP_LAG_W'(step_r)) begin
+        pred_back = lag - TAP_LAG_W'(step_r) - 1'b1;
+        rd_slot = head - SLOT_W'(pred_back);
+        lag_ok = FILL_W'(pred_back) < fill;
+      end else begin
+        use_pred = !tap.src_u;
+        rd_slot = head;
+        lag_ok = 1'b1;
+      end
+    end
+  end
+
+  // sample sequencing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PH_IDLE;
+      tap_r <= '0;
+      step_r <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        head_r[c] <= '0;
+        fill_r[c] <= '0;
+      end
+    end else begin
+      case (phase_r)
+        PH_IDLE: begin
+          if (i_start) begin
+            phase_r <= PH_ROW;
+            tap_r <= '0;
+            step_r <= '0;
+          end
+        end
+        PH_ROW: begin
+          if (last_tap) begin
+            phase_r <= PH_INSERT;
+            tap_r <= '0;
+          end else begin
+            tap_r <= tap_r + 1'b1;
+          end
+        end
+        PH_INSERT: begin
+          phase_r <= PH_PRED;
+          head_r[ctx_r] <= head + 1'b1;
+          if (fill != FILL_W'(HIST_DEPTH)) begin
+            fill_r[ctx_r] <= fill + 1'b1;
+          end
+        end
+        default: begin
+          if (last_tap) begin
+            tap_r <= '0;
+            if (step_r == PRED_STEP_W'(MAX_HORIZON - 1)) begin
+              phase_r <= PH_IDLE;
+            end else begin
+              step_r <= step_r + 1'b1;
+            end
+          end else begin
+            tap_r <= tap_r + 1'b1;
+          end
+        end
+      endcase
+      if (i_clear) begin
+        fill_r[i_clear_ctx] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_IDLE && i_start) begin
+      ctx_r <= i_ctx;
+      y_r <= i_y;
+      u_r <= i_u;
+      order_r <= (i_order == '0) ? QR_LEVEL_W'(1)
+          : (i_order > QR_LEVEL_W'(MAX_ORDER)) ? QR_LEVEL_W'(MAX_ORDER) : i_order;
+      taps_r <= i_taps;
+    end
+  end
+
+  // history RAM, y in the upper half
+  assign wr_en = (phase_r == PH_INSERT);
+  assign wr_data = {y_r, u_r};
+  assign wr_addr = {ctx_r, head + 1'b1};
+
+  fw_ram_1r1w #(
+      .WIDTH(HIST_W),
+      .DEPTH(CONTEXTS * HIST_DEPTH)
+  ) u_history (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data),
+      .i_rd_en  (rd_en),
+      .i_rd_addr({ctx_r, rd_slot}),
+      .o_rd_data(rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_row_r  <= 1'b0;
+      back_pred_r <= 1'b0;
+    end else begin
+      back_row_r  <= (phase_r == PH_ROW);
+      back_pred_r <= (phase_r == PH_PRED);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    back_ok_r <= lag_ok;
+    back_use_pred_r <= use_pred;
+    back_src_u_r <= tap.src_u;
+    back_negate_r <= tap.negate;
+    back_index_r <= tap_r;
+    back_step_r <= step_r;
+    back_src_step_r <= PRED_STEP_W'(TAP_LAG_W'(step_r) - lag);
+    back_last_r <= last_tap;
+  end
+
+  // signed tap value
+  assign back_value = !back_ok_r ? '0
+      : back_src_u_r ? signed'(rd_data[SAMPLE_W-1:0]) : signed'(rd_data[HIST_W-1:SAMPLE_W]);
+  assign back_phi = back_negate_r ? -PHI_W'(back_value) : PHI_W'(back_value);
+
+  // row out, the b column goes first at the start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_row_valid <= 1'b0;
+      o_row_done <= 1'b0;
+      o_operand_valid <= 1'b0;
+    end else begin
+      o_row_valid <= (phase_r == PH_IDLE && i_start) || back_row_r;
+      o_row_done <= back_row_r && back_last_r;
+      o_operand_valid <= back_pred_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_IDLE && i_start) begin
+      o_row_ctx <= i_ctx;
+      o_row_index <= QR_LEVEL_W'(MAX_ORDER);
+      o_row_value <= ARRAY_W'(i_y) <<< ARRAY_FRAC;
+    end else begin
+      o_row_ctx <= ctx_r;
+      o_row_index <= QR_LEVEL_W'(back_index_r);
+      o_row_value <= ARRAY_W'(back_phi) <<< ARRAY_FRAC;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_operand.ctx <= CTX_W'(ctx_r);
+    o_operand.tap <= back_index_r;
+    o_operand.step <= back_step_r;
+    o_operand.use_pred <= back_use_pred_r;
+    o_operand.src_step <= back_src_step_r;
+    o_operand.negate <= back_negate_r;
+    o_operand.value <= back_use_pred_r ? '0 : back_phi;
+  end
+
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+
+  clear_not_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> (phase_r == PH_IDLE) || (i_clear_ctx != ctx_r));
+`endif
+
+endmodule
