@@ -195,3 +195,165 @@ async def reference_plant_host_samples(dut):
     dut._log.info(f"worst block error {worst:.2e}, final theta {theta_prev}, error {final:.2e}")
     assert final < 0.01, f"theta {theta_prev} not within 1% of {REFERENCE_THETA} after {blocks} blocks"
 
+
+
+OPERAND_FIELDS = [
+    ("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3), ("negate", 1),
+    ("value", 25),
+]
+
+
+class Context:
+    """Float reference of one context: its samples since the last full reset and its block."""
+
+    def __init__(self, order, theta0):
+        self.order = order
+        self.theta = list(theta0)
+        self.ys, self.us = [], []
+        self.rows, self.targets = [], []
+
+    def take(self, taps, y, u):
+        self.ys.append(y)
+        self.us.append(u)
+        t = len(self.ys) - 1
+        self.rows.append(regressor(self.ys, self.us, taps, t))
+        self.targets.append(y)
+
+    def operands(self, taps):
+        k = len(self.ys) - 1
+        expected = {}
+        for h in range(1, 9):
+            for i, (lag, src_u, negate) in enumerate(taps):
+                source = self.us if src_u else self.ys
+                if lag >= h:
+                    back = k - (lag - h)
+                    value = source[back] if back >= 0 else 0
+                    expected[(i, h - 1)] = (0, 0, -value if negate else value)
+                elif not src_u:
+                    expected[(i, h - 1)] = (1, h - lag - 1, 0)
+                else:
+                    expected[(i, h - 1)] = (0, 0, -self.us[k] if negate else self.us[k])
+        return expected
+
+
+async def frame_mode(dut, seed, order, forget=None):
+    harness = Harness(dut)
+    zones = harness.zones
+    rng = np.random.default_rng(seed)
+    block = 3 * order
+    # distinct sources and short lags, so every direction is excited within the first block
+    choices = [(lag, src_u) for lag in range(1, 5) for src_u in (0, 1) if (lag, src_u) != (1, 0)]
+    picks = rng.choice(len(choices), size=order - 1, replace=False)
+    taps = [(1, 0, 1)] + [(choices[p][0], choices[p][1], int(rng.integers(0, 2))) for p in picks]
+    theta0 = [0.1 * (i + 1) for i in range(order)]
+    cfg = model_cfg(order, block, taps, theta0=theta0)
+    if forget is not None:
+        cfg = pack(MODEL_CFG_FIELDS, {**unpack(MODEL_CFG_FIELDS, cfg), "forget_en": 1,
+                                      "forget": int(forget * 65536)})
+    dut._log.info(f"order {order}, taps {taps}, forget {forget}")
+    await harness.start(cfg)
+    dut.i_scanning.value = 1
+    dut.i_zone_enable.value = (1 << zones) - 1
+    contexts = [Context(order, theta0) for _ in range(zones)]
+    operands = []
+    mframes = []
+
+    async def monitor():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if dut.o_operand_valid.value:
+                operands.append(unpack(OPERAND_FIELDS, int(dut.o_operand.value)))
+            if dut.o_mframe_valid.value and dut.i_mframe_ready.value:
+                mframes.append(unpack(MFRAME_FIELDS, int(dut.o_mframe.value)))
+
+    cocotb.start_soon(monitor())
+    level = [0.0] * zones
+    frames = 60
+    weight = forget if forget is not None else 1.0
+    for frame in range(frames):
+        u = int(rng.integers(-3000, 3000))
+        dut.i_host_u.value = u & 0xFFFFFF
+        ended = []
+        restart_zone = 1 if frame == 17 else -1
+        for z in range(zones):
+            level[z] = 0.8 * level[z] + float(rng.normal(0, 2000))
+            y = int(level[z])
+            valid = bool(rng.random() < 0.9)
+            item = dict(frame=frame, zone=z, last=int(z == zones - 1), valid_sample=int(valid),
+                        restart=int(z == restart_zone), y=y, u=u)
+            dut.i_zone.value = pack(ZONE_FIELDS, item)
+            dut.i_zone_valid.value = 1
+            for _ in range(TIMEOUT):
+                await ReadOnly()
+                if dut.o_zone_ready.value:
+                    break
+                await RisingEdge(dut.i_clk)
+            else:
+                raise AssertionError(f"zone item {z} of frame {frame} not taken")
+            await RisingEdge(dut.i_clk)
+            dut.i_zone_valid.value = 0
+            context = contexts[z]
+            if z == restart_zone:
+                contexts[z] = context = Context(order, theta0)
+            if valid:
+                context.take(taps, y, u)
+                if len(context.rows) == block:
+                    ended.append(z)
+        for _ in range(TIMEOUT):
+            await RisingEdge(dut.i_clk)
+            if len(mframes) > frame:
+                break
+        else:
+            raise AssertionError(f"no model frame for frame {frame}")
+        got = mframes[frame]
+        assert got["frame"] == frame and got["abort"] == 0, f"model frame {got}, expected {frame}"
+
+        # prefetched operands of every context that took a sample
+        by_ctx = {}
+        for operand in operands:
+            by_ctx.setdefault(operand["ctx"], {})[(operand["tap"], operand["step"])] = operand
+        operands.clear()
+        for z, context in enumerate(contexts):
+            if not context.ys or z not in by_ctx:
+                continue
+            for key, (use_pred, src_step, value) in context.operands(taps).items():
+                seen = by_ctx[z].get(key)
+                assert seen is not None, f"frame {frame} context {z}: operand {key} missing"
+                seen_value = signed(seen["value"], 25)
+                assert (seen["use_pred"], seen["src_step"] if use_pred else 0, seen_value) == \
+                    (use_pred, src_step, value), \
+                    f"frame {frame} context {z} tap {key[0]} step {key[1] + 1}: {seen}, expected " \
+                    f"use_pred {use_pred} src_step {src_step} value {value}"
+
+        for z in ended:
+            context = contexts[z]
+            theta = (await harness.theta(z))[:order]
+            n = len(context.rows)
+            weights = np.array([weight ** (n - 1 - t) for t in range(n)])
+            rows = np.array(context.rows, dtype=float) * weights[:, None]
+            targets = np.array(context.targets, dtype=float) * weights
+            prior = np.array(context.theta) * weight ** n
+            scale = weight ** n
+            a = np.vstack([scale * np.eye(order), rows])
+            c = np.concatenate([prior, targets])
+            expected = np.linalg.lstsq(a, c, rcond=None)[0]
+            error = np.linalg.norm(np.array(theta) - expected) / np.linalg.norm(expected)
+            assert error < 1e-3, \
+                f"frame {frame} context {z}: theta {theta}, lstsq {list(expected)}, relative {error:.2e}"
+            context.theta = theta
+            context.rows, context.targets = [], []
+    dut._log.info(f"{frames} frames, {sum(len(c.ys) for c in contexts)} samples taken")
+
+
+@cocotb.test()
+async def frame_samples(dut):
+    """Zone samples of every context with missed samples and a restart, against lstsq per block."""
+    await frame_mode(dut, seed=11, order=8)
+
+
+@cocotb.test()
+async def frame_samples_forgetting(dut):
+    """Exponential forgetting against lstsq on the weighted block system."""
+    await frame_mode(dut, seed=12, order=5, forget=0.97)
+
