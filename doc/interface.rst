@@ -1060,7 +1060,9 @@ t = k + h - L_i, with these exceptions for samples that do not exist yet:
      - u(k), the newest u, held
 
 The tap's sign applies in every case, so a negated y tap past the newest
-sample uses -yhat(t) (25-bit, no saturation). The history holds the samples
+sample uses -yhat(t) (25-bit, no saturation). A tap whose lag is 0 (the reset
+value of ``TAP[i]``, outside the range of `Regressor`_) contributes 0 to every
+step. The history holds the samples
 that the context has taken, so a sample older than the context's last full
 reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
 yhat(k+H). A zone whose context has taken no sample since its last full reset

@@ -82,12 +82,8 @@ module fw_ddg
   logic [RING_W:0]               ring_count;
   logic [XTAL_W:0]               xtal_count;
 
-  // model group, zone samples and solve results feed units outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   model_cfg_t                    model_cfg;
   logic                          model_pending;
-  `pragma diagnostic pop
   logic                          ring_wr_valid;
   logic [RING_W-1:0]             ring_wr_addr;
   logic [COORD_W-1:0]            ring_wr_data;
@@ -99,10 +95,6 @@ module fw_ddg
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTX_W-1:0]              host_push_ctx;
-  logic [SAMPLE_W-1:0]           host_y;
-  logic [SAMPLE_W-1:0]           host_u;
-  logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
   logic                          xtal_wr_valid;
   logic [XTAL_W-1:0]             xtal_wr_addr;
   logic [DATA_W-1:0]             xtal_wr_data;
@@ -115,8 +107,13 @@ module fw_ddg
   `pragma diagnostic pop
   logic                          host_push_valid;
   logic                          host_push_taken;
+  logic [CTX_W-1:0]              host_push_ctx;
+  logic [SAMPLE_W-1:0]           host_y;
+  logic [SAMPLE_W-1:0]           host_u;
   logic                          model_rd_valid;
+  logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
   logic                          model_rd_done;
+  logic [31:0]                   model_rd_data;
 
   // pass-through path
   logic                          beat_valid;
@@ -181,18 +178,17 @@ module fw_ddg
   solve_pair_t                   pair;
   logic                          theta_load_valid;
   theta_ret_t                    theta_load;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          pair_ready;
   logic                          theta_valid;
   theta_ret_t                    theta;
+  logic                          theta_ready;
   logic                          pivot_valid;
   logic [CTX_W-1:0]              pivot_ctx;
+  logic                          array_rd_valid;
+  logic [31:0]                   array_rd_data;
   logic                          theta_rd_valid;
   logic [31:0]                   theta_rd_data;
-  logic                          mframe_room;
-  logic [1:0]                    mframe_count;
-  `pragma diagnostic pop
+  logic                          zone_sample_ready;
 
   // status and counter increments
   ingress_stats_t                ingress_stats;
@@ -255,7 +251,7 @@ module fw_ddg
     .o_model_rd_valid (model_rd_valid),
     .o_model_rd_addr  (model_rd_addr),
     .i_model_rd_done  (model_rd_done),
-    .i_model_rd_data  ('0),
+    .i_model_rd_data  (model_rd_data),
     .i_pivot_valid    (pivot_valid),
     .i_pivot_ctx      (pivot_ctx),
     .o_trace_enable   (trace_enable),
@@ -388,7 +384,7 @@ module fw_ddg
     .i_frame_ready    (frame_sample_ready),
     .o_zone_valid     (zone_sample_valid),
     .o_zone           (zone_sample),
-    .i_zone_ready     (1'b1),
+    .i_zone_ready     (zone_sample_ready),
     .i_rate_valid     (rate_valid),
     .i_rate_bin       (rate_bin),
     .i_frame_cfg      (frame_cfg),
@@ -422,7 +418,7 @@ module fw_ddg
     .o_pair_ready       (pair_ready),
     .o_theta_valid      (theta_valid),
     .o_theta            (theta),
-    .i_theta_ready      (1'b1),
+    .i_theta_ready      (theta_ready),
     .i_theta_load_valid (theta_load_valid),
     .i_theta_load       (theta_load),
     .o_div_valid        (solve_valid),
@@ -481,44 +477,46 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // Temporary connection until fw_qrarr is wired here: every frame's last zone item or abort
-  // completes the frame with no context fresh, so fw_pred predicts 0 and the frame path runs.
-  // At most two frames are open, because fw_cond waits for the rate of the frame before.
-  fw_fifo #(
-    .WIDTH($bits(model_frame_t)),
-    .DEPTH(2)
-  ) u_mframe_fifo (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_valid          (zone_sample_valid && zone_sample.hdr.last),
-    .i_data           ({zone_sample.hdr.frame, zone_sample.hdr.abort, {MAX_ZONES{1'b0}}}),
-    .o_ready          (mframe_room),
-    .o_valid          (mframe_valid),
-    .o_data           (mframe),
-    .i_ready          (mframe_ready),
-    .o_count          (mframe_count)
+  fw_qrarr #(
+    .VARIANT(VARIANT)
+  ) u_qrarr (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_zone_valid       (zone_sample_valid),
+    .i_zone             (zone_sample),
+    .o_zone_ready       (zone_sample_ready),
+    .i_host_push_valid  (host_push_valid),
+    .i_host_push_ctx    (host_push_ctx),
+    .i_host_y           (host_y),
+    .i_host_u           (host_u),
+    .o_host_taken       (host_push_taken),
+    .i_model_cfg        (model_cfg),
+    .i_model_pending    (model_pending),
+    .o_model_taken      (model_taken),
+    .i_scanning         (scanning),
+    .i_zone_enable      (frame_cfg.zone_enable),
+    .o_pair_valid       (pair_valid),
+    .o_pair             (pair),
+    .i_pair_ready       (pair_ready),
+    .i_theta_valid      (theta_valid),
+    .i_theta            (theta),
+    .o_theta_ready      (theta_ready),
+    .o_theta_load_valid (theta_load_valid),
+    .o_theta_load       (theta_load),
+    .o_operand_valid    (operand_valid),
+    .o_operand          (operand),
+    .o_mframe_valid     (mframe_valid),
+    .o_mframe           (mframe),
+    .i_mframe_ready     (mframe_ready),
+    .i_model_rd_valid   (model_rd_valid),
+    .i_model_rd_addr    (MODEL_ADDR_W'(model_rd_addr)),
+    .o_model_rd_valid   (array_rd_valid),
+    .o_model_rd_data    (array_rd_data)
   );
 
-  assign operand_valid = 1'b0;
-  assign operand = '0;
-  assign pair_valid = 1'b0;
-  assign pair = '0;
-  assign theta_load_valid = 1'b0;
-  assign theta_load = '0;
-
-  // Temporary connections until the QR array is merged: the model group, a host push and a
-  // window read are each answered one cycle after they are raised (a window read returns 0).
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      model_taken     <= 1'b0;
-      host_push_taken <= 1'b0;
-      model_rd_done   <= 1'b0;
-    end else begin
-      model_taken     <= model_pending && !model_taken;
-      host_push_taken <= host_push_valid && !host_push_taken;
-      model_rd_done   <= model_rd_valid;
-    end
-  end
+  // model window reads, theta offsets answered by the prediction unit
+  assign model_rd_done = array_rd_valid || theta_rd_valid;
+  assign model_rd_data = theta_rd_valid ? theta_rd_data : array_rd_data;
 
   // trace write master held idle until the trace writer is built
   assign o_m_axi_awaddr = '0;

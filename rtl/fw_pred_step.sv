@@ -156,9 +156,12 @@ module fw_pred_step
     end
   end
 
+  // a tap of lag 0 points at its own step and reads as zero
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < MAX_ORDER; t++) begin
-      if (a_op_r[t].use_pred) begin
+      if (a_op_r[t].use_pred && (a_op_r[t].src_step >= step_r[0])) begin
+        b_phi_r[t] <= '0;
+      end else if (a_op_r[t].use_pred) begin
         b_phi_r[t] <= a_op_r[t].negate ? -PHI_W'(yhat_sel[t]) : PHI_W'(yhat_sel[t]);
       end else begin
         b_phi_r[t] <= a_op_r[t].value;
@@ -229,10 +232,6 @@ module fw_pred_step
   issue_ctx_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_valid |-> (int'(i_issue_ctx) < ZONES));
-
-  earlier_step_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_operand_valid && i_operand.use_pred |-> (i_operand.src_step < i_operand.step));
 
   no_write_while_predicting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

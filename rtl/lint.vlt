@@ -9,20 +9,9 @@ lint_off -rule SYMRSVDWORD -file "*rtl/pkg/fw_pkg.sv" -match "*'abort'*"
 // trace write master inputs have no consumer until the trace writer is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
 
-// model group, per-zone samples and solve results feed the QR array and prediction units
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
-
 // zone sums and transaxial centers beside each result feed the trace writer and conditioning
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"
 
 // frame results have no consumer until the trace writer is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'frame_result*"
 
-// solve and theta read-back outputs of the prediction unit go to the QR array and the
-// register block once they are wired, and the completion queue stands in for the QR array
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'pair_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'theta*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'mframe_room'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'mframe_count'*"

@@ -55,6 +55,8 @@ class Context:
             phi = np.zeros(MAX_ORDER, dtype=np.int64)
             for i, (lag, src_u, negate) in enumerate(self.taps):
                 t = k + h - lag
+                if lag == 0:
+                    continue
                 if src_u:
                     value = self.sample(self.us, min(t, k))
                 else:
@@ -74,7 +76,9 @@ class Context:
             for i, (lag, src_u, negate) in enumerate(self.taps):
                 t = k + h - lag
                 entry = dict(ctx=ctx, tap=i, step=h - 1, negate=negate)
-                if not src_u and t > k:
+                if lag == 0 and src_u:
+                    entry.update(value=0)
+                elif not src_u and t > k:
                     entry.update(use_pred=1, src_step=t - k - 1)
                 else:
                     value = self.sample(self.us if src_u else self.ys, min(t, k))
@@ -277,3 +281,16 @@ async def test_random_frames(dut):
             theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
             contexts[ctx] = Context(ys, us, taps, theta)
         await run_frame(bench, contexts, horizon)
+
+
+@cocotb.test()
+async def test_lag_zero(dut):
+    """A y tap of lag 0 points at its own step, and every tap of lag 0 gives 0."""
+    bench = StepBench(dut)
+    await bench.start()
+    taps = [(0, 0, 0), (1, 0, 0), (0, 1, 1), (2, 1, 0)]
+    contexts = {5: Context([1000, -2000, 3000], [400, 500, 600], taps,
+                           theta_fixed([3.0, 0.5, -2.0, 0.25]))}
+    operands = contexts[5].operands(5, 4)
+    assert any(e.get("use_pred") and e["src_step"] == e["step"] for e in operands)
+    await run_frame(bench, contexts, 4)
