@@ -166,6 +166,8 @@ def build_register_map(variant):
         Register("WINDOW_LEN", 0x130, FRAME_GROUP, 0x7FF),
         Register("QUIESCENT", 0x134, FRAME_GROUP, 0xFFFF),
         Register("RESID_LIMIT", 0x138, FRAME_GROUP),
+        Register("RATE_CTRL", 0x13C, FRAME_GROUP, 0xFFFFF),
+        Register("HIST_SHIFT", 0x1C0, FRAME_GROUP, 0xF),
     ]
     frame += [Register(f"THRESHOLD{i}", 0x140 + 4 * i, FRAME_GROUP, 0xFFFF)
               for i in range(THRESHOLDS)]
@@ -224,8 +226,8 @@ class FrameConfig:
 
     Every field is named after its register in lower case. Signed registers (amp_min, amp_max,
     threshold, weight, coef) hold Python signed ints, the others unsigned ints. ``coef`` is the
-    active coefficient bank, 16 rate bins of 32 words (b0 b1 b2 a1 a2 of section s at word 5 s + c),
-    and ``ring_z`` the ring coordinate table. ``zones`` is the variant's zone count.
+    active coefficient bank, 16 rate bins of 32 words (b0 b1 b2 a1 a2 of section s at word 5 s + c,
+    the padding delay in word 20), and ``ring_z`` the ring coordinate table. ``zones`` is the variant's zone count.
     """
 
     frame_len: int = 1
@@ -247,6 +249,9 @@ class FrameConfig:
     window_len: int = 0
     quiescent: int = 0
     resid_limit: int = 0
+    rate_hyst: int = 0
+    rate_smooth: int = 0
+    hist_shift: int = 0
     threshold: list = field(default_factory=lambda: [0] * THRESHOLDS)
     weight: list = field(default_factory=lambda: [0] * MAX_ZONES)
     zone_lo: list = field(default_factory=lambda: [0] * MAX_ZONES)
@@ -293,6 +298,9 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
         window_len=get("WINDOW_LEN") & 0x7FF,
         quiescent=get("QUIESCENT") & 0xFFFF,
         resid_limit=get("RESID_LIMIT"),
+        rate_hyst=get("RATE_CTRL") & 0xFFFF,
+        rate_smooth=(get("RATE_CTRL") >> 16) & 0xF,
+        hist_shift=get("HIST_SHIFT") & 0xF,
         threshold=[sext(get(f"THRESHOLD{i}"), 16) for i in range(THRESHOLDS)],
         weight=[sext(get(f"WEIGHT{z}"), 16) for z in range(MAX_ZONES)],
         zone_lo=[get(f"ZONE_LO{z}") & 0x1FFFF for z in range(MAX_ZONES)],

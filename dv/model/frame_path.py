@@ -1,10 +1,29 @@
+from collections import deque
 from dataclasses import dataclass, field
 
-from model.config import VARIANTS
+import numpy as np
+
+from model.config import TAPS as MAX_TAPS
+from model.config import VARIANTS, sext
 
 REJECT_LOW_COUNT = 1 << 0
+REJECT_IRREGULAR = 1 << 1
 REJECT_AMPLITUDE = 1 << 2
+REJECT_LEARNING = 1 << 3
 REJECT_GATE = 15
+
+MODE_FIXED = 0
+MODE_EQUAL = 1
+MODE_QUIESCENT = 2
+HIST_BINS = 256
+WINDOW_MAX = 1024
+WEIGHT_MAX = (1 << 48) - 1
+PERIOD_LIMIT = 4095
+PAD_WORD = 20
+PAD_MASK = 7
+PAD_MAX = 8
+HISTORY = 32
+THETA_ONE = float(1 << 24)
 
 SECTIONS_MAX = 4
 COEF_PER_SECTION = 5
@@ -77,8 +96,7 @@ def decode_marker(word):
 
 
 def gate_of(amplitude, cfg):
-    count = cfg.gate_count
-    return sum(1 for i in range(count - 1) if signed16(cfg.threshold[i]) <= amplitude)
+    return threshold_gate(amplitude, fixed_thresholds(cfg))
 
 
 def section_coefficients(cfg, section, rate_bin=0):
@@ -112,20 +130,142 @@ def accumulate(events, cfg, zones):
     return sum_w, sum_z
 
 
-def hysteresis_gate(amplitude, old, direct, rejected, cfg):
+def threshold_gate(amplitude, thresholds):
+    return sum(1 for value in thresholds if value <= amplitude)
+
+
+def fixed_thresholds(cfg):
+    return [signed16(cfg.threshold[i]) for i in range(cfg.gate_count - 1)]
+
+
+def hysteresis_gate(amplitude, old, direct, rejected, cfg, thresholds=None):
     """Inline gate of a frame. direct is set for the first frame of a scan and after a rejected
     frame. An old gate of 15 is not a restart, because with 16 gates it is an ordinary gate."""
+    if thresholds is None:
+        thresholds = fixed_thresholds(cfg)
     if rejected:
         return REJECT_GATE
     if direct:
-        return gate_of(amplitude, cfg)
-    up = gate_of(amplitude - cfg.hysteresis, cfg)
-    down = gate_of(amplitude + cfg.hysteresis, cfg)
+        return threshold_gate(amplitude, thresholds)
+    up = threshold_gate(amplitude - cfg.hysteresis, thresholds)
+    down = threshold_gate(amplitude + cfg.hysteresis, thresholds)
     if up > old:
         return up
     if down < old:
         return down
     return old
+
+
+def histogram_bin(amplitude, cfg):
+    """Bin of an amplitude at or above AMP_MIN (floor, so a float amplitude bins alike)."""
+    return int((amplitude - cfg.amp_min) // (1 << cfg.hist_shift))
+
+
+def frame_weight(sum_w, enabled):
+    net = sum(sum_w[z] for z in range(len(sum_w)) if enabled[z])
+    return min(max(net, 0), WEIGHT_MAX)
+
+
+def learned_state_zones(old, new, zones):
+    """Zones whose past samples change meaning between two frame configurations."""
+    changed = set()
+    for z in range(zones):
+        bit = 1 << z
+        if ((old.polarity ^ new.polarity) & bit or (old.zone_enable ^ new.zone_enable) & bit
+                or signed16(old.weight[z]) != signed16(new.weight[z])
+                or old.zone_lo[z] != new.zone_lo[z] or old.zone_hi[z] != new.zone_hi[z]):
+            changed.add(z)
+    return changed
+
+
+class LearningWindow:
+    """The last W admitted frames as (bin, weight), with per-bin totals."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.entries = deque()
+        self.bins = [0] * HIST_BINS
+
+    def admit(self, bin_index, weight, length):
+        # one admission removes at most one entry, as the fixed-step tree does
+        if len(self.entries) >= length:
+            old_bin, old_weight = self.entries.popleft()
+            self.bins[old_bin] -= old_weight
+        self.entries.append((bin_index, weight))
+        self.bins[bin_index] += weight
+
+    def total(self):
+        return sum(self.bins)
+
+    def cut(self, target):
+        below = 0
+        best = 0
+        for p in range(HIST_BINS):
+            if below > target:
+                break
+            best = p
+            below += self.bins[p]
+        return best
+
+    def threshold(self, target, cfg):
+        return cfg.amp_min + (self.cut(target) << cfg.hist_shift)
+
+    def thresholds(self, cfg):
+        total = self.total()
+        if cfg.gate_mode == MODE_QUIESCENT:
+            return [self.threshold((total * cfg.quiescent) >> 16, cfg)]
+        count = cfg.gate_count
+        return [self.threshold((total * equal_count_fraction(count, i)) >> 16, cfg)
+                for i in range(1, count)]
+
+
+def equal_count_fraction(count, i):
+    return (i << 16) // count
+
+
+def window_length(cfg):
+    return min(max(cfg.window_len, 1), WINDOW_MAX)
+
+
+class RateEstimate:
+    """Upward crossings of C with hysteresis, smoothed period and rate bin."""
+
+    def __init__(self):
+        self.restart()
+
+    def restart(self):
+        self.armed = False
+        self.firings = 0
+        self.since = 0
+        self.period = None
+        self.rate_bin = 0
+
+    def update(self, combined, low_count, cfg):
+        self.since = min(self.since + 1, PERIOD_LIMIT)
+        if not low_count:
+            if self.armed and combined >= cfg.rate_hyst:
+                self._fire(cfg)
+            elif combined <= -cfg.rate_hyst:
+                self.armed = True
+        if self.period is not None:
+            self.rate_bin = sum(1 for edge in cfg.rate_edge if edge and self.period >= edge)
+        return self.rate_bin
+
+    def _fire(self, cfg):
+        self.armed = False
+        self.firings += 1
+        interval = self.since
+        self.since = 0
+        if self.firings == 2:
+            self.period = interval << 4
+        elif self.firings > 2:
+            self.period += ((interval << 4) - self.period) >> cfg.rate_smooth
+
+    @property
+    def period_field(self):
+        return self.period or 0
 
 
 @dataclass
@@ -134,17 +274,29 @@ class ZoneState:
     held: int = 0
     baseline: int = 0
     sections: list = field(default_factory=lambda: [[0, 0, 0, 0] for _ in range(SECTIONS_MAX)])
+    delayed: deque = field(default_factory=lambda: deque([0] * PAD_MAX, maxlen=PAD_MAX))
 
 
 class FramePath:
-    """Bit-exact frame path of one variant."""
+    """Bit-exact frame path of one variant.
 
-    def __init__(self, variant):
+    models, when set, holds the breathing-model contexts (see model.breathing); without it the
+    prediction fields of a frame are None and prediction cannot be enabled. host_u gives the
+    external input of a context for the frame being processed.
+    """
+
+    float_arithmetic = False
+
+    def __init__(self, variant, models=None):
         self.variant = VARIANTS[variant] if isinstance(variant, int) else variant
         self.zones = self.variant.zones
+        self.models = models
+        self.host_u = lambda zone: 0
         self.low_zone = 0
         self.rejected_frames = 0
         self.history = []
+        self.window = LearningWindow()
+        self.rate = RateEstimate()
         self.abort()
 
     def abort(self, cfg=None):
@@ -153,63 +305,152 @@ class FramePath:
         self.direct = True
         self.enabled_before = 0
         self.last = None
+        self.previous_cfg = None
+        self.one_step = None
+        self.window.clear()
+        self.rate.restart()
 
     def close_frame(self, frame, events, cfg):
         zones = self.zones
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
 
+        # learned state invalidated at the stamped frame
+        restart = set()
+        if self.previous_cfg is not None:
+            restart = learned_state_zones(self.previous_cfg, cfg, zones)
+            if restart:
+                self.window.clear()
+        self.previous_cfg = cfg
+
         # newly enabled zones start over
         for z in range(zones):
             if enabled[z] and not (self.enabled_before >> z) & 1:
-                self.state[z] = ZoneState()
+                self.state[z] = self._zone_state()
         self.enabled_before = cfg.zone_enable & ((1 << zones) - 1)
 
         sum_w, sum_z = accumulate(events, cfg, zones)
-
-        # center of distribution
         threshold = max(cfg.min_count, 1)
         below = [sum_w[z] < threshold for z in range(zones)]
-        cod = [None if below[z] else saturate(divide_toward_zero(sum_z[z] << 8, sum_w[z]), 32)
-               for z in range(zones)]
+        cod = [None if below[z] else self._cod(sum_z[z], sum_w[z]) for z in range(zones)]
         self.low_zone += sum(1 for z in range(zones) if enabled[z] and below[z])
 
+        rate_bin = self.rate.rate_bin
         d = [0] * zones
         y = [0] * zones
         s = [0] * zones
         for z in range(zones):
             if enabled[z]:
-                d[z], y[z] = self._condition(z, below[z], cod[z], cfg)
-                s[z] = saturate(-y[z], 24) if (cfg.polarity >> z) & 1 else y[z]
-
-        total = sum(signed16(cfg.weight[z]) * s[z] for z in range(zones) if enabled[z])
-        combined = saturate(total >> 14, 24)
-        amplitude = saturate(combined >> 4, 16)
-
-        # gate
+                d[z], y[z] = self._condition(z, below[z], cod[z], cfg, rate_bin)
+                s[z] = self._polarity(y[z], z, cfg)
+        combined, amplitude = self._combine(s, enabled, cfg)
         low_count = all(below[z] for z in range(zones) if enabled[z])
+
+        # prediction
+        prediction = self._predict(frame, y, enabled, restart, cfg)
+        if prediction is None:
+            chat = ahat = residual = None
+        else:
+            chat, ahat, chat_one = prediction
+            residual = 0 if self.one_step is None else combined - self.one_step
+            self.one_step = chat_one
+        irregular = bool(cfg.pred_en and cfg.resid_limit and residual is not None
+                         and abs(residual) > cfg.resid_limit)
+        if cfg.pred_en and prediction is None:
+            raise RuntimeError("prediction enabled without a breathing model")
+
+        next_bin = self.rate.update(combined, low_count, cfg)
+
+        # flags, window and thresholds
         flags = REJECT_LOW_COUNT if low_count else 0
+        if irregular:
+            flags |= REJECT_IRREGULAR
+        histogram = cfg.gate_mode in (MODE_EQUAL, MODE_QUIESCENT)
+        bin_index = None
         if amplitude < cfg.amp_min or amplitude > cfg.amp_max:
             flags |= REJECT_AMPLITUDE
+        elif histogram:
+            bin_index = histogram_bin(amplitude, cfg)
+            if bin_index >= HIST_BINS:
+                flags |= REJECT_AMPLITUDE
+        weight = frame_weight(sum_w, enabled)
+        if histogram:
+            if not flags:
+                self.window.admit(bin_index, weight, window_length(cfg))
+            thresholds = self.window.thresholds(cfg)
+            if len(self.window.entries) < window_length(cfg):
+                flags |= REJECT_LEARNING
+        else:
+            thresholds = fixed_thresholds(cfg)
+
         rejected = bool(cfg.reject_en and flags)
         if flags:
             self.rejected_frames += 1
-        retro = REJECT_GATE if rejected else gate_of(amplitude, cfg)
-        self.inline_gate = hysteresis_gate(amplitude, self.inline_gate, self.direct, rejected, cfg)
+        retro = REJECT_GATE if rejected else threshold_gate(amplitude, thresholds)
+        inline_amplitude = ahat if cfg.pred_en else amplitude
+        self.inline_gate = hysteresis_gate(inline_amplitude, self.inline_gate, self.direct,
+                                           rejected, cfg, thresholds)
         self.direct = rejected
 
         result = dict(frame=(frame - cfg.delay) & 0xFFFF, retro_gate=retro,
                       inline_gate=self.inline_gate, reject=flags, amplitude=amplitude)
-        self.last = dict(result, cfg=cfg, closed=frame & 0xFFFF, sum_w=sum_w, sum_z=sum_z, below=below,
-                         cod=cod, d=d, y=y, s=s, combined=combined, low_count=low_count)
+        self.last = dict(result, cfg=cfg, closed=frame & 0xFFFF, sum_w=sum_w, sum_z=sum_z,
+                         below=below, cod=cod, d=d, y=y, s=s, combined=combined,
+                         low_count=low_count, chat=chat, ahat=ahat, residual=residual,
+                         period=self.rate.period_field, rate_bin=next_bin, used_bin=rate_bin,
+                         weight=weight, thresholds=thresholds, window=len(self.window.entries),
+                         restart=sorted(restart), zone_enable=cfg.zone_enable)
         self.history.append(self.last)
         return result
 
-    def _condition(self, zone, below, cod, cfg):
+    # steps
+
+    def _zone_state(self):
+        return ZoneState()
+
+    def _cod(self, sum_z, sum_w):
+        return saturate(divide_toward_zero(sum_z << 8, sum_w), 32)
+
+    def _polarity(self, value, zone, cfg):
+        return saturate(-value, 24) if (cfg.polarity >> zone) & 1 else value
+
+    def _combine(self, s, enabled, cfg):
+        total = sum(signed16(cfg.weight[z]) * s[z] for z in range(self.zones) if enabled[z])
+        combined = saturate(total >> 14, 24)
+        return combined, saturate(combined >> 4, 16)
+
+    def _predict(self, frame, y, enabled, restart, cfg):
+        models = self.models
+        if models is None:
+            return None
+        for z in sorted(restart):
+            models.restart(z)
+        for z in range(self.zones):
+            if enabled[z] and self.state[z].valid:
+                models.sample(z, y[z], self.host_u(z))
+        models.frame_done(frame)
+        horizon = 1 + cfg.delay
+        final = [0] * self.zones
+        first = [0] * self.zones
+        for z in range(self.zones):
+            if enabled[z]:
+                steps = models.predict(z, horizon)
+                final[z] = steps[horizon - 1]
+                first[z] = steps[0]
+        s_final = [self._polarity(final[z], z, cfg) for z in range(self.zones)]
+        s_first = [self._polarity(first[z], z, cfg) for z in range(self.zones)]
+        chat, ahat = self._combine(s_final, enabled, cfg)
+        chat_one, _ = self._combine(s_first, enabled, cfg)
+        return chat, ahat, chat_one
+
+    def _condition(self, zone, below, cod, cfg, rate_bin=0):
         state = self.state[zone]
         if not state.valid:
             if below:
+                state.delayed.append(0)
                 return 0, 0
-            self.state[zone] = state = ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48))
+            valid = ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48))
+            valid.delayed = state.delayed
+            self.state[zone] = state = valid
             x = cod
         else:
             if not below:
@@ -224,77 +465,58 @@ class FramePath:
         # biquad cascade
         u = wrap(d << 8, 32)
         for section in range(min(cfg.sections, SECTIONS_MAX)):
-            b0, b1, b2, a1, a2 = section_coefficients(cfg, section)
+            b0, b1, b2, a1, a2 = section_coefficients(cfg, section, rate_bin)
             u1, u2, v1, v2 = state.sections[section]
             acc = b0 * u + b1 * u1 + b2 * u2 - a1 * v1 - a2 * v2
             v = saturate((acc + (1 << 15)) >> 16, 32)
             state.sections[section] = [u, u1, v, v1]
             u = v
-        y = saturate((u + (1 << 7)) >> 8, 24)
-        return d, y
+        w = saturate((u + (1 << 7)) >> 8, 24)
+        return d, self._pad(state, w, cfg, rate_bin)
+
+    def _pad(self, state, w, cfg, rate_bin):
+        state.delayed.append(w)
+        pad = padding_delay(cfg, rate_bin)
+        return state.delayed[-1 - pad]
 
 
-class FloatFramePath:
-    """The same chain in floating point with the same coefficients and no quantization."""
+def padding_delay(cfg, rate_bin):
+    return cfg.coef[rate_bin][PAD_WORD] & PAD_MASK
 
-    def __init__(self, variant):
-        self.variant = VARIANTS[variant] if isinstance(variant, int) else variant
-        self.zones = self.variant.zones
-        self.history = []
-        self.abort()
 
-    def abort(self, cfg=None):
-        self.state = [ZoneState() for _ in range(self.zones)]
-        self.inline_gate = 0
-        self.direct = True
-        self.enabled_before = 0
-        self.last = None
+class FloatFramePath(FramePath):
+    """The same chain in floating point with the same coefficients and no quantization. The
+    histogram, rate and gate rules are those of the bit-exact path applied to float values, and
+    the breathing model is a float least-squares fit (FloatModels)."""
 
-    def close_frame(self, frame, events, cfg):
-        zones = self.zones
-        enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
-        for z in range(zones):
-            if enabled[z] and not (self.enabled_before >> z) & 1:
-                self.state[z] = ZoneState()
-        self.enabled_before = cfg.zone_enable & ((1 << zones) - 1)
+    float_arithmetic = True
 
-        sum_w, sum_z = accumulate(events, cfg, zones)
-        threshold = max(cfg.min_count, 1)
-        below = [sum_w[z] < threshold for z in range(zones)]
-        cod = [None if below[z] else 256.0 * sum_z[z] / sum_w[z] for z in range(zones)]
+    def _zone_state(self):
+        state = ZoneState()
+        state.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
+        return state
 
-        y = [0.0] * zones
-        s = [0.0] * zones
-        for z in range(zones):
-            if enabled[z]:
-                y[z] = self._condition(z, below[z], cod[z], cfg)
-                s[z] = -y[z] if (cfg.polarity >> z) & 1 else y[z]
-        combined = sum(signed16(cfg.weight[z]) / 16384.0 * s[z] for z in range(zones) if enabled[z])
-        amplitude = combined / 16.0
+    def _cod(self, sum_z, sum_w):
+        return 256.0 * sum_z / sum_w
 
-        low_count = all(below[z] for z in range(zones) if enabled[z])
-        flags = REJECT_LOW_COUNT if low_count else 0
-        if amplitude < cfg.amp_min or amplitude > cfg.amp_max:
-            flags |= REJECT_AMPLITUDE
-        rejected = bool(cfg.reject_en and flags)
-        retro = REJECT_GATE if rejected else gate_of(amplitude, cfg)
-        self.inline_gate = hysteresis_gate(amplitude, self.inline_gate, self.direct, rejected, cfg)
-        self.direct = rejected
+    def _polarity(self, value, zone, cfg):
+        return -value if (cfg.polarity >> zone) & 1 else value
 
-        result = dict(frame=(frame - cfg.delay) & 0xFFFF, retro_gate=retro,
-                      inline_gate=self.inline_gate, reject=flags, amplitude=amplitude)
-        self.last = dict(result, closed=frame & 0xFFFF, below=below, cod=cod, y=y, s=s,
-                         combined=combined)
-        self.history.append(self.last)
-        return result
+    def _combine(self, s, enabled, cfg):
+        combined = sum(signed16(cfg.weight[z]) / 16384.0 * s[z]
+                       for z in range(self.zones) if enabled[z])
+        return combined, combined / 16.0
 
-    def _condition(self, zone, below, cod, cfg):
+    def _condition(self, zone, below, cod, cfg, rate_bin=0):
         state = self.state[zone]
         if not state.valid:
             if below:
-                return 0.0
-            self.state[zone] = state = ZoneState(valid=True, held=cod, baseline=cod)
-            state.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
+                state.delayed.append(0.0)
+                return 0.0, 0.0
+            valid = ZoneState(valid=True, held=cod, baseline=cod)
+            valid.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
+            valid.delayed = state.delayed
+            self.state[zone] = state = valid
             x = cod
         else:
             if not below:
@@ -306,9 +528,129 @@ class FloatFramePath:
 
         u = d
         for section in range(min(cfg.sections, SECTIONS_MAX)):
-            b0, b1, b2, a1, a2 = (c / 65536.0 for c in section_coefficients(cfg, section))
+            b0, b1, b2, a1, a2 = (c / 65536.0
+                                  for c in section_coefficients(cfg, section, rate_bin))
             u1, u2, v1, v2 = state.sections[section]
             v = b0 * u + b1 * u1 + b2 * u2 - a1 * v1 - a2 * v2
             state.sections[section] = [u, u1, v, v1]
             u = v
-        return u
+        return d, self._pad(state, u, cfg, rate_bin)
+
+
+@dataclass
+class ModelGroup:
+    """Model-group registers as the frame path needs them (raw register values)."""
+
+    order: int = 4
+    block_len: int = 16
+    forget: int = 0
+    sigma0: int = 0x100
+    pivot_floor: int = 0
+    host_sample: int = 0
+    ext_source: int = 0
+    taps: list = field(default_factory=lambda: [0] * MAX_TAPS)
+    theta0: list = field(default_factory=lambda: [0] * MAX_TAPS)
+
+    @classmethod
+    def from_registers(cls, read):
+        """read(name) gives the 32-bit value of a model-group register."""
+        return cls(order=read("ORDER"), block_len=read("BLOCK_LEN"), forget=read("FORGET"),
+                   sigma0=read("SIGMA0"), pivot_floor=read("PIVOT_FLOOR"),
+                   host_sample=read("HOST_SAMPLE"), ext_source=read("EXT_SOURCE"),
+                   taps=[read(f"TAP{i}") for i in range(MAX_TAPS)],
+                   theta0=[read(f"THETA0_{i}") for i in range(MAX_TAPS)])
+
+    def tap(self, i):
+        value = self.taps[i]
+        return value & 0x3F, (value >> 8) & 1, (value >> 9) & 1
+
+
+def regressor(history_y, history_u, taken, group, step, predicted, newest_u):
+    """Regressor of the sample step places after the newest one in the history (1 for the row
+    of the next sample). A y tap past the newest sample uses predicted[step - lag - 1], the
+    prediction of an earlier step, and a u tap the newest u."""
+    phi = []
+    for i in range(group.order):
+        lag, source_u, negate = group.tap(i)
+        back = lag - step
+        if back < 0:
+            value = newest_u if source_u else predicted[-back - 1]
+        elif back < taken:
+            value = (history_u if source_u else history_y)[-1 - back]
+        else:
+            value = 0
+        phi.append(-value if negate else value)
+    return phi
+
+
+class FloatContext:
+    """Block least squares of one context in floating point, [R | b] started at
+    [sigma0 I | sigma0 theta] and every row weighted like the fixed-point update."""
+
+    def __init__(self, group):
+        self.theta = [sext(v, 32) / THETA_ONE for v in group.theta0]
+        self.full_reset(group)
+
+    def full_reset(self, group):
+        self.theta = [sext(v, 32) / THETA_ONE for v in group.theta0]
+        self.history_y = deque(maxlen=HISTORY)
+        self.history_u = deque(maxlen=HISTORY)
+        self.taken = 0
+        self.block_reset(group)
+
+    def block_reset(self, group):
+        n = group.order
+        sigma = group.sigma0 / 256.0
+        self.rows = [[sigma if j == i else 0.0 for j in range(n)] + [sigma * self.theta[i]]
+                     for i in range(n)]
+        self.count = 0
+
+    def sample(self, y, u, group):
+        n = group.order
+        phi = regressor(self.history_y, self.history_u, self.taken, group, 1, [], u)
+        if group.forget >> 16 & 1:
+            scale = (group.forget & 0xFFFF) / 65536.0
+            self.rows = [[value * scale for value in row] for row in self.rows]
+        self.rows.append([float(v) for v in phi[:n]] + [float(y)])
+        self.history_y.append(y)
+        self.history_u.append(u)
+        self.taken += 1
+        self.count += 1
+        if self.count >= max(group.block_len, 1):
+            matrix = np.array(self.rows)
+            solution, *_ = np.linalg.lstsq(matrix[:, :n], matrix[:, n], rcond=None)
+            self.theta[:n] = [float(v) for v in solution]
+            self.block_reset(group)
+
+    def predict(self, horizon, group):
+        if not self.taken:
+            return [0.0] * horizon
+        newest_u = self.history_u[-1]
+        steps = []
+        for step in range(1, horizon + 1):
+            phi = regressor(self.history_y, self.history_u, self.taken, group, step, steps,
+                            newest_u)
+            steps.append(sum(t * p for t, p in zip(self.theta, phi)))
+        return steps
+
+
+class FloatModels:
+    """Float contexts of every zone; group() gives the active ModelGroup."""
+
+    def __init__(self, zones, group):
+        self.group = group
+        self.contexts = [FloatContext(group()) for _ in range(zones)]
+
+    def restart(self, zone):
+        self.contexts[zone].full_reset(self.group())
+
+    def sample(self, zone, y, u):
+        group = self.group()
+        if not (group.host_sample >> zone) & 1:
+            self.contexts[zone].sample(y, u, group)
+
+    def frame_done(self, frame):
+        pass
+
+    def predict(self, zone, horizon):
+        return self.contexts[zone].predict(horizon, self.group())
