@@ -366,6 +366,98 @@ of each frame.
      - logic
      - Pulse per frame with any reject flag set, for ``CNT_REJECT``.
 
+``fw_trace`` ports
+~~~~~~~~~~~~~~~~~~
+
+Every input of ``fw_trace`` is always accepted. The register-side ports are
+named as in ``fw_ddg``, where ``fw_csr`` drives or takes the same nets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset.
+   * - ``i_close_valid``
+     - in
+     - logic [LANES-1:0]
+     - One bit per lane, a frame close in this cycle. Lane 0 is the earlier
+       close when both are set.
+   * - ``i_close``
+     - in
+     - ``frame_close_t`` [LANES-1:0]
+     - Frame number and extended time of the closing tag, per lane. Driven by
+       ``o_close_valid`` and ``o_close`` of ``fw_ingress``.
+   * - ``i_cod_valid``
+     - in
+     - logic
+     - A result from ``fw_div`` that ``fw_cond`` takes (``cod_res_valid``).
+   * - ``i_cod_res``, ``i_cod_side``
+     - in
+     - ``cod_res_t``, ``cod_side_t``
+     - The result and its sums and transaxial centers. ``i_cod_side`` is 0
+       until ``fw_div`` drives ``o_cod_side``.
+   * - ``i_result_valid``, ``i_result``
+     - in
+     - logic, ``frame_result_t``
+     - ``o_result_valid`` and ``o_result`` of ``fw_gate``, one per marker.
+   * - ``i_trace_enable``
+     - in
+     - logic
+     - ``CTRL.TRACE_ENABLE``.
+   * - ``i_trace_base``
+     - in
+     - logic [63:0]
+     - {``TRACE_BASE_HI``, ``TRACE_BASE_LO``}. Bits [11:0] are not used.
+   * - ``i_trace_slots``, ``i_trace_tail``
+     - in
+     - logic [15:0]
+     - ``TRACE_SLOTS`` and ``TRACE_TAIL``.
+   * - ``i_trace_restart``
+     - in
+     - logic
+     - Pulse in the cycle a write of ``TRACE_SLOTS`` takes effect. Head and
+       issue pointer return to slot 0.
+   * - ``o_trace_head``
+     - out
+     - logic [15:0]
+     - ``TRACE_HEAD``, registered.
+   * - ``o_trace_overflow``
+     - out
+     - logic
+     - Pulse per record dropped for a full ring or a full record buffer,
+       for ``CNT_TRACE_OVF`` and ``IRQ_STATUS.TRACE_OVERFLOW``. At most one per
+       cycle.
+   * - ``o_trace_drop``
+     - out
+     - logic
+     - Pulse per record dropped after a write error, for ``CNT_TRACE_DROP``.
+       At most one per cycle.
+   * - ``o_trace_error``
+     - out
+     - logic
+     - Pulse per write response that is not OKAY, for
+       ``IRQ_STATUS.TRACE_ERROR``.
+   * - ``o_awaddr`` to ``o_awvalid``, ``i_awready``
+     - out, in
+     - AXI4
+     - Write address channel (``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awcache``, ``awprot``), driven to ``o_m_axi_*``.
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``, ``o_wvalid``, ``i_wready``
+     - out, in
+     - AXI4
+     - Write data channel.
+   * - ``i_bresp``, ``i_bvalid``, ``o_bready``
+     - in, in, out
+     - AXI4
+     - Write response channel.
+
 Configuration epochs
 --------------------
 
