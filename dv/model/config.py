@@ -73,6 +73,9 @@ IRQ_TRACE_OVERFLOW = 7
 IRQ_BITS = 8
 
 # status bits
+CTRL_ENABLE = 0
+CTRL_TRACE_ENABLE = 1
+
 STATUS_ENABLED = 0
 STATUS_SCANNING = 1
 STATUS_FRAME_PENDING = 2
@@ -168,6 +171,7 @@ def build_register_map(variant):
         Register("RESID_LIMIT", 0x138, FRAME_GROUP),
         Register("RATE_CTRL", 0x13C, FRAME_GROUP, 0xFFFFF),
         Register("HIST_SHIFT", 0x1C0, FRAME_GROUP, 0xF),
+        Register("TOF_CTRL", 0x1C4, FRAME_GROUP, 0xFFFF),
     ]
     frame += [Register(f"THRESHOLD{i}", 0x140 + 4 * i, FRAME_GROUP, 0xFFFF)
               for i in range(THRESHOLDS)]
@@ -193,6 +197,8 @@ def build_register_map(variant):
               for i in range(TAPS)]
     model += [Register(f"THETA0_{i}", 0x340 + 4 * i, MODEL_GROUP) for i in range(TAPS)]
     regs += model
+    regs += [Register("HOST_Y", 0x380, RW, mask=0xFF_FFFF),
+             Register("HOST_U", 0x384, RW, mask=0xFF_FFFF)]
 
     regs += [
         Register("TRACE_BASE_LO", 0x500, RW),
@@ -252,6 +258,7 @@ class FrameConfig:
     rate_hyst: int = 0
     rate_smooth: int = 0
     hist_shift: int = 0
+    tof_width: int = 0
     threshold: list = field(default_factory=lambda: [0] * THRESHOLDS)
     weight: list = field(default_factory=lambda: [0] * MAX_ZONES)
     zone_lo: list = field(default_factory=lambda: [0] * MAX_ZONES)
@@ -259,15 +266,17 @@ class FrameConfig:
     rate_edge: list = field(default_factory=lambda: [0] * RATE_EDGES)
     coef: list = field(default_factory=lambda: [[0] * COEF_WORDS for _ in range(RATE_BINS)])
     ring_z: list = field(default_factory=list)
+    xtal_xy: list = field(default_factory=list)
     zones: int = 4
 
 
-def decode_frame_config(regs, coef_bank, ring_table, zones=None):
+def decode_frame_config(regs, coef_bank, ring_table, zones=None, xtal_table=None):
     """Build a FrameConfig from active register values.
 
     regs: mapping from byte address to the 32-bit active value of every frame-group register.
     coef_bank: 16 x 32 raw words of the active coefficient bank (18-bit fields, sign-extended here).
     ring_table: RINGS unsigned 16-bit ring coordinates.
+    xtal_table: 32-bit transaxial table words ([15:0] x, [31:16] y), total-body only.
     zones: zone count of the variant (default: 4 for 256 rings, else 16).
     """
     if zones is None:
@@ -275,7 +284,7 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
     zone_mask = (1 << zones) - 1
 
     def get(name):
-        return regs[register_address(name)] & 0xFFFF_FFFF
+        return regs.get(register_address(name), 0) & 0xFFFF_FFFF
 
     gate_ctrl = get("GATE_CTRL")
     return FrameConfig(
@@ -301,6 +310,7 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
         rate_hyst=get("RATE_CTRL") & 0xFFFF,
         rate_smooth=(get("RATE_CTRL") >> 16) & 0xF,
         hist_shift=get("HIST_SHIFT") & 0xF,
+        tof_width=get("TOF_CTRL") & 0xFFFF if register_address("TOF_CTRL") in regs else 0,
         threshold=[sext(get(f"THRESHOLD{i}"), 16) for i in range(THRESHOLDS)],
         weight=[sext(get(f"WEIGHT{z}"), 16) for z in range(MAX_ZONES)],
         zone_lo=[get(f"ZONE_LO{z}") & 0x1FFFF for z in range(MAX_ZONES)],
@@ -308,5 +318,6 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
         rate_edge=[get(f"RATE_EDGE{i}") & 0xFFFF for i in range(RATE_EDGES)],
         coef=[[sext(word, 18) for word in coef_bank[b]] for b in range(RATE_BINS)],
         ring_z=[value & 0xFFFF for value in ring_table],
+        xtal_xy=[(sext(word, 16), sext(word >> 16, 16)) for word in xtal_table or []],
         zones=zones,
     )

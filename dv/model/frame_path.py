@@ -1,10 +1,11 @@
 from collections import deque
 from dataclasses import dataclass, field
+from math import isqrt
 
 import numpy as np
 
-from model.config import TAPS as MAX_TAPS
-from model.config import VARIANTS, sext
+from model.breathing import Block, ModelGroup
+from model.config import VARIANTS
 
 REJECT_LOW_COUNT = 1 << 0
 REJECT_IRREGULAR = 1 << 1
@@ -114,19 +115,63 @@ def zone_of(pos_z, cfg, zones):
     return None
 
 
-def accumulate(events, cfg, zones):
-    """Per-zone net count and weighted position sums, 48-bit wrapped."""
-    sum_w = [0] * zones
-    sum_z = [0] * zones
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def reciprocal_length(s):
+    """2^20 / sqrt(m / 2^22) by the fixed seed and two Newton steps, with the exponent e."""
+    e = (s.bit_length() - 1) // 2
+    m = (s << (32 - 2 * e)) >> 10
+    i = (m >> 18) - 16
+    y = isqrt((1 << 45) // (2 * i + 33))
+    for _ in range(2):
+        t1 = (y * y) >> 20
+        t2 = (t1 * m) >> 22
+        y = (y * (3 * (1 << 20) - t2)) >> 21
+    return y, e
+
+
+def positions(event, cfg, total_body):
+    """Twice the LOR midpoint (pos_x, pos_y, pos_z), TOF-shifted in the total-body variant."""
+    z_a, z_b = cfg.ring_z[event.ring_a], cfg.ring_z[event.ring_b]
+    if not total_body:
+        return 0, 0, z_a + z_b
+    table = cfg.xtal_xy or [(0, 0)] * 1024
+    x_a, y_a = table[event.xtal_a]
+    x_b, y_b = table[event.xtal_b]
+    deltas = (x_b - x_a, y_b - y_a, z_b - z_a)
+    s = sum(d * d for d in deltas)
+    offset = event.tof * cfg.tof_width
+    shifts = [0, 0, 0]
+    if s and offset:
+        y2, e = reciprocal_length(s)
+        for k, d in enumerate(deltas):
+            cosine = clamp((d * y2) >> e, -(1 << 20), 1 << 20)
+            shifts[k] = (offset * cosine + (1 << 22)) >> 23
+    return (clamp(x_a + x_b + shifts[0], -(1 << 17), (1 << 17) - 1),
+            clamp(y_a + y_b + shifts[1], -(1 << 17), (1 << 17) - 1),
+            clamp(z_a + z_b + shifts[2], 0, (1 << 17) - 1))
+
+
+def accumulate_sums(events, cfg, zones, total_body=False):
+    """Per-zone sum_w, sum_z, sum_x and sum_y, 48-bit wrapped."""
+    sums = [[0] * zones for _ in range(4)]
     for word in events:
         event = decode_event(word)
-        pos_z = cfg.ring_z[event.ring_a] + cfg.ring_z[event.ring_b]
+        pos_x, pos_y, pos_z = positions(event, cfg, total_body)
         zone = zone_of(pos_z, cfg, zones)
         if zone is None:
             continue
         weight = -1 if event.delayed else 1
-        sum_w[zone] = wrap(sum_w[zone] + weight, 48)
-        sum_z[zone] = wrap(sum_z[zone] + weight * pos_z, 48)
+        for index, position in enumerate((1, pos_z, pos_x, pos_y)):
+            sums[index][zone] = wrap(sums[index][zone] + weight * position, 48)
+    return sums
+
+
+def accumulate(events, cfg, zones, total_body=False):
+    """Per-zone net count and weighted position sums, 48-bit wrapped."""
+    sum_w, sum_z, _, _ = accumulate_sums(events, cfg, zones, total_body)
     return sum_w, sum_z
 
 
@@ -229,6 +274,53 @@ def window_length(cfg):
     return min(max(cfg.window_len, 1), WINDOW_MAX)
 
 
+class GateStage:
+    """Flags, learning window, thresholds, retrospective and inline gate of one frame."""
+
+    def __init__(self):
+        self.window = LearningWindow()
+        self.restart()
+
+    def restart(self):
+        self.window.clear()
+        self.inline_gate = 0
+        self.direct = True
+
+    def decide(self, frame, amplitude, low_count, irregular, weight, clear_window,
+               inline_amplitude, cfg):
+        if clear_window:
+            self.window.clear()
+        flags = REJECT_LOW_COUNT if low_count else 0
+        if irregular:
+            flags |= REJECT_IRREGULAR
+        histogram = cfg.gate_mode in (MODE_EQUAL, MODE_QUIESCENT)
+        bin_index = None
+        if amplitude < cfg.amp_min or amplitude > cfg.amp_max:
+            flags |= REJECT_AMPLITUDE
+        elif histogram:
+            bin_index = histogram_bin(amplitude, cfg)
+            if bin_index >= HIST_BINS:
+                flags |= REJECT_AMPLITUDE
+        if histogram:
+            if not flags:
+                self.window.admit(bin_index, weight, window_length(cfg))
+            thresholds = self.window.thresholds(cfg)
+            if len(self.window.entries) < window_length(cfg):
+                flags |= REJECT_LEARNING
+        else:
+            thresholds = fixed_thresholds(cfg)
+
+        rejected = bool(cfg.reject_en and flags)
+        retro = REJECT_GATE if rejected else threshold_gate(amplitude, thresholds)
+        self.inline_gate = hysteresis_gate(inline_amplitude, self.inline_gate, self.direct,
+                                           rejected, cfg, thresholds)
+        self.direct = rejected
+        return dict(frame=(frame - cfg.delay) & 0xFFFF, retro_gate=retro,
+                    inline_gate=self.inline_gate, reject=flags, amplitude=amplitude,
+                    thresholds=thresholds, window=len(self.window.entries),
+                    total=self.window.total())
+
+
 class RateEstimate:
     """Upward crossings of C with hysteresis, smoothed period and rate bin."""
 
@@ -275,39 +367,42 @@ class ZoneState:
     baseline: int = 0
     sections: list = field(default_factory=lambda: [[0, 0, 0, 0] for _ in range(SECTIONS_MAX)])
     delayed: deque = field(default_factory=lambda: deque([0] * PAD_MAX, maxlen=PAD_MAX))
+    held_y: int = 0
+    baseline_y: int = None
 
 
 class FramePath:
     """Bit-exact frame path of one variant.
 
-    models, when set, holds the breathing-model contexts (see model.breathing); without it the
-    prediction fields of a frame are None and prediction cannot be enabled. host_u gives the
-    external input of a context for the frame being processed.
+    models holds the breathing-model contexts (BreathingModels unless given). With models None
+    the prediction fields of a frame are None and prediction cannot be enabled. host_u gives
+    the external input of a context for the frame being processed.
     """
 
     float_arithmetic = False
 
-    def __init__(self, variant, models=None):
+    def __init__(self, variant, models="default"):
         self.variant = VARIANTS[variant] if isinstance(variant, int) else variant
         self.zones = self.variant.zones
+        if models == "default":
+            models = (FloatModels if self.float_arithmetic else BreathingModels)(self.zones)
         self.models = models
         self.host_u = lambda zone: 0
         self.low_zone = 0
         self.rejected_frames = 0
         self.history = []
-        self.window = LearningWindow()
+        self.previous_cfg = None
+        self.gate = GateStage()
         self.rate = RateEstimate()
         self.abort()
 
     def abort(self, cfg=None):
         self.state = [ZoneState() for _ in range(self.zones)]
         self.inline_gate = 0
-        self.direct = True
         self.enabled_before = 0
         self.last = None
-        self.previous_cfg = None
         self.one_step = None
-        self.window.clear()
+        self.gate.restart()
         self.rate.restart()
 
     def close_frame(self, frame, events, cfg):
@@ -318,8 +413,6 @@ class FramePath:
         restart = set()
         if self.previous_cfg is not None:
             restart = learned_state_zones(self.previous_cfg, cfg, zones)
-            if restart:
-                self.window.clear()
         self.previous_cfg = cfg
 
         # newly enabled zones start over
@@ -328,25 +421,30 @@ class FramePath:
                 self.state[z] = self._zone_state()
         self.enabled_before = cfg.zone_enable & ((1 << zones) - 1)
 
-        sum_w, sum_z = accumulate(events, cfg, zones)
+        total_body = zones == 16
+        sum_w, sum_z, sum_x, sum_y = accumulate_sums(events, cfg, zones, total_body)
         threshold = max(cfg.min_count, 1)
         below = [sum_w[z] < threshold for z in range(zones)]
         cod = [None if below[z] else self._cod(sum_z[z], sum_w[z]) for z in range(zones)]
+        cod_x = [0 if below[z] else self._cod(sum_x[z], sum_w[z]) for z in range(zones)]
+        cod_y = [0 if below[z] else self._cod(sum_y[z], sum_w[z]) for z in range(zones)]
         self.low_zone += sum(1 for z in range(zones) if enabled[z] and below[z])
 
         rate_bin = self.rate.rate_bin
         d = [0] * zones
         y = [0] * zones
         s = [0] * zones
+        v = [0] * zones
         for z in range(zones):
             if enabled[z]:
                 d[z], y[z] = self._condition(z, below[z], cod[z], cfg, rate_bin)
+                v[z] = self._transaxial(z, below[z], cod_y[z], cfg)
                 s[z] = self._polarity(y[z], z, cfg)
         combined, amplitude = self._combine(s, enabled, cfg)
         low_count = all(below[z] for z in range(zones) if enabled[z])
 
         # prediction
-        prediction = self._predict(frame, y, enabled, restart, cfg)
+        prediction = self._predict(frame, y, v, enabled, restart, cfg)
         if prediction is None:
             chat = ahat = residual = None
         else:
@@ -360,44 +458,24 @@ class FramePath:
 
         next_bin = self.rate.update(combined, low_count, cfg)
 
-        # flags, window and thresholds
-        flags = REJECT_LOW_COUNT if low_count else 0
-        if irregular:
-            flags |= REJECT_IRREGULAR
-        histogram = cfg.gate_mode in (MODE_EQUAL, MODE_QUIESCENT)
-        bin_index = None
-        if amplitude < cfg.amp_min or amplitude > cfg.amp_max:
-            flags |= REJECT_AMPLITUDE
-        elif histogram:
-            bin_index = histogram_bin(amplitude, cfg)
-            if bin_index >= HIST_BINS:
-                flags |= REJECT_AMPLITUDE
         weight = frame_weight(sum_w, enabled)
-        if histogram:
-            if not flags:
-                self.window.admit(bin_index, weight, window_length(cfg))
-            thresholds = self.window.thresholds(cfg)
-            if len(self.window.entries) < window_length(cfg):
-                flags |= REJECT_LEARNING
-        else:
-            thresholds = fixed_thresholds(cfg)
-
-        rejected = bool(cfg.reject_en and flags)
-        if flags:
+        decision = self.gate.decide(frame, amplitude, low_count, irregular, weight,
+                                    bool(restart), ahat if cfg.pred_en else amplitude, cfg)
+        if decision["reject"]:
             self.rejected_frames += 1
-        retro = REJECT_GATE if rejected else threshold_gate(amplitude, thresholds)
-        inline_amplitude = ahat if cfg.pred_en else amplitude
-        self.inline_gate = hysteresis_gate(inline_amplitude, self.inline_gate, self.direct,
-                                           rejected, cfg, thresholds)
-        self.direct = rejected
+        retro = decision["retro_gate"]
+        flags = decision["reject"]
+        thresholds = decision["thresholds"]
+        self.inline_gate = decision["inline_gate"]
 
         result = dict(frame=(frame - cfg.delay) & 0xFFFF, retro_gate=retro,
                       inline_gate=self.inline_gate, reject=flags, amplitude=amplitude)
         self.last = dict(result, cfg=cfg, closed=frame & 0xFFFF, sum_w=sum_w, sum_z=sum_z,
-                         below=below, cod=cod, d=d, y=y, s=s, combined=combined,
+                         below=below, cod=cod, sum_x=sum_x, sum_y=sum_y, cod_x=cod_x,
+                         cod_y=cod_y, d=d, y=y, s=s, v=v, combined=combined,
                          low_count=low_count, chat=chat, ahat=ahat, residual=residual,
                          period=self.rate.period_field, rate_bin=next_bin, used_bin=rate_bin,
-                         weight=weight, thresholds=thresholds, window=len(self.window.entries),
+                         weight=weight, thresholds=thresholds, window=decision["window"],
                          restart=sorted(restart), zone_enable=cfg.zone_enable)
         self.history.append(self.last)
         return result
@@ -418,7 +496,7 @@ class FramePath:
         combined = saturate(total >> 14, 24)
         return combined, saturate(combined >> 4, 16)
 
-    def _predict(self, frame, y, enabled, restart, cfg):
+    def _predict(self, frame, y, v, enabled, restart, cfg):
         models = self.models
         if models is None:
             return None
@@ -426,7 +504,8 @@ class FramePath:
             models.restart(z)
         for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
-                models.sample(z, y[z], self.host_u(z))
+                external = self.zones == 16 and models.external(z)
+                models.sample(z, y[z], v[z] if external else self.host_u(z))
         models.frame_done(frame)
         horizon = 1 + cfg.delay
         final = [0] * self.zones
@@ -434,6 +513,8 @@ class FramePath:
         for z in range(self.zones):
             if enabled[z]:
                 steps = models.predict(z, horizon)
+                if steps is None:
+                    return None
                 final[z] = steps[horizon - 1]
                 first[z] = steps[0]
         s_final = [self._polarity(final[z], z, cfg) for z in range(self.zones)]
@@ -474,6 +555,19 @@ class FramePath:
         w = saturate((u + (1 << 7)) >> 8, 24)
         return d, self._pad(state, w, cfg, rate_bin)
 
+    def _transaxial(self, zone, below, cod_y, cfg):
+        state = self.state[zone]
+        if not state.valid:
+            return 0
+        if state.baseline_y is None:
+            state.held_y = cod_y
+            state.baseline_y = wrap(cod_y << 16, 48)
+        elif not below:
+            state.held_y = cod_y
+        delta = wrap(state.held_y - (state.baseline_y >> 16), 33)
+        state.baseline_y = wrap(state.baseline_y + ((delta << 16) >> cfg.baseline), 48)
+        return saturate(delta, 24)
+
     def _pad(self, state, w, cfg, rate_bin):
         state.delayed.append(w)
         pad = padding_delay(cfg, rate_bin)
@@ -498,6 +592,18 @@ class FloatFramePath(FramePath):
 
     def _cod(self, sum_z, sum_w):
         return 256.0 * sum_z / sum_w
+
+    def _transaxial(self, zone, below, cod_y, cfg):
+        state = self.state[zone]
+        if not state.valid:
+            return 0.0
+        if state.baseline_y is None:
+            state.held_y = state.baseline_y = cod_y
+        elif not below:
+            state.held_y = cod_y
+        delta = state.held_y - state.baseline_y
+        state.baseline_y += delta / (1 << cfg.baseline)
+        return delta
 
     def _polarity(self, value, zone, cfg):
         return -value if (cfg.polarity >> zone) & 1 else value
@@ -537,43 +643,18 @@ class FloatFramePath(FramePath):
         return d, self._pad(state, u, cfg, rate_bin)
 
 
-@dataclass
-class ModelGroup:
-    """Model-group registers as the frame path needs them (raw register values)."""
-
-    order: int = 4
-    block_len: int = 16
-    forget: int = 0
-    sigma0: int = 0x100
-    pivot_floor: int = 0
-    host_sample: int = 0
-    ext_source: int = 0
-    taps: list = field(default_factory=lambda: [0] * MAX_TAPS)
-    theta0: list = field(default_factory=lambda: [0] * MAX_TAPS)
-
-    @classmethod
-    def from_registers(cls, read):
-        """read(name) gives the 32-bit value of a model-group register."""
-        return cls(order=read("ORDER"), block_len=read("BLOCK_LEN"), forget=read("FORGET"),
-                   sigma0=read("SIGMA0"), pivot_floor=read("PIVOT_FLOOR"),
-                   host_sample=read("HOST_SAMPLE"), ext_source=read("EXT_SOURCE"),
-                   taps=[read(f"TAP{i}") for i in range(MAX_TAPS)],
-                   theta0=[read(f"THETA0_{i}") for i in range(MAX_TAPS)])
-
-    def tap(self, i):
-        value = self.taps[i]
-        return value & 0x3F, (value >> 8) & 1, (value >> 9) & 1
-
-
 def regressor(history_y, history_u, taken, group, step, predicted, newest_u):
     """Regressor of the sample step places after the newest one in the history (1 for the row
     of the next sample). A y tap past the newest sample uses predicted[step - lag - 1], the
     prediction of an earlier step, and a u tap the newest u."""
     phi = []
     for i in range(group.order):
-        lag, source_u, negate = group.tap(i)
+        tap = group.taps[i]
+        lag, source_u, negate = tap.lag, tap.src_u, tap.negate
         back = lag - step
-        if back < 0:
+        if not 1 <= lag <= HISTORY:
+            value = 0
+        elif back < 0:
             value = newest_u if source_u else predicted[-back - 1]
         elif back < taken:
             value = (history_u if source_u else history_y)[-1 - back]
@@ -583,16 +664,20 @@ def regressor(history_y, history_u, taken, group, step, predicted, newest_u):
     return phi
 
 
+def legal_taps(group):
+    return all(1 <= group.taps[i].lag <= HISTORY for i in range(group.order))
+
+
 class FloatContext:
     """Block least squares of one context in floating point, [R | b] started at
     [sigma0 I | sigma0 theta] and every row weighted like the fixed-point update."""
 
     def __init__(self, group):
-        self.theta = [sext(v, 32) / THETA_ONE for v in group.theta0]
+        self.theta = [v / THETA_ONE for v in group.theta0]
         self.full_reset(group)
 
     def full_reset(self, group):
-        self.theta = [sext(v, 32) / THETA_ONE for v in group.theta0]
+        self.theta = [v / THETA_ONE for v in group.theta0]
         self.history_y = deque(maxlen=HISTORY)
         self.history_u = deque(maxlen=HISTORY)
         self.taken = 0
@@ -608,8 +693,8 @@ class FloatContext:
     def sample(self, y, u, group):
         n = group.order
         phi = regressor(self.history_y, self.history_u, self.taken, group, 1, [], u)
-        if group.forget >> 16 & 1:
-            scale = (group.forget & 0xFFFF) / 65536.0
+        if group.forget_enable:
+            scale = group.forget / 65536.0
             self.rows = [[value * scale for value in row] for row in self.rows]
         self.rows.append([float(v) for v in phi[:n]] + [float(y)])
         self.history_y.append(y)
@@ -621,6 +706,8 @@ class FloatContext:
             solution, *_ = np.linalg.lstsq(matrix[:, :n], matrix[:, n], rcond=None)
             self.theta[:n] = [float(v) for v in solution]
             self.block_reset(group)
+            return True
+        return False
 
     def predict(self, horizon, group):
         if not self.taken:
@@ -634,23 +721,90 @@ class FloatContext:
         return steps
 
 
-class FloatModels:
-    """Float contexts of every zone; group() gives the active ModelGroup."""
+class BreathingModels:
+    """The bit-exact contexts of every zone, as the frame path drives them."""
 
-    def __init__(self, zones, group):
-        self.group = group
-        self.contexts = [FloatContext(group()) for _ in range(zones)]
+    def __init__(self, zones, group=None):
+        self.block = Block(zones, group or ModelGroup())
+        for context in self.block.contexts:
+            context.record_updates = False
+
+    @property
+    def contexts(self):
+        return self.block.contexts
+
+    def commit(self, group, idle):
+        return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset(self.group())
+        self.contexts[zone].full_reset()
 
     def sample(self, zone, y, u):
-        group = self.group()
-        if not (group.host_sample >> zone) & 1:
-            self.contexts[zone].sample(y, u, group)
+        context = self.contexts[zone]
+        if not (context.group.host_sample >> zone) & 1:
+            context.take(y, u)
 
     def frame_done(self, frame):
         pass
 
+    def external(self, zone):
+        return (self.contexts[zone].group.ext_source >> zone) & 1
+
     def predict(self, zone, horizon):
-        return self.contexts[zone].predict(horizon, self.group())
+        """None where a tap in use has a lag outside 1 to 32 (the reset value of TAP is lag 0),
+        for which the specification gives no prediction."""
+        context = self.contexts[zone]
+        if not legal_taps(context.group):
+            return None
+        return context.predict(horizon)
+
+    @property
+    def pivot_events(self):
+        return sum(context.pivot_events for context in self.contexts)
+
+
+class FloatModels(BreathingModels):
+    """Float least-squares contexts of every zone, with the same commits and resets."""
+
+    def __init__(self, zones, group=None):
+        self.group = group or ModelGroup()
+        self.float_contexts = [FloatContext(self.group) for _ in range(zones)]
+        self.groups = [self.group] * zones
+        self.waiting = [None] * zones
+
+    def commit(self, group, idle):
+        for zone in range(len(self.float_contexts)):
+            if idle(zone):
+                self.groups[zone] = group
+                self.float_contexts[zone] = FloatContext(group)
+            else:
+                self.waiting[zone] = group
+        return True
+
+    def restart(self, zone):
+        self.float_contexts[zone].full_reset(self.groups[zone])
+
+    def sample(self, zone, y, u):
+        group = self.groups[zone]
+        if (group.host_sample >> zone) & 1:
+            return
+        context = self.float_contexts[zone]
+        if context.sample(y, u, group) and self.waiting[zone] is not None:
+            new, self.waiting[zone] = self.waiting[zone], None
+            if new.structure(zone) != group.structure(zone):
+                self.float_contexts[zone] = FloatContext(new)
+            else:
+                context.block_reset(new)
+            self.groups[zone] = new
+
+    def external(self, zone):
+        return (self.groups[zone].ext_source >> zone) & 1
+
+    def predict(self, zone, horizon):
+        if not legal_taps(self.groups[zone]):
+            return None
+        return self.float_contexts[zone].predict(horizon, self.groups[zone])
+
+    @property
+    def pivot_events(self):
+        return 0

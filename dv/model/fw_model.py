@@ -24,7 +24,9 @@ from model.config import (ADDRESS_MASK, COEF_BASE, COMMIT_PROCESSING, COEF_END, 
                           RATE_BINS, REACH_MAX, REACH_MIN, RING_BASE, RING_END, VARIANTS,
                           XTAL_BASE, XTAL_END, build_register_map, decode_frame_config,
                           register_address)
+from model.breathing import ModelGroup
 from model.frame_path import FramePath, marker_word
+from model.trace import TraceRing, record_words
 
 OKAY = 0
 SLVERR = 2
@@ -94,6 +96,8 @@ class ExpectedMarker:
     scan: int
     result: dict = field(default_factory=dict)
 
+
+TRACE_LOCKED = ("TRACE_BASE_LO", "TRACE_BASE_HI", "TRACE_SLOTS")
 
 # counters kept as tallies, and the interrupt bits set by beats
 TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "ABORT")
@@ -277,6 +281,11 @@ class FwModel:
         self.scan_clear = None
         self.scan_start_cycle = None
         self.frame_path = self.frame_path_factory(self.variant)
+        self.frame_path.host_u = self._host_u
+        self.trace = TraceRing(self.variant.zones)
+        self.trace_produced = 0
+        self.trace_settled = True
+        self.trace_clear = dict(overflow=0, drop=0, error=False, overflow_irq=0)
         self.low_zone_base = 0
         self.reject_base = 0
         self.beats = deque()
@@ -318,8 +327,9 @@ class FwModel:
         return self.tallies.get(name[4:])
 
     def frame_config(self):
+        xtals = self.xtal_table if self.variant.number == config.VARIANT_TOTAL_BODY else None
         return decode_frame_config(self.active, self.coef_active, self.ring_table,
-                                   zones=self.variant.zones)
+                                   zones=self.variant.zones, xtal_table=xtals)
 
     def _apply_frame_group(self, captured=False):
         self.active = {a: self.regs[a] for a in self.frame_addresses}
@@ -376,6 +386,8 @@ class FwModel:
         value = data & reg.writable(variant)
         if reg.name in ("RING_COUNT", "XTAL_COUNT") and self.enabled:
             return "enabled"
+        if reg.name in TRACE_LOCKED and self.reg("CTRL") >> config.CTRL_TRACE_ENABLE & 1:
+            return "trace enabled"
         if reg.access == config.COMMIT:
             reasons = [self._pending_reason(bit) for bit in (0, 1) if (data >> bit) & 1]
             if "pending" in reasons:
@@ -461,6 +473,10 @@ class FwModel:
                 if (value >> bit) & 1:
                     tally.clear(self.now)
             self.irq_status &= ~value
+            if (value >> config.IRQ_TRACE_ERROR) & 1:
+                self.trace_clear["error"] = self.trace.error_seen
+            if (value >> config.IRQ_TRACE_OVERFLOW) & 1:
+                self.trace_clear["overflow_irq"] = self._trace_counts()[0]
             if (value >> config.IRQ_COMMIT_DONE) & 1:
                 if any(s == FLIGHT for s in self.pending.values()):
                     self.irq_unknown |= 1 << config.IRQ_COMMIT_DONE
@@ -474,6 +490,19 @@ class FwModel:
             self._set_enable(bool(value & 1), bool(old & 1))
         else:
             self.regs[address] = value
+            if reg.name.startswith("TRACE_"):
+                self._trace_register(reg.name)
+
+    def _trace_register(self, name):
+        trace = self.trace
+        if name == "TRACE_TAIL":
+            trace.set_tail(self.reg("TRACE_TAIL"))
+        else:
+            base = self.reg("TRACE_BASE_LO") | (self.reg("TRACE_BASE_HI") << 32)
+            if name == "TRACE_SLOTS":
+                trace.configure(base, self.reg("TRACE_SLOTS"), self.reg("TRACE_TAIL"))
+            else:
+                trace.base = base & ~0xFFF
 
     def _clear_counter(self, name):
         tally = self._tally(name)
@@ -481,6 +510,13 @@ class FwModel:
             tally.clear(self.now)
             return
         key = name[4:]
+        if key in ("TRACE_OVF", "TRACE_DROP"):
+            overflow, drop = self._trace_counts()
+            self.trace_clear["overflow" if key == "TRACE_OVF" else "drop"] = \
+                overflow if key == "TRACE_OVF" else drop
+            if not self.trace_settled:
+                self.trace_clear["unknown"] = True
+            return
         if key == "LOW_ZONE":
             self.low_zone_base = -self.frame_path.low_zone
         elif key == "REJECT":
@@ -497,7 +533,28 @@ class FwModel:
                 self._apply_frame_group()
         if value & (1 << config.COMMIT_MODEL):
             self.pending[config.COMMIT_MODEL] = WAITING
+            self._model_commit()
             self.model_clear_cycle = self.now + 1
+
+    def model_group(self):
+        return ModelGroup.from_registers(lambda name: self.reg(name))
+
+    def _model_commit(self):
+        models = getattr(self.frame_path, "models", None)
+        if models is None:
+            return
+        cfg = self.frame_cfg or self.frame_config()
+        scanning = self.scanning
+
+        def idle(zone):
+            group = self.model_group()
+            if (group.host_sample >> zone) & 1:
+                return models.contexts[zone].idle_host if hasattr(models, "block") else True
+            return not scanning or not (cfg.zone_enable >> zone) & 1
+        models.commit(self.model_group(), idle)
+
+    def _host_u(self, zone):
+        return config.sext(self.reg("HOST_U"), 24)
 
     def tick(self):
         """Advance timed state to self.now: the model commit clears one cycle after it takes
@@ -568,6 +625,8 @@ class FwModel:
             self._expect_irq_status(expect)
         elif name in ("TIME_LO", "TIME_HI", "FRAME", "INLINE_GATE") and stream_state:
             expect.care = 0
+        elif name in ("TRACE_HEAD", "CNT_TRACE_OVF", "CNT_TRACE_DROP"):
+            self._expect_trace(name, expect)
         elif reg.access == config.CNT and self._tally(name) is not None:
             tally = self._tally(name)
             expect.low, expect.high = tally.bounds(self.now)
@@ -581,6 +640,19 @@ class FwModel:
             expect.value = self._plain_value(reg)
         expect.value &= 0xFFFF_FFFF
         return expect
+
+    def _expect_trace(self, name, expect):
+        if not self.trace_settled:
+            expect.care = 0
+            return
+        if name == "TRACE_HEAD":
+            expect.value = self.trace.head
+            return
+        overflow, drop = self._trace_counts()
+        if name == "CNT_TRACE_OVF":
+            expect.value = overflow - self.trace_clear["overflow"]
+        else:
+            expect.value = drop - self.trace_clear["drop"]
 
     def _plain_value(self, reg):
         name = reg.name
@@ -613,6 +685,16 @@ class FwModel:
                 value |= 1 << bit
             elif high:
                 unknown |= 1 << bit
+        trace_bits = (1 << config.IRQ_TRACE_ERROR) | (1 << config.IRQ_TRACE_OVERFLOW)
+        if not self.trace_settled or self.trace_clear.get("unknown"):
+            unknown |= trace_bits
+        else:
+            overflow, _ = self._trace_counts()
+            value &= ~trace_bits
+            if self.trace.error_seen and not self.trace_clear["error"]:
+                value |= 1 << config.IRQ_TRACE_ERROR
+            if overflow > self.trace_clear["overflow_irq"]:
+                value |= 1 << config.IRQ_TRACE_OVERFLOW
         expect.value = value
         expect.care = ~unknown & 0xFFFF_FFFF
 
@@ -764,6 +846,13 @@ class FwModel:
             self.frame_commit_deadline = self.now + COMMIT_PROCESSING
             self.commit_log[-1]["closed"] = self.now
         result = self.frame_path.close_frame(self.frame, self.frame_events, self.frame_cfg)
+        time = (self.time_hi << 32) | self.time_lo
+        self.frame_path.last["time"] = time
+        if self.reg("CTRL") >> config.CTRL_TRACE_ENABLE & 1:
+            self.trace.produce(self.frame & 0xFFFF,
+                               record_words(self.frame_path.last, self.variant.zones, time))
+            self.trace_produced += 1
+            self.trace_settled = False
         self._count("FRAMES")
         self.closed_frames.append(dict(result, closed=self.frame, events=len(self.frame_events),
                                        scan=self.scan))
@@ -800,3 +889,13 @@ class FwModel:
     def set_quiescent(self):
         """Called once the output has drained, so stream-derived registers are exact."""
         self.quiescent = True
+
+    def trace_settle(self):
+        """Called once the host memory is idle after a drain, so the trace registers are exact.
+        Returns the expected (head, overflow count, drop count)."""
+        self.trace_settled = True
+        return self.trace.finish(self.trace_produced)
+
+    def _trace_counts(self):
+        _, overflow, drop = self.trace.finish(self.trace_produced)
+        return overflow, drop

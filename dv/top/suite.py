@@ -10,3 +10,14 @@ for kind in ("stream", "regs", "frame"):
             parameters={"VARIANT": variant},
             test_module=f"test_{kind}",
         ))
+
+for kind in ("trace", "gating"):
+    for variant, label in ((0, "clinical"), (1, "total_body")):
+        SUITES.append(dict(
+            name=f"top_{kind}_{label}",
+            toplevel="fw_ddg_tb",
+            filelists=["rtl/fw_ddg.f"],
+            sources=["dv/tb/fw_ddg_tb.sv"],
+            parameters={"VARIANT": variant},
+            test_module=f"test_{kind}",
+        ))

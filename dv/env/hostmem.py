@@ -1,0 +1,216 @@
+"""Host memory behind the trace write master: an AXI4 write slave on m_axi of fw_ddg_tb.
+
+The slave drives AWREADY, WREADY and BVALID from its own random streams, takes W beats ahead of
+their address, holds responses back by a random number of cycles (or until released), and
+answers chosen bursts with SLVERR or DECERR. Bytes land in a cocotbext-axi SparseMemory unless
+the burst is answered with an error. Every burst and response is handed to a TraceRing, which
+checks slot, order and content against the model. A reset drops every burst in progress and
+every response still held, as an interconnect reset with the block would.
+"""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from model.trace import DECERR, OKAY, SLVERR
+
+BEAT_BYTES = 8
+MASK64 = (1 << 64) - 1
+
+
+@dataclass
+class Pending:
+    address: int
+    length: int
+    aw_cycle: int
+    burst: object
+    words: list = field(default_factory=list)
+    resp: int = OKAY
+    due: int = None
+
+
+class HostMemory:
+    """ready gives the probability of AWREADY and of WREADY in a cycle, delay the range of
+    cycles a response is held after the burst's last beat. errors maps a burst number (from 0,
+    counted since the last reset) to SLVERR or DECERR. With hold set, no response leaves until
+    release() is called."""
+
+    def __init__(self, bench, seed=1, ready=0.7, delay=(0, 12), errors=None):
+        self.bench = bench
+        self.dut = bench.dut
+        self.rng = random.Random(seed)
+        self.ready = ready
+        self.delay = delay
+        self.errors = dict(errors or {})
+        self.hold = False
+        self.memory = SparseMemory(1 << 64)
+        self.protocol_errors = []
+        self.bursts_seen = 0
+        self.responses = 0
+        self.max_outstanding = 0
+        self.cycle = 0
+        self._clear()
+        self.task = None
+
+    @property
+    def ring(self):
+        return self.bench.model.trace
+
+    def _clear(self):
+        self.addresses = deque()
+        self.beats = deque()
+        self.writing = deque()
+        self.waiting = deque()
+        self.aw_since = None
+        self.aw_held = None
+        self.w_held = None
+        self.b_valid = False
+        self.burst_number = 0
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def release(self):
+        self.hold = False
+
+    def error(self, message):
+        self.protocol_errors.append(message)
+        self.bench.error(f"m_axi: {message}")
+
+    def idle(self):
+        return not (self.addresses or self.beats or self.writing or self.waiting)
+
+    async def wait_idle(self, limit=50_000):
+        start = self.cycle
+        while not self.idle() or int(self.dut.m_axi_awvalid.value) \
+                or int(self.dut.m_axi_wvalid.value):
+            if self.cycle - start > limit:
+                self.error(f"trace writer still busy after {limit} cycles")
+                return False
+            await RisingEdge(self.dut.clk)
+        return True
+
+    async def _run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self._clear()
+                dut.m_axi_awready.value = 0
+                dut.m_axi_wready.value = 0
+                dut.m_axi_bvalid.value = 0
+                continue
+            cycle = self.bench.cycle
+            self._sample_aw(cycle)
+            self._sample_w(cycle)
+            self._sample_b(cycle)
+            self._complete(cycle)
+            self._drive(cycle)
+
+    def _sample_aw(self, cycle):
+        dut = self.dut
+        valid = int(dut.m_axi_awvalid.value)
+        if not valid:
+            if self.aw_held is not None:
+                self.error(f"cycle {cycle}: AWVALID dropped before AWREADY")
+            self.aw_since = None
+            self.aw_held = None
+            return
+        fields = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value),
+                  int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value))
+        if self.aw_since is None:
+            self.aw_since = cycle
+        if self.aw_held is not None and self.aw_held != fields:
+            self.error(f"cycle {cycle}: AW changed while waiting")
+        if not int(dut.m_axi_awready.value):
+            self.aw_held = fields
+            return
+        address, length, size, burst_type = fields
+        if size != 3 or burst_type != 1:
+            self.error(f"cycle {cycle}: AWSIZE {size} AWBURST {burst_type}, expected 3 and 1")
+        if (address & 0xFFF) + (length + 1) * BEAT_BYTES > 0x1000:
+            self.error(f"cycle {cycle}: burst at {address:#x} of {length + 1} beats crosses 4 KB")
+        burst = self.ring.address(address, cycle, self.aw_since)
+        pending = Pending(address, length + 1, cycle, burst)
+        pending.resp = self.errors.get(self.burst_number, OKAY)
+        self.burst_number += 1
+        self.bursts_seen += 1
+        self.addresses.append(pending)
+        self.aw_since = None
+        self.aw_held = None
+        outstanding = len(self.addresses) + len(self.writing) + len(self.waiting)
+        self.max_outstanding = max(self.max_outstanding, outstanding)
+
+    def _sample_w(self, cycle):
+        dut = self.dut
+        if not int(dut.m_axi_wvalid.value):
+            if self.w_held is not None:
+                self.error(f"cycle {cycle}: WVALID dropped before WREADY")
+            self.w_held = None
+            return
+        beat = (int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
+                int(dut.m_axi_wlast.value))
+        if self.w_held is not None and self.w_held != beat:
+            self.error(f"cycle {cycle}: W changed while waiting")
+        if not int(dut.m_axi_wready.value):
+            self.w_held = beat
+            return
+        self.w_held = None
+        if beat[1] != 0xFF:
+            self.error(f"cycle {cycle}: WSTRB {beat[1]:#x}")
+        self.beats.append(beat)
+
+    def _complete(self, cycle):
+        # W beats join their bursts in order, since AXI4 has no write interleaving
+        while self.beats:
+            if not self.writing:
+                if not self.addresses:
+                    break
+                self.writing.append(self.addresses.popleft())
+            pending = self.writing[0]
+            data, _, last = self.beats.popleft()
+            pending.words.append(data & MASK64)
+            done = len(pending.words) == pending.length
+            if bool(last) != done:
+                self.error(f"cycle {cycle}: WLAST {last} on beat {len(pending.words)} of "
+                           f"{pending.length}")
+            if done:
+                self.writing.popleft()
+                if pending.resp == OKAY:
+                    data = b"".join(w.to_bytes(BEAT_BYTES, "little") for w in pending.words)
+                    self.memory.write(pending.address, data)
+                self.ring.data(pending.burst, pending.words, cycle)
+                pending.due = cycle + self.rng.randint(*self.delay)
+                self.waiting.append(pending)
+
+    def _sample_b(self, cycle):
+        dut = self.dut
+        if self.b_valid and int(dut.m_axi_bready.value):
+            pending = self.waiting.popleft()
+            self.responses += 1
+            self.ring.response(pending.resp, cycle)
+            self.b_valid = False
+
+    def _drive(self, cycle):
+        dut = self.dut
+        dut.m_axi_awready.value = int(self.rng.random() < self.ready)
+        dut.m_axi_wready.value = int(self.rng.random() < self.ready)
+        if not self.b_valid and self.waiting and not self.hold \
+                and self.waiting[0].due <= cycle:
+            self.b_valid = True
+        dut.m_axi_bvalid.value = int(self.b_valid)
+        dut.m_axi_bresp.value = self.waiting[0].resp if self.b_valid else 0
+
+    def read_words(self, address, count):
+        data = self.memory.read(address, count * BEAT_BYTES)
+        return [int.from_bytes(data[i:i + BEAT_BYTES], "little")
+                for i in range(0, len(data), BEAT_BYTES)]
+
+
+__all__ = ["HostMemory", "OKAY", "SLVERR", "DECERR"]

@@ -1,0 +1,265 @@
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from env.hostmem import DECERR, SLVERR, HostMemory
+from model import config
+from model.breathing import ModelGroup, Tap
+from model.trace import record_length
+from phantom import coefficients
+from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
+
+TRACE_BASE = 0x0000_0012_3456_7000
+ENABLE_ALL = (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE)
+
+
+def small_model():
+    taps = (Tap(1, negate=True), Tap(2, negate=True)) + (Tap(1),) * 6
+    return ModelGroup(order=2, block_len=8, sigma0=0x400, taps=taps)
+
+
+class TraceTest(FrameTest):
+    ready = 0.7
+    delay = (0, 12)
+    errors = None
+    max_cycles = 400_000
+
+    async def body(self, bench):
+        self.memory = HostMemory(bench, seed=self.seed, ready=self.ready, delay=self.delay,
+                                 errors=self.errors)
+        self.memory.start()
+        self.checked_slots = 0
+        await super().body(bench)
+
+    # set-up
+
+    async def setup_trace(self, slots, base=TRACE_BASE, tail=0):
+        bench = self.bench
+        await bench.write("TRACE_BASE_LO", base & 0xFFFF_FFFF, expect=0)
+        await bench.write("TRACE_BASE_HI", base >> 32, expect=0)
+        await bench.write("TRACE_TAIL", tail, expect=0)
+        await bench.write("TRACE_SLOTS", slots, expect=0)
+
+    async def setup_scan(self, frame_len=1, model=True, sections=2, **fields):
+        regs = self.regs(FRAME_LEN=frame_len, SECTIONS=sections, BASELINE=4, MIN_COUNT=2,
+                         GATE_CTRL=gate_ctrl(4, reject=1, delay=2),
+                         RATE_CTRL=(2 << 16) | 20, **fields)
+        for i, edge in enumerate((0x40, 0x80, 0xC0)):
+            regs[f"RATE_EDGE{i}"] = edge
+        words = coefficients.quantize(coefficients.design("butter_low", sections))
+        await self.program(regs, commit=False)
+        for rate_bin in range(4):
+            await self.coefficients(rate_bin, words)
+        await self.commit(wait=not self.scanning())
+        if model:
+            await self.bench.write_many(small_model().registers())
+            await self.bench.commit(1 << config.COMMIT_MODEL)
+
+    async def start_scan(self):
+        await self.bench.write("CTRL", ENABLE_ALL, expect=0)
+
+    # host side
+
+    def slot_words(self, slot):
+        ring = self.bench.model.trace
+        return self.memory.read_words(ring.slot_address(slot), record_length(self.zones))
+
+    def check_published(self):
+        """Every slot from the tail to the head holds a whole OKAY record of the model."""
+        ring = self.bench.model.trace
+        for slot, burst in ring.published_slots():
+            self.checked_slots += 1
+            if not self.bench.check(burst is not None and burst.published,
+                                    f"slot {slot} behind the head holds no OKAY record"):
+                continue
+            self.bench.check(self.slot_words(slot) == burst.words,
+                             f"slot {slot} in memory differs from its OKAY burst")
+
+    async def consume(self, every=600, stop=None):
+        """The host reads the head, checks the records up to it and releases them."""
+        bench = self.bench
+        while stop is None or not stop():
+            await ClockCycles(bench.clock, every)
+            head = await bench.read("TRACE_HEAD")
+            if head is None:
+                continue
+            ring = bench.model.trace
+            ring_head = ring.head
+            if head != ring_head:
+                continue
+            self.check_published()
+            await bench.write("TRACE_TAIL", head, expect=0)
+
+    async def settle(self):
+        bench = self.bench
+        await bench.drain()
+        await self.memory.wait_idle()
+        await ClockCycles(bench.clock, 16)
+        head, overflow, drop = bench.model.trace_settle()
+        for message in bench.model.trace.errors:
+            bench.error(message)
+        await bench.read_exact("TRACE_HEAD")
+        await bench.read_exact("CNT_TRACE_OVF")
+        await bench.read_exact("CNT_TRACE_DROP")
+        await bench.read("IRQ_STATUS")
+        self.check_published()
+        self.log.info(f"trace: {bench.model.trace_produced} records, head {head}, overflow "
+                      f"{overflow}, dropped {drop}, {self.memory.bursts_seen} bursts, at most "
+                      f"{self.memory.max_outstanding} outstanding, {self.checked_slots} slots "
+                      f"checked in memory")
+        return head, overflow, drop
+
+
+@pyuvm.test()
+class test_trace_records(TraceTest):
+    """Use case 5: every record matches the model, with the host releasing slots."""
+
+    seed = 41
+    gaps = 0.1
+    backpressure = 0.1
+
+    async def run(self):
+        bench = self.bench
+        await self.setup_scan()
+        await self.setup_trace(slots=16)
+        phantom = self.phantom(48, 41, 10.0, 8.0)
+        await self.start_scan()
+        self.send(phantom.beats(self.lanes, single=0.1))
+        done = []
+        consumer = cocotb.start_soon(self.consume(every=300, stop=lambda: done))
+        await self.finish(45)
+        done.append(True)
+        await consumer
+        _, overflow, drop = await self.settle()
+        assert drop == 0, f"{drop} records dropped without an error response"
+        assert self.checked_slots >= 30, f"only {self.checked_slots} slots checked"
+        assert overflow < bench.model.trace_produced // 2, f"{overflow} overflows"
+
+
+@pyuvm.test()
+class test_trace_overflow(TraceTest):
+    """A ring that the host never releases: slots - 1 records, the rest counted, none torn."""
+
+    seed = 42
+    ready = 0.5
+
+    async def run(self):
+        bench = self.bench
+        slots = 4
+        await self.setup_scan()
+        await self.setup_trace(slots=slots, tail=0)
+        phantom = self.phantom(20, 42, 8.0, 8.0)
+        await bench.write("IRQ_STATUS", 0xFF, expect=0)
+        await self.start_scan()
+        self.send(phantom.beats(self.lanes))
+        frames = await self.finish(19)
+        head, overflow, drop = await self.settle()
+        assert head == slots - 1, f"head {head}, expected {slots - 1}"
+        assert overflow == len(frames) - (slots - 1), f"{overflow} overflows"
+        status = await bench.read("IRQ_STATUS")
+        assert status >> config.IRQ_TRACE_OVERFLOW & 1, "TRACE_OVERFLOW not set"
+
+
+@pyuvm.test()
+class test_trace_error_rewind(TraceTest):
+    """DR-4: SLVERR and DECERR on chosen bursts with responses held back and the ring nearly
+    full. Only whole OKAY records may stand behind the head."""
+
+    seed = 43
+    delay = (20, 120)
+    errors = {2: SLVERR, 7: DECERR, 8: SLVERR}
+
+    async def run(self):
+        bench = self.bench
+        await self.setup_scan()
+        await self.setup_trace(slots=8, tail=0)
+        phantom = self.phantom(40, 43, 8.0, 8.0)
+        await self.start_scan()
+        self.send(phantom.beats(self.lanes))
+        done = []
+        consumer = cocotb.start_soon(self.consume(every=1500, stop=lambda: done))
+        await self.finish(39)
+        done.append(True)
+        await consumer
+        _, _, drop = await self.settle()
+        ring = bench.model.trace
+        assert ring.error_seen, "no error response reached the ring"
+        assert drop >= 3, f"{drop} records dropped, at least the three failed ones expected"
+        assert self.memory.max_outstanding >= 2, "responses never overlapped"
+        status = await bench.read("IRQ_STATUS")
+        assert status >> config.IRQ_TRACE_ERROR & 1, "TRACE_ERROR not set"
+
+
+@pyuvm.test()
+class test_trace_reset_midburst(TraceTest):
+    """Reset while bursts are outstanding and responses held, then an access in the first
+    cycle after reset and a new ring whose records must all match."""
+
+    seed = 44
+    delay = (200, 400)
+
+    async def run(self):
+        bench = self.bench
+        await self.setup_scan()
+        await self.setup_trace(slots=8)
+        phantom = self.phantom(16, 44, 8.0, 8.0)
+        await self.start_scan()
+        self.send(phantom.beats(self.lanes))
+        start = bench.cycle
+        while self.memory.idle() and bench.cycle - start < 100_000:
+            await RisingEdge(bench.clock)
+        while not self.memory.writing and not self.memory.waiting \
+                and bench.cycle - start < 100_000:
+            await RisingEdge(bench.clock)
+        outstanding = len(self.memory.waiting) + len(self.memory.writing)
+        assert outstanding, "no burst in progress to reset"
+        await bench.reset(3)
+
+        # first cycle after reset: configure the ring again
+        await self.setup_trace(slots=5)
+        await bench.load_ring_table(self.table)
+        self.memory.delay = (0, 10)
+        await self.setup_scan()
+        await self.start_scan()
+        self.send(self.phantom(10, 45, 8.0, 8.0).beats(self.lanes))
+        await self.finish(9)
+        head, _, drop = await self.settle()
+        assert drop == 0 and head == 4, f"after reset head {head}, {drop} dropped"
+        self.log.info(f"reset with {outstanding} bursts in progress")
+
+
+@pyuvm.test()
+class test_trace_stalled_master(TraceTest):
+    """DR-5: the host holds every write response for about six frames at full stream rate.
+    Input ready may drop only for markers, and markers keep their latency."""
+
+    seed = 46
+    ready = 1.0
+    max_cycles = 900_000
+
+    async def run(self):
+        bench = self.bench
+        bench.scoreboard.latency_limit = LATENCY_LIMIT
+        self.memory.hold = True
+        await self.setup_scan(frame_len=8, sections=4)
+        await self.setup_trace(slots=32)
+        phantom = self.phantom(8 * 12, 46, 550.0 * self.lanes / self.zones, 40.0)
+        await self.start_scan()
+        bench.count_stalls_strictly()
+        stalls_before = bench.ready_stalls
+        self.send(phantom.beats(self.lanes))
+
+        async def release_later():
+            await ClockCycles(bench.clock, 6 * 8 * 600)
+            self.memory.release()
+        cocotb.start_soon(release_later())
+        frames = await self.finish(11)
+        _, overflow, _ = await self.settle()
+        markers = len(bench.scoreboard.markers_out)
+        stalls = bench.ready_stalls - stalls_before
+        self.log.info(f"stalled master: {stalls} input-ready drops with output ready, "
+                      f"{markers} markers, {overflow} records lost to overflow, max marker "
+                      f"latency {bench.scoreboard.max_latency}")
+        assert stalls <= markers, f"{stalls} input-ready drops for {markers} markers"
+        assert overflow > 0, "the stalled responses never filled the record queue"
+        assert len(frames) == markers

@@ -1,0 +1,298 @@
+import random
+from collections import deque
+from pathlib import Path
+from types import SimpleNamespace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, GateStage
+from packages import Packages
+
+ROOT = Path(__file__).resolve().parents[3]
+PACKAGES = Packages(ROOT / "rtl/pkg/fw_pkg.sv", ROOT / "rtl/pkg/fw_reg_pkg.sv")
+FRAME = PACKAGES.layout("frame_sample_t")
+PRED = PACKAGES.layout("pred_fields_t")
+MARKER = PACKAGES.layout("marker_req_t")
+RESULT = PACKAGES.layout("frame_result_t")
+CONFIG = PACKAGES.layout("frame_cfg_t")
+WATCHDOG = 5000
+WEIGHT_MAX = (1 << 48) - 1
+
+
+def config(**fields):
+    """A frame group for the gate, as the model's FrameConfig and the port struct."""
+    values = dict(gate_count=4, reject_en=0, pred_en=0, gate_mode=MODE_FIXED, delay_comp=0,
+                  hysteresis=0, amp_min=-0x8000, amp_max=0x7FFF, threshold=[0] * 15,
+                  window_len=0, quiescent=0, hist_shift=0, zone_enable=0xF)
+    values.update(fields)
+    model = SimpleNamespace(gate_count=values["gate_count"], reject_en=values["reject_en"],
+                            pred_en=values["pred_en"], gate_mode=values["gate_mode"],
+                            delay=values["delay_comp"], hysteresis=values["hysteresis"],
+                            amp_min=values["amp_min"], amp_max=values["amp_max"],
+                            threshold=list(values["threshold"]),
+                            window_len=values["window_len"], quiescent=values["quiescent"],
+                            hist_shift=values["hist_shift"], zone_enable=values["zone_enable"])
+    return model, CONFIG.pack(values)
+
+
+class GateBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.items = deque()
+        self.expected = deque()
+        self.results = deque()
+        self.errors = []
+        self.markers = 0
+        self.rejects = 0
+        self.expected_rejects = 0
+        self.taken = 0
+        self.stage = GateStage()
+        self.epoch = 0
+        self.active = None
+        self.shadow = None
+        self.cycle = 0
+        self.marker_ready = 0.7
+        self.valid_rate = 0.9
+
+    async def start(self):
+        dut = self.dut
+        for name, layout in (("i_frame", FRAME), ("i_pred", PRED), ("i_frame_cfg", CONFIG)):
+            width = len(getattr(dut, name))
+            assert width == layout.width, f"{name} is {width} bits, package gives {layout.width}"
+        dut.i_rst_n.value = 0
+        dut.i_frame_valid.value = 0
+        dut.i_marker_ready.value = 0
+        dut.i_frame.value = 0
+        dut.i_pred.value = 0
+        dut.i_frame_cfg.value = 0
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
+        for _ in range(6):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        await RisingEdge(dut.i_clk)
+        cocotb.start_soon(self._run())
+
+    def error(self, message):
+        self.errors.append(message)
+        self.dut._log.error(message)
+
+    def set_config(self, cfg):
+        """The next item carries a new epoch and takes this group."""
+        self.shadow = cfg
+        self.epoch ^= 1
+        self.dut.i_frame_cfg.value = cfg[1]
+
+    def frame(self, k, amplitude, weight, low_count=0, irregular=0, clear=0, ahat=0,
+              combined=None, abort=0):
+        combined = amplitude * 16 if combined is None else combined
+        item = dict(frame=k & 0xFFFF, epoch=self.epoch, abort=abort, low_count=low_count,
+                    clear_window=clear, weight=weight, combined=combined,
+                    amplitude=amplitude)
+        pred = dict(irregular=irregular, pred_combined=ahat * 16, pred_amplitude=ahat,
+                    residual=self.rng.randrange(-(1 << 24), 1 << 24),
+                    period=self.rng.randrange(1 << 16), rate_bin=self.rng.randrange(16))
+        self.items.append((item, pred, self.shadow))
+
+    def abort(self):
+        self.frame(0, 0, 0, abort=1)
+
+    def _model(self, item, pred, shadow):
+        if self.active is None or item["epoch"] != self.active[0]:
+            self.active = (item["epoch"], shadow)
+        cfg = self.active[1][0]
+        if item["abort"]:
+            self.stage.restart()
+            return
+        inline = pred["pred_amplitude"] if cfg.pred_en else item["amplitude"]
+        decision = self.stage.decide(item["frame"], item["amplitude"], item["low_count"],
+                                     pred["irregular"] and cfg.pred_en, item["weight"],
+                                     item["clear_window"], inline, cfg)
+        if decision["reject"]:
+            self.expected_rejects += 1
+        marker = dict(frame=decision["frame"], retro_gate=decision["retro_gate"],
+                      inline_gate=decision["inline_gate"], reject=decision["reject"],
+                      amplitude=item["amplitude"])
+        result = dict(frame=item["frame"], stamp=decision["frame"],
+                      retro_gate=decision["retro_gate"], inline_gate=decision["inline_gate"],
+                      reject=decision["reject"], combined=item["combined"],
+                      amplitude=item["amplitude"], pred=pred, zone_enable=cfg.zone_enable)
+        self.expected.append((marker, result, decision))
+
+    async def _run(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            if current is not None and int(dut.i_frame_valid.value) \
+                    and int(dut.o_frame_ready.value):
+                self._model(*current)
+                current = None
+            if int(dut.o_result_valid.value):
+                self.results.append(RESULT.unpack(int(dut.o_result.value)))
+            if int(dut.i_marker_ready.value) and int(dut.o_marker_valid.value):
+                self._check_marker(MARKER.unpack(int(dut.o_marker.value)))
+            if int(dut.o_frame_taken.value):
+                self.taken += 1
+            if int(dut.o_reject.value):
+                self.rejects += 1
+            if current is None and self.items and self.rng.random() < self.valid_rate:
+                current = self.items.popleft()
+                dut.i_frame.value = FRAME.pack(current[0])
+                dut.i_pred.value = PRED.pack(current[1])
+            dut.i_frame_valid.value = int(current is not None)
+            dut.i_marker_ready.value = int(self.rng.random() < self.marker_ready)
+
+    def _check_marker(self, seen):
+        self.markers += 1
+        if not self.expected:
+            self.error(f"cycle {self.cycle}: marker {seen} with no frame")
+            return
+        marker, result, decision = self.expected.popleft()
+        if seen != marker:
+            diff = {k: (seen[k], marker[k]) for k in marker if seen[k] != marker[k]}
+            self.error(f"cycle {self.cycle}: marker of frame {result['frame']}: (seen, "
+                       f"expected) {diff}, thresholds {decision['thresholds']}, window "
+                       f"{decision['window']} frames, total {decision['total']}")
+        if not self.results:
+            self.error(f"cycle {self.cycle}: no result with the marker of frame "
+                       f"{result['frame']}")
+            return
+        got = self.results.popleft()
+        diff = {k: (got[k], result[k]) for k in result if got[k] != result[k]}
+        if diff:
+            self.error(f"cycle {self.cycle}: result of frame {result['frame']}: (seen, "
+                       f"expected) {diff}")
+
+    async def drain(self):
+        start = self.cycle
+        while self.items or self.expected:
+            if self.cycle - start > WATCHDOG * (1 + len(self.items) + len(self.expected)):
+                self.error(f"stuck: {len(self.items)} items and {len(self.expected)} markers "
+                           f"left")
+                break
+            await RisingEdge(self.dut.i_clk)
+        for _ in range(20):
+            await RisingEdge(self.dut.i_clk)
+
+    def finish(self, minimum_markers):
+        if self.rejects != self.expected_rejects:
+            self.error(f"o_reject pulsed {self.rejects} times, {self.expected_rejects} frames "
+                       f"with a flag")
+        if self.results:
+            self.error(f"{len(self.results)} results without a marker")
+        assert self.markers >= minimum_markers, f"only {self.markers} markers"
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def shifts():
+    """Bin shifts the port can carry: HIST_SHIFT only once frame_cfg_t has the field."""
+    return [0, 3, 6] if CONFIG.has("hist_shift") else [0]
+
+
+def amplitude_range(shift):
+    low = -(128 << shift)
+    return low, low + (256 << shift) - 1
+
+
+async def window_runs(bench, mode, counts, frames, window, weights, seed_offset=0):
+    """One scan per gate count (or quiescent fraction): an abort, then frames whose window is
+    first partly and then fully learned."""
+    rng = bench.rng
+    k = 0
+    for index, count in enumerate(counts):
+        shift = shifts()[index % len(shifts())]
+        low, high = amplitude_range(shift)
+        quiescent = rng.randrange(1, 1 << 16)
+        bench.set_config(config(gate_count=count if mode != MODE_QUIESCENT else 2,
+                                gate_mode=mode, window_len=window, hist_shift=shift,
+                                amp_min=low, amp_max=min(high, 0x7FFF), quiescent=quiescent,
+                                reject_en=int(rng.random() < 0.5 and count < 16),
+                                hysteresis=rng.choice([0, 0, 5 << shift]),
+                                delay_comp=rng.randrange(8)))
+        bench.abort()
+        centre = rng.uniform(low / 2, high / 2)
+        for _ in range(frames):
+            amplitude = int(rng.gauss(centre, (high - low) / 6))
+            if rng.random() < 0.03:
+                amplitude = rng.choice([low - 1, high + 1, -0x8000, 0x7FFF])
+            amplitude = max(-0x8000, min(0x7FFF, amplitude))
+            bench.frame(k, amplitude, weights(rng), low_count=int(rng.random() < 0.03))
+            k += 1
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_equal_count_descent(dut):
+    """DR-14: equal-count thresholds for G from 2 to 16, window partly and fully learned."""
+    bench = GateBench(dut, 61)
+    await bench.start()
+    await window_runs(bench, MODE_EQUAL, list(range(2, 17)), 70, 40,
+                      lambda rng: rng.randrange(0, 6000))
+    dut._log.info(f"equal count: {bench.markers} markers, shifts {shifts()}")
+    bench.finish(15 * 70)
+
+
+@cocotb.test()
+async def test_quiescent_descent(dut):
+    """DR-14: quiescent thresholds at random fractions, window partly and fully learned."""
+    bench = GateBench(dut, 62)
+    await bench.start()
+    await window_runs(bench, MODE_QUIESCENT, [2] * 10, 70, 40,
+                      lambda rng: rng.randrange(0, 6000))
+    bench.finish(10 * 70)
+
+
+@cocotb.test()
+async def test_large_window_sums(dut):
+    """SR-3: frame weights near 2^47 and at the 48-bit limit, so the window total passes 2^32
+    within two frames and approaches 2^54."""
+    bench = GateBench(dut, 63)
+    await bench.start()
+
+    def weights(rng):
+        choice = rng.random()
+        if choice < 0.1:
+            return WEIGHT_MAX
+        if choice < 0.15:
+            return 0
+        return rng.randrange((1 << 47) - (1 << 44), (1 << 47) + (1 << 44))
+    await window_runs(bench, MODE_EQUAL, [2, 5, 8, 16], 90, 64, weights)
+    await window_runs(bench, MODE_QUIESCENT, [2, 2], 90, 64, weights)
+    dut._log.info(f"large sums: {bench.markers} markers")
+    bench.finish(6 * 90)
+
+
+@cocotb.test()
+async def test_flags_and_prediction(dut):
+    """Fixed thresholds, reject flags, irregular frames, the inline gate from Ahat with
+    PRED_EN, window clears and aborts in every mode, with marker backpressure."""
+    bench = GateBench(dut, 64)
+    bench.marker_ready = 0.4
+    await bench.start()
+    rng = bench.rng
+    k = 0
+    for round_index in range(12):
+        mode = [MODE_FIXED, MODE_EQUAL, MODE_QUIESCENT][round_index % 3]
+        count = rng.randrange(2, 17)
+        thresholds = sorted(rng.randrange(-3000, 3000) for _ in range(15))
+        bench.set_config(config(gate_count=count, gate_mode=mode, window_len=rng.choice([1, 8, 30]),
+                                reject_en=int(count < 16 and rng.random() < 0.7),
+                                pred_en=int(rng.random() < 0.6), hysteresis=rng.choice([0, 40]),
+                                threshold=thresholds, amp_min=-128, amp_max=127,
+                                quiescent=rng.randrange(1 << 16), delay_comp=rng.randrange(8),
+                                zone_enable=rng.randrange(1 << 16)))
+        if round_index % 4 == 0:
+            bench.abort()
+        for _ in range(60):
+            amplitude = rng.randrange(-160, 160)
+            bench.frame(k, amplitude, rng.randrange(0, 500), low_count=int(rng.random() < 0.1),
+                        irregular=int(rng.random() < 0.15), clear=int(rng.random() < 0.05),
+                        ahat=rng.randrange(-200, 200))
+            k += 1
+        await bench.drain()
+    bench.finish(12 * 60)
+    assert bench.taken >= 1, "o_frame_taken never pulsed"
