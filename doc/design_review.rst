@@ -54,14 +54,15 @@ the interface specification.
      - Separate write pointer with the full test on it, head advance over
        contiguous OKAY records only, and drain, rewind and drop count on an
        error.
-     - not built yet
+     - ``dv/top/test_trace.py`` ``test_trace_error_rewind`` and
+       ``test_trace_overflow``
    * - DR-5
      - Host memory holds the write response for several frames. The trace
        FIFO fills and back-pressure reaches ``s_axis``.
      - medium
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - not built yet
+     - ``dv/top/test_trace.py`` ``test_trace_stalled_master``
    * - DR-6
      - Enable cleared mid-frame and set again. The open bank keeps its partial
        sums, which leak into the first frame of the next scan.
@@ -82,7 +83,7 @@ the interface specification.
      - medium
      - Such a u tap uses the newest u, held. A y tap uses the earlier steps'
        predictions.
-     - not built yet
+     - ``dv/top/test_gating.py`` ``test_u_taps_past_newest``
    * - DR-9
      - The reference plant needs negated output lags. Taps without a sign
        converge to parameters of the wrong sign.
@@ -104,7 +105,7 @@ the interface specification.
      - medium
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
-     - not built yet
+     - ``dv/top/test_gating.py`` ``test_latency_order8``
    * - DR-12
      - The solve reads rows and the scratch triangle from the same three
        banks and needs more reads than the banks have cycles.
@@ -123,7 +124,9 @@ the interface specification.
        histogram RAM form a loop that searches a RAM.
      - low
      - A Fenwick tree with fixed-step add, remove and descent.
-     - not built yet
+     - ``dv/unit/gate/test_gate.py`` ``test_equal_count_descent`` and
+       ``test_quiescent_descent``, ``dv/top/test_gating.py``
+       ``test_histogram_thresholds``
    * - DR-15
      - R = sigma0 I implies a covariance of sigma0^-2 I, not sigma0 I, except
        at sigma0 = 1.
@@ -155,21 +158,21 @@ the interface specification.
      - high
      - Frame weights are stored at the full 48-bit count width, and the nodes
        and total are 58 bits wide.
-     - not built yet
+     - ``dv/unit/gate/test_gate.py`` ``test_large_window_sums``, at the
+       ports of ``fw_gate`` only
    * - SR-4
      - A polarity flip leaves the learning window and the regressor history
        with the old sign, so gates and the fit stay wrong for hundreds of
        frames. Weight and zone map changes act alike.
      - medium
      - Such a change clears the learning window and resets the affected
-       contexts with their history at the stamped frame. In this build the
-       change applies at the stamped frame and no learned state exists.
-     - ``dv/top/test_frame.py`` ``test_polarity_flip`` for this build. Window
-       and context reset not built yet.
+       contexts with their history at the stamped frame.
+     - ``dv/top/test_frame.py`` ``test_polarity_flip`` and
+       ``dv/top/test_gating.py`` ``test_polarity_flip_learned``
    * - SR-5
      - The rate bin switches to a coefficient set with a different delay, but
        the marker stamp and the horizon keep the old delay.
      - medium
      - Each set carries a padding delay word so that every set has the same
        total delay, from which the stamp and horizon are derived.
-     - not built yet, rate bin fixed at 0
+     - ``dv/top/test_gating.py`` ``test_rate_switch_padding``

@@ -21,7 +21,7 @@ catch them.
 Reference model
 ---------------
 
-The model lives in ``dv/model`` and has three parts.
+The model lives in ``dv/model``. Its parts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -38,16 +38,37 @@ The model lives in ``dv/model`` and has three parts.
        counting, the expected output beats and the expected gate markers.
    * - Bit-exact frame path
      - ``frame_path.py`` (``FramePath``)
-     - Accumulation, center of distribution, hold, baseline removal, biquad
-       cascade, polarity and combination, reject flags, gate, inline gate with
-       hysteresis and the marker fields, all in integer arithmetic as the
-       specification writes them. Each closed frame is kept with its
-       configuration and intermediate values.
+     - Positions (with the TOF shift and its reciprocal square root in the
+       total-body variant), accumulation, centers of distribution, hold,
+       baseline removal, biquad cascade with the coefficient set of the rate
+       bin, padding delay, transaxial signal, polarity and combination,
+       breathing rate and rate bin, prediction combination (Chat, Ahat) and
+       residual, reject flags, learning window with 48-bit weights and
+       per-bin totals, equal-count and quiescent thresholds, gate, inline gate
+       with hysteresis (from Ahat with ``PRED_EN``), the clearing of learned
+       state at a changed zone, and the marker fields, all in integer
+       arithmetic as the specification writes them. Each closed frame is kept
+       with its configuration and intermediate values.
+   * - Gate decision
+     - ``frame_path.py`` (``GateStage``)
+     - Flags, learning window, thresholds, retrospective and inline gate of
+       one frame. The frame path and the ``fw_gate`` testbench share it.
+   * - Breathing model
+     - ``breathing.py`` (``Context``, ``Block``)
+     - The bit-exact QR-RLS contexts and their multi-step prediction. The frame
+       path feeds them each zone's sample through ``BreathingModels``.
    * - Floating-point twin
-     - ``frame_path.py`` (``FloatFramePath``)
+     - ``frame_path.py`` (``FloatFramePath``, ``FloatModels``)
      - The same chain in double precision with the same quantized
-       coefficients, without rounding or saturation. It gives the gates that
-       the 99% agreement target is measured against.
+       coefficients, without rounding or saturation, and a block least-squares
+       fit per context with the same taps, block ends and prediction rule. The
+       rate, window and threshold rules are applied to its float values. It
+       gives the gates that the 99% agreement target is measured against.
+   * - Motion trace
+     - ``trace.py`` (``record_words``, ``TraceRing``)
+     - The exact record of each frame, and the ring rules: issue slot, full
+       test on the issue pointer, frame order, head advance over contiguous
+       OKAY records, and the rewind and drop count after an error response.
 
 Register timing constants, the register map and the decoding of the active
 frame group into a ``FrameConfig`` are in ``config.py``. The testbench feeds
@@ -72,6 +93,15 @@ uses it has closed. It must clear within 4,096 cycles of that close, of the
 commit taking effect outside a scan, or of a disable that found it pending,
 whichever comes first, and every later read must show 0. A model commit must
 read 0 from the cycle after it takes effect.
+
+Which trace records are lost to an overflow depends on timing that the ports
+do not show. The ring model therefore follows the bursts and responses on
+``m_axi``: each burst must go to the issue slot, must not fill the ring, and
+must carry the next record in frame order, exactly. A record that never
+appears is an overflow, and after the drain ``CNT_TRACE_OVF`` must equal the
+records produced less those published and those dropped after an error.
+``TRACE_HEAD``, both trace counters and interrupt bits 6 and 7 are exact only
+then, and are left out of reads during traffic.
 
 The inline gate, ``GATE_EVENTS``, ``GATE_DWELL``, ``CNT_MARKERS`` and
 ``IRQ_STATUS.FRAME_DONE`` depend on where markers land in the output stream,
@@ -126,6 +156,18 @@ input gaps and output backpressure. The register port is driven by a small
 AXI4-Lite master (``dv/env/axil.py``) that places AW, W and AR in chosen
 cycles, so a write can have its address or data lead and a read can start in
 the same cycle as a write.
+
+The trace and gating tests add a host memory (``dv/env/hostmem.py``) on
+``m_axi``: an AXI4 write slave with its own random ``AWREADY`` and ``WREADY``,
+W beats accepted ahead of their address, write responses held back by a random
+number of cycles or until released, and SLVERR or DECERR on chosen bursts.
+Bytes of OKAY bursts land in a cocotbext-axi ``SparseMemory``. It checks that
+``AWSIZE`` is 3, ``AWBURST`` INCR, ``WSTRB`` all ones, ``WLAST`` on the last
+beat of the record, that no burst crosses 4 KB, and that ``AWVALID`` and
+``WVALID`` are held with their data until taken. A reset drops every burst in
+progress and every held response. The cocotbext-axi write slave was not used
+because it needs ID signals, which ``m_axi`` does not have, and answers only
+SLVERR.
 
 .. list-table:: Checks made in each top-level test
    :header-rows: 1
@@ -211,8 +253,20 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_div``
      - ``dv/unit/div/test_div.py``
      - 11
+   * - ``top_gating_clinical``, ``top_gating_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_gating.py``
+     - 7
+   * - ``top_trace_clinical``, ``top_trace_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_trace.py``
+     - 5
+   * - ``gate``
+     - ``fw_gate``
+     - ``dv/unit/gate/test_gate.py``
+     - 4
 
-The nine suites hold 77 tests. Verilator builds with ``--assert``, so the
+The fourteen suites hold 105 tests. Verilator builds with ``--assert``, so the
 concurrent assertions of the RTL units run in all tests, and a failing
 assertion stops the simulation and fails the test. ``--x-assign unique`` and
 ``--x-initial unique`` with ``+verilator+rand+reset+2`` give flops and RAMs
@@ -223,8 +277,8 @@ from a fixed seed given in the test, so a run is repeatable.
 A test passes only when its results file reports it as passed. A skipped test,
 a missing results file, a simulator that stops early and a build that fails are
 all failures. A test named in ``dv/known_failures.txt`` with a reason is
-printed as KNOWN and does not fail the run. That file does not exist in this
-build.
+printed as KNOWN and does not fail the run. The file lists the tests that
+fail against the present RTL, each with the short case.
 
 Stream tests
 ------------
@@ -623,6 +677,178 @@ same signal scale C to a multiple of y.
        stimulus separates the rule from a restart after gate 15 and from a
        step from gate 0 at a scan start. At least 240 frames.
      - Inline gate, Gating
+
+Gating tests
+------------
+
+The gating tests run prediction and histogram gating together: a model group
+of order 3 with y taps at lags 1 to 3 (order 8 with lags up to 32 for the
+latency test), committed while the block is disabled, ``GATE_CTRL.PRED_EN``,
+mode 1 or 2, ``HIST_SHIFT`` 5 over an amplitude range of -4096 to 4095, and
+the reject gate. The float twin is run on the same frames. Each marker and each
+event gate is checked against the bit-exact model as in the frame tests.
+
+.. list-table:: ``dv/top/test_gating.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_gated_full_rate``
+     - Four frames of 8 tags at 550 x LANES events per tag with no input gaps
+       and output ready high, then a new scan of 160 two-tag phantom frames
+       with the filter delay as ``GATE_CTRL.DELAY``.
+     - Input ready drops at most once per marker while output ready is high.
+       At least 99% of the short frames get the retrospective and inline gates
+       of the float twin, every miss is printed with both gates and
+       amplitudes, and agreement with the phantom's true gate is printed.
+     - Use case 1
+   * - ``test_latency_order8``
+     - Order 8, every zone, H = 8, taps at lags 1 to 32, block length 4 so
+       every fourth frame ends a block, four biquad sections, one-tag frames
+       of about 5,000 cycles, output ready high.
+     - Every marker leaves within 4,096 cycles of its closing tag. The
+       largest latency is printed.
+     - Use case 3, DR-11, DR-12
+   * - ``test_u_taps_past_newest``
+     - Taps y lag 1, y lag 2 and u lag 1 with H = 3. u is ``HOST_U`` held at
+       1,500 (clinical) or the zone's transaxial signal (total-body, with a
+       transaxial table loaded).
+     - Markers and event gates equal the model, whose steps 2 and 3 use the
+       newest u. The prediction moves.
+     - DR-8, Prediction
+   * - ``test_histogram_thresholds``
+     - Window of 24 frames, G stepped from 2 to 16 by commits during one
+       scan, then mode 2 at two quiescent fractions.
+     - Markers equal the model. At least 12 gate counts, 10 learning frames
+       and some quiescent frames are reached.
+     - DR-14, Histogram gating
+   * - ``test_polarity_flip_learned``
+     - Two polarity changes during a phantom scan (all zones, then zones 0
+       and 2), window 16.
+     - Markers equal the model, which clears the window and resets the
+       changed zones' contexts at the stamped frame. Both changes reach a
+       frame, whose window then holds at most one frame and which carries
+       the learning flag.
+     - SR-4, Corner cases
+   * - ``test_rate_switch_padding``
+     - Rate bin 0 holds a Butterworth set and bin 1 a narrower one, each with
+       the padding delay that brings it to the same total delay. A fast
+       breathing scan is followed by a slow one, with a rate edge between
+       them.
+     - Markers equal the model, and both bins condition frames.
+     - SR-5, Breathing rate, Padding delay
+   * - ``test_corners_predicted``
+     - Frames below ``MIN_COUNT`` 20, every fifth frame empty, then
+       ``MIN_COUNT`` 0 with delayed events outnumbering prompts.
+     - Markers equal the model. At least 6 low-count frames and 10 negative
+       zone counts.
+     - Corner cases
+
+The top-level case of SR-3 (window sums past 2^32) needs windows of frames
+with about 2^22 events each, far beyond a simulation, so it is covered only at
+the ports of ``fw_gate`` below.
+
+Trace tests
+-----------
+
+Each trace test enables ``CTRL.TRACE_ENABLE`` with the block, with a model
+group of order 2 so that every record carries a prediction, and rate edges so
+that the rate bin moves. The ring model checks every burst as it completes.
+After the drain the host memory must be idle, and ``TRACE_HEAD``,
+``CNT_TRACE_OVF`` and ``CNT_TRACE_DROP`` must match the model in full. Every
+slot from the tail to the head must hold, in memory, the whole OKAY record
+that was last written to it.
+
+.. list-table:: ``dv/top/test_trace.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_trace_records``
+     - A ring of 16 slots, 48 one-tag phantom frames, 10% input gaps and
+       output backpressure, 30% backpressure on ``AWREADY`` and ``WREADY``
+       and responses held 0 to 12 cycles. The host reads the head every 300
+       cycles, checks the records up to it and releases them.
+     - Every record, including the 48-bit sums of every zone, equals the
+       model. No record is dropped, at least 30 slots are checked in memory,
+       and fewer than half of the records overflow.
+     - Motion trace, use case 5
+   * - ``test_trace_overflow``
+     - A ring of 4 slots that the host never releases.
+     - The head stops at slot 3, every later record is counted in
+       ``CNT_TRACE_OVF``, no published record is corrupted, and
+       ``TRACE_OVERFLOW`` is set.
+     - Motion trace, use case 5
+   * - ``test_trace_error_rewind``
+     - A ring of 8 slots, responses held 20 to 120 cycles so that bursts
+       overlap, SLVERR on the third burst, DECERR on the eighth and SLVERR
+       on the ninth, the host releasing slots every 1,500 cycles.
+     - Issue stops until every outstanding response is taken, the next burst
+       goes to the failed slot, the failed and later records are counted in
+       ``CNT_TRACE_DROP``, only whole OKAY records stand behind the head, and
+       ``TRACE_ERROR`` is set.
+     - DR-4
+   * - ``test_trace_reset_midburst``
+     - A reset of three cycles while bursts are in progress and responses
+       are held for 200 to 400 cycles. The ring is configured again from the
+       first cycle after reset, and a new scan of ten frames follows.
+     - The reset rule holds on ``m_axi``, no burst from before the reset
+       reappears, and the ten new records land in slots 0 to 3 of a five-slot
+       ring with the head at 4.
+     - Reset, Motion trace
+   * - ``test_trace_stalled_master``
+     - Every write response held for about six frames of 8 tags at 550 x LANES
+       events per tag, four sections, output ready high, then released.
+     - Input ready drops at most once per marker, every marker leaves within
+       4,096 cycles, records are lost to overflow and counted, and the records
+       that were published are exact.
+     - DR-5
+
+Gate testbench
+--------------
+
+The gate testbench (``dv/unit/gate``) drives ``fw_gate`` at its ports. The
+struct layouts are read from ``fw_pkg`` and ``fw_reg_pkg``
+(``dv/unit/gate/packages.py``), and the widths of the ports are checked
+against them first. Items are presented with random gaps, and marker requests
+are taken with random backpressure. Each marker request and each frame result
+is compared with ``GateStage``, in order. A configuration change travels with
+a new epoch on the next item, and an abort item starts a new scan.
+``o_reject`` pulses are counted against the frames with a flag set.
+``HIST_SHIFT`` is driven only when ``frame_cfg_t`` has a ``hist_shift`` field,
+and each test logs which shifts it ran.
+
+.. list-table:: ``dv/unit/gate/test_gate.py``
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Drives and checks
+     - Covers
+   * - ``test_equal_count_descent``
+     - Mode 1 for each G from 2 to 16, a scan of 70 frames each with a window
+       of 40, so the window is first partly and then fully learned. Weights
+       up to 6,000, amplitudes around a random centre and some out of range.
+     - DR-14
+   * - ``test_quiescent_descent``
+     - Mode 2 at ten random quiescent fractions, as above.
+     - DR-14
+   * - ``test_large_window_sums``
+     - Weights near 2^47, at 2^48 - 1 and 0, window 64, modes 1 and 2. The
+       window total passes 2^32 within two frames and nears 2^54.
+     - SR-3
+   * - ``test_flags_and_prediction``
+     - Twelve rounds cycling modes 0, 1 and 2 with random G, fixed
+       thresholds, reject enable, ``PRED_EN``, hysteresis, low-count and
+       irregular flags, window clears and aborts, with marker backpressure of
+       60%.
+     - Gating, Prediction and the inline gate
 
 Divider testbench
 -----------------

@@ -187,6 +187,20 @@ class TraceRing:
                                f"beats, a record has {length}")
         self._match(burst, cycle)
 
+    def _match(self, burst, cycle):
+        for index in range(self.next_record, len(self.records)):
+            frame, words = self.records[index]
+            if frame == burst.frame:
+                if words != burst.words:
+                    detail = "; ".join(describe_difference(burst.words, words, self.zones)[:6])
+                    self.errors.append(f"cycle {cycle}: record of frame {frame} in slot "
+                                       f"{burst.slot}: {detail}")
+                self.next_record = index + 1
+                return
+        self.errors.append(f"cycle {cycle}: burst in slot {burst.slot} carries frame "
+                           f"{burst.frame}, which has no record left after record "
+                           f"{self.next_record}")
+
     def response(self, resp, cycle):
         """A write response, in burst order (the bus has no IDs)."""
         if not self.outstanding:

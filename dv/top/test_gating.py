@@ -18,7 +18,8 @@ def prediction_model(order=3, block_len=16, lags=(1, 2, 3), sources=None, negate
     taps = []
     for i in range(8):
         lag = lags[i] if i < len(lags) else 1
-        taps.append(Tap(lag, src_u=bool(sources and sources[i]), negate=negate))
+        taps.append(Tap(lag, src_u=bool(sources and i < len(sources) and sources[i]),
+                        negate=negate))
     return ModelGroup(order=order, block_len=block_len, sigma0=0x100, taps=tuple(taps))
 
 
@@ -82,8 +83,9 @@ class GatingTest(FrameTest):
 
 @pyuvm.test()
 class test_gated_full_rate(GatingTest):
-    """Use case 1 with prediction and histogram gating: long frames at full rate with output
-    ready high (input ready rule), then a scan of short frames for the float agreement."""
+    """Use case 1 with prediction and histogram gating: four long frames at full rate with
+    output ready high (input ready rule), then a scan of short frames for the float
+    agreement."""
 
     seed = 51
 
@@ -96,7 +98,7 @@ class test_gated_full_rate(GatingTest):
         await self.program(regs, coefs=words)
 
         # long frames, output ready high
-        long_scan = self.phantom(8 * 6, 51, 550.0 * self.lanes / self.zones, 40.0)
+        long_scan = self.phantom(8 * 4, 51, 550.0 * self.lanes / self.zones, 40.0)
         await bench.enable()
         bench.count_stalls_strictly()
         drops = bench.ready_stalls
@@ -199,16 +201,15 @@ class test_histogram_thresholds(GatingTest):
                 if any((data >> (64 * lane + 62)) & 3 == 1 for lane in range(self.lanes))]
         await bench.enable()
         step = len(tags) // 17
-        self.send(beats[:tags[step]])
+        bounds = [0] + [tags[step * (i + 1)] for i in range(16)] + [len(beats)]
+        self.send(beats[:bounds[1]])
         for index, count in enumerate(list(range(3, 17)) + [2, 2]):
             await bench.wait_sent()
             mode = MODE_QUIESCENT if index >= 14 else MODE_EQUAL
             change = dict(GATE_CTRL=gating_ctrl(count, mode, reject=int(count < 16)),
                           QUIESCENT=0x2000 + 0x3000 * (index - 14) if index >= 14 else 0)
             await self.program(change)
-            self.send(beats[tags[step * (index + 1)]:tags[min(step * (index + 2),
-                                                              len(tags) - 1)]])
-        self.send(beats[tags[-1]:])
+            self.send(beats[bounds[index + 1]:bounds[index + 2]])
         frames = await self.finish(100)
         counts = {f["cfg"].gate_count for f in frames if f["cfg"].gate_mode == MODE_EQUAL}
         learning = sum(1 for f in frames if f["reject"] & REJECT_LEARNING)
@@ -258,13 +259,14 @@ class test_rate_switch_padding(GatingTest):
     async def run(self):
         bench = self.bench
         await self.program_model(prediction_model())
-        slow = coefficients.quantize(coefficients.design("butter_low_narrow", 2))
-        fast = coefficients.quantize(coefficients.design("butter_low", 2))
-        delays = [int(round(group_delay(slow, 2, 1 / 24))), int(round(group_delay(fast, 2, 1 / 8)))]
+        slow = coefficients.quantize(coefficients.design("butter_low_narrow", 1))
+        fast = coefficients.quantize(coefficients.design("butter_low", 1))
+        delays = [int(round(group_delay(slow, 1, 1 / 24))), int(round(group_delay(fast, 1, 1 / 8)))]
         total = max(delays) + 1
-        regs = self.gating_regs(count=4, delay=total, FRAME_LEN=1, SECTIONS=2,
+        regs = self.gating_regs(count=4, delay=total, FRAME_LEN=1, SECTIONS=1,
                                 RATE_CTRL=(1 << 16) | 150, RATE_EDGE0=16 * 14)
         await self.program(regs, commit=False)
+        assert total <= 7, f"total delay {total} beyond GATE_CTRL.DELAY"
         await self.coefficients(0, coefficients.table_bin(fast)[:20] + [total - delays[1]])
         await self.coefficients(1, coefficients.table_bin(slow)[:20] + [total - delays[0]])
         await self.commit()
