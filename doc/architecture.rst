@@ -55,9 +55,10 @@ Units
      - one biquad section per cycle
      - present
    * - ``fw_gate``
-     - thresholds, hysteresis, reject decision, marker request
-     - one frame at a time
-     - fixed thresholds only
+     - learning window, Fenwick tree histogram, thresholds, hysteresis,
+       reject decision, marker request, frame result
+     - one frame at a time, at most about 170 cycles
+     - present
    * - ``fw_tag``
      - gate field write, marker insertion, output register, gate statistics
      - LANES words per cycle
@@ -165,10 +166,59 @@ served within two cycles and results leave each port in request order.
 ``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
 one section per cycle. It sends one frame sample to ``fw_gate`` per closed
 frame and, for the QR array, one zone sample per enabled zone. That second
-output is tied ready in this build. ``fw_gate`` computes the amplitude gate,
-the hysteresis and the reject decision and sends one marker request per
+output is tied ready in this build. ``fw_gate`` updates the learning window,
+finds the frame's thresholds, computes the amplitude gates, the hysteresis and
+the reject decision, and sends one marker request and one frame result per
 closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
 and produce no marker.
+
+Until ``fw_pred`` is present, ``fw_gate`` takes the frame sample straight from
+``fw_cond`` with every prediction field 0, and the frame result has no
+consumer.
+
+Histogram engine
+~~~~~~~~~~~~~~~~
+
+``fw_gate_hist`` serves one request per frame or abort, while the frame waits
+in the first stage of ``fw_gate``. The learning window is a ring of 1,024
+entries (bin, 48-bit weight) in a 1R1W RAM with a write pointer, a count and a
+58-bit total. Only entries written since the last emptying are ever read, so
+the window RAM needs no clearing. The histogram is a binary indexed (Fenwick)
+tree of bins 1 to 256 with 58-bit nodes. Node 256 is the total and lives in a
+register, so nodes 1 to 255 sit in a 256 x 58 1R1W RAM. Each node has a valid
+bit, and a node whose bit is clear reads as 0, so emptying the window clears
+the bits and the total in one cycle.
+
+A request runs these steps in order:
+
+1. The oldest window entry is read when the window is full and the frame is
+   admitted.
+2. Removal of the oldest entry walks the tree from node bin + 1 upwards, eight
+   fixed steps of read, add and write back, one step per cycle. Steps past
+   node 255 write nothing.
+3. Two idle cycles let the last write settle, then the new entry is written to
+   the window and added to the tree by the same walk.
+4. In modes 1 and 2, the targets (T * Q) >> 16 leave a three-stage multiplier
+   (four 16 x 16 products of T against the 16-bit fraction, two partial sums,
+   one final add), one per cycle. Q[G][i] is a constant table folded at
+   elaboration.
+5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
+   moving on when the node is not above the remaining target. The up to 15
+   descents are interleaved one per cycle, level by level, so every probe
+   reads the RAM once and sees the result of the same descent's previous
+   level. A single descent takes two slots per level for the same reason.
+
+Steps 2 and 3 never overlap on the RAM. A request with 15 cuts takes 162
+cycles and one in mode 0 at most 24. The cuts are held until the next request.
+``fw_gate`` turns them into thresholds (AMP_MIN + (cut << S), 24 bits) when
+the frame leaves the first stage and carries them with the frame, so a frame
+stalled in the compare stages never sees the thresholds of the next one.
+
+``fw_gate`` compares A, the inline amplitude and the inline amplitude lowered
+and raised by the hysteresis against every threshold in one stage, counts the
+results in the next, and decides the gates in the last. The frame result is
+presented in the cycle the marker request is taken, because the trace writer
+always accepts it.
 
 Every item carries its frame number, zone and a last-of-frame flag. Every unit
 takes frames in order, and a unit may start frame k+1 while a later unit still
@@ -416,13 +466,13 @@ horizon of 8 at a block end, the worst case.
      - 200
    * - prediction, 16 contexts x 8 steps
      - 150
-   * - gate decision and marker insertion
-     - 30
+   * - histogram update, thresholds, gate decision and marker insertion
+     - 180
    * - total
-     - about 2,600
+     - about 2,750
 
 In this build only the geometry, drain, division, conditioning and gate steps
-are present. Their share of the budget is about 260 cycles, and
+are present. Their share of the budget is about 410 cycles, and
 ``test_marker_latency`` measures the real figure.
 
 RAMs
@@ -465,12 +515,12 @@ RAMs
      - not built
    * - histogram (Fenwick tree)
      - ``fw_gate``
-     - 256 nodes x 58, 1R1W
-     - not built
+     - 256 nodes x 58, 1R1W, a valid bit per node in flops
+     - present
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
-     - not built
+     - present
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes

@@ -48,8 +48,8 @@ Availability
 ------------
 
 This build contains the stream path, the
-registers, and the frame path from geometry to a fixed-threshold gate and the
-tagger. The table lists the features of the complete block that are not present
+registers, and the frame path from geometry to the gate, with fixed and
+histogram thresholds, and the tagger. The table lists the features of the complete block that are not present
 in this build and what the ports and registers show in their place. Their
 registers exist, take writes and hold their values.
 
@@ -61,13 +61,10 @@ registers exist, take writes and hold their values.
    * - QR-RLS breathing model (model group registers)
      - Not present. A MODEL commit completes in the cycle after it takes effect.
    * - Prediction (``GATE_CTRL.PRED_EN``)
-     - Not present. The bit is ignored and the inline gate follows the
-       measured amplitude.
-   * - Histogram gating (``GATE_CTRL.MODE`` 1 and 2, ``WINDOW_LEN``,
-       ``QUIESCENT``)
-     - Not present. Modes 1 and 2 behave as mode 0.
-   * - Residual rejection (``RESID_LIMIT``) and learning flag
-     - Not present. Reject bits 1 and 3 are always 0.
+     - Not present. Ahat and the irregular flag are 0, so with the bit set
+       the inline gate follows an amplitude of 0.
+   * - Residual rejection (``RESID_LIMIT``)
+     - Not present. Reject bit 1 is always 0.
    * - Breathing-rate estimate (``RATE_EDGE``)
      - Not present. The coefficient rate bin is always 0.
    * - Padding delay (coefficient word 20)
@@ -658,35 +655,42 @@ with no zone enabled.
 Gating
 ------
 
-This build gates by fixed thresholds. G = ``GATE_CTRL.COUNT`` (2 to 16) gates
-are numbered 0 to G-1. The gate of a signed value a is the number of the first
-G-1 thresholds that do not exceed it.
+Each closed frame gets a retrospective gate from its amplitude A and an inline
+gate for the events that follow its marker. G = ``GATE_CTRL.COUNT`` (2 to 16)
+gates are numbered 0 to G-1, except in the quiescent mode, where G = 2. The gate
+of a signed value a is the number of the first G-1 thresholds that do not
+exceed it.
 
 ::
 
    gate(a) = count of i < G-1 with THRESHOLD[i] <= a
 
-Thresholds are signed 16-bit and are meant to be ascending, but the rule holds
-whatever their order. Gate code 15 is the reject gate.
+In mode 0 (``GATE_CTRL.MODE``) the thresholds are the ``THRESHOLD`` registers,
+signed 16-bit. In modes 1 and 2 every frame gets its own thresholds from the
+histogram of recent amplitudes (see `Histogram gating`_). Thresholds are meant
+to be ascending, but the rule holds whatever their order. Gate code 15 is the
+reject gate.
 
 .. list-table:: Reject flags of a frame
    :header-rows: 1
 
    * - Bit
      - Flag
-     - Condition in this build
+     - Condition
    * - 0
      - low count
      - The frame is low-count.
    * - 1
      - irregular
-     - Always 0.
+     - The frame is irregular (see `Prediction`_).
    * - 2
      - out of range
-     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed).
+     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed). In modes 1 and 2 also
+       bin(A) > 255.
    * - 3
      - learning
-     - Always 0.
+     - Modes 1 and 2 only. The learning window, after the frame's admission,
+       holds fewer than W frames.
 
 A frame is rejected when ``GATE_CTRL.REJECT_EN`` is set and any flag is set.
 The flags appear in the marker whether or not rejection is enabled.
@@ -699,21 +703,26 @@ r = gate(A) otherwise.
 Inline gate
 ~~~~~~~~~~~
 
-The inline gate is the gate written into events. Without prediction it follows
-the frame's amplitude with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit). Let
-g_old be the inline gate announced by the previous marker of the scan. A frame
-is rejected when ``REJECT_EN`` is set and any reject flag is set, so with 16
-gates no frame is rejected and gate 15 is an ordinary gate.
+The inline gate is the gate written into events. It follows the inline
+amplitude a with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit), where a is
+the predicted amplitude Ahat (see `Prediction`_) when ``GATE_CTRL.PRED_EN`` is
+set and A otherwise. Let g_old be the inline gate announced by the previous
+marker of the scan. A frame is rejected when ``REJECT_EN`` is set and any reject
+flag is set, so with 16 gates no frame is rejected and gate 15 is an ordinary
+gate.
 
 ::
 
    if frame rejected:                                   new = 15
-   elif first frame of the scan or previous one rejected: new = gate(A)
+   elif first frame of the scan or previous one rejected: new = gate(a)
    else:
-       g_up = gate(A - h);  g_dn = gate(A + h)       18-bit signed, no wrap
+       g_up = gate(a - h);  g_dn = gate(a + h)       exact, no wrap
        if g_up > g_old:   new = g_up
        elif g_dn < g_old: new = g_dn
        else:              new = g_old
+
+The thresholds are those of the same frame. The retrospective gate, the reject
+flags and the marker's amplitude field always use A.
 
 Marker contents
 ~~~~~~~~~~~~~~~
@@ -1084,32 +1093,54 @@ correct across a change of rate bin.
 Histogram gating
 ----------------
 
-``GATE_CTRL.MODE`` 1 and 2 derive the thresholds from a histogram of recent
-amplitudes instead of ``THRESHOLD``. Everything after the thresholds (the gate
-rule, hysteresis, rejection and the marker) is as for fixed thresholds.
-
-Amplitudes fall into 256 bins:
+``GATE_CTRL.MODE`` 1 (equal count) and 2 (quiescent) derive the thresholds of
+every frame from a count-weighted histogram of the amplitudes of recent frames.
+Everything after the thresholds (the gate rule, hysteresis, rejection and the
+marker) is as in mode 0. The histogram has 256 bins of 2^S amplitude units
+from ``AMP_MIN``, with S = ``HIST_SHIFT``:
 
 ::
 
-   bin(A) = (A - AMP_MIN) >> HIST_SHIFT        A >= AMP_MIN, 18-bit difference
+   bin(A) = (A - AMP_MIN) >> S        for A >= AMP_MIN, exact
 
-In modes 1 and 2 the out-of-range flag is also set when bin(A) > 255.
+Learning window
+~~~~~~~~~~~~~~~
 
-The learning window holds the last W = max(``WINDOW_LEN``, 1) admitted frames
-(at most 1,024), each with its bin and its weight, the frame's net count over
-the enabled zones clamped to 0 .. 2^48 - 1. A frame is admitted when none of
-the low-count, irregular and out-of-range flags is set. Admitting a frame to a
-full window removes the oldest entry. The histogram node sums are 58 bits wide,
-and the window total T is the sum of the weights in the window. The learning
-flag is set while the window, after the frame's admission, holds fewer than W
-frames. The window is emptied at every scan start and at the frame that
-changes the learned state (see `Changes that invalidate learned state`_).
+The learning window holds the last W admitted frames, each with its bin and
+its weight, where
+
+::
+
+   W = min(max(WINDOW_LEN, 1), 1024)
+
+The weight of a frame is its net count over the enabled zones, clamped to
+0 .. 2^48 - 1. A frame is admitted when it is neither low-count nor irregular,
+``AMP_MIN`` <= A <= ``AMP_MAX`` and bin(A) <= 255. Admitting a frame to a
+window that holds W frames removes the oldest entry. The window total T is the
+sum of the weights in the window. The histogram sums and T are 58 bits wide,
+so they never wrap.
+
+The window is kept in every mode, so a change between modes keeps what was
+learned. It is emptied in the cases below. Emptying happens before the frame's
+admission, so that frame can be the first entry of the new window.
+
+- at reset and at every scan start
+- at the frame that changes the learned state (see `Changes that invalidate
+  learned state`_)
+- at the first frame of a frame group in which ``WINDOW_LEN``, ``AMP_MIN`` or
+  ``HIST_SHIFT`` differs from the previous group
+
+The learning flag of a frame in modes 1 and 2 is set when the window, after
+the frame's admission, holds fewer than W frames.
+
+Thresholds
+~~~~~~~~~~
 
 Thresholds are found after the frame's admission. With c(p) the total weight
-of bins 0 to p-1, the cut of a target t is the largest p <= 255 with c(p) <=
-t. The threshold of a cut p is AMP_MIN + (p << HIST_SHIFT), an 18-bit signed
-value.
+of bins 0 to p-1 (c(0) = 0), the cut of a target t is the largest p <= 255
+with c(p) <= t. The threshold of a cut p is AMP_MIN + (p << S), computed
+exactly (it fits in 24 bits signed). An empty window, or one whose weights are
+all 0, gives the cut 255 for every target.
 
 .. list-table::
    :header-rows: 1
@@ -1117,19 +1148,18 @@ value.
    * - Mode
      - Thresholds
    * - 1, equal count
-     - THRESHOLD_i = threshold of the cut of (T * Q[G][i]) >> 16 for i = 1 to
-       G-1, with Q[G][i] = floor(i * 2^16 / G).
+     - For i = 1 to G-1, the threshold of the cut of (T * Q[G][i]) >> 16
+       takes the place of ``THRESHOLD[i-1]``, with
+       Q[G][i] = floor(i * 2^16 / G). The product is exact.
    * - 2, quiescent
-     - One threshold, of the cut of (T * ``QUIESCENT``) >> 16. The gate count
-       is 2 whatever ``GATE_CTRL.COUNT`` holds: gate 0 below the threshold,
-       gate 1 at or above it.
+     - G = 2 whatever ``GATE_CTRL.COUNT`` holds. The threshold of the cut of
+       (T * ``QUIESCENT``) >> 16 takes the place of ``THRESHOLD[0]``, so gate
+       0 lies below it and gate 1 at or above it. ``QUIESCENT`` is unsigned
+       16-bit.
 
-Prediction and the inline gate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When ``GATE_CTRL.PRED_EN`` is set, the inline gate rule of `Inline gate`_ uses
-Ahat in place of A. The retrospective gate, the reject flags and the marker's
-amplitude field always use A.
+``THRESHOLD`` registers are not used in modes 1 and 2. A frame whose flags
+are set still gets thresholds and a retrospective gate, which its marker
+carries when rejection is disabled.
 
 Motion trace
 ------------

@@ -16,6 +16,7 @@ fw_div.sv
 fw_cond_coef.sv
 fw_cond_biquad.sv
 fw_cond.sv
+fw_gate_hist.sv
 fw_gate.sv
 fw_tag.sv
 fw_ddg.sv

@@ -8,12 +8,7 @@ module fw_gate
     // frame sample with its prediction
     input  logic          i_frame_valid,
     input  frame_sample_t i_frame,
-    `pragma diagnostic push
-    `pragma diagnostic ignore="-Wunused-port"
-    /* verilator lint_off UNUSEDSIGNAL */
     input  pred_fields_t  i_pred,
-    /* verilator lint_on UNUSEDSIGNAL */
-    `pragma diagnostic pop
     output logic          o_frame_ready,
 
     // marker request to the tagger
@@ -34,7 +29,11 @@ module fw_gate
 );
 
   localparam int THRESHOLDS = MAX_GATES - 1;
-  localparam int EXT_W = AMP_W + 2;
+  localparam int SLOT_W = $clog2(MAX_GATES);
+  localparam int WINDOW_W = $clog2(WINDOW_MAX);
+  localparam int SHIFT_W = 4;
+  localparam int DIFF_W = AMP_W + 2;
+  localparam int THR_W = AMP_W + HIST_BIN_W;
   localparam int COUNT_W = GATE_CTRL_COUNT_W;
   localparam logic [COUNT_W-1:0] COUNT_RESET = COUNT_W'(2);
   localparam logic [AMP_W-1:0] AMP_MIN_RESET = {1'b1, {(AMP_W - 1) {1'b0}}};
@@ -54,47 +53,76 @@ module fw_gate
   logic                                           active_epoch_r;
   logic        [          COUNT_W-1:0]            active_count_r;
   logic                                           active_reject_en_r;
+  logic                                           active_pred_en_r;
+  gate_mode_e                                     active_mode_r;
   logic        [GATE_CTRL_DELAY_W-1:0]            active_delay_r;
   logic        [            AMP_W-1:0]            active_hysteresis_r;
   logic signed [            AMP_W-1:0]            active_amp_min_r;
   logic signed [            AMP_W-1:0]            active_amp_max_r;
   logic        [       THRESHOLDS-1:0][AMP_W-1:0] active_threshold_r;
+  logic        [           WINDOW_W:0]            active_window_len_r;
+  logic        [                 15:0]            active_quiescent_r;
+  logic        [          SHIFT_W-1:0]            active_shift_r;
+  logic        [        MAX_ZONES-1:0]            active_zone_enable_r;
   logic                                           frame_taken_r;
   logic                                           cfg_swap;
+  logic                                           window_cfg_changed;
   logic                                           pipe_empty;
   logic                                           frame_take;
+  logic                                           histogram;
+  logic        [          COUNT_W-1:0]            gate_count;
+  logic        [           WINDOW_W:0]            window_frames;
 
-  // input stage
+  // input stage, waits for the histogram
   logic                                           in_valid_r;
+  logic                                           in_sent_r;
+  logic                                           in_done_r;
   logic                                           in_abort_r;
   logic                                           in_low_count_r;
-  logic        [          FRAME_W-1:0]            in_frame_r;
-  logic signed [            AMP_W-1:0]            in_amp_r;
+  logic                                           in_clear_r;
+  logic        [            ACC_W-1:0]            in_weight_r;
+  frame_result_t                                  in_result_r;
+  logic signed [           DIFF_W-1:0]            in_offset;
+  logic        [           DIFF_W-1:0]            in_bin_wide;
+  logic                                           in_below;
+  logic                                           in_above;
+  logic                                           in_bin_over;
+  logic                                           in_admit;
   logic                                           in_go;
   logic                                           in_free;
 
-  // amplitude bounds and hysteresis offsets
+  // histogram engine
+  logic                                           hist_req_valid;
+  logic                                           hist_req_ready;
+  logic                                           hist_done;
+  logic                                           hist_learning;
+  logic        [       THRESHOLDS-1:0][HIST_BIN_W-1:0] hist_cut;
+  logic        [       THRESHOLDS-1:0][THR_W-1:0] threshold;
+
+  // flags, thresholds and hysteresis offsets
   logic                                           prep_valid_r;
   logic                                           prep_abort_r;
-  logic        [         REJECT_W-1:0]            prep_flags_r;
-  logic        [          FRAME_W-1:0]            prep_frame_r;
-  logic signed [            AMP_W-1:0]            prep_amp_r;
-  logic signed [            EXT_W-1:0]            prep_amp_low_r;
-  logic signed [            EXT_W-1:0]            prep_amp_high_r;
+  frame_result_t                                  prep_result_r;
+  logic        [       THRESHOLDS-1:0][THR_W-1:0] prep_threshold_r;
+  logic signed [            THR_W-1:0]            prep_amp_r;
+  logic signed [            THR_W-1:0]            prep_inline_r;
+  logic signed [            THR_W-1:0]            prep_inline_low_r;
+  logic signed [            THR_W-1:0]            prep_inline_high_r;
   logic        [         REJECT_W-1:0]            prep_flags_nxt;
+  logic signed [            AMP_W-1:0]            inline_amp;
   logic                                           prep_go;
   logic                                           prep_free;
 
   // threshold compares
   logic                                           cmp_valid_r;
   logic                                           cmp_abort_r;
-  logic        [         REJECT_W-1:0]            cmp_flags_r;
-  logic        [          FRAME_W-1:0]            cmp_frame_r;
-  logic signed [            AMP_W-1:0]            cmp_amp_r;
+  frame_result_t                                  cmp_result_r;
   logic        [       THRESHOLDS-1:0]            cmp_mid_r;
+  logic        [       THRESHOLDS-1:0]            cmp_inline_r;
   logic        [       THRESHOLDS-1:0]            cmp_low_r;
   logic        [       THRESHOLDS-1:0]            cmp_high_r;
   logic        [       THRESHOLDS-1:0]            cmp_mid_nxt;
+  logic        [       THRESHOLDS-1:0]            cmp_inline_nxt;
   logic        [       THRESHOLDS-1:0]            cmp_low_nxt;
   logic        [       THRESHOLDS-1:0]            cmp_high_nxt;
   logic        [       THRESHOLDS-1:0]            threshold_on;
@@ -104,10 +132,9 @@ module fw_gate
   // gate counts
   logic                                           cnt_valid_r;
   logic                                           cnt_abort_r;
-  logic        [         REJECT_W-1:0]            cnt_flags_r;
-  logic        [          FRAME_W-1:0]            cnt_frame_r;
-  logic signed [            AMP_W-1:0]            cnt_amp_r;
+  frame_result_t                                  cnt_result_r;
   logic        [           GATE_W-1:0]            cnt_gate_r;
+  logic        [           GATE_W-1:0]            cnt_gate_inline_r;
   logic        [           GATE_W-1:0]            cnt_gate_low_r;
   logic        [           GATE_W-1:0]            cnt_gate_high_r;
   logic                                           cnt_go;
@@ -120,7 +147,7 @@ module fw_gate
   logic        [           GATE_W-1:0]            inline_nxt;
   logic        [           GATE_W-1:0]            retro_nxt;
   logic                                           out_valid_r;
-  marker_req_t                                    out_marker_r;
+  frame_result_t                                  out_result_r;
   logic                                           out_free;
   logic                                           reject_r;
 
@@ -132,7 +159,7 @@ module fw_gate
   assign cmp_free = !cmp_valid_r || cmp_go;
   assign prep_go = prep_valid_r && cmp_free;
   assign prep_free = !prep_valid_r || prep_go;
-  assign in_go = in_valid_r && prep_free;
+  assign in_go = in_valid_r && in_done_r && prep_free;
   assign in_free = !in_valid_r || in_go;
 
   // A frame of a new epoch waits until the older frames have left the compare
@@ -142,17 +169,27 @@ module fw_gate
   assign frame_take = i_frame_valid && o_frame_ready;
   assign cfg_swap = frame_take && (i_frame.epoch != active_epoch_r);
 
+  // a new bin mapping or window length empties the window
+  assign window_cfg_changed = (i_frame_cfg.window_len != active_window_len_r) ||
+      (i_frame_cfg.amp_min != active_amp_min_r) || (i_frame_cfg.hist_shift != active_shift_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
       active_epoch_r <= 1'b0;
       active_count_r <= COUNT_RESET;
       active_reject_en_r <= 1'b0;
+      active_pred_en_r <= 1'b0;
+      active_mode_r <= GATE_MODE_FIXED;
       active_delay_r <= '0;
       active_hysteresis_r <= '0;
       active_amp_min_r <= AMP_MIN_RESET;
       active_amp_max_r <= AMP_MAX_RESET;
       active_threshold_r <= '0;
+      active_window_len_r <= '0;
+      active_quiescent_r <= '0;
+      active_shift_r <= '0;
+      active_zone_enable_r <= '0;
       frame_taken_r <= 1'b0;
     end else begin
       run_r <= 1'b1;
@@ -161,23 +198,56 @@ module fw_gate
         active_epoch_r <= i_frame.epoch;
         active_count_r <= i_frame_cfg.gate_count;
         active_reject_en_r <= i_frame_cfg.reject_en;
+        active_pred_en_r <= i_frame_cfg.pred_en;
+        active_mode_r <= i_frame_cfg.gate_mode;
         active_delay_r <= i_frame_cfg.delay_comp;
         active_hysteresis_r <= i_frame_cfg.hysteresis;
         active_amp_min_r <= i_frame_cfg.amp_min;
         active_amp_max_r <= i_frame_cfg.amp_max;
         active_threshold_r <= i_frame_cfg.threshold;
+        active_window_len_r <= i_frame_cfg.window_len;
+        active_quiescent_r <= i_frame_cfg.quiescent;
+        active_shift_r <= i_frame_cfg.hist_shift;
+        active_zone_enable_r <= i_frame_cfg.zone_enable;
       end
     end
   end
 
   assign o_frame_taken = frame_taken_r;
 
+  // mode 2 has a single threshold and two gates
+  assign histogram = (active_mode_r == GATE_MODE_EQUAL) || (active_mode_r == GATE_MODE_QUIESCENT);
+  assign gate_count = (active_mode_r == GATE_MODE_QUIESCENT) ? COUNT_W'(2) : active_count_r;
+
+  always_comb begin
+    if (active_window_len_r == '0) begin
+      window_frames = (WINDOW_W + 1)'(1);
+    end else if (active_window_len_r > (WINDOW_W + 1)'(WINDOW_MAX)) begin
+      window_frames = (WINDOW_W + 1)'(WINDOW_MAX);
+    end else begin
+      window_frames = active_window_len_r[WINDOW_W:0];
+    end
+  end
+
   // input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
-    end else if (in_free) begin
-      in_valid_r <= frame_take;
+      in_sent_r  <= 1'b0;
+      in_done_r  <= 1'b0;
+    end else begin
+      if (in_free) begin
+        in_valid_r <= frame_take;
+        in_sent_r  <= 1'b0;
+        in_done_r  <= 1'b0;
+      end else begin
+        if (hist_req_valid && hist_req_ready) begin
+          in_sent_r <= 1'b1;
+        end
+        if (hist_done) begin
+          in_done_r <= 1'b1;
+        end
+      end
     end
   end
 
@@ -185,16 +255,73 @@ module fw_gate
     if (frame_take) begin
       in_abort_r <= i_frame.abort;
       in_low_count_r <= i_frame.low_count;
-      in_frame_r <= i_frame.frame;
-      in_amp_r <= i_frame.amplitude;
+      in_clear_r <= i_frame.abort || i_frame.clear_window || (cfg_swap && window_cfg_changed);
+      in_weight_r <= i_frame.weight;
+      in_result_r <= '{
+          frame: i_frame.frame,
+          stamp: '0,
+          retro_gate: '0,
+          inline_gate: '0,
+          reject: '0,
+          combined: i_frame.combined,
+          amplitude: i_frame.amplitude,
+          pred: i_pred,
+          zone_enable: '0
+      };
     end
   end
 
-  // reject flags, hysteresis offsets and marker frame number
+  // amplitude bin and range
+  assign in_offset = DIFF_W'(in_result_r.amplitude) - DIFF_W'(active_amp_min_r);
+  assign in_bin_wide = DIFF_W'($unsigned(in_offset) >> active_shift_r);
+  assign in_below = in_offset[DIFF_W-1];
+  assign in_above = in_result_r.amplitude > active_amp_max_r;
+  assign in_bin_over = in_bin_wide[DIFF_W-1:HIST_BIN_W] != '0;
+  assign in_admit = !in_abort_r && !in_low_count_r && !in_result_r.pred.irregular && !in_below &&
+      !in_above && !in_bin_over;
+
+  assign hist_req_valid = in_valid_r && !in_sent_r;
+
+  fw_gate_hist u_hist (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (hist_req_valid),
+      .o_req_ready   (hist_req_ready),
+      .i_req_clear   (in_clear_r),
+      .i_req_admit   (in_admit),
+      .i_req_bin     (in_bin_wide[HIST_BIN_W-1:0]),
+      .i_req_weight  (in_weight_r),
+      .i_req_descend (histogram && !in_abort_r),
+      .i_req_cuts    (SLOT_W'(gate_count - 1'b1)),
+      .i_req_single  (active_mode_r == GATE_MODE_QUIESCENT),
+      .i_req_gates_m1(SLOT_W'(active_count_r - 1'b1)),
+      .i_req_fraction(active_quiescent_r),
+      .i_req_window  (window_frames),
+      .o_done        (hist_done),
+      .o_learning    (hist_learning),
+      .o_cut         (hist_cut)
+  );
+
+  // thresholds of the frame, sign-extended fixed ones or cuts placed on the amplitude axis
+  always_comb begin
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      if (histogram) begin
+        threshold[i] = THR_W'(active_amp_min_r) + (THR_W'(hist_cut[i]) << active_shift_r);
+      end else begin
+        threshold[i] = THR_W'($signed(active_threshold_r[i]));
+      end
+    end
+  end
+
+  // reject flags, hysteresis offsets and marker fields
+  assign inline_amp = active_pred_en_r ? in_result_r.pred.pred_amplitude : in_result_r.amplitude;
+
   always_comb begin
     prep_flags_nxt = '0;
     prep_flags_nxt[REJECT_LOW_COUNT] = in_low_count_r;
-    prep_flags_nxt[REJECT_RANGE] = (in_amp_r < active_amp_min_r) || (in_amp_r > active_amp_max_r);
+    prep_flags_nxt[REJECT_IRREGULAR] = in_result_r.pred.irregular;
+    prep_flags_nxt[REJECT_RANGE] = in_below || in_above || (histogram && in_bin_over);
+    prep_flags_nxt[REJECT_LEARNING] = histogram && hist_learning;
   end
 
   always_ff @(posedge i_clk) begin
@@ -208,23 +335,26 @@ module fw_gate
   always_ff @(posedge i_clk) begin
     if (in_go) begin
       prep_abort_r <= in_abort_r;
-      prep_flags_r <= prep_flags_nxt;
-      prep_frame_r <= in_frame_r - FRAME_W'(active_delay_r);
-      prep_amp_r <= in_amp_r;
-      prep_amp_low_r <= EXT_W'(in_amp_r) - $signed({2'b00, active_hysteresis_r});
-      prep_amp_high_r <= EXT_W'(in_amp_r) + $signed({2'b00, active_hysteresis_r});
+      prep_result_r <= in_result_r;
+      prep_result_r.stamp <= in_result_r.frame - FRAME_W'(active_delay_r);
+      prep_result_r.reject <= prep_flags_nxt;
+      prep_result_r.zone_enable <= active_zone_enable_r;
+      prep_threshold_r <= threshold;
+      prep_amp_r <= THR_W'(in_result_r.amplitude);
+      prep_inline_r <= THR_W'(inline_amp);
+      prep_inline_low_r <= THR_W'(inline_amp) - THR_W'({1'b0, active_hysteresis_r});
+      prep_inline_high_r <= THR_W'(inline_amp) + THR_W'({1'b0, active_hysteresis_r});
     end
   end
 
   // fifteen compares per amplitude, thresholds beyond G-1 masked
   always_comb begin
     for (int i = 0; i < THRESHOLDS; i++) begin
-      threshold_on[i] = (COUNT_W'(i + 1) < active_count_r);
-      cmp_mid_nxt[i] = threshold_on[i] && ($signed(active_threshold_r[i]) <= prep_amp_r);
-      cmp_low_nxt[i] = threshold_on[i] &&
-          ($signed(EXT_W'($signed(active_threshold_r[i]))) <= prep_amp_low_r);
-      cmp_high_nxt[i] = threshold_on[i] &&
-          ($signed(EXT_W'($signed(active_threshold_r[i]))) <= prep_amp_high_r);
+      threshold_on[i] = (COUNT_W'(i + 1) < gate_count);
+      cmp_mid_nxt[i] = threshold_on[i] && ($signed(prep_threshold_r[i]) <= prep_amp_r);
+      cmp_inline_nxt[i] = threshold_on[i] && ($signed(prep_threshold_r[i]) <= prep_inline_r);
+      cmp_low_nxt[i] = threshold_on[i] && ($signed(prep_threshold_r[i]) <= prep_inline_low_r);
+      cmp_high_nxt[i] = threshold_on[i] && ($signed(prep_threshold_r[i]) <= prep_inline_high_r);
     end
   end
 
@@ -239,12 +369,11 @@ module fw_gate
   always_ff @(posedge i_clk) begin
     if (prep_go) begin
       cmp_abort_r <= prep_abort_r;
-      cmp_flags_r <= prep_flags_r;
-      cmp_frame_r <= prep_frame_r;
-      cmp_amp_r   <= prep_amp_r;
-      cmp_mid_r   <= cmp_mid_nxt;
-      cmp_low_r   <= cmp_low_nxt;
-      cmp_high_r  <= cmp_high_nxt;
+      cmp_result_r <= prep_result_r;
+      cmp_mid_r <= cmp_mid_nxt;
+      cmp_inline_r <= cmp_inline_nxt;
+      cmp_low_r <= cmp_low_nxt;
+      cmp_high_r <= cmp_high_nxt;
     end
   end
 
@@ -260,10 +389,9 @@ module fw_gate
   always_ff @(posedge i_clk) begin
     if (cmp_go) begin
       cnt_abort_r <= cmp_abort_r;
-      cnt_flags_r <= cmp_flags_r;
-      cnt_frame_r <= cmp_frame_r;
-      cnt_amp_r <= cmp_amp_r;
+      cnt_result_r <= cmp_result_r;
       cnt_gate_r <= count_ones(cmp_mid_r);
+      cnt_gate_inline_r <= count_ones(cmp_inline_r);
       cnt_gate_low_r <= count_ones(cmp_low_r);
       cnt_gate_high_r <= count_ones(cmp_high_r);
     end
@@ -271,14 +399,14 @@ module fw_gate
 
   // The inline gate rises only if the amplitude lowered by the hysteresis still
   // reaches the higher gate, and falls only if the raised amplitude does not.
-  assign rejected  = active_reject_en_r && (cnt_flags_r != '0);
+  assign rejected  = active_reject_en_r && (cnt_result_r.reject != '0);
   assign retro_nxt = rejected ? GATE_REJECT : cnt_gate_r;
 
   always_comb begin
     if (rejected) begin
       inline_nxt = GATE_REJECT;
     end else if (direct_r) begin
-      inline_nxt = cnt_gate_r;
+      inline_nxt = cnt_gate_inline_r;
     end else if (cnt_gate_low_r > inline_r) begin
       inline_nxt = cnt_gate_low_r;
     end else if (cnt_gate_high_r < inline_r) begin
@@ -294,7 +422,7 @@ module fw_gate
       direct_r <= 1'b1;
       reject_r <= 1'b0;
     end else begin
-      reject_r <= cnt_go && !cnt_abort_r && (cnt_flags_r != '0);
+      reject_r <= cnt_go && !cnt_abort_r && (cnt_result_r.reject != '0);
       if (cnt_go) begin
         if (cnt_abort_r) begin
           inline_r <= '0;
@@ -309,7 +437,7 @@ module fw_gate
 
   assign o_reject = reject_r;
 
-  // marker request
+  // marker request and frame result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
@@ -320,30 +448,23 @@ module fw_gate
 
   always_ff @(posedge i_clk) begin
     if (cnt_go && !cnt_abort_r) begin
-      out_marker_r.frame <= cnt_frame_r;
-      out_marker_r.retro_gate <= retro_nxt;
-      out_marker_r.inline_gate <= inline_nxt;
-      out_marker_r.reject <= cnt_flags_r;
-      out_marker_r.amplitude <= cnt_amp_r;
+      out_result_r <= cnt_result_r;
+      out_result_r.retro_gate <= retro_nxt;
+      out_result_r.inline_gate <= inline_nxt;
     end
   end
 
   assign o_marker_valid = out_valid_r;
-  assign o_marker = out_marker_r;
-
-  // frame result beside the marker
-  always_comb begin
-    o_result = '0;
-    o_result.frame = out_marker_r.frame + FRAME_W'(active_delay_r);
-    o_result.stamp = out_marker_r.frame;
-    o_result.retro_gate = out_marker_r.retro_gate;
-    o_result.inline_gate = out_marker_r.inline_gate;
-    o_result.reject = out_marker_r.reject;
-    o_result.amplitude = out_marker_r.amplitude;
-    o_result.zone_enable = i_frame_cfg.zone_enable;
-  end
+  assign o_marker = '{
+          frame: out_result_r.stamp,
+          retro_gate: out_result_r.retro_gate,
+          inline_gate: out_result_r.inline_gate,
+          reject: out_result_r.reject,
+          amplitude: out_result_r.amplitude
+      };
 
   assign o_result_valid = out_valid_r && i_marker_ready;
+  assign o_result = out_result_r;
 
 `ifndef SYNTHESIS
   // handshakes hold until taken
@@ -351,6 +472,8 @@ module fw_gate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_valid && !o_frame_ready |=> i_frame_valid && $stable(
       i_frame
+  ) && $stable(
+      i_pred
   ));
   a_marker_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -362,15 +485,25 @@ module fw_gate
   a_swap_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_swap |-> pipe_empty);
 
+  // one histogram request per frame, finished before the frame moves on
+  a_hist_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hist_done |-> in_valid_r && in_sent_r && !in_done_r);
+
+  // one result per marker request taken
+  a_result_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_result_valid |-> o_marker_valid && (o_marker.frame == o_result.stamp));
+
   // gates stay below the gate count or are the reject gate
   a_inline_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_go && !cnt_abort_r |->
-      (inline_nxt == GATE_REJECT) || (COUNT_W'(inline_nxt) < active_count_r));
+      (inline_nxt == GATE_REJECT) || (COUNT_W'(inline_nxt) < gate_count));
   a_retro_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_go && !cnt_abort_r |->
-      (retro_nxt == GATE_REJECT) || (COUNT_W'(retro_nxt) < active_count_r));
+      (retro_nxt == GATE_REJECT) || (COUNT_W'(retro_nxt) < gate_count));
 
 `endif
 

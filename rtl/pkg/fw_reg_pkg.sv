@@ -179,6 +179,7 @@ package fw_reg_pkg;
     logic [MAX_GATES-2:0][AMP_W-1:0]           threshold;
     logic [10:0]                               window_len;
     logic [15:0]                               quiescent;
+    logic [3:0]                                hist_shift;
     logic [31:0]                               resid_limit;
     logic [RATE_BINS-2:0][15:0]                rate_edge;
   } frame_cfg_t;
