@@ -198,17 +198,17 @@ A request runs these steps in order:
    node 255 write nothing.
 3. Two idle cycles let the last write settle, then the new entry is written to
    the window and added to the tree by the same walk.
-4. In modes 1 and 2, the targets (T * Q) >> 16 leave a three-stage multiplier
-   (four 16 x 16 products of T against the 16-bit fraction, two partial sums,
-   one final add), one per cycle. Q[G][i] is a constant table folded at
-   elaboration.
+4. In modes 1 and 2, the targets (T * Q) >> 16 are formed one per cycle in
+   four stages: the fraction lookup, four 16 x 16 products of T against the
+   fraction, two partial sums and one final add. Q[G][i] is a constant table
+   folded at elaboration.
 5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
    moving on when the node is not above the remaining target. The up to 15
    descents are interleaved one per cycle, level by level, so every probe
    reads the RAM once and sees the result of the same descent's previous
    level. A single descent takes two slots per level for the same reason.
 
-Steps 2 and 3 never overlap on the RAM. A request with 15 cuts takes 162
+Steps 2 and 3 never overlap on the RAM. A request with 15 cuts takes 163
 cycles and one in mode 0 at most 24. The cuts are held until the next request.
 ``fw_gate`` turns them into thresholds (AMP_MIN + (cut << S), 24 bits) when
 the frame leaves the first stage and carries them with the frame, so a frame

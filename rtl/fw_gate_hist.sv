@@ -38,7 +38,7 @@ module fw_gate_hist
   localparam int PARTS = 4;
   localparam int PRODUCT_W = 2 * PART_W;
   localparam int HALF_SUM_W = PRODUCT_W + PART_W + 1;
-  localparam int MUL_DEPTH = 3;
+  localparam int MUL_DEPTH = 4;
 
   // Q[G][i] = floor(i * 2^16 / G), a constant table folded at elaboration
   function automatic logic [MAX_GATES-1:0][MAX_GATES-1:0][FRACTION_W-1:0] build_q_table();
@@ -116,6 +116,7 @@ module fw_gate_hist
   logic        [                SLOT_W:0]    slot_r;
   logic        [              SLOT_W-1:0]    slot;
   logic        [          FRACTION_W-1:0]    fraction;
+  logic        [          FRACTION_W-1:0]    mul_fraction_r;
   logic        [           MUL_DEPTH-1:0]    mul_valid_r;
   logic        [MUL_DEPTH-1:0][SLOT_W-1:0]   mul_slot_r;
   logic        [PARTS-1:0][PRODUCT_W-1:0]    mul_part_r;
@@ -355,7 +356,7 @@ module fw_gate_hist
       .o_rd_data(node_rd_data)
   );
 
-  // targets (T * Q) >> 16 in three stages, T split into 16-bit parts
+  // targets (T * Q) >> 16, fraction lookup then three stages with T split into 16-bit parts
   assign fraction = single_r ? fraction_r : Q_TABLE[gates_m1_r][slot+1'b1];
   assign total_wide = (PARTS * PART_W)'(total_r);
 
@@ -368,12 +369,13 @@ module fw_gate_hist
   end
 
   always_ff @(posedge i_clk) begin
+    mul_fraction_r <= fraction;
     mul_slot_r[0] <= slot;
     for (int k = 1; k < MUL_DEPTH; k++) begin
       mul_slot_r[k] <= mul_slot_r[k-1];
     end
     for (int k = 0; k < PARTS; k++) begin
-      mul_part_r[k] <= total_wide[k*PART_W+:PART_W] * fraction;
+      mul_part_r[k] <= total_wide[k*PART_W+:PART_W] * mul_fraction_r;
     end
     mul_low_r <= HALF_SUM_W'(mul_part_r[0]) + HALF_SUM_W'({mul_part_r[1], {PART_W{1'b0}}});
     mul_high_r <= HALF_SUM_W'(mul_part_r[2]) + HALF_SUM_W'({mul_part_r[3], {PART_W{1'b0}}});
