@@ -295,7 +295,9 @@ valid and ready both high, and valid is held with its data until then.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``pair``
      - ``solve_pair_t``
-     - The n solve pairs of one context in index order, ``last`` on the last.
+     - The n solve pairs of a solve, from index n-1 down to 0, ``last`` on
+       index 0. Pairs of different contexts may interleave. Each pair carries
+       the pivot floor of the context (``floor``).
    * - ``fw_pred`` to ``fw_qrarr``
      - ``theta``
      - ``theta_ret_t``
@@ -352,6 +354,98 @@ valid and ready both high, and valid is held with its data until then.
      - ``xtal_wr``
      - address, 32-bit data
      - Transaxial table writes, total-body only.
+
+The ports of ``fw_qrarr`` and ``fw_pred_solve`` are listed below. A
+``fw_pred_solve`` instance sits inside ``fw_pred`` and keeps the theta store
+of every context.
+
+.. list-table:: ``fw_qrarr`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_zone_valid``, ``i_zone``, ``o_zone_ready``
+     - in
+     - Zone samples from ``fw_cond`` (``zone_sample_t``).
+   * - ``i_host_push_valid``, ``i_host_push_ctx``, ``i_host_y``
+     - in
+     - Host sample push, held until ``o_host_taken`` pulses.
+   * - ``i_host_u``
+     - in
+     - ``HOST_U``, the u of host samples and of frame samples without
+       ``EXT_SOURCE``.
+   * - ``o_host_taken``
+     - out
+     - One-cycle pulse, the pushed sample was taken or discarded.
+   * - ``i_model_cfg``, ``i_model_pending``
+     - in
+     - Shadow model group, stable while pending.
+   * - ``o_model_taken``
+     - out
+     - One-cycle pulse, every context has taken the pending group.
+   * - ``i_scanning``, ``i_zone_enable``
+     - in
+     - Scan state and the active zone enables, for the idle rule.
+   * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
+     - out
+     - Solve pairs (``solve_pair_t``).
+   * - ``i_theta_valid``, ``i_theta``, ``o_theta_ready``
+     - in
+     - Theta for the block reset (``theta_ret_t``).
+   * - ``o_theta_load_valid``, ``o_theta_load``
+     - out
+     - ``THETA0`` at every full reset. Always accepted.
+   * - ``o_operand_valid``, ``o_operand``
+     - out
+     - Prediction operands (``pred_operand_t``). Always accepted.
+   * - ``o_mframe_valid``, ``o_mframe``, ``i_mframe_ready``
+     - out
+     - Frame completion (``model_frame_t``).
+   * - ``i_model_rd_valid``, ``i_model_rd_addr``
+     - in
+     - Model window read, context in the upper bits and byte offset in the
+       lower ``MODEL_OFFSET_W`` bits.
+   * - ``o_model_rd_valid``, ``o_model_rd_data``
+     - out
+     - Answer to every read outside the theta offsets.
+
+.. list-table:: ``fw_pred_solve`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_pair_valid``, ``i_pair``, ``o_pair_ready``
+     - in
+     - Solve pairs from ``fw_qrarr``.
+   * - ``o_theta_valid``, ``o_theta``, ``i_theta_ready``
+     - out
+     - One ``theta_ret_t`` per solve, to ``fw_qrarr``.
+   * - ``i_theta_load_valid``, ``i_theta_load``
+     - in
+     - Full reset from ``fw_qrarr``. Always accepted.
+   * - ``o_div_valid``, ``o_div``, ``i_div_ready``
+     - out
+     - Ratio requests to the ``fw_div`` solve port, den made non-negative.
+   * - ``i_div_res_valid``, ``i_div_res``, ``o_div_res_credit``
+     - in
+     - Ratio results, always taken. One credit pulse per result.
+   * - ``o_pivot_valid``, ``o_pivot_ctx``
+     - out
+     - One-cycle pulse per solve with a pivot below the floor.
+   * - ``i_theta_rd_ctx``, ``o_theta_rd``
+     - in, out
+     - Prediction read. ``o_theta_rd`` holds the 8 parameters of the
+       context given one cycle earlier.
+   * - ``i_host_rd_valid``, ``i_host_rd_addr``
+     - in
+     - Model window read, same request as ``fw_qrarr`` gets.
+   * - ``o_host_rd_valid``, ``o_host_rd_data``
+     - out
+     - Answer one cycle later to reads of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
 delay, prediction enable, residual limit, rate registers, polarity and weights
@@ -415,6 +509,98 @@ of each frame.
      - out
      - logic
      - Pulse per frame with any reject flag set, for ``CNT_REJECT``.
+
+``fw_trace`` ports
+~~~~~~~~~~~~~~~~~~
+
+Every input of ``fw_trace`` is always accepted. The register-side ports are
+named as in ``fw_ddg``, where ``fw_csr`` drives or takes the same nets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset.
+   * - ``i_close_valid``
+     - in
+     - logic [LANES-1:0]
+     - One bit per lane, a frame close in this cycle. Lane 0 is the earlier
+       close when both are set.
+   * - ``i_close``
+     - in
+     - ``frame_close_t`` [LANES-1:0]
+     - Frame number and extended time of the closing tag, per lane. Driven by
+       ``o_close_valid`` and ``o_close`` of ``fw_ingress``.
+   * - ``i_cod_valid``
+     - in
+     - logic
+     - A result from ``fw_div`` that ``fw_cond`` takes (``cod_res_valid``).
+   * - ``i_cod_res``, ``i_cod_side``
+     - in
+     - ``cod_res_t``, ``cod_side_t``
+     - The result and its sums and transaxial centers. ``i_cod_side`` is 0
+       until ``fw_div`` drives ``o_cod_side``.
+   * - ``i_result_valid``, ``i_result``
+     - in
+     - logic, ``frame_result_t``
+     - ``o_result_valid`` and ``o_result`` of ``fw_gate``, one per marker.
+   * - ``i_trace_enable``
+     - in
+     - logic
+     - ``CTRL.TRACE_ENABLE``.
+   * - ``i_trace_base``
+     - in
+     - logic [63:0]
+     - {``TRACE_BASE_HI``, ``TRACE_BASE_LO``}. Bits [11:0] are not used.
+   * - ``i_trace_slots``, ``i_trace_tail``
+     - in
+     - logic [15:0]
+     - ``TRACE_SLOTS`` and ``TRACE_TAIL``.
+   * - ``i_trace_restart``
+     - in
+     - logic
+     - Pulse in the cycle a write of ``TRACE_SLOTS`` takes effect. Head and
+       issue pointer return to slot 0.
+   * - ``o_trace_head``
+     - out
+     - logic [15:0]
+     - ``TRACE_HEAD``, registered.
+   * - ``o_trace_overflow``
+     - out
+     - logic
+     - Pulse per record dropped for a full ring or a full record buffer,
+       for ``CNT_TRACE_OVF`` and ``IRQ_STATUS.TRACE_OVERFLOW``. At most one per
+       cycle.
+   * - ``o_trace_drop``
+     - out
+     - logic
+     - Pulse per record dropped after a write error, for ``CNT_TRACE_DROP``.
+       At most one per cycle.
+   * - ``o_trace_error``
+     - out
+     - logic
+     - Pulse per write response that is not OKAY, for
+       ``IRQ_STATUS.TRACE_ERROR``.
+   * - ``o_awaddr`` to ``o_awvalid``, ``i_awready``
+     - out, in
+     - AXI4
+     - Write address channel (``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awcache``, ``awprot``), driven to ``o_m_axi_*``.
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``, ``o_wvalid``, ``i_wready``
+     - out, in
+     - AXI4
+     - Write data channel.
+   * - ``i_bresp``, ``i_bvalid``, ``o_bready``
+     - in, in, out
+     - AXI4
+     - Write response channel.
 
 Configuration epochs
 --------------------

@@ -5,7 +5,7 @@ Fireweed-DDG is a data-driven respiratory gating block for PET list-mode. It
 passes a stream of 64-bit list-mode words from an AXI4-Stream input to an
 AXI4-Stream output in the same order and writes an amplitude gate into the gate
 field of every well-formed event word. Beside the stream, a frame path measures
-the axial center of distribution of each zone over a frame of time tags,
+the center of distribution of each zone over a frame of time tags,
 conditions it into a respiratory signal, and gates it. After every frame the
 block inserts one gate marker word into the output stream, and from that marker
 on the events carry the gate that the marker announces. Registers sit on
@@ -65,15 +65,8 @@ registers exist, take writes and hold their values.
        the inline gate follows an amplitude of 0.
    * - Residual rejection (``RESID_LIMIT``)
      - Not present. Reject bit 1 is always 0.
-   * - Breathing-rate estimate (``RATE_EDGE``)
-     - Not present. The coefficient rate bin is always 0.
-   * - Padding delay (coefficient word 20)
-     - Not present. The word is accepted and has no effect.
    * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
      - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
-   * - Transaxial center of distribution and TOF shift (total-body)
-     - Not present. The TOF field is not used and the transaxial window
-       stores nothing.
    * - Pivot, trace error and trace overflow reporting
      - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
        interrupt bits 5 to 7 stay 0.
@@ -546,25 +539,98 @@ that contains a closing tag is presented on ``s_axis`` and no bank is free, and
 Geometry and accumulation
 -------------------------
 
-Every well-formed event accepted while scanning is placed by its rings. The
-ring coordinate table holds one 16-bit unsigned axial coordinate z per ring.
+Every well-formed event accepted while scanning is placed by its two crystals A
+(ring_a, xtal_a) and B (ring_b, xtal_b). The ring coordinate table holds one
+16-bit unsigned axial coordinate z per ring. In the total-body variant the
+transaxial coordinate table holds one signed 16-bit pair (x, y) per transaxial
+index, the same for every ring. All positions are kept at twice the coordinate,
+so the midpoint of the line of response (LOR) is exact.
+
+Clinical positions
+~~~~~~~~~~~~~~~~~~
 
 ::
 
-   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned, twice the midpoint
+   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned
+
+The TOF field is not used in the clinical variant.
+
+Total-body positions
+~~~~~~~~~~~~~~~~~~~~
+
+The total-body variant shifts the LOR midpoint m along the LOR by the TOF
+offset d of the event, p = m + (d / L)(B - A), where L = \|B - A\|. A positive
+TOF bin moves the position towards crystal B. The offset is the TOF bin times
+``TOF_CTRL.BIN_WIDTH``, a bin width in coordinate units with 4 fraction bits,
+and 1/L comes from a reciprocal square root with a fixed integer rule. Every
+quantity below is an integer. ``>>`` on a non-negative value and ``>>>`` on a
+signed value are floor divisions by a power of two, ``clamp(v, lo, hi)``
+limits v to [lo, hi], and isqrt(n) is the largest integer whose square is at
+most n.
+
+::
+
+   zA, zB = z[ring_a], z[ring_b]                unsigned 16-bit
+   xA, yA = x[xtal_a], y[xtal_a]                signed 16-bit
+   xB, yB = x[xtal_b], y[xtal_b]
+
+   dx = xB - xA,  dy = yB - yA,  dz = zB - zA   signed 17-bit
+   s  = dx*dx + dy*dy + dz*dz                   unsigned, below 2^34
+
+When s = 0 (A and B at the same position, L = 0) the direction is taken as
+zero, cx = cy = cz = 0. Otherwise the reciprocal square root is formed as
+follows.
+
+::
+
+   e  = floor(log2(s) / 2)                       0 to 16, 4^e <= s < 4^(e+1)
+   m  = (s << (32 - 2e)) >> 10                   2^22 <= m < 2^24
+   i  = (m >> 18) - 16                           0 to 47
+   y0 = SEED[i] = isqrt(floor(2^45 / (2i + 33)))
+
+   repeat twice (y1 from y0, then y2 from y1):
+     t1 = (y * y) >> 20
+     t2 = (t1 * m) >> 22
+     t3 = 3 * 2^20 - t2
+     y  = (y * t3) >> 21
+
+   cx = clamp((dx * y2) >>> e, -2^20, 2^20)     direction cosines, 20 fraction bits
+   cy = clamp((dy * y2) >>> e, -2^20, 2^20)
+   cz = clamp((dz * y2) >>> e, -2^20, 2^20)
+
+y2 is 2^20 / sqrt(m / 2^22) to within 3 parts in 10^6 and never exceeds 2^20.
+t3 is always positive. The shift and the positions follow.
+
+::
+
+   D  = tof * BIN_WIDTH                          signed, tof signed 8-bit
+   shift_k = (D * ck + 2^22) >>> 23              k = x, y, z, twice the offset
+
+   pos_x = clamp(xA + xB + shift_x, -2^17, 2^17 - 1)     signed 18-bit
+   pos_y = clamp(yA + yB + shift_y, -2^17, 2^17 - 1)     signed 18-bit
+   pos_z = clamp(zA + zB + shift_z, 0, 2^17 - 1)         unsigned 17-bit
+
+With a TOF bin of 0, a bin width of 0 or L = 0 the shift is 0 and the
+positions are the plain sums. A shift that carries a position past the end of
+its range is clamped, and the event is then placed and accumulated at the
+clamped value.
+
+Window, zone and sums
+~~~~~~~~~~~~~~~~~~~~~
 
 The event is accumulated only if ``AXIAL_LO`` <= pos_z <= ``AXIAL_HI`` and it
 falls in a zone. Its zone is the lowest-numbered zone i < ZONES with
-``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. The weight
-is +1 for a prompt and -1 for a delayed event. For each frame and zone the block
-keeps two sums, 48-bit two's complement, wrapping modulo 2^48.
+``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. In the
+total-body variant these compares use the TOF-shifted pos_z. The weight w is
++1 for a prompt and -1 for a delayed event. For each frame and zone the block
+keeps these sums, 48-bit two's complement, wrapping modulo 2^48.
 
 ::
 
-   sum_w = sum of weight             net count
-   sum_z = sum of weight * pos_z
-
-The TOF field is not used in this build.
+   sum_w = sum of w                  net count
+   sum_z = sum of w * pos_z
+   sum_x = sum of w * pos_x          total-body only, 0 in the clinical variant
+   sum_y = sum of w * pos_y          total-body only, 0 in the clinical variant
 
 Center of distribution
 ----------------------
@@ -575,14 +641,20 @@ below threshold when sum_w (signed 48-bit) is less than max(``MIN_COUNT``, 1)
 always below threshold. ``CNT_LOW_ZONE`` counts each enabled zone below
 threshold. Disabled zones are not counted.
 
-A zone that is not below threshold has a center of distribution in pos_z units
-with 8 fraction bits.
+A zone that is not below threshold has centers of distribution in position
+units (twice the coordinate) with 8 fraction bits. The quotient is truncated
+toward zero and saturated to signed 32-bit.
 
 ::
 
-   cod = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod   = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod_x = sat32( trunc(sum_x * 2^8 / sum_w) )       total-body only
+   cod_y = sat32( trunc(sum_y * 2^8 / sum_w) )       total-body only
 
-The quotient is truncated toward zero and saturated to signed 32-bit.
+A below-threshold zone has cod, cod_x and cod_y of 0, and in the clinical
+variant cod_x and cod_y are always 0. The axial cod feeds conditioning. The
+sums, cod_x and cod_y go to the motion trace, and cod_y also serves as the
+zone's transaxial signal.
 
 Conditioning
 ------------
@@ -636,8 +708,31 @@ start and is set to 0 again when the zone's first valid cod arrives. Sections at
 or above S are not run and keep their state. A change of coefficients or of S
 does not clear any state.
 
-The coefficients come from the active bank of the coefficient table, rate bin
-0, section s, words 5s to 5s+4.
+The coefficients come from the active bank of the coefficient table, section
+s, words 5s to 5s+4 of the rate bin that `Breathing rate`_ selects for the
+frame. The biquad output w_z (the value y above) is then delayed as described
+under `Padding delay`_, which gives the zone signal y_z.
+
+Transaxial signal
+~~~~~~~~~~~~~~~~~
+
+Every zone also forms a transaxial signal v_z from its transaxial center cod_y
+(`Center of distribution`_). It uses the hold and baseline rules above with
+cod_y in place of cod, its own baseline and the same shift k, and no biquads
+and no padding delay:
+
+::
+
+   first valid cod:   By = xy << 16;  dy = 0
+   every later frame: dy = xy - (By >>> 16)
+                      By = By + ((dy << 16) >>> k)
+   v_z = sat24(dy)
+
+The value xy is cod_y when the zone is not below threshold and the last valid
+cod_y otherwise. The first valid cod, the no-valid-cod state and the scan start
+are those of the axial signal of the same zone, so v_z is 0 whenever y_z is
+held at 0. In the clinical variant cod_y is 0 and so is v_z. The model uses
+v_z as its external input u where ``EXT_SOURCE`` selects it (see `Samples`_).
 
 Polarity and combination
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,6 +746,11 @@ Polarity and combination
 ``WEIGHT[z]`` is signed 16-bit with 14 fraction bits. The sum is exact. A frame
 is low-count when every enabled zone is below threshold, which includes a frame
 with no zone enabled.
+
+A frame commit affects zone z (see `Changes that invalidate learned state`_)
+when it changes the zone's own entry of ``POLARITY``, ``WEIGHT``,
+``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES. The learning
+window is cleared at the stamped frame when any zone is affected.
 
 Gating
 ------
@@ -1017,78 +1117,126 @@ defined. Offsets 0x160 to 0x17F and above 0x1A0 read 0.
 Prediction
 ----------
 
-After the samples of frame k have been taken, and after the solve of any
-context whose block ended with frame k, every enabled zone's context predicts
-H = 1 + ``GATE_CTRL.DELAY`` samples ahead. Step h (1 to H) forms
+After the samples of frame k have been taken, and after the solve and reset of
+any context whose block ended with frame k, every enabled zone's context
+predicts H = 1 + D samples ahead, with D = ``GATE_CTRL.DELAY`` of frame k. The
+prediction uses the context's theta at that point, which is the new theta when
+a solve replaced it. Step h (1 to H) forms
 
 ::
 
    yhat(k+h) = sat24( (sum over i < n of theta_i * phi_i(k+h) + 2^23) >>> 24 )
 
-with phi_i(k+h) from the tap rule above, except that a y tap whose sample
-k + h - L_i lies after k uses yhat(k + h - L_i) of an earlier step, and a u tap
-whose sample lies after k uses u(k), the newest u. The zone prediction is
-yhat_z = yhat(k+H). The predicted combined signal and amplitude follow the rule
-of `Polarity and combination`_ with yhat_z in place of y_z and the same
-configuration:
+The sum of the n products (signed 32-bit times signed 25-bit) is exact. The
+regressor phi_i(k+h) follows the tap rule of `Regressor`_ for the sample index
+t = k + h - L_i, with these exceptions for samples that do not exist yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap source
+     - t <= k
+     - t > k
+   * - y
+     - y(t) from the context's history
+     - yhat(t), the result of step t - k of this prediction
+   * - u
+     - u(t) from the context's history
+     - u(k), the newest u, held
+
+The tap's sign applies in every case, so a negated y tap past the newest
+sample uses -yhat(t) (25-bit, no saturation). The history holds the samples
+that the context has taken, so a sample older than the context's last full
+reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
+yhat(k+H). A zone whose context has taken no sample since its last full reset
+predicts yhat_z = 0 at every step.
+
+The predicted combined signal and amplitude follow `Polarity and combination`_
+with yhat_z in place of y_z and the polarity, weights and zone enables of frame
+k:
 
 ::
 
    Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
    Ahat = sat16( Chat >>> 4 )
+   s(y) = POLARITY[z] ? sat24(-y) : y
 
-A zone whose context has taken no sample since its last full reset predicts
-yhat_z = 0.
+A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
+formed for every closed frame, low-count or not, and whether or not
+``GATE_CTRL.PRED_EN`` is set. It goes into the trace record of frame k and,
+with ``PRED_EN``, into the inline gate (see `Prediction and the inline gate`_).
 
-The residual of frame k compares the measured combined signal with the
-one-step prediction made after frame k-1, Chat1(k), formed like Chat with
-yhat(k) of step 1 in place of yhat_z:
+Residual
+~~~~~~~~
+
+After frame k-1 the block also forms the one-step combined prediction Chat1,
+exactly like Chat but with yhat(k) of step 1 in place of yhat_z, and with the
+configuration of frame k-1. The residual of frame k compares the measured
+combined signal with it:
 
 ::
 
-   resid(k) = C(k) - Chat1(k)                     25-bit signed
+   resid(k) = C(k) - Chat1                        25-bit signed, exact
 
-The residual is 0 for the first frame of a scan. The frame is irregular when
-``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and |resid(k)| >
-``RESID_LIMIT``.
+The residual is 0 for the first closed frame of a scan (see `Scans and
+frames`_), which has no Chat1. The frame is irregular when
+``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and abs(resid(k)) >
+``RESID_LIMIT`` (unsigned 32-bit compare). The irregular flag is reject flag 1
+of the frame.
 
 Breathing rate
 --------------
 
-The rate estimate follows upward crossings of the combined signal C with
-hysteresis h_r = ``RATE_CTRL.HYST``. The crossing detector is armed when C <=
--h_r, and an armed detector fires at the first frame with C >= h_r and disarms.
-The interval I is the number of frames since the previous firing, at most
-4,095. The smoothed period P (unsigned 16-bit, 4 fraction bits, in frames)
-follows
+The rate estimate follows upward crossings of the combined signal C of each
+closed frame with the hysteresis h = ``RATE_CTRL.HYST`` (unsigned 16-bit) and
+the smoothing shift m = ``RATE_CTRL.SMOOTH`` of that frame. The detector keeps
+an armed bit, a frame count I (unsigned, saturating at 4,095) and the smoothed
+period P (unsigned 16-bit, 4 fraction bits, in frames). Every closed frame k
+that is not low-count runs the steps below in order, with C as signed 24-bit
+and h as a non-negative value:
 
 ::
 
-   first firing of a scan:    no period yet
-   second firing:             P = I << 4
-   later firings:             P = P + ( ((I << 4) - P) >>> RATE_CTRL.SMOOTH )
+   I = min(I + 1, 4095)
+   if armed and C >= h:                             a firing
+       if no firing yet in this scan:   (no period)
+       elif exactly one firing yet:     P = I << 4
+       else:                            P = P + ( ((I << 4) - P) >>> m )
+       I = 0;  armed = 0
+   elif C <= -h:
+       armed = 1
 
-Low-count frames do not fire and do not disarm, but they count in I. The rate
-bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
-``RATE_EDGE[i]``, and is 0 while there is no period. The bin found after frame
-k selects the coefficient set used to condition frame k+1 and every later frame
-until it changes. The detector and the period restart at every scan start.
+A low-count frame only increments I (saturating), so it counts in the interval
+but never arms, fires or disarms. The difference in the smoothing step is
+signed 17-bit and the shift is arithmetic, so P stays between its old value
+and I << 4. At every scan start the detector is disarmed, I is 0, there is no
+period and the rate bin is 0.
+
+The rate bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
+``RATE_EDGE[i]`` (unsigned 16-bit compare), and 0 while there is no period. The
+bin found after frame k, with the edges of frame k, selects the coefficient set
+that conditions frame k+1, and holds for every later frame until it changes.
+Frame 0 of a scan uses bin 0. The trace record of frame k carries P (0 while
+there is no period) and the bin found after frame k.
 
 Padding delay
 ~~~~~~~~~~~~~
 
-Coefficient word 20 of rate bin r holds the padding delay P_r (0 to 7 frames).
-The zone signal after the biquads is delayed by the P of the set used for the
-frame:
+Coefficient word 20 of rate bin r holds the padding delay P_r in bits [2:0] (0
+to 7 frames). The other bits of the word are ignored. Each enabled zone keeps
+its last seven biquad outputs, and its signal is the output of P_r frames
+earlier, where r is the bin that conditions frame k:
 
 ::
 
-   y_z(k) = w_z(k - P_r)        w_z: biquad output of frame k, before polarity
+   y_z(k) = w_z(k - P_r)        w_z: biquad output, before polarity
 
-where w_z values from before the zone's first valid cod of the scan read as 0.
-The host programs each set so that its filter delay plus P equals
-``GATE_CTRL.DELAY``, so the marker stamp and the prediction horizon stay
-correct across a change of rate bin.
+A zone's delay line is cleared at its first valid cod (see `Hold`_), so every
+w_z from before the zone's first valid cod of the scan, or before it was last
+enabled, reads as 0. The line moves once per closed frame in which the zone is
+enabled, whatever the rate bin. The host programs each set so that its filter
+delay plus P_r equals ``GATE_CTRL.DELAY``, so the marker stamp and the
+prediction horizon stay correct across a change of rate bin.
 
 Histogram gating
 ----------------
@@ -1548,6 +1696,12 @@ Register map
      - SH frame
      - 0
      - [3:0] amplitude bin shift of histogram gating.
+   * - 0x1C4
+     - ``TOF_CTRL``
+     - SH frame
+     - 0
+     - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
+       fraction bits. Total-body only, no effect in the clinical variant.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
@@ -1867,12 +2021,12 @@ Table windows
      - Only while disabled. Rings at or above RINGS are refused.
    * - Transaxial coordinate
      - 0x3000 + 4 * crystal, crystal 0 to 1023
-     - One 32-bit word per crystal. Not stored in this build.
+     - [15:0] x, [31:16] y, both signed.
      - Total-body only, and only while disabled. Always refused in the
        clinical variant.
 
-The unused upper bits of a table write are ignored. A ring table write takes
-effect like any register write. The coefficient window writes the shadow bank,
+The unused upper bits of a table write are ignored. A ring or transaxial table
+write takes effect like any register write. The coefficient window writes the shadow bank,
 which the next frame commit makes active (see `Configuration groups`_).
 
 SLVERR
@@ -1990,16 +2144,6 @@ block. This rule applies once histogram gating and the QR-RLS model are
 present. In this build such a change takes effect at the stamped frame and
 clears no conditioning state, except that a zone that becomes enabled starts
 from the no-valid-cod state of `Hold`_.
-
-Padding delay
-~~~~~~~~~~~~~
-
-Each coefficient set carries a padding delay P (coefficient word 20, 0 to 7
-frames). The conditioned signal of a set is delayed by P frames after the
-biquads, and the host programs P so that every set has the same total delay as
-``GATE_CTRL.DELAY``. A switch of rate bin then leaves the marker stamp and the
-prediction horizon correct. The padding delay is not applied in this build,
-where the rate bin is always 0.
 
 Histogram sizes
 ~~~~~~~~~~~~~~~
