@@ -16,3 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
 
 // frame results have no consumer until the trace writer is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'frame_result*"
+// zone sums and transaxial centers beside each result feed the trace writer and conditioning
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"
