@@ -591,12 +591,15 @@ class Bench:
         if not self.r_seen:
             self.r_seen = True
             record.rvalid = cycle
+            if record.expect is None:
+                record.expect = self.model.read(record.address)
             due = record.accepted + READ_RESPONSE_DELAY
+            limit = record.expect.read_limit
+            if limit is not None and due <= cycle <= record.accepted + limit:
+                due = cycle
             if cycle != due:
                 self.error(f"cycle {cycle}: RVALID of read {record.address:#06x} (AR "
                            f"{record.accepted}), expected in cycle {due}")
-            if record.expect is None:
-                record.expect = self.model.read(record.address)
         if not sig["rready"].value:
             return
         self.r_seen = False

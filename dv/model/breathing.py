@@ -238,6 +238,7 @@ class BlockRecord:
     sigma0: int
     forget: int
     theta_prev: list
+    floor: int = 0
     rows: list = field(default_factory=list)
     pairs: list = None
     pivot_low: bool = False
@@ -288,7 +289,7 @@ class Context:
         self.count = 0
         self.current = BlockRecord(self.index, n, sigma0,
                                    self.group.forget if self.group.forget_enable else None,
-                                   list(self.theta))
+                                   list(self.theta), self.group.pivot_floor)
 
     @property
     def idle_host(self):
@@ -666,7 +667,7 @@ def plant_samples(count, unit, noise_variance=0.0, rng=None):
 
 def plant_group(block_len, sigma0=1.0, unit=1.0, **changes):
     values = dict(order=4, block_len=block_len, sigma0=int(round(sigma0 * unit * 256)),
-                  taps=PLANT_TAPS + (Tap(lag=0),) * 4, theta0=(0,) * MAX_ORDER,
+                  taps=PLANT_TAPS + (Tap(lag=1),) * 4, theta0=(0,) * MAX_ORDER,
                   host_sample=0xFFFF)
     values.update(changes)
     return ModelGroup(**values)

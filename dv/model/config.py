@@ -60,6 +60,14 @@ RING_BASE = 0x2000
 RING_END = 0x3000
 XTAL_BASE = 0x3000
 XTAL_END = 0x4000
+MODEL_BASE = 0x4000
+MODEL_END = 0x6000
+MODEL_STRIDE = 0x200
+
+# host sample port
+HOST_PUSH_BIT = 31
+MODEL_READ_LIMIT = 64
+MODEL_SETTLE = 4096
 
 # irq bits
 IRQ_FRAME_DONE = 0
@@ -182,7 +190,7 @@ def build_register_map(variant):
         Register("ORDER", 0x300, MODEL_GROUP, 0xF, 4, check=lambda v: 1 <= v <= 8),
         Register("BLOCK_LEN", 0x304, MODEL_GROUP, 0x7FF, 16, check=lambda v: 4 <= v <= 1024),
         Register("FORGET", 0x308, MODEL_GROUP, 0x1FFFF),
-        Register("SIGMA0", 0x30C, MODEL_GROUP, 0xFFFF, 0x0100),
+        Register("SIGMA0", 0x30C, MODEL_GROUP, 0xFF_FFFF, 0x0100),
         Register("PIVOT_FLOOR", 0x310, MODEL_GROUP),
         Register("HOST_SAMPLE", 0x314, MODEL_GROUP, 0xFFFF),
         Register("EXT_SOURCE", 0x318, MODEL_GROUP, 0xFFFF),
@@ -191,6 +199,13 @@ def build_register_map(variant):
               for i in range(TAPS)]
     model += [Register(f"THETA0_{i}", 0x340 + 4 * i, MODEL_GROUP) for i in range(TAPS)]
     regs += model
+
+    regs += [
+        Register("HOST_Y", 0x380, RW, mask=0xFF_FFFF),
+        Register("HOST_U", 0x384, RW, mask=0xFF_FFFF),
+        Register("HOST_PUSH", 0x388, RW, mask=0x8000_000F),
+        Register("PIVOT_FLAGS", 0x38C, W1C, mask=0xFFFF),
+    ]
 
     regs += [
         Register("TRACE_BASE_LO", 0x500, RW),

@@ -20,7 +20,9 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from model import config
+from model.breathing import Block, ModelGroup, WINDOW_STATUS, WINDOW_THETA
 from model.config import (ADDRESS_MASK, COEF_BASE, COMMIT_PROCESSING, COEF_END, COEF_WORDS,
+                          HOST_PUSH_BIT, MODEL_BASE, MODEL_END, MODEL_SETTLE, MODEL_STRIDE,
                           RATE_BINS, REACH_MAX, REACH_MIN, RING_BASE, RING_END, VARIANTS,
                           XTAL_BASE, XTAL_END, build_register_map, decode_frame_config,
                           register_address)
@@ -96,13 +98,17 @@ class ExpectedMarker:
 
 
 # counters kept as tallies, and the interrupt bits set by beats
-TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "ABORT")
+TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "ABORT",
+                  "PIVOT")
 TALLY_IRQS = (config.IRQ_FRAME_DONE, config.IRQ_MALFORMED, config.IRQ_TAG_GAP,
-              config.IRQ_STALL)
+              config.IRQ_STALL, config.IRQ_PIVOT)
 
 # a disable counts CNT_ABORT as part of the write, in its BVALID cycle
 EFFECT_REACH = (0, 0)
 BEAT_REACH = (REACH_MIN, REACH_MAX)
+
+# a host sample and its solve finish within MODEL_SETTLE cycles of the push
+SOLVE_REACH = (0, MODEL_SETTLE)
 
 
 class Tally:
@@ -201,13 +207,14 @@ class Expect:
     value: int = 0
     care: int = 0xFFFF_FFFF
     resp: int = OKAY
+    read_limit: int = None
     on_read: object = None
     reason: str = ""
     low: int = None
     high: int = None
 
     def matches(self, data, resp):
-        if resp != self.resp:
+        if self.resp is not None and resp != self.resp:
             return False
         if self.low is not None:
             return (data - self.low) & 0xFFFF_FFFF <= self.high - self.low
@@ -288,10 +295,18 @@ class FwModel:
         self.last_beat_cycle = None
         self.now = 0
         self.model_clear_cycle = None
+        self.model_group = ModelGroup.from_registers(self.reg_by_name)
+        self.breathing = Block(self.variant.zones, self.model_group)
+        self.push_pending = IDLE
+        self.model_busy_until = None
+        self.pivot_flags = [Tally() for _ in range(16)]
 
     # helpers
 
     def reg(self, name):
+        return self.regs[register_address(name)]
+
+    def reg_by_name(self, name):
         return self.regs[register_address(name)]
 
     def _count(self, name, amount=1, reach=BEAT_REACH, certain=True):
@@ -368,11 +383,15 @@ class FwModel:
             if variant.number == config.VARIANT_CLINICAL:
                 return "unmapped"
             return "enabled" if self.enabled else None
+        if MODEL_BASE <= address < MODEL_END:
+            return "read only"
         reg = self.regmap.get(address)
         if reg is None:
             return "unmapped"
         if reg.access == config.RO:
             return "read only"
+        if reg.name == "HOST_PUSH" and (data >> HOST_PUSH_BIT) & 1:
+            return self._pending_reason_of(self.push_pending)
         value = data & reg.writable(variant)
         if reg.name in ("RING_COUNT", "XTAL_COUNT") and self.enabled:
             return "enabled"
@@ -398,7 +417,10 @@ class FwModel:
         return pending
 
     def _pending_reason(self, bit):
-        state = self.pending[bit]
+        return self._pending_reason_of(self.pending[bit])
+
+    @staticmethod
+    def _pending_reason_of(state):
         if state in (WAITING, CAPTURED):
             return "pending"
         if state == FLIGHT:
@@ -427,6 +449,10 @@ class FwModel:
             bits = [config.COMMIT_FRAME]
         elif reg and reg.access == config.MODEL_GROUP:
             bits = [config.COMMIT_MODEL]
+        elif reg and reg.name == "HOST_PUSH":
+            if resp == OKAY:
+                self.push_pending = IDLE
+            return
         else:
             bits = [b for b in (0, 1) if (data >> b) & 1 and self.pending[b] == FLIGHT]
         if resp == OKAY:
@@ -456,6 +482,14 @@ class FwModel:
         value = data & reg.writable(self.variant)
         if reg.access == config.CNT:
             self._clear_counter(reg.name)
+        elif reg.name == "PIVOT_FLAGS":
+            for context, tally in enumerate(self.pivot_flags):
+                if (value >> context) & 1:
+                    tally.clear(self.now)
+        elif reg.name == "HOST_PUSH":
+            self.regs[address] = value & 0xF
+            if (value >> HOST_PUSH_BIT) & 1:
+                self._host_push(value & 0xF)
         elif reg.access == config.W1C:
             for bit, tally in self.irq_tallies.items():
                 if (value >> bit) & 1:
@@ -496,8 +530,7 @@ class FwModel:
             else:
                 self._apply_frame_group()
         if value & (1 << config.COMMIT_MODEL):
-            self.pending[config.COMMIT_MODEL] = WAITING
-            self.model_clear_cycle = self.now + 1
+            self._commit_model()
 
     def tick(self):
         """Advance timed state to self.now: the model commit clears one cycle after it takes
@@ -506,7 +539,6 @@ class FwModel:
         disable that found it pending, whichever comes first."""
         if self.model_clear_cycle is not None and self.now >= self.model_clear_cycle:
             self.model_clear_cycle = None
-            self.pending[config.COMMIT_MODEL] = FLIGHT
             self._commit_done(config.COMMIT_MODEL)
         deadline = self.frame_commit_deadline
         if deadline is not None and self.now > deadline:
@@ -548,6 +580,9 @@ class FwModel:
             expect.value = 0
             expect.reason = "write only"
             return expect
+        if MODEL_BASE <= address < MODEL_END:
+            self._expect_model_window(expect, address)
+            return expect
         reg = self.regmap.get(address)
         if reg is None:
             expect.resp = SLVERR
@@ -566,6 +601,14 @@ class FwModel:
             expect.on_read = self._resolve_pending_read(2)
         elif name == "IRQ_STATUS":
             self._expect_irq_status(expect)
+        elif name == "PIVOT_FLAGS":
+            self._expect_flags(expect, self.pivot_flags)
+        elif name == "HOST_PUSH":
+            expect.value = (self.regs[reg.address] & 0xF) | (
+                int(self.push_pending != IDLE) << HOST_PUSH_BIT)
+            if self.push_pending == FLIGHT:
+                expect.care = ~(1 << HOST_PUSH_BIT) & 0xFFFF_FFFF
+                expect.on_read = self._resolve_push_read
         elif name in ("TIME_LO", "TIME_HI", "FRAME", "INLINE_GATE") and stream_state:
             expect.care = 0
         elif reg.access == config.CNT and self._tally(name) is not None:
@@ -636,6 +679,91 @@ class FwModel:
                 if state == FLIGHT and not (data >> (shift + bit)) & 1:
                     self._commit_done(bit)
         return resolve
+
+    def _expect_flags(self, expect, tallies):
+        value = unknown = 0
+        view = self.now
+        for bit, tally in enumerate(tallies):
+            low, high = tally.bounds(view)
+            if low:
+                value |= 1 << bit
+            elif high:
+                unknown |= 1 << bit
+        expect.value = value
+        expect.care = ~unknown & 0xFFFF_FFFF
+
+        def observe(data):
+            for bit, tally in enumerate(tallies):
+                tally.observe(view, (data >> bit) & 1, flag=True)
+        expect.on_read = observe
+
+    # breathing model
+
+    def _context_idle(self, context):
+        """Idle in the sense of the model commit: a host-sample context with no sample since
+        its last reset, or a frame-path context whose zone is off or with no scan."""
+        ctx = self.breathing.contexts[context]
+        if (ctx.group.host_sample >> context) & 1:
+            return ctx.idle_host
+        if not self.scanning:
+            return True
+        cfg = self.frame_cfg
+        return cfg is None or not (cfg.zone_enable >> context) & 1
+
+    def _commit_model(self):
+        group = ModelGroup.from_registers(self.reg_by_name)
+        self.model_group = group
+        self.breathing.commit(group, self._context_idle)
+        self.model_busy_until = self.now + MODEL_SETTLE
+        self.pending[config.COMMIT_MODEL] = WAITING if self._host_commit_pending() else FLIGHT
+
+    def _host_commit_pending(self):
+        """A running host-sample context still owes the group. Frame-path contexts take it at
+        block ends that this model does not follow, so they leave the pending bit open."""
+        return any(ctx.committing and (ctx.group.host_sample >> ctx.index) & 1
+                   for ctx in self.breathing.contexts)
+
+    def _host_push(self, context):
+        self.push_pending = FLIGHT
+        y = config.sext(self.reg("HOST_Y"), 24)
+        u = config.sext(self.reg("HOST_U"), 24)
+        record = self.breathing.host_push(context, y, u)
+        if record is None and context >= self.variant.zones:
+            return
+        self.model_busy_until = self.now + MODEL_SETTLE
+        if record is not None and record.pivot_low:
+            self._count("PIVOT", reach=SOLVE_REACH)
+            self.irq_tallies[config.IRQ_PIVOT].add(self.now, reach=SOLVE_REACH)
+            self.pivot_flags[context].add(self.now, reach=SOLVE_REACH)
+        if self.pending[config.COMMIT_MODEL] == WAITING and not self._host_commit_pending():
+            self.pending[config.COMMIT_MODEL] = FLIGHT
+
+    def _resolve_push_read(self, data):
+        if not (data >> HOST_PUSH_BIT) & 1:
+            self.push_pending = IDLE
+
+    def model_settled(self):
+        return self.model_busy_until is None or self.now > self.model_busy_until
+
+    def _expect_model_window(self, expect, address):
+        """Model read-back. Host-sample contexts are exact once their last push or commit
+        has had MODEL_SETTLE cycles; frame-path contexts are left to the frame-path model."""
+        expect.read_limit = config.MODEL_READ_LIMIT
+        context, offset = divmod(address - MODEL_BASE, MODEL_STRIDE)
+        expect.care = 0
+        if context >= self.variant.zones:
+            expect.resp = None
+            return
+        if offset > WINDOW_STATUS or WINDOW_THETA - 0x20 <= offset < WINDOW_THETA:
+            expect.care = 0xFFFF_FFFF
+            return
+        ctx = self.breathing.contexts[context]
+        if not (ctx.group.host_sample >> context) & 1 or not self.model_settled():
+            return
+        value = ctx.window(offset, idle=self._context_idle(context))
+        if value is not None:
+            expect.value = value
+            expect.care = 0xFFFF_FFFF
 
     # stream
 

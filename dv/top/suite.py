@@ -1,6 +1,6 @@
 SUITES = []
 
-for kind in ("stream", "regs", "frame"):
+for kind in ("stream", "regs", "frame", "model"):
     for variant, label in ((0, "clinical"), (1, "total_body")):
         SUITES.append(dict(
             name=f"top_{kind}_{label}",

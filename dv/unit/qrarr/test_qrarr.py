@@ -1,0 +1,707 @@
+import os
+import random
+import sys
+from collections import deque
+from dataclasses import replace
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from model.breathing import (MAX_ORDER, WINDOW_STATUS, Block, Context, ModelGroup,  # noqa: E402
+                             Tap, plant_group, plant_samples, wrap)
+
+VARIANT = int(os.environ.get("FW_DDG_VARIANT", "0"))
+ZONES = 16 if VARIANT else 4
+STEPS = 8
+READ_LIMIT = 64
+PUSH_LIMIT = 4_000
+WATCHDOG = 40_000
+
+# latency budget of the specification at order 8 with 16 contexts: a frame without a block
+# end must finish within the QR update row, one with a block end within update, solve and the
+# parameter divisions with the theta return
+MAX_BLOCK = 20
+UPDATE_BOUND = 600
+BLOCK_END_BOUND = 600 + 1_400 + 200
+
+
+def signed(value, bits):
+    return wrap(int(value), bits)
+
+
+class LoggedContext(Context):
+    """A context that logs every full reset, which fw_qrarr answers with a theta load."""
+
+    log = None
+
+    def full_reset(self, group=None):
+        super().full_reset(group)
+        if self.log is not None:
+            self.log.append((self.index, list(self.theta)))
+
+
+class QrarrBench:
+    """fw_qrarr with the testbench playing fw_cond, fw_csr and fw_pred around it."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.pair_ready_rate = 1.0
+        self.mframe_ready_rate = 1.0
+        self.theta_delay = (0, 8)
+        self.scanning = 0
+        self.zone_enable = 0
+        self.reset_model(ModelGroup())
+
+    # model
+
+    def reset_model(self, group):
+        self.theta_loads = []
+        LoggedContext.log = None
+        self.block = Block(ZONES, group)
+        self.block.contexts = [LoggedContext(c, group) for c in range(ZONES)]
+        LoggedContext.log = self.theta_loads
+        self.group = group
+        self.committed = False
+        self.checked_blocks = [0] * ZONES
+        self.pairs = {}
+        self.theta_queue = deque()
+        self.theta_current = None
+        self.zone_queue = deque()
+        self.zone_current = None
+        self.push_queue = deque()
+        self.push_current = None
+        self.push_start = None
+        self.pending_frames = deque()
+        self.frame_taken = {}
+        self.operands = {}
+        self.expected_operands = {}
+        self.reads = deque()
+        self.read_current = None
+        self.commit_request = None
+        self.pending = False
+        self.pending_low = 0
+        self.latency = dict(update=[], block_end=[], push=[])
+        self.solves = 0
+        self.loads_seen = 0
+        self.progress = 0
+
+    def fail(self, message):
+        self.errors.append(message)
+        self.dut._log.error(message)
+        if len(self.errors) > 20:
+            raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+    def check(self, condition, message):
+        if not condition:
+            self.fail(message)
+        return condition
+
+    def idle(self, context):
+        ctx = self.block.contexts[context]
+        if (ctx.group.host_sample >> context) & 1:
+            return ctx.idle_host
+        return not self.scanning or not (self.zone_enable >> context) & 1
+
+    # setup
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.drive_idle()
+        self.drive_cfg(self.group)
+        self.dut.rst_n.value = 0
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        await RisingEdge(self.dut.clk)
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("zone_valid", "host_push_valid", "model_pending", "theta_valid",
+                     "rd_valid", "pair_ready", "mframe_ready", "scanning", "zone_enable"):
+            getattr(dut, name).value = 0
+
+    def drive_cfg(self, group):
+        dut = self.dut
+        dut.cfg_order.value = group.order
+        dut.cfg_block_len.value = group.block_len
+        dut.cfg_forget_en.value = int(group.forget_enable)
+        dut.cfg_forget.value = group.forget
+        dut.cfg_sigma0.value = group.sigma0
+        dut.cfg_pivot_floor.value = group.pivot_floor
+        dut.cfg_host_sample.value = group.host_sample
+        dut.cfg_ext_source.value = group.ext_source
+        dut.cfg_tap_lag.value = sum(t.lag << (8 * i) for i, t in enumerate(group.taps))
+        dut.cfg_tap_src_u.value = sum(int(t.src_u) << i for i, t in enumerate(group.taps))
+        dut.cfg_tap_negate.value = sum(int(t.negate) << i for i, t in enumerate(group.taps))
+        dut.cfg_theta0.value = sum((v & 0xFFFF_FFFF) << (32 * i)
+                                   for i, v in enumerate(group.theta0))
+
+    # per-cycle loop
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+            if self.cycle - self.progress > WATCHDOG and self.busy():
+                self.fail(f"cycle {self.cycle}: no progress for {WATCHDOG} cycles, "
+                          f"{len(self.pending_frames)} frames and {len(self.push_queue)} pushes "
+                          f"open")
+                self.progress = self.cycle
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+
+        if self.zone_current is None and self.zone_queue:
+            self.zone_current = self.zone_queue.popleft()
+        item = self.zone_current
+        dut.zone_valid.value = int(item is not None)
+        if item is not None:
+            for name in ("frame", "zone", "last", "epoch", "abort", "valid_sample", "restart"):
+                getattr(dut, f"zone_{name}").value = int(item.get(name, 0))
+            dut.zone_y.value = item.get("y", 0) & 0xFF_FFFF
+            dut.zone_u.value = item.get("u", 0) & 0xFF_FFFF
+
+        if self.push_current is None and self.push_queue:
+            self.push_current = self.push_queue.popleft()
+            self.push_start = self.cycle
+        push = self.push_current
+        dut.host_push_valid.value = int(push is not None)
+        if push is not None:
+            dut.host_push_ctx.value = push[0]
+            dut.host_y.value = push[1] & 0xFF_FFFF
+            dut.host_u.value = push[2] & 0xFF_FFFF
+
+        if not self.pending:
+            self.pending_low += 1
+        if self.commit_request is not None and not self.pending and self.pending_low > 4:
+            group = self.commit_request
+            self.commit_request = None
+            self.drive_cfg(group)
+            self.group = group
+            self.block.commit(group, self.idle)
+            self.committed = True
+            self.pending = True
+            self.pending_low = 0
+        dut.model_pending.value = int(self.pending)
+        dut.scanning.value = self.scanning
+        dut.zone_enable.value = self.zone_enable
+
+        dut.pair_ready.value = int(rng.random() < self.pair_ready_rate)
+        dut.mframe_ready.value = int(rng.random() < self.mframe_ready_rate)
+
+        if self.theta_current is None and self.theta_queue and \
+                self.theta_queue[0][0] <= self.cycle:
+            self.theta_current = self.theta_queue.popleft()
+        theta = self.theta_current
+        dut.theta_valid.value = int(theta is not None)
+        if theta is not None:
+            _, context, kept, values = theta
+            dut.theta_ctx.value = context
+            dut.theta_kept.value = int(kept)
+            dut.theta_values.value = sum((v & 0xFFFF_FFFF) << (32 * i)
+                                         for i, v in enumerate(values))
+
+        dut.rd_valid.value = 0
+        if self.read_current is None and self.reads:
+            self.read_current = self.reads.popleft()
+            self.read_current["start"] = self.cycle
+            dut.rd_valid.value = 1
+            dut.rd_addr.value = self.read_current["address"]
+
+    def sample(self):
+        dut = self.dut
+        if self.zone_current is not None and int(dut.zone_ready.value):
+            self.take_item(self.zone_current)
+            self.zone_current = None
+            self.progress = self.cycle
+        if self.push_current is not None and int(dut.host_taken.value):
+            context, y, u = self.push_current
+            self.latency["push"].append(self.cycle - self.push_start)
+            self.block.host_push(context, y, u)
+            self.push_current = None
+            self.progress = self.cycle
+        if int(dut.model_taken.value):
+            self.check(self.pending, f"cycle {self.cycle}: model_taken without a pending commit")
+            self.check(not self.block.pending(),
+                       f"cycle {self.cycle}: model_taken while contexts "
+                       f"{[c.index for c in self.block.contexts if c.committing]} still owe the "
+                       f"group")
+            self.pending = False
+        if int(dut.pair_valid.value) and int(dut.pair_ready.value):
+            self.take_pair()
+            self.progress = self.cycle
+        if self.theta_current is not None and int(dut.theta_ready.value):
+            self.theta_current = None
+        if int(dut.theta_load_valid.value):
+            self.take_theta_load()
+        if int(dut.operand_valid.value):
+            self.take_operand()
+        if int(dut.mframe_valid.value) and int(dut.mframe_ready.value):
+            self.take_mframe()
+            self.progress = self.cycle
+        read = self.read_current
+        if read is not None:
+            if int(dut.rd_data_valid.value) and self.cycle > read["start"]:
+                read["data"] = int(dut.rd_data.value)
+                read["cycles"] = self.cycle - read["start"]
+                self.read_current = None
+            elif self.cycle - read["start"] > READ_LIMIT:
+                self.fail(f"model read {read['address']:#x} unanswered after {READ_LIMIT} "
+                          f"cycles")
+                read["data"] = None
+                self.read_current = None
+
+    def busy(self):
+        return bool(self.zone_queue or self.zone_current or self.push_queue or self.push_current
+                    or self.pending_frames)
+
+    # zone items and frames
+
+    def take_item(self, item):
+        if item.get("abort"):
+            self.pending_frames.append(dict(frame=item["frame"], abort=True, fresh=0,
+                                             closed=self.cycle, block_end=False))
+            return
+        context = self.block.contexts[item["zone"]]
+        if item["frame"] not in self.frame_taken:
+            alone = not (self.pending_frames or self.pairs or self.theta_queue
+                         or self.theta_current or self.push_current
+                         or len(self.zone_queue) >= ZONES)
+            self.frame_taken[item["frame"]] = dict(fresh=0, block_end=False, alone=alone)
+        frame = self.frame_taken[item["frame"]]
+        host = (context.group.host_sample >> context.index) & 1
+        if not host:
+            if item.get("restart"):
+                context.full_reset()
+            if item.get("valid_sample"):
+                record = context.take(item["y"], item["u"])
+                frame["fresh"] |= 1 << context.index
+                frame["block_end"] |= record is not None
+                self.expected_operands.setdefault(context.index, deque()).append(
+                    (item["frame"], context.operands(STEPS)))
+        if item.get("last"):
+            del self.frame_taken[item["frame"]]
+            self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
+                                            closed=self.cycle))
+
+    def take_mframe(self):
+        dut = self.dut
+        frame = int(dut.mframe_frame.value)
+        abort = bool(int(dut.mframe_abort.value))
+        fresh = int(dut.mframe_fresh.value)
+        if not self.check(self.pending_frames, f"cycle {self.cycle}: mframe {frame} with no "
+                                               f"frame open"):
+            return
+        expected = self.pending_frames.popleft()
+        self.check(frame == expected["frame"] and abort == expected["abort"]
+                   and fresh == expected["fresh"],
+                   f"cycle {self.cycle}: mframe frame {frame} abort {abort} fresh {fresh:#x}, "
+                   f"expected frame {expected['frame']} abort {expected['abort']} fresh "
+                   f"{expected['fresh']:#x}")
+        if expected.get("alone"):
+            cycles = self.cycle - expected["closed"]
+            self.latency["block_end" if expected["block_end"] else "update"].append(cycles)
+
+    def take_operand(self):
+        """Operands of one context arrive as a set of every tap and step after each of its
+        frame samples, and each set is compared with the model's operands after that sample.
+        Only the value of a plain operand and the step of a prediction reference carry
+        meaning, so the other field is not compared."""
+        dut = self.dut
+        context = int(dut.operand_ctx.value)
+        key = (int(dut.operand_tap.value), int(dut.operand_step.value))
+        got = dict(use_pred=bool(int(dut.operand_use_pred.value)),
+                   src_step=int(dut.operand_src_step.value),
+                   negate=bool(int(dut.operand_negate.value)),
+                   value=signed(dut.operand_value.value, 25))
+        expected = self.expected_operands.get(context)
+        if not expected:
+            host = (self.block.contexts[context].group.host_sample >> context) & 1
+            self.check(host, f"cycle {self.cycle}: operand of context {context} with no frame "
+                             f"sample waiting for it")
+            return
+        frame, entries = expected[0]
+        collected = self.operands.setdefault(context, {})
+        collected[key] = got
+        if len(collected) < len(entries):
+            return
+        expected.popleft()
+        del self.operands[context]
+        for entry in entries:
+            key = (entry["tap"], entry["step"])
+            want = dict(use_pred=entry["use_pred"], src_step=entry["src_step"],
+                        negate=entry["negate"], value=entry["value"])
+            seen = collected.get(key)
+            if seen is not None:
+                if entry["use_pred"]:
+                    want["value"] = seen["value"]
+                else:
+                    want["src_step"] = seen["src_step"]
+            if not self.check(seen == want, f"frame {frame} context {context}: operand tap "
+                                            f"{key[0]} step {key[1]} is {seen}, expected {want}"):
+                return
+
+    # fw_pred role
+
+    def take_pair(self):
+        dut = self.dut
+        context = int(dut.pair_ctx.value)
+        pair = dict(index=int(dut.pair_index.value), last=bool(int(dut.pair_last.value)),
+                    rhs=signed(dut.pair_rhs.value, 40), pivot=signed(dut.pair_pivot.value, 40),
+                    floor=int(dut.pair_floor.value))
+        pairs = self.pairs.setdefault(context, [])
+        pairs.append(pair)
+        if not pair["last"]:
+            return
+        del self.pairs[context]
+        model = self.block.contexts[context]
+        index = self.checked_blocks[context]
+        if not self.check(index < len(model.blocks),
+                          f"cycle {self.cycle}: solve of context {context} with no block "
+                          f"ended in the model"):
+            return
+        record = model.blocks[index]
+        self.checked_blocks[context] += 1
+        self.solves += 1
+        n = record.order
+        want = [dict(index=k, last=k == 0, rhs=record.pairs[k][0], pivot=record.pairs[k][1],
+                     floor=record.floor) for k in range(n - 1, -1, -1)]
+        self.check(pairs == want,
+                   f"context {context} block {index}: solve pairs {pairs}, expected {want}")
+
+        # theta as fw_pred forms it, from the pairs the array sent
+        low = any(abs(p["pivot"]) < max(p["floor"], 1) for p in pairs)
+        theta = list(record.theta_prev)
+        if not low:
+            for p in pairs:
+                theta[p["index"]] = Context.quotient(p["rhs"], p["pivot"]) if p["pivot"] else 0
+        self.check(theta == record.theta,
+                   f"context {context} block {index}: theta from the pairs {theta}, model "
+                   f"{record.theta}")
+        delay = self.rng.randint(*self.theta_delay)
+        self.theta_queue.append((self.cycle + delay, context, low, record.theta))
+
+    def take_theta_load(self):
+        dut = self.dut
+        context = int(dut.theta_load_ctx.value)
+        values = [signed(int(dut.theta_load_values.value) >> (32 * i), 32)
+                  for i in range(MAX_ORDER)]
+        self.loads_seen += 1
+        if not self.committed:
+            return
+        expected = [entry for entry in self.theta_loads if entry[0] == context]
+        if self.check(expected, f"cycle {self.cycle}: theta load of context {context} with no "
+                                f"full reset in the model"):
+            self.theta_loads.remove(expected[0])
+            self.check(values == expected[0][1],
+                       f"context {context}: theta load {values}, expected {expected[0][1]}")
+
+    # stimulus
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def commit(self, group, limit=PUSH_LIMIT):
+        """Request a commit and wait until it is taken. The pending level drops for a few
+        cycles after each taken pulse, as a register write cannot follow sooner."""
+        self.commit_request = group
+        await self.cycles(2)
+        start = self.cycle
+        while self.pending or self.commit_request is not None:
+            if self.cycle - start > limit:
+                return False
+            await self.cycles(1)
+        await self.cycles(4)
+        return True
+
+    def push(self, context, y, u):
+        self.push_queue.append((context, y, u))
+
+    def frame(self, number, samples, restart=0, epoch=0):
+        """samples: {zone: (y, u)} of the zones that give a sample."""
+        for zone in range(ZONES):
+            item = dict(frame=number & 0xFFFF, zone=zone, last=zone == ZONES - 1, epoch=epoch,
+                        restart=(restart >> zone) & 1)
+            if zone in samples:
+                item.update(valid_sample=1, y=samples[zone][0], u=samples[zone][1])
+            self.zone_queue.append(item)
+
+    def abort(self, number):
+        self.zone_queue.append(dict(frame=number & 0xFFFF, zone=0, last=1, abort=1))
+
+    async def drain(self, limit=WATCHDOG):
+        start = self.cycle
+        while self.busy() or self.theta_queue or self.theta_current or self.pairs:
+            if self.cycle - start > limit:
+                self.fail(f"not drained after {limit} cycles: {len(self.pending_frames)} frames,"
+                          f" {len(self.push_queue) + bool(self.push_current)} pushes, "
+                          f"{len(self.theta_queue)} theta returns open")
+                return
+            await self.cycles(1)
+        await self.cycles(16)
+
+    async def finish_blocks(self, frame):
+        """Feed every running context that still owes a pending group until its block ends."""
+        for step in range(MAX_BLOCK):
+            owing = [c.index for c in self.block.contexts if c.committing]
+            if not owing and self.commit_request is None:
+                return
+            samples = {}
+            for context in owing:
+                if (self.block.contexts[context].group.host_sample >> context) & 1:
+                    self.push(context, sample(self.rng), sample(self.rng))
+                else:
+                    samples[context] = (sample(self.rng), sample(self.rng))
+            self.frame(frame + step, samples)
+            await self.drain()
+
+    async def read(self, address):
+        request = dict(address=address, data=None)
+        self.reads.append(request)
+        while "cycles" not in request and (request in self.reads or
+                                           self.read_current is request):
+            await self.cycles(1)
+        return request["data"]
+
+    async def compare_state(self, contexts=None):
+        """Read [R | b] and the status word of each context and compare with the model."""
+        for context in contexts if contexts is not None else range(ZONES):
+            model = self.block.contexts[context]
+            n = model.order
+            base = context << 9
+            elements = model.rb_elements()
+            for e, value in enumerate(elements):
+                if value is None:
+                    continue
+                low = await self.read(base + 8 * e)
+                high = await self.read(base + 8 * e + 4)
+                if low is None or high is None:
+                    return
+                got = wrap(((high & 0xFF) << 32) | low, 40)
+                if not self.check(got == value and wrap(high, 32) == wrap(value >> 32, 8),
+                                  f"context {context} (order {n}): element {e} read "
+                                  f"{got} (high word {high:#x}), model {value}"):
+                    return
+            status = await self.read(base + WINDOW_STATUS)
+            want = model.window(WINDOW_STATUS, idle=self.idle(context))
+            self.check(status == want, f"context {context}: status {status}, model {want}")
+            for offset in (0x160, 0x17C, WINDOW_STATUS + 4):
+                value = await self.read(base + offset)
+                self.check(value == 0, f"context {context}: offset {offset:#x} reads {value}")
+
+    def finish(self, label):
+        for kind, values in self.latency.items():
+            if values:
+                self.dut._log.info(f"{label}: {kind} {len(values)} samples, max {max(values)} "
+                                   f"cycles, mean {sum(values) / len(values):.0f}")
+        self.check(not self.latency["update"] or max(self.latency["update"]) <= UPDATE_BOUND,
+                   f"frame update took {max(self.latency['update'] or [0])} cycles, bound "
+                   f"{UPDATE_BOUND}")
+        self.check(not self.latency["block_end"]
+                   or max(self.latency["block_end"]) <= BLOCK_END_BOUND,
+                   f"block end took {max(self.latency['block_end'] or [0])} cycles, bound "
+                   f"{BLOCK_END_BOUND}")
+        self.check(self.solves > 0, "no solve was checked")
+        missing = {c: len(q) for c, q in self.expected_operands.items() if q}
+        self.check(not missing, f"operand sets never received (context: count) {missing}")
+        leftover = [entry[0] for entry in self.theta_loads]
+        self.check(not leftover, f"full resets without a theta load on contexts {leftover}")
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+
+def random_group(rng, host_sample=0, order=None, block_len=None, forget=None):
+    order = order or rng.randrange(1, MAX_ORDER + 1)
+    taps = tuple(Tap(rng.randrange(1, 33), bool(rng.getrandbits(1)), bool(rng.getrandbits(1)))
+                 for _ in range(MAX_ORDER))
+    return ModelGroup(order=order, block_len=block_len or rng.randrange(4, MAX_BLOCK),
+                      forget_enable=bool(rng.getrandbits(1)) if forget is None else forget,
+                      forget=rng.randrange(58000, 65536), sigma0=rng.randrange(1 << 10, 1 << 24),
+                      pivot_floor=rng.choice([0, 0, 1 << 12]), host_sample=host_sample,
+                      taps=taps,
+                      theta0=tuple(rng.randrange(-(1 << 26), 1 << 26) for _ in range(MAX_ORDER)))
+
+
+def sample(rng, scale=1 << 18):
+    return int(max(-(1 << 23), min((1 << 23) - 1, rng.gauss(0, scale))))
+
+
+async def setup(dut, seed, group=None):
+    bench = QrarrBench(dut, seed)
+    await bench.start()
+    if group is not None:
+        if not bench.check(await bench.commit(group), "first commit never taken"):
+            raise AssertionError(bench.errors[0])
+    return bench
+
+
+@cocotb.test()
+async def test_host_random_orders(dut):
+    """Host samples to every context, interleaved, random orders and block lengths, with and
+    without forgetting; [R | b] compared through the read port after each configuration."""
+    bench = await setup(dut, 11)
+    rng = bench.rng
+    for trial in range(4):
+        group = random_group(rng, host_sample=(1 << ZONES) - 1, forget=trial % 2 == 1)
+        if not bench.check(await bench.commit(group), f"trial {trial}: commit not taken"):
+            break
+        order = [c for c in range(ZONES) for _ in range(group.block_len * 3)]
+        rng.shuffle(order)
+        for context in order:
+            bench.push(context, sample(rng), sample(rng))
+        await bench.drain()
+        await bench.compare_state()
+    bench.finish("host random orders")
+
+
+@cocotb.test()
+async def test_frame_all_contexts(dut):
+    """Every context active through zone items at order 8, interleaved updates and solves
+    with all contexts ending their blocks in the same frame, and the latency bounds."""
+    bench = await setup(dut, 12)
+    rng = bench.rng
+    group = random_group(rng, order=MAX_ORDER, block_len=6, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("frame contexts")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for frame in range(24):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        await bench.drain()
+    await bench.compare_state()
+    for frame in range(24, 40):
+        present = {z: (sample(rng), sample(rng)) for z in range(ZONES) if rng.random() < 0.7}
+        bench.frame(frame, present)
+    await bench.drain()
+    await bench.compare_state()
+    bench.finish("frame contexts")
+
+
+@cocotb.test()
+async def test_reset_mid_block(dut):
+    """A restart in mid-block resets a context with its history, and an abort item passes
+    through without samples."""
+    bench = await setup(dut, 13)
+    rng = bench.rng
+    group = random_group(rng, order=4, block_len=10)
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for frame in range(30):
+        restart = (1 << rng.randrange(ZONES)) if frame in (7, 15, 16) else 0
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)}, restart)
+        if frame == 20:
+            bench.abort(frame + 1)
+    await bench.drain()
+    await bench.compare_state()
+    bench.finish("reset mid-block")
+
+
+@cocotb.test()
+async def test_model_commits(dut):
+    """Commits taken at once by idle contexts (block off, zones off, host contexts with no
+    sample), and at the block end by running ones, with and without a change of structure."""
+    bench = await setup(dut, 14)
+    rng = bench.rng
+    host = 1
+    bench.check(await bench.commit(random_group(rng, host_sample=host, block_len=8)),
+                "commit with the block off not taken at once")
+    bench.scanning = 1
+    bench.zone_enable = 0
+    bench.check(await bench.commit(random_group(rng, host_sample=host, block_len=8)),
+                "commit with every zone off not taken at once")
+    bench.scanning = 0
+    group = random_group(rng, host_sample=host, order=3, block_len=8)
+    bench.check(await bench.commit(group), "third commit with the block off not taken at once")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 2
+    for frame in range(3):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+        bench.push(0, sample(rng), sample(rng))
+    await bench.drain()
+
+    # same structure: block reset at each block end
+    same = replace(group, sigma0=group.sigma0 // 2 + 1, block_len=5)
+    bench.commit_request = same
+    await bench.cycles(4)
+    bench.check(bench.pending, "commit with running contexts completed at once")
+    for frame in range(3, 12):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+        bench.push(0, sample(rng), sample(rng))
+        await bench.drain()
+    bench.check(not bench.pending, "commit still pending after every block end")
+
+    # new order: full reset at the block end
+    bench.commit_request = replace(same, order=6)
+    for frame in range(12, 30):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+        bench.push(0, sample(rng), sample(rng))
+        await bench.drain()
+    bench.check(not bench.pending, "order change still pending after every block end")
+    await bench.compare_state()
+    bench.finish("model commits")
+
+
+@cocotb.test()
+async def test_plant_sweep(dut):
+    """The reference plant on every context with long runs and several block lengths."""
+    bench = await setup(dut, 15)
+    for block_len in (5, 10, 15, 64):
+        unit = 1 << 12
+        group = plant_group(block_len, 1.0, unit, host_sample=(1 << ZONES) - 1)
+        bench.check(await bench.commit(group), f"N={block_len}: commit not taken")
+        ys, us = plant_samples(8 * block_len, unit)
+        for y, u in zip(ys, us):
+            for context in range(ZONES):
+                bench.push(context, y, u)
+        await bench.drain(limit=200_000)
+        await bench.compare_state([0, ZONES - 1])
+    bench.finish("plant sweep")
+
+
+@cocotb.test()
+async def test_random_sweep(dut):
+    """Long random sweep: configurations, host and frame contexts mixed, backpressure on the
+    pair and frame outputs, slow theta returns."""
+    bench = await setup(dut, 16)
+    rng = bench.rng
+    bench.pair_ready_rate = 0.6
+    bench.mframe_ready_rate = 0.7
+    bench.theta_delay = (0, 40)
+    bench.scanning = 1
+    frame = 0
+    for trial in range(6):
+        host = rng.getrandbits(ZONES)
+        bench.zone_enable = rng.getrandbits(ZONES)
+        group = random_group(rng, host_sample=host)
+        await bench.drain()
+        bench.commit_request = group
+        for _ in range(group.block_len * 4):
+            samples = {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                       if (bench.zone_enable >> z) & 1 and rng.random() < 0.9}
+            bench.frame(frame, samples)
+            frame += 1
+            for context in range(ZONES):
+                if (host >> context) & 1 and rng.random() < 0.5:
+                    bench.push(context, sample(rng), sample(rng))
+        await bench.drain(limit=400_000)
+        await bench.finish_blocks(frame)
+        frame += 2 * MAX_BLOCK
+        bench.check(not bench.pending and bench.commit_request is None,
+                    f"trial {trial}: commit still pending after four blocks of samples")
+        await bench.compare_state()
+    bench.finish("random sweep")
