@@ -48,6 +48,23 @@ The model lives in ``dv/model`` and has three parts.
      - The same chain in double precision with the same quantized
        coefficients, without rounding or saturation. It gives the gates that
        the 99% agreement target is measured against.
+   * - Bit-exact breathing model
+     - ``breathing.py`` (``Context``, ``Block``)
+     - One model context per zone in Python integers: CORDIC vectoring and
+       rotation as written, gain compensation, forgetting scale, update,
+       block end, the solve with reversed rows, theta division and pivot
+       floor, block and full resets, taps with lag and negate, history,
+       model commit rules and multi-step prediction. Every CORDIC
+       intermediate is checked against 48 bits. Each finished block is kept
+       with its rows, the theta it started from, its solve pairs and its
+       theta, and each update with the squared norms of [R | b] before and
+       after it.
+   * - Breathing model reference
+     - ``breathing.py`` (``FloatContext``, ``block_system``)
+     - Exact Givens QR in double precision on the same rows, and the
+       augmented system [sigma0 I ; Phi] theta = [sigma0 theta_prev ; Y] of
+       each block (rows weighted by the forgetting scale when it is enabled)
+       for ``numpy.linalg.lstsq``.
 
 Register timing constants, the register map and the decoding of the active
 frame group into a ``FrameConfig`` are in ``config.py``. The testbench feeds
@@ -70,8 +87,19 @@ response or value that the block gave. The moment has limits. A frame commit
 must read 1, and shadow writes must be refused, until the first frame that
 uses it has closed. It must clear within 4,096 cycles of that close, of the
 commit taking effect outside a scan, or of a disable that found it pending,
-whichever comes first, and every later read must show 0. A model commit must
-read 0 from the cycle after it takes effect.
+whichever comes first, and every later read must show 0. A model commit
+reads 1 for certain while a host-sample context that was running when it took
+effect has not reached its block end, and may read either value otherwise,
+because frame-path contexts take it at block ends that the register model does
+not follow.
+
+The register model runs the breathing model for the host sample port. A push
+is applied when its write completes, and ``HOST_PUSH`` bit 31 may read either
+value until a read shows 0. The model window of a host-sample context is
+compared in full once 4,096 cycles have passed since the last push or commit,
+and is free before that, so the tests compare it themselves. Pivot events
+reach ``CNT_PIVOT``, ``PIVOT_FLAGS`` and ``IRQ_STATUS.PIVOT`` within the same
+4,096 cycles. A window read may take up to 64 cycles.
 
 The inline gate, ``GATE_EVENTS``, ``GATE_DWELL``, ``CNT_MARKERS`` and
 ``IRQ_STATUS.FRAME_DONE`` depend on where markers land in the output stream,
@@ -624,6 +652,76 @@ same signal scale C to a multiple of y.
        step from gate 0 at a scan start. At least 240 frames.
      - Inline gate, Gating
 
+Breathing model tests
+---------------------
+
+The breathing model tests use the host sample port. Each sample is written to
+``HOST_Y`` and ``HOST_U`` and pushed, the test waits for ``HOST_PUSH`` bit 31 to
+clear, and then reads the context through the model window until it equals
+the bit-exact model or 4,096 cycles have passed. Theta is compared bit for bit
+after every block end. [R | b] is read after every row of the first blocks,
+compared bit for bit, and used for the norm check: the squared norm of the
+read-back must grow by the row's squared norm (after the forgetting scale of
+the stored part) less the squared residual that the row keeps in its b
+column, within 2^-20 of the exact figure plus 2(n+1)(n+2) times its square
+root. Each block's theta read back must lie within 1e-3 relative norm of
+``numpy.linalg.lstsq`` on the block's augmented system, built with the theta
+the block started from.
+
+Samples of the reference plant carry 2^12 LSB per plant unit, so sigma0 = 1
+is ``SIGMA0`` = 0x100000 and the largest plant output stays far inside the
+24-bit host sample. The input is the four-sinusoid input of the reference
+thesis on systolic QR-RLS identification with CORDIC, Chapter IV, Section A,
+with frequencies 3 pi/10, 3 pi/5, 3 pi/2 and 9 pi/5. With noise, independent
+Gaussian noise of variance 0.5 is added to the measured y and u.
+
+.. list-table:: ``dv/top/test_model.py``
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Drives
+     - Checks and covers
+   * - ``test_plant_noiseless``
+     - Reference plant, regressor [-y(t-1), -y(t-2), -y(t-3), u(t-1)] by
+       negate bits, sigma0 = 1, theta0 = 0, block lengths 5, 10 and 15, 20
+       blocks each.
+     - Theta and [R | b] bit-exact, lstsq agreement, norm growth, and theta
+       within 1% of [-1.5, 0.75, -0.125, 1.3] at block 20. DR-9.
+   * - ``test_plant_noise``
+     - The same plant with noise variance 0.5, 12 blocks of each length.
+     - Bit-exact, lstsq agreement and norm growth. The distance from theta is
+       printed.
+   * - ``test_sigma0_convention``
+     - The plant at sigma0 = 1 and 8 (``SIGMA0`` 0x100000 and 0x800000).
+     - lstsq agreement at both, and the reset [R | b] read back as sigma0 I
+       and (sigma0 theta + 2^23) >>> 24. DR-15.
+   * - ``test_random_orders``
+     - Three random groups (order, taps with lags, sources and signs, block
+       length, sigma0, THETA0, forgetting on in one), four host contexts fed
+       in a shuffled order.
+     - Bit-exact after every row, lstsq agreement, norm growth.
+   * - ``test_breath_hold``
+     - Plant with ``PIVOT_FLOOR`` 1.25 sigma0. One block with zero y and u,
+       so the u column keeps only sigma0.
+     - Theta kept, ``PIVOT_FLAGS`` bit, ``CNT_PIVOT`` 1, ``IRQ_STATUS.PIVOT``
+       and ``o_irq``, W1C of the flag, theta moves again after the hold.
+   * - ``test_block_end_theta``
+     - Plant on the last context, blocks of 6 at sigma0 = 2.
+     - After every block end the reset b read back equals sigma0 times the
+       theta just solved, and the sample count reads 0. DR-10.
+   * - ``test_model_commit_idle``
+     - Model commits with the block disabled, then enabled and scanning with
+       every zone disabled, two each.
+     - Every commit clears and the next one is accepted. DR-3.
+   * - ``test_model_commit_running``
+     - A commit that changes the order while a host-sample context is three
+       samples into its block.
+     - ``COMMIT.MODEL`` reads 1, a shadow write and a second commit get
+       SLVERR, the commit clears after the block end, the context restarts
+       from ``THETA0`` at the new order, and a further commit is accepted.
+       DR-3.
+
 Divider testbench
 -----------------
 
@@ -699,6 +797,52 @@ simulation time limit.
      - Requests before any epoch swap use the reset values of the active copy,
        whatever the shadow holds.
      - Reset
+
+QR array testbench
+------------------
+
+The QR array testbench (``dv/unit/qrarr``) drives ``fw_qrarr`` through a
+wrapper with flat ports, so that the packing of the package structs stays in
+SystemVerilog. The testbench plays ``fw_cond`` (zone items, aborts and
+restarts), ``fw_csr`` (the shadow model group with its pending level, the scan
+state and zone enables, host pushes and window reads) and ``fw_pred`` (it
+takes the solve pairs, forms theta with the division rule and pivot floor of
+the specification, and returns it on the theta channel after a random delay).
+Every solve pair, every theta load at a full reset, every operand set and
+every frame completion is compared with the bit-exact model, and [R | b] and
+the status word of every context are read through the window port and
+compared after each phase. Frame completion is measured from the last zone
+item of a frame that found the array idle, and must stay within the
+specification's latency budget at order 8 with 16 contexts: 600 cycles for an
+update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
+divisions and theta return).
+
+.. list-table:: ``dv/unit/qrarr/test_qrarr.py``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Drives and checks
+   * - ``test_host_random_orders``
+     - Four random groups, forgetting off and on, three blocks of host samples
+       per context in a shuffled order.
+   * - ``test_frame_all_contexts``
+     - Order 8, every context active through zone items, all contexts ending
+       their blocks in the same frame, then frames with random missing
+       samples. Latency against the budget.
+   * - ``test_reset_mid_block``
+     - Restarts of single contexts in mid-block and an abort item.
+   * - ``test_model_commits``
+     - Commits with the block off and with every zone off (taken at once),
+       then with running host and frame contexts (taken at their block ends,
+       with a block reset for the same structure and a full reset for a new
+       order).
+   * - ``test_plant_sweep``
+     - The reference plant on every context at block lengths 5, 10, 15 and 64.
+   * - ``test_random_sweep``
+     - Six random groups with host and frame contexts mixed, backpressure on
+       the pair and frame outputs and theta returns delayed by up to 40
+       cycles, commits taken while contexts run.
 
 Cover points
 ------------
@@ -1135,7 +1279,13 @@ build.
      - ``test_reset_mid_traffic`` (top level and divider), reset rule in every
        top-level test
      - Checked. The block has one clock domain and one reset.
-   * - Breathing model, motion trace
+   * - Breathing model against lstsq, norm growth, 1% by block 20, breath
+       hold
+     - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
+     - Written and checked against the bit-exact model, which meets every
+       target on these stimuli. The tests fail against this build, which has
+       no QR array and no host sample port.
+   * - Motion trace
      - None
      - Not built.
 
@@ -1198,18 +1348,13 @@ cover it.
    * - DR-9
      - A negate bit per tap (``TAP[i].NEGATE``) is used in update and
        prediction.
-     - ``test_reference_plant`` in host-sample mode on the fourth-order plant
-       and four-sinusoid input of the reference thesis on systolic QR-RLS
-       identification with CORDIC, Chapter IV, Section A, theta = [-1.5, 0.75,
-       -0.125, 1.3], sigma0 = 1, theta0 = 0, block lengths 5, 10 and 15,
-       noiseless and with noise variance 0.5. Estimates within 1e-3 relative
-       norm of ``numpy.linalg.lstsq`` on the augmented block system, and within
-       1% of theta by block 20 without noise.
+     - Written: ``test_plant_noiseless`` and ``test_plant_noise`` (see
+       Breathing model tests).
    * - DR-10
      - The reset after a block end uses sigma0 times the theta returned on the
        theta channel, and the scheduler bound includes that round trip.
-     - ``fw_qrarr`` testbench ``test_block_end_theta`` and a top-level block
-       end check, with a pivot below the floor so that theta is kept, and a
+     - Written: ``test_block_end_theta`` and ``test_breath_hold`` at the top
+       level, and every solve of the QR array testbench. Planned: a
        SymbiYosys proof of the scheduler bound that includes the theta wait.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
@@ -1237,17 +1382,12 @@ cover it.
    * - DR-15
      - A reset context starts from the initial data matrix sigma0 I of the
        reference thesis, Chapter II, Section E.
-     - ``test_reference_plant`` repeated at a second sigma0 (0x0400, 4.0)
-       against ``numpy.linalg.lstsq`` on the augmented system.
+     - Written: ``test_sigma0_convention``.
 
-The requirements also name targets that wait for the same units. The
-``fw_qrarr`` testbench will check agreement with ``numpy.linalg.lstsq`` on
-random orders and block lengths within 1e-3 relative norm, and that each
-rotation grows the squared norm of [R | b] by the new row's squared norm
-within the specification's CORDIC error. A breath hold that leaves the
-regressor rank-deficient must keep theta, set the pivot flag and count in
-``CNT_PIVOT``. Order, block length and tap changes mid-scan must take effect at
-the next block boundary and reset the context. Trace records must equal the
+The breathing model rows above are written and listed as known failures until
+``fw_qrarr`` and the host sample port are in the build. Order, block length
+and tap changes during a frame-path scan, taken at the next block boundary,
+are checked in the QR array testbench only. Trace records must equal the
 model, and an overflow must be counted without corrupting a record.
 
 Not verified in this build
