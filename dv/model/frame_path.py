@@ -476,7 +476,8 @@ class FramePath:
                          low_count=low_count, chat=chat, ahat=ahat, residual=residual,
                          period=self.rate.period_field, rate_bin=next_bin, used_bin=rate_bin,
                          weight=weight, thresholds=thresholds, window=decision["window"],
-                         restart=sorted(restart), zone_enable=cfg.zone_enable)
+                         restart=sorted(restart), zone_enable=cfg.zone_enable,
+                         pivots=list(getattr(self.models, "pivots", [])))
         self.history.append(self.last)
         return result
 
@@ -500,6 +501,7 @@ class FramePath:
         models = self.models
         if models is None:
             return None
+        models.pivots = []
         for z in sorted(restart):
             models.restart(z)
         for z in range(self.zones):
@@ -726,8 +728,13 @@ class BreathingModels:
 
     def __init__(self, zones, group=None):
         self.block = Block(zones, group or ModelGroup())
+        self.pivots = []
         for context in self.block.contexts:
             context.record_updates = False
+
+    def attach(self, block):
+        """Share the contexts of the register model, which also takes host samples."""
+        self.block = block
 
     @property
     def contexts(self):
@@ -742,7 +749,9 @@ class BreathingModels:
     def sample(self, zone, y, u):
         context = self.contexts[zone]
         if not (context.group.host_sample >> zone) & 1:
-            context.take(y, u)
+            record = context.take(y, u)
+            if record is not None and record.pivot_low:
+                self.pivots.append(zone)
 
     def frame_done(self, frame):
         pass
@@ -766,7 +775,11 @@ class BreathingModels:
 class FloatModels(BreathingModels):
     """Float least-squares contexts of every zone, with the same commits and resets."""
 
+    def attach(self, block):
+        pass
+
     def __init__(self, zones, group=None):
+        self.pivots = []
         self.group = group or ModelGroup()
         self.float_contexts = [FloatContext(self.group) for _ in range(zones)]
         self.groups = [self.group] * zones
