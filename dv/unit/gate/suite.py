@@ -1,3 +1,7 @@
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+
 SUITES = [
     dict(
         name="gate",
@@ -9,8 +13,7 @@ SUITES = [
             "rtl/common/fw_ram_1rw.sv",
             "rtl/common/fw_fifo.sv",
             "rtl/common/fw_reg_slice.sv",
-            "rtl/fw_gate.sv",
-        ],
+        ] + sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("fw_gate*.sv")),
         test_module="test_gate",
     )
 ]

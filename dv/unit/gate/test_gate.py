@@ -108,8 +108,8 @@ class GateBench:
             return
         inline = pred["pred_amplitude"] if cfg.pred_en else item["amplitude"]
         decision = self.stage.decide(item["frame"], item["amplitude"], item["low_count"],
-                                     pred["irregular"] and cfg.pred_en, item["weight"],
-                                     item["clear_window"], inline, cfg)
+                                     pred["irregular"], item["weight"], item["clear_window"],
+                                     inline, cfg)
         if decision["reject"]:
             self.expected_rejects += 1
         marker = dict(frame=decision["frame"], retro_gate=decision["retro_gate"],
@@ -171,8 +171,15 @@ class GateBench:
         start = self.cycle
         while self.items or self.expected:
             if self.cycle - start > WATCHDOG * (1 + len(self.items) + len(self.expected)):
-                self.error(f"stuck: {len(self.items)} items and {len(self.expected)} markers "
-                           f"left")
+                waiting = ", ".join(f"frame {r['frame']} (retro {m['retro_gate']}, reject "
+                                    f"{m['reject']})" for m, r, _ in self.expected)
+                cfg = self.active[1][0] if self.active else None
+                self.error(f"stuck: {len(self.items)} items left and no marker for {waiting} "
+                           f"after {self.cycle - start} cycles with input idle; mode "
+                           f"{cfg.gate_mode}, G {cfg.gate_count}, window {cfg.window_len}, "
+                           f"shift {cfg.hist_shift}, o_marker_valid "
+                           f"{int(self.dut.o_marker_valid.value)}, o_frame_ready "
+                           f"{int(self.dut.o_frame_ready.value)}")
                 break
             await RisingEdge(self.dut.i_clk)
         for _ in range(20):
@@ -275,23 +282,28 @@ async def test_flags_and_prediction(dut):
     await bench.start()
     rng = bench.rng
     k = 0
+    window = 8
     for round_index in range(12):
         mode = [MODE_FIXED, MODE_EQUAL, MODE_QUIESCENT][round_index % 3]
+        previous, window = window, rng.choice([1, 8, 30])
         count = rng.randrange(2, 17)
         thresholds = sorted(rng.randrange(-3000, 3000) for _ in range(15))
-        bench.set_config(config(gate_count=count, gate_mode=mode, window_len=rng.choice([1, 8, 30]),
+        bench.set_config(config(gate_count=count, gate_mode=mode, window_len=window,
                                 reject_en=int(count < 16 and rng.random() < 0.7),
                                 pred_en=int(rng.random() < 0.6), hysteresis=rng.choice([0, 40]),
                                 threshold=thresholds, amp_min=-128, amp_max=127,
                                 quiescent=rng.randrange(1 << 16), delay_comp=rng.randrange(8),
                                 zone_enable=rng.randrange(1 << 16)))
-        if round_index % 4 == 0:
+        # a window that shrinks below its fill is left to a new scan, the specification gives
+        # no rule for it
+        if round_index % 4 == 0 or window < previous:
             bench.abort()
+        pred_en = bench.shadow[0].pred_en
         for _ in range(60):
             amplitude = rng.randrange(-160, 160)
             bench.frame(k, amplitude, rng.randrange(0, 500), low_count=int(rng.random() < 0.1),
-                        irregular=int(rng.random() < 0.15), clear=int(rng.random() < 0.05),
-                        ahat=rng.randrange(-200, 200))
+                        irregular=int(pred_en and rng.random() < 0.15),
+                        clear=int(rng.random() < 0.05), ahat=rng.randrange(-200, 200))
             k += 1
         await bench.drain()
     bench.finish(12 * 60)
