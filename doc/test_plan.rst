@@ -290,9 +290,9 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``dv/unit/gate/test_gate.py``
      - 4
 
-The fourteen suites hold 105 tests. Verilator builds with ``--assert``, so the
-concurrent assertions of the RTL units run in all tests, and a failing
-assertion stops the simulation and fails the test. ``--x-assign unique`` and
+The suites hold the tests listed in the sections below. Verilator builds
+with ``--assert``, so the concurrent assertions of the RTL units run in all
+tests, and a failing assertion stops the simulation and fails the test. ``--x-assign unique`` and
 ``--x-initial unique`` with ``+verilator+rand+reset+2`` give flops and RAMs
 random initial values. The run seed (``--seed``, ``SEED`` in the Makefile,
 default 1) seeds that initial state and cocotb. Each test draws its stimulus
@@ -723,7 +723,7 @@ event gate is checked against the bit-exact model as in the frame tests.
    * - ``test_gated_full_rate``
      - Four frames of 8 tags at 550 x LANES events per tag with no input gaps
        and output ready high, then a new scan of 160 two-tag phantom frames
-       with the filter delay as ``GATE_CTRL.DELAY``.
+       with the filter delay as ``GATE_CTRL.DELAY`` and a window of 16.
      - Input ready drops at most once per marker while output ready is high.
        At least 99% of the short frames get the retrospective and inline gates
        of the float twin, every miss is printed with both gates and

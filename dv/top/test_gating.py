@@ -112,7 +112,7 @@ class test_gated_full_rate(GatingTest):
 
         # short frames for the agreement count, a new scan
         await bench.enable(False)
-        await self.program(dict(FRAME_LEN=2, WINDOW_LEN=48))
+        await self.program(dict(FRAME_LEN=2, WINDOW_LEN=16))
         phantom = self.phantom(2 * 160, 16, 7.5, 24.0)
         await bench.enable()
         self.send(phantom.beats(self.lanes, single=0.1))
@@ -170,7 +170,8 @@ class test_u_taps_past_newest(GatingTest):
         else:
             await bench.write("HOST_U", 1500, expect=0)
         await self.program_model(group)
-        regs = self.gating_regs(count=6, delay=2, FRAME_LEN=1)
+        regs = self.gating_regs(count=6, delay=2, FRAME_LEN=1, WINDOW_LEN=8,
+                                GATE_CTRL=gating_ctrl(6, delay=2, reject=0))
         await self.program(regs, coefs=coefficients.quantize(
             coefficients.design("butter_low", 2)))
         phantom = self.phantom(60, 53, 8.0, 10.0)
@@ -179,7 +180,10 @@ class test_u_taps_past_newest(GatingTest):
         frames = await self.finish(59)
         self.require_prediction(frames)
         moving = sum(1 for f in frames if f["ahat"] != frames[0]["ahat"])
-        assert moving > 20, "prediction never moved"
+        led = sum(1 for f in frames if f["inline_gate"] != f["retro_gate"])
+        self.log.info(f"u taps: prediction moved in {moving} frames, inline gate apart from "
+                      f"the retrospective gate in {led}")
+        assert moving > 20 and led > 5, "prediction never steered the inline gate"
 
 
 @pyuvm.test()
