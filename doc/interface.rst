@@ -1262,15 +1262,16 @@ its weight, where
    W = min(max(WINDOW_LEN, 1), 1024)
 
 The weight of a frame is its net count over the enabled zones, clamped to
-0 .. 2^48 - 1. A frame is admitted when it is neither low-count nor irregular,
-``AMP_MIN`` <= A <= ``AMP_MAX`` and bin(A) <= 255. Admitting a frame to a
+0 .. 2^48 - 1. In modes 1 and 2 a frame is admitted when none of the
+low-count, irregular and out-of-range flags is set. Admitting a frame to a
 window that holds W frames removes the oldest entry. The window total T is the
 sum of the weights in the window. The histogram sums and T are 58 bits wide,
 so they never wrap.
 
-The window is kept in every mode, so a change between modes keeps what was
-learned. It is emptied in the cases below. Emptying happens before the frame's
-admission, so that frame can be the first entry of the new window.
+Frames of mode 0 leave the window as it is, so a return to mode 1 or 2
+continues with what was learned before. The window is emptied in the cases
+below, in every mode. Emptying happens before the frame's admission, so that
+frame can be the first entry of the new window.
 
 - at reset and at every scan start
 - at the frame that changes the learned state (see `Changes that invalidate

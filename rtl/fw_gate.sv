@@ -87,6 +87,7 @@ module fw_gate
   logic                                           in_below;
   logic                                           in_above;
   logic                                           in_bin_over;
+  logic                                           in_irregular;
   logic                                           in_admit;
   logic                                           in_go;
   logic                                           in_free;
@@ -277,7 +278,8 @@ module fw_gate
   assign in_below = in_offset[DIFF_W-1];
   assign in_above = in_result_r.amplitude > active_amp_max_r;
   assign in_bin_over = in_bin_wide[DIFF_W-1:HIST_BIN_W] != '0;
-  assign in_admit = !in_abort_r && !in_low_count_r && !in_result_r.pred.irregular && !in_below &&
+  assign in_irregular = active_pred_en_r && in_result_r.pred.irregular;
+  assign in_admit = histogram && !in_abort_r && !in_low_count_r && !in_irregular && !in_below &&
       !in_above && !in_bin_over;
 
   assign hist_req_valid = in_valid_r && !in_sent_r;
@@ -319,7 +321,7 @@ module fw_gate
   always_comb begin
     prep_flags_nxt = '0;
     prep_flags_nxt[REJECT_LOW_COUNT] = in_low_count_r;
-    prep_flags_nxt[REJECT_IRREGULAR] = in_result_r.pred.irregular;
+    prep_flags_nxt[REJECT_IRREGULAR] = in_irregular;
     prep_flags_nxt[REJECT_RANGE] = in_below || in_above || (histogram && in_bin_over);
     prep_flags_nxt[REJECT_LEARNING] = histogram && hist_learning;
   end

@@ -9,6 +9,7 @@ SUITES = [
             "rtl/common/fw_ram_1rw.sv",
             "rtl/common/fw_fifo.sv",
             "rtl/common/fw_reg_slice.sv",
+            "rtl/fw_gate_hist.sv",
             "rtl/fw_gate.sv",
         ],
         test_module="test_gate",
