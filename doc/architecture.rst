@@ -75,7 +75,7 @@ Units
    * - ``fw_trace``
      - per-frame records to a host ring buffer over ``m_axi``
      - one record per frame
-     - not built
+     - present
 
 Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` is a
 behavioral model in simulation. When synthesized for ASAP7 it maps an array over
@@ -563,6 +563,10 @@ RAMs
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
      - not built
+   * - trace record buffer
+     - ``fw_trace``
+     - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
+     - present
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes
@@ -607,10 +611,64 @@ prediction horizon and marker stamp stay correct when the rate bin changes.
 Trace
 -----
 
-``fw_trace`` is not built. It will take every frame record into a small FIFO,
-dropping a whole record and counting an overflow when the FIFO or the ring is
-full, so the frame path never waits on the write master. It keeps a write
-pointer ahead of the head and tests for a full ring on it, and the head moves
-only over contiguous records with OKAY responses. On an error response it
-stops, drains, rewinds to the failed slot and counts the failed and later
-records as dropped. In this build ``m_axi`` is held idle at the top level.
+``fw_trace`` is split into record assembly (``fw_trace_rec``) and the write
+master (``fw_trace_axi``). Every input is always accepted, so the frame path
+never waits on host memory.
+
+Record assembly
+~~~~~~~~~~~~~~~
+
+A frame reaches the writer in three parts, in frame order on each input: the
+close from ``fw_ingress`` with the extended time of the closing tag (up to
+LANES per cycle), the ZONES center of distribution results that ``fw_cond``
+takes from ``fw_div`` with their sums, and the frame result of ``fw_gate`` when
+the marker request is taken. Closes wait in a 16-entry queue with one write
+port per lane.
+
+The record buffer has 16 slots. Each slot holds the zone words of one frame in
+a 1R1W RAM (one entry per zone, 128 bits in the clinical variant and 288 in the
+total-body variant) and the four header words in flops. The first zone result
+of a frame takes the lowest free slot from a free mask, and the zone results
+are written into it as they arrive. If no slot is free the frame is marked
+lost. An abort item between frames leaves nothing behind, and one that found a
+frame half staged would free its slot. When the last zone arrives, the slot,
+the lost flag and the below-threshold flags go into a staged queue.
+
+The frame result pops the staged queue and the close queue in the same cycle
+and forms the header. The record is taken when ``CTRL.TRACE_ENABLE`` is set,
+the frame was not lost and fewer than 8 taken records are held. A taken record
+writes its header into the slot and its slot number into the record queue.
+Otherwise the slot is freed, and the record counts as an overflow if the
+enable was set. A slot is freed again when the write master has read its last
+beat or has left the record out. Staging therefore always has at least 8
+slots, more than the frames that the frame path can hold between ``fw_div`` and
+``fw_gate``.
+
+Write master
+~~~~~~~~~~~~
+
+The head of the record queue is discarded while the enable is clear, waits
+during an error drain, is dropped as an overflow when the ring is full on the
+issue pointer, or is issued. An issue loads the address register with
+{base[63:12] + offset[25:12], offset[11:0]}, where the offset is the issue
+pointer shifted by 7 or 10, and puts the slot in a four-entry write queue. An
+overflow at the queue head waits while a frame result is being processed, so
+the two sources of overflow never pulse in the same cycle.
+
+A beat reader takes slots from the write queue and issues one buffer read per
+cycle, header words first and then every word of every zone, while the
+four-entry beat FIFO in front of ``WDATA`` has room for the read in flight. The
+zone word is selected from the RAM entry after the read. The slot is released
+as its last read is issued. The read captures the RAM word at the end of that
+cycle, and a new owner can write the slot one cycle later at the earliest.
+
+The outstanding count rises when an address is loaded and falls at each write
+response, so a loaded address that waits for ``AWREADY`` counts. An OKAY
+response moves the head unless an error drain is running. A response that is
+not OKAY starts the drain. Every response in the drain pulses the drop output,
+and when the count reaches zero the issue pointer is loaded from the head. A
+``TRACE_SLOTS`` write clears both pointers and the drain, and marks every
+outstanding burst stale, so its response is taken without effect.
+
+The overflow, drop and error outputs are registered one-cycle pulses, at most
+one of each per cycle, and ``fw_csr`` counts them.

@@ -9,7 +9,8 @@ the center of distribution of each zone over a frame of time tags,
 conditions it into a respiratory signal, and gates it. After every frame the
 block inserts one gate marker word into the output stream, and from that marker
 on the events carry the gate that the marker announces. Registers sit on
-AXI4-Lite. An AXI4 write master is reserved for the motion trace.
+AXI4-Lite. An AXI4 write master writes one motion trace record per frame to a
+ring buffer in host memory.
 
 The block runs on one clock (``i_clk``, 450 MHz) with one synchronous active-low
 reset (``i_rst_n``). There is no other clock domain.
@@ -48,8 +49,8 @@ Availability
 ------------
 
 This build contains the stream path, the
-registers, and the frame path from geometry to a fixed-threshold gate and the
-tagger. The table lists the features of the complete block that are not present
+registers, the frame path from geometry to a fixed-threshold gate and the
+tagger, and the motion trace writer. The table lists the features of the complete block that are not present
 in this build and what the ports and registers show in their place. Their
 registers exist, take writes and hold their values.
 
@@ -72,11 +73,8 @@ registers exist, take writes and hold their values.
      - Not present. The coefficient rate bin is always 0.
    * - Padding delay (coefficient word 20)
      - Not present. The word is accepted and has no effect.
-   * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
-     - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
-   * - Pivot, trace error and trace overflow reporting
-     - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
-       interrupt bits 5 to 7 stay 0.
+   * - Pivot reporting
+     - Not present. ``CNT_PIVOT`` and interrupt bit 5 stay 0.
    * - Host sample port and model read-back
      - Not present. No address is assigned to them yet.
 
@@ -233,71 +231,59 @@ LANES is 1 or 2 as set by the variant.
    * - Port
      - Dir
      - Width
-     - Value in this build
+     - Description
    * - ``o_m_axi_awaddr``
      - out
      - 64
-     - 0
+     - Byte address of a record slot (`Motion trace`_).
    * - ``o_m_axi_awlen``
      - out
      - 8
-     - 0
+     - Record length in beats minus 1, 15 or 99.
    * - ``o_m_axi_awsize``
      - out
      - 3
-     - 3 (8 bytes)
+     - 3 (8 bytes).
    * - ``o_m_axi_awburst``
      - out
      - 2
-     - 1 (INCR)
+     - 1 (INCR).
    * - ``o_m_axi_awcache``
      - out
      - 4
-     - 0
+     - 0.
    * - ``o_m_axi_awprot``
      - out
      - 3
-     - 0
-   * - ``o_m_axi_awvalid``
-     - out
-     - 1
-     - 0
-   * - ``i_m_axi_awready``
-     - in
-     - 1
-     - Ignored
+     - 0.
+   * - ``o_m_axi_awvalid``, ``i_m_axi_awready``
+     - out, in
+     - 1, 1
+     - Write address handshake.
    * - ``o_m_axi_wdata``
      - out
      - 64
-     - 0
+     - Record word.
    * - ``o_m_axi_wstrb``
      - out
      - 8
-     - 0
+     - ``8'hFF``.
    * - ``o_m_axi_wlast``
      - out
      - 1
-     - 0
-   * - ``o_m_axi_wvalid``
-     - out
-     - 1
-     - 0
-   * - ``i_m_axi_wready``
-     - in
-     - 1
-     - Ignored
+     - Set on the last beat of a record.
+   * - ``o_m_axi_wvalid``, ``i_m_axi_wready``
+     - out, in
+     - 1, 1
+     - Write data handshake.
    * - ``i_m_axi_bresp``
      - in
      - 2
-     - Ignored
-   * - ``i_m_axi_bvalid``
-     - in
-     - 1
-     - Ignored
-   * - ``o_m_axi_bready``
-     - out
-     - 1
-     - 0
+     - Write response. Any value other than ``2'b00`` (OKAY) is an error.
+   * - ``i_m_axi_bvalid``, ``o_m_axi_bready``
+     - in, out
+     - 1, 1
+     - Write response handshake. ``o_m_axi_bready`` is high outside reset.
 
 Reset
 -----
@@ -1211,30 +1197,135 @@ Motion trace
 ------------
 
 While ``CTRL.TRACE_ENABLE`` is set, every closed frame whose marker is
-produced yields one record, written to a ring buffer in host memory as one
-AXI4 INCR burst of 64-bit beats (``AWSIZE`` 3, ``WSTRB`` all ones). The ring
-holds ``TRACE_SLOTS`` slots of RS bytes from ``TRACE_BASE`` (bits [11:0]
-ignored, so the base is 4 KB aligned), and slot s starts at ``TRACE_BASE`` + s
-RS. RS is 128 bytes in the clinical variant and 1,024 bytes in the total-body
-variant, so no burst crosses a 4 KB boundary.
+produced yields one record. A record is written to a ring buffer in host memory
+as one AXI4 INCR burst of 64-bit beats, and its layout is given below.
+
+.. list-table:: Trace bursts
+   :header-rows: 1
+
+   * - Quantity
+     - Clinical
+     - Total-body
+   * - Record length
+     - 16 words (``AWLEN`` 15)
+     - 100 words (``AWLEN`` 99)
+   * - Slot size RS
+     - 128 bytes
+     - 1,024 bytes
+   * - Burst attributes
+     - ``AWSIZE`` 3, ``AWBURST`` INCR, ``AWCACHE`` 0, ``AWPROT`` 0, ``WSTRB``
+       all ones
+     - same
+
+The ring holds ``TRACE_SLOTS`` slots. Slot s starts at byte address
+{``TRACE_BASE``\ [63:12], 12'b0} + s RS, so bits [11:0] of the base are
+ignored, and no burst crosses a 4 KB boundary. The write master has no ID
+signals, so responses return in issue order.
+
+Ring pointers
+~~~~~~~~~~~~~
 
 The host owns ``TRACE_TAIL``, the slot it will read next, and the block owns
 ``TRACE_HEAD``, the slot after the last record published. The ring is empty
-when head equals tail and holds at most ``TRACE_SLOTS`` - 1 records. A write of
-``TRACE_SLOTS`` sets the head to 0. ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` and
-``TRACE_SLOTS`` are refused with SLVERR while ``CTRL.TRACE_ENABLE`` is set.
+when head equals tail and holds at most ``TRACE_SLOTS`` - 1 records, so a ring
+of fewer than 2 slots takes no record. The host must keep ``TRACE_TAIL`` below
+``TRACE_SLOTS`` and may only advance it towards the head. A write of
+``TRACE_SLOTS`` sets the head and the issue pointer to 0. ``TRACE_BASE_LO``,
+``TRACE_BASE_HI`` and ``TRACE_SLOTS`` are refused with SLVERR while
+``CTRL.TRACE_ENABLE`` is set.
 
-Records are issued in frame order into consecutive slots. A record is dropped
-whole, counted in ``CNT_TRACE_OVF`` and flagged in
-``IRQ_STATUS.TRACE_OVERFLOW``, when its slot would make the ring full, counting
-every record issued and not yet published as occupying its slot, or when the
-block holds 8 records waiting to be issued. No record is ever written in part.
-Up to four bursts are outstanding. The head advances over a record once its
-write response is OKAY and every earlier record's response was OKAY. When a
-response is SLVERR or DECERR, issue stops, every outstanding response is taken,
-the issue pointer returns to the failed slot, the failed record and every record
-issued after it are counted in ``CNT_TRACE_DROP``, ``IRQ_STATUS.TRACE_ERROR`` is
-set, and issue resumes with the next record into the failed slot.
+Besides the head, the block keeps an issue pointer, the slot of its next burst.
+It runs ahead of the head by the records whose bursts have been issued and not
+yet published. Slot arithmetic wraps at ``TRACE_SLOTS``:
+next(s) = 0 when s + 1 = ``TRACE_SLOTS``, and s + 1 otherwise.
+
+Issue
+~~~~~
+
+Records are issued in frame order. In every cycle the record next in line is
+handled by the first rule that applies:
+
+#. While ``CTRL.TRACE_ENABLE`` is clear it is discarded. It is not counted.
+#. While an error is being drained it waits.
+#. When ``TRACE_SLOTS`` < 2 or next(issue) = ``TRACE_TAIL``, the ring is full.
+   The record is dropped whole and counted in ``CNT_TRACE_OVF``.
+#. When fewer than four bursts are outstanding, it is issued into the slot of
+   the issue pointer, which moves to next(issue). Otherwise it waits.
+
+A burst is outstanding from the cycle in which its ``AWVALID`` rises until its
+write response is taken, so at most four addresses have been presented without
+a response. ``BREADY`` is high outside reset. Data beats of a burst follow its
+address in the order of the addresses, and may be presented before the address
+is accepted.
+
+Records are formed before they are issued. The block holds at most 8 records
+that have been formed and whose last data beat has not yet left its buffer. A
+record formed while 8 are held is dropped whole and counted in
+``CNT_TRACE_OVF``. The same happens to a record whose frame found no room to
+stage its zone results, which takes more than 8 frames between the center of
+distribution step and the marker. Every record that is dropped for a full ring
+or a full buffer also sets ``IRQ_STATUS.TRACE_OVERFLOW``. No record is ever
+written in part, and the frame path never waits for the write master.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+Responses are taken in issue order. An OKAY response publishes its record, and
+``TRACE_HEAD`` moves to the next slot in the cycle after the response
+handshake, provided no error is being drained.
+
+Any other response (SLVERR, DECERR or EXOKAY) starts an error drain:
+
+#. ``IRQ_STATUS.TRACE_ERROR`` is set. It is set again by every later response
+   that is not OKAY.
+#. No new burst is issued. An address already presented stays valid until it
+   is accepted, and its burst completes.
+#. Every response up to the last outstanding one is taken. The failed record
+   and every record issued after it are counted in ``CNT_TRACE_DROP``, one per
+   response, whatever their responses are, and the head does not move.
+#. When no burst is outstanding, the issue pointer returns to the head, which
+   is the failed slot. Issue resumes with the next record in line, which is
+   written into the failed slot. Dropped records are not written again.
+
+The head therefore advances only over a contiguous run of records with OKAY
+responses, and a slot that the host has not released is never written.
+
+Enable, slots write and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Whether a frame yields a record depends on ``CTRL.TRACE_ENABLE`` when the frame
+path hands its marker to the tagger. A frame whose marker beat is first
+presented on ``m_axis`` before a change of the enable takes effect follows the
+old value. A frame whose marker beat is first presented more than 16 cycles
+after the change, with ``i_m_axis_tready`` high during those cycles, follows
+the new value. Other frames may follow either. Clearing the enable discards the
+records that have not been issued. Bursts already issued complete, and their
+responses publish or drop records as described above.
+
+Responses to bursts that were outstanding at a write of ``TRACE_SLOTS`` are
+taken and ignored. They neither move the head nor count, and each counts
+towards the four outstanding bursts until it arrives.
+
+Reset abandons every burst in progress, including its remaining data beats, and
+discards every record held. ``AWVALID``, ``WVALID`` and ``BREADY`` are low while
+``i_rst_n`` is low and in the first cycle in which it is sampled high. After
+reset no burst is outstanding, and a response that arrives while none is
+outstanding is taken and ignored.
+
+Accounting
+~~~~~~~~~~
+
+Every frame that yields a record is, exactly once, published, counted in
+``CNT_TRACE_OVF``, counted in ``CNT_TRACE_DROP``, or discarded by a clear of
+``CTRL.TRACE_ENABLE``. Which records overflow or are discarded depends on
+timing, but the published records always appear in frame order.
+
+Record layout
+~~~~~~~~~~~~~
+
+The record is the header followed by the zone words of zones 0 to ZONES-1.
+Word w of a record is written at byte offset 8w of its slot. Signed fields are
+written in two's complement within their bits, and unused bits are 0.
 
 .. list-table:: Trace record header
    :header-rows: 1
@@ -1254,12 +1345,14 @@ set, and issue resumes with the next record into the failed slot.
      - combined signal C, predicted combined signal Chat, predicted amplitude
        Ahat
    * - 3
-     - [24:0], [47:32], [63:48]
-     - residual, below-threshold flag per zone, ``ZONE_ENABLE`` of the frame
+     - [24:0], [32+ZONES-1:32], [63:48]
+     - residual, below-threshold flag of zone z in bit 32 + z, ``ZONE_ENABLE``
+       of the frame
 
-Signed fields are written in two's complement within their bits. Zone z
-follows the header in 3 words (clinical) or 6 words (total-body). Records are
-16 and 100 words long.
+The fields of word 0 to 3 are those of the frame's marker (`Marker contents`_),
+its prediction (`Prediction`_), its rate estimate (`Breathing rate`_) and the
+configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
+(clinical) or 4 + 6z to 9 + 6z (total-body).
 
 .. list-table:: Trace record zone words
    :header-rows: 1
@@ -1286,7 +1379,11 @@ follows the header in 3 words (clinical) or 6 words (total-body). Records are
      -
      - [31:0] cod_y
 
-A below-threshold zone carries its sums and a cod of 0. Unused bits are 0.
+The sums are the frame's 48-bit zone sums (`Geometry and accumulation`_) and
+the centers are those of `Center of distribution`_. Every zone is written,
+enabled or not. A below-threshold zone carries its sums and centers of 0.
+Fields that come from features not present in this build (see Availability)
+are written as 0.
 
 Registers
 ---------

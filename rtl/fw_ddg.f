@@ -1,6 +1,7 @@
 pkg/fw_pkg.sv
 pkg/fw_reg_pkg.sv
 pkg/fw_csr_pkg.sv
+pkg/fw_trace_pkg.sv
 common/fw_ram_1r1w.sv
 common/fw_ram_1rw.sv
 common/fw_fifo.sv
@@ -18,4 +19,7 @@ fw_cond_biquad.sv
 fw_cond.sv
 fw_gate.sv
 fw_tag.sv
+fw_trace_rec.sv
+fw_trace_axi.sv
+fw_trace.sv
 fw_ddg.sv

@@ -53,9 +53,6 @@ module fw_ddg
   output logic [3:0]               o_m_axi_awcache,
   output logic [2:0]               o_m_axi_awprot,
   output logic                     o_m_axi_awvalid,
-  // write master responses have no consumer until the trace writer is built
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-port"
   input  logic                     i_m_axi_awready,
   output logic [63:0]              o_m_axi_wdata,
   output logic [7:0]               o_m_axi_wstrb,
@@ -64,7 +61,6 @@ module fw_ddg
   input  logic                     i_m_axi_wready,
   input  logic [1:0]               i_m_axi_bresp,
   input  logic                     i_m_axi_bvalid,
-  `pragma diagnostic pop
   output logic                     o_m_axi_bready,
 
   output logic                     o_irq
@@ -112,22 +108,15 @@ module fw_ddg
   logic                          cod_req_ready;
   logic                          cod_res_valid;
   cod_res_t                      cod_res;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   cod_side_t                     cod_side;
-  `pragma diagnostic pop
   logic                          cod_res_credit;
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
   pred_fields_t                  frame_pred;
 
-  // frame results feed the trace writer, which is outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          frame_result_valid;
   frame_result_t                 frame_result;
-  `pragma diagnostic pop
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
@@ -154,13 +143,22 @@ module fw_ddg
   logic [FRAME_W-1:0]            open_frame;
   logic                          scanning;
 
-  // closed frames for the trace writer, not yet consumed
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  /* verilator lint_off UNUSEDSIGNAL */
+  // closed frames for the trace writer
   logic         [LANES-1:0]      close_valid;
   frame_close_t [LANES-1:0]      close;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // trace writer registers
+  logic                          trace_enable;
+  logic [TRACE_ADDR_W-1:0]       trace_base;
+  logic [15:0]                   trace_slots;
+  logic [15:0]                   trace_tail;
+  logic                          trace_restart;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [15:0]                   trace_head;
+  logic                          trace_overflow;
+  logic                          trace_drop;
+  logic                          trace_error;
   `pragma diagnostic pop
   logic                          low_zone;
   logic                          frame_reject;
@@ -374,18 +372,50 @@ module fw_ddg
   assign solve_req = '0;
   assign rate_bin = '0;
 
-  // trace write master held idle until the trace writer is built
-  assign o_m_axi_awaddr = '0;
-  assign o_m_axi_awlen = '0;
-  assign o_m_axi_awsize = 3'd3;
-  assign o_m_axi_awburst = 2'b01;
-  assign o_m_axi_awcache = '0;
-  assign o_m_axi_awprot = '0;
-  assign o_m_axi_awvalid = 1'b0;
-  assign o_m_axi_wdata = '0;
-  assign o_m_axi_wstrb = '0;
-  assign o_m_axi_wlast = 1'b0;
-  assign o_m_axi_wvalid = 1'b0;
-  assign o_m_axi_bready = 1'b0;
+  fw_trace #(
+    .VARIANT(VARIANT)
+  ) u_trace (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_close_valid    (close_valid),
+    .i_close          (close),
+    .i_cod_valid      (cod_res_valid),
+    .i_cod_res        (cod_res),
+    .i_cod_side       (cod_side),
+    .i_result_valid   (frame_result_valid),
+    .i_result         (frame_result),
+    .i_trace_enable   (trace_enable),
+    .i_trace_base     (trace_base),
+    .i_trace_slots    (trace_slots),
+    .i_trace_tail     (trace_tail),
+    .i_trace_restart  (trace_restart),
+    .o_trace_head     (trace_head),
+    .o_trace_overflow (trace_overflow),
+    .o_trace_drop     (trace_drop),
+    .o_trace_error    (trace_error),
+    .o_awaddr         (o_m_axi_awaddr),
+    .o_awlen          (o_m_axi_awlen),
+    .o_awsize         (o_m_axi_awsize),
+    .o_awburst        (o_m_axi_awburst),
+    .o_awcache        (o_m_axi_awcache),
+    .o_awprot         (o_m_axi_awprot),
+    .o_awvalid        (o_m_axi_awvalid),
+    .i_awready        (i_m_axi_awready),
+    .o_wdata          (o_m_axi_wdata),
+    .o_wstrb          (o_m_axi_wstrb),
+    .o_wlast          (o_m_axi_wlast),
+    .o_wvalid         (o_m_axi_wvalid),
+    .i_wready         (i_m_axi_wready),
+    .i_bresp          (i_m_axi_bresp),
+    .i_bvalid         (i_m_axi_bvalid),
+    .o_bready         (o_m_axi_bready)
+  );
+
+  // the register block drives the trace registers once it has its trace ports
+  assign trace_enable = 1'b0;
+  assign trace_base = '0;
+  assign trace_slots = '0;
+  assign trace_tail = '0;
+  assign trace_restart = 1'b0;
 
 endmodule

@@ -158,9 +158,11 @@ module fw_trace
   a_one_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_overflow && ring_overflow));
 
-  // write master quiet in reset
+  // write master quiet in reset and in the first cycle after it
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_awvalid && !o_wvalid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_awvalid && !o_wvalid && !o_bready);
+  a_reset_release_quiet :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_awvalid && !o_wvalid && !o_bready);
 `endif
 
 endmodule

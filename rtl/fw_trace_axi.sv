@@ -174,7 +174,7 @@ module fw_trace_axi
   end
 
   // responses, in issue order
-  assign response = i_bvalid && bready_r;
+  assign response = i_bvalid && o_bready;
   assign response_counted = response && outstanding_r != '0 && stale_r == '0;
   assign response_ok = response_counted && !error_mode_r && i_bresp == RESP_OKAY;
   assign response_bad = response_counted && i_bresp != RESP_OKAY;
@@ -320,19 +320,19 @@ module fw_trace_axi
       .o_count(wfifo_count)
   );
 
-  // write master outputs
+  // write master outputs, quiet while reset is asserted, before any edge has sampled it
   assign o_awaddr = awaddr_r;
   assign o_awlen = 8'(RECORD_WORDS - 1);
   assign o_awsize = 3'd3;
   assign o_awburst = 2'b01;
   assign o_awcache = '0;
   assign o_awprot = '0;
-  assign o_awvalid = awvalid_r;
+  assign o_awvalid = i_rst_n && awvalid_r;
   assign o_wdata = wbeat_out.data;
   assign o_wstrb = '1;
   assign o_wlast = wbeat_out.last;
-  assign o_wvalid = wfifo_valid;
-  assign o_bready = bready_r;
+  assign o_wvalid = i_rst_n && wfifo_valid;
+  assign o_bready = i_rst_n && bready_r;
 
   assign o_head = head_r;
   assign o_overflow = ring_drop;

@@ -60,6 +60,8 @@ module fw_trace_rec
 
   typedef logic [HDR_WORDS-1:0][TRACE_DATA_W-1:0] header_t;
 
+  localparam int HEADER_W = $bits(header_t);
+
   // registered inputs
   logic                                    cod_valid_r;
   cod_res_t                                cod_res_r;
@@ -115,7 +117,6 @@ module fw_trace_rec
   logic                                    drop_overflow;
   logic                                    result_release;
   header_t                                 header;
-  header_t        [       BUF_SLOTS-1:0]   header_r;
 
   // record queue
   logic                                    rec_ready;
@@ -124,7 +125,8 @@ module fw_trace_rec
   // read side
   logic                                    rd_header_r;
   logic           [                   2:0] rd_word_r;
-  logic           [    TRACE_DATA_W-1:0]   rd_header_word_r;
+  logic           [        HEADER_W-1:0]   rd_header_bits;
+  header_t                                 rd_header;
   logic           [       ZONE_BITS-1:0]   rd_zone;
   logic           [    TRACE_DATA_W-1:0]   rd_zone_word;
 
@@ -302,11 +304,20 @@ module fw_trace_rec
   assign drop_overflow = result_valid_r && i_trace_enable && !take;
   assign result_release = result_valid_r && !take && !staged_out.lost;
 
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      header_r[staged_out.slot] <= header;
-    end
-  end
+  fw_ram_1r1w #(
+      .WIDTH(HEADER_W),
+      .DEPTH(BUF_SLOTS)
+  ) u_header_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (take),
+      .i_wr_addr(staged_out.slot),
+      .i_wr_data(HEADER_W'(header)),
+      .i_rd_en  (i_rd_valid && i_rd.header),
+      .i_rd_addr(i_rd.slot),
+      .o_rd_data(rd_header_bits)
+  );
+
+  assign rd_header = header_t'(rd_header_bits);
 
   fw_fifo #(
       .WIDTH(BUF_SLOT_W),
@@ -359,9 +370,8 @@ module fw_trace_rec
   // record beats
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      rd_header_r      <= i_rd.header;
-      rd_word_r        <= i_rd.word;
-      rd_header_word_r <= header_r[i_rd.slot][i_rd.word[HDR_WORD_W-1:0]];
+      rd_header_r <= i_rd.header;
+      rd_word_r   <= i_rd.word;
     end
   end
 
@@ -388,7 +398,7 @@ module fw_trace_rec
     end
   end
 
-  assign o_rd_data = rd_header_r ? rd_header_word_r : rd_zone_word;
+  assign o_rd_data = rd_header_r ? rd_header[rd_word_r[HDR_WORD_W-1:0]] : rd_zone_word;
   assign o_overflow = drop_overflow;
   assign o_busy = result_valid_r;
 

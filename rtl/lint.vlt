@@ -6,15 +6,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // abort is a field name only, Verilator mangles it in the generated model
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/fw_pkg.sv" -match "*'abort'*"
 
-// trace write master inputs have no consumer until the trace writer is built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
-
 // model group, per-zone samples and solve results feed the QR array and prediction units
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
 
-// frame results have no consumer until the trace writer is built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'frame_result*"
+// trace writer results reach the registers once the register block has its trace ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'trace_*"
 // zone sums and transaxial centers beside each result feed the trace writer and conditioning
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"

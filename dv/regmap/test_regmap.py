@@ -85,6 +85,10 @@ VALUE_WIDTHS = {
     "RING": "COORD_W",
 }
 
+# header names of the motion trace record layout, which describe memory rather than registers
+# and are checked against the specification by the trace writer testbench
+RECORD_PREFIX = "TRACE_REC_"
+
 # value fields of the trace registers, which the package does not describe yet
 VALUE_HEADER_ONLY = {
     "TRACE_SLOTS": "trace writer not built, the package has no width for it",
@@ -411,6 +415,7 @@ def compare_header_package(regmap, offsets, fields, values, widths):
             errors.append(f"constant {name}: header {macros.get(PREFIX + name)}, base package "
                           f"{widths.params[name]}")
 
+    claim(*(name[len(PREFIX):] for name in macros if name.startswith(PREFIX + RECORD_PREFIX)))
     for name in sorted(set(macros) - accounted):
         errors.append(f"header name {name} is matched nowhere in the packages")
 

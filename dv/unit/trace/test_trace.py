@@ -1,5 +1,7 @@
 import random
+import re
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -18,6 +20,8 @@ RESULT_FIELDS = [
     ("frame", 16), ("stamp", 16), ("retro_gate", 4), ("inline_gate", 4), ("reject", 4),
     ("combined", 24), ("amplitude", 16), ("pred", 86), ("zone_enable", 16),
 ]
+
+HEADER = Path(__file__).resolve().parents[3] / "include" / "fw_ddg_regs.h"
 
 OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 MAX_OUTSTANDING = 4
@@ -310,7 +314,6 @@ class TraceEnv:
         self.last_issued_frame = -1
         self.first_valid_frame = 0
         self.peak_outstanding = 0
-        self.reset_cycles = 0
         self.previous_rst_n = 1
 
     def fail(self, message):
@@ -381,7 +384,6 @@ class TraceEnv:
             rst_n = int(d.i_rst_n.value)
             quiet = not rst_n or not self.previous_rst_n
             self.previous_rst_n = rst_n
-            self.reset_cycles = 0 if rst_n else self.reset_cycles + 1
             if not rst_n:
                 self.reset_model()
             self.host_read()
@@ -389,8 +391,7 @@ class TraceEnv:
             self.frames.drive(quiet)
             self.host.drive(quiet)
             await ReadOnly()
-            # a synchronous reset acts from the first edge that samples it
-            if quiet and (rst_n or self.reset_cycles > 1):
+            if quiet:
                 self.check_quiet(rst_n)
             if not rst_n:
                 continue
@@ -746,3 +747,58 @@ async def test_reset_mid_burst(dut):
     await env.send(40)
     await env.drain()
     env.finish()
+
+
+def record_macros():
+    """Numeric record layout macros of the register header, without their prefix."""
+    text = HEADER.read_text()
+    return {name: int(value, 0) for name, value in
+            re.findall(r"^#define\s+FW_DDG_TRACE_REC_(\w+)\s+(0x[0-9a-fA-F]+|\d+)u\s*$", text, re.M)}
+
+
+def field(words, word, lsb, bits):
+    return (words[word] >> lsb) & ((1 << bits) - 1)
+
+
+@cocotb.test()
+async def test_header_layout(dut):
+    """The register header's record layout macros agree with the record the testbench expects."""
+    variant = Variant(len(dut.i_close_valid))
+    macros = record_macros()
+    name = "TOTAL_BODY" if variant.total_body else "CLINICAL"
+    assert macros["WORDS_" + name] == variant.words, "record length"
+    assert macros["SLOT_BYTES_" + name] == variant.slot_bytes, "slot size"
+    assert macros["ZONE_WORDS_" + name] == variant.zone_words, "zone words"
+    assert macros["HDR_WORDS"] == 4, "header words"
+    rng = random.Random(99)
+    for number in range(20):
+        frame = Frame(rng, variant, number)
+        words = frame.record
+        r, p = frame.result, frame.pred
+        below = sum(z["below"] << i for i, z in enumerate(frame.zones))
+        sources = dict(
+            FRAME=r["frame"], STAMP=r["stamp"], RETRO_GATE=r["retro_gate"],
+            INLINE_GATE=r["inline_gate"], REJECT=r["reject"], RATE_BIN=p["rate_bin"],
+            PERIOD=p["period"], TIME=frame.time_ext, AMPLITUDE=r["amplitude"],
+            COMBINED=r["combined"], PRED_COMBINED=p["pred_combined"],
+            PRED_AMPLITUDE=p["pred_amplitude"], RESIDUAL=p["residual"], BELOW=below,
+            ZONE_ENABLE=r["zone_enable"])
+        for key, value in sources.items():
+            got = field(words, macros[key + "_WORD"], macros[key + "_LSB"], macros[key + "_BITS"])
+            assert got == value, f"header field {key}"
+        sums, cods = macros["SUM_BITS"], macros["COD_BITS"]
+        for z, values in enumerate(frame.zones):
+            base = macros["HDR_WORDS"] + z * variant.zone_words
+            zone = dict(values)
+            if zone["below"]:
+                zone.update(cod=0, cod_x=0, cod_y=0)
+            checks = [("SUM_W", "net", 0, sums), ("SUM_Z", "sum_z", 0, sums)]
+            if variant.total_body:
+                checks += [("SUM_X", "sum_x", 0, sums), ("SUM_Y", "sum_y", 0, sums),
+                           ("COD_X", "cod_x", macros["COD_X_LSB"], cods),
+                           ("COD_Y", "cod_y", 0, cods)]
+            for key, member, lsb, bits in checks:
+                assert field(words, base + macros[key + "_WORD"], lsb, bits) == zone[member], \
+                    f"zone {z} {key}"
+            cod_word = macros["COD_WORD_" + name]
+            assert field(words, base + cod_word, 0, cods) == zone["cod"], f"zone {z} COD"
