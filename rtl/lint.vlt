@@ -11,7 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
 
-// trace writer results reach the registers once the register block has its trace ports
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'trace_*"
 // zone sums and transaxial centers beside each result feed the trace writer and conditioning
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"
