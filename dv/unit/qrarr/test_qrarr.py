@@ -57,6 +57,8 @@ class QrarrBench:
         self.theta_delay = (0, 8)
         self.scanning = 0
         self.zone_enable = 0
+        self.quiet = False
+        self.resetting = False
         self.reset_model(ModelGroup())
 
     # model
@@ -151,6 +153,12 @@ class QrarrBench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.resetting:
+                self.drive_idle()
+                await ReadOnly()
+                if self.quiet:
+                    self.check_quiet()
+                continue
             self.drive()
             await ReadOnly()
             self.sample()
@@ -263,6 +271,31 @@ class QrarrBench:
                           f"cycles")
                 read["data"] = None
                 self.read_current = None
+
+    def check_quiet(self):
+        """From the first edge that samples the reset until the edge that samples its release,
+        no output may carry a transfer."""
+        for name in ("host_taken", "model_taken", "pair_valid", "theta_ready",
+                     "theta_load_valid", "operand_valid", "mframe_valid", "rd_data_valid",
+                     "zone_ready"):
+            value = getattr(self.dut, name).value
+            if not value.is_resolvable or int(value):
+                self.fail(f"cycle {self.cycle}: {name} is {value} in reset")
+
+    async def hardware_reset(self, cycles=5):
+        """Reset in the middle of traffic. Everything in flight is dropped, and the model
+        restarts from the reset group, as every context takes a full reset."""
+        self.resetting = True
+        self.dut.rst_n.value = 0
+        await self.cycles(1)
+        self.quiet = True
+        await self.cycles(cycles)
+        self.dut.rst_n.value = 1
+        await self.cycles(1)
+        self.quiet = False
+        self.reset_model(ModelGroup())
+        self.drive_cfg(self.group)
+        self.resetting = False
 
     def busy(self):
         return bool(self.zone_queue or self.zone_current or self.push_queue or self.push_current
@@ -612,6 +645,35 @@ async def test_reset_mid_block(dut):
 
 
 @cocotb.test()
+async def test_hardware_reset_mid_block(dut):
+    """A reset with samples, solves and theta returns in flight. Outputs stay quiet in
+    reset and in the cycle after it, and the array works from a fresh commit afterwards."""
+    bench = await setup(dut, 17)
+    rng = bench.rng
+    for round_ in range(2):
+        group = random_group(rng, host_sample=1, order=5, block_len=6)
+        bench.check(await bench.commit(group), f"round {round_}: commit not taken")
+        bench.scanning = 1
+        bench.zone_enable = (1 << ZONES) - 2
+        for frame in range(14):
+            bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+            bench.push(0, sample(rng), sample(rng))
+        await bench.cycles(300 + 200 * round_)
+        bench.scanning = 0
+        await bench.hardware_reset()
+    group = random_group(rng, host_sample=1, order=4, block_len=5)
+    bench.check(await bench.commit(group), "commit after reset not taken")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 2
+    for frame in range(12):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+        bench.push(0, sample(rng), sample(rng))
+    await bench.drain()
+    await bench.compare_state()
+    bench.finish("hardware reset")
+
+
+@cocotb.test()
 async def test_model_commits(dut):
     """Commits taken at once by idle contexts (block off, zones off, host contexts with no
     sample), and at the block end by running ones, with and without a change of structure."""
@@ -684,8 +746,11 @@ async def test_random_sweep(dut):
     bench.theta_delay = (0, 40)
     bench.scanning = 1
     frame = 0
+
+    # the host contexts stay the same, as a push that meets a change of sample source at a
+    # block end may be taken or discarded
+    host = rng.getrandbits(ZONES)
     for trial in range(6):
-        host = rng.getrandbits(ZONES)
         bench.zone_enable = rng.getrandbits(ZONES)
         group = random_group(rng, host_sample=host)
         await bench.drain()
