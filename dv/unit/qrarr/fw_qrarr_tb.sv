@@ -117,7 +117,7 @@ module fw_qrarr_tb
     model_cfg.host_sample = cfg_host_sample;
     model_cfg.ext_source  = cfg_ext_source;
     for (int i = 0; i < MAX_ORDER; i++) begin
-      model_cfg.taps[i].lag    = cfg_tap_lag[8*i+:8];
+      model_cfg.taps[i].lag    = TAP_LAG_W'(cfg_tap_lag[8*i+:8]);
       model_cfg.taps[i].src_u  = cfg_tap_src_u[i];
       model_cfg.taps[i].negate = cfg_tap_negate[i];
       model_cfg.theta0[i]      = cfg_theta0[32*i+:32];

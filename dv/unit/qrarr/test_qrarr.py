@@ -84,6 +84,9 @@ class QrarrBench:
         self.frame_taken = {}
         self.operands = {}
         self.expected_operands = {}
+        self.sample_frame = {}
+        self.frame_close = {}
+        self.context_latency = {}
         self.reads = deque()
         self.read_current = None
         self.commit_request = None
@@ -252,6 +255,13 @@ class QrarrBench:
             self.take_pair()
             self.progress = self.cycle
         if self.theta_current is not None and int(dut.theta_ready.value):
+            context = self.theta_current[1]
+            frame = self.sample_frame.get(context)
+            if frame is not None:
+                closed, alone = self.frame_close.get(frame, (self.cycle, True))
+                if alone:
+                    self.context_latency.setdefault(context, []).append(
+                        max(0, self.cycle - closed))
             self.theta_current = None
         if int(dut.theta_load_valid.value):
             self.take_theta_load()
@@ -321,11 +331,14 @@ class QrarrBench:
                 context.full_reset()
             if item.get("valid_sample"):
                 record = context.take(item["y"], item["u"])
+                self.sample_frame[context.index] = item["frame"]
+                self.frame_close.pop(item["frame"], None)
                 frame["fresh"] |= 1 << context.index
                 frame["block_end"] |= record is not None
                 self.expected_operands.setdefault(context.index, deque()).append(
                     (item["frame"], context.operands(STEPS)))
         if item.get("last"):
+            self.frame_close[item["frame"]] = (self.cycle, frame["alone"])
             del self.frame_taken[item["frame"]]
             self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
                                             closed=self.cycle))
@@ -541,6 +554,13 @@ class QrarrBench:
             if values:
                 self.dut._log.info(f"{label}: {kind} {len(values)} samples, max {max(values)} "
                                    f"cycles, mean {sum(values) / len(values):.0f}")
+        for context, values in sorted(self.context_latency.items()):
+            self.dut._log.info(f"{label}: context {context} block end done at most "
+                               f"{max(values)} cycles after its frame closed ({len(values)} "
+                               f"block ends)")
+            self.check(max(values) <= BLOCK_END_BOUND,
+                       f"context {context}: block end took {max(values)} cycles, bound "
+                       f"{BLOCK_END_BOUND}")
         self.check(not self.latency["update"] or max(self.latency["update"]) <= UPDATE_BOUND,
                    f"frame update took {max(self.latency['update'] or [0])} cycles, bound "
                    f"{UPDATE_BOUND}")
