@@ -51,8 +51,10 @@ The model lives in ``dv/model``. Its parts are listed below.
        with its configuration and intermediate values.
    * - Gate decision
      - ``frame_path.py`` (``GateStage``)
-     - Flags, learning window, thresholds, retrospective and inline gate of
-       one frame. The frame path and the ``fw_gate`` testbench share it.
+     - Flags, learning window (emptied at a scan start, at a changed zone and
+       at a new ``WINDOW_LEN``, ``AMP_MIN`` or ``HIST_SHIFT``), thresholds,
+       retrospective and inline gate of one frame. The frame path and the
+       ``fw_gate`` testbench share it.
    * - Floating-point twin
      - ``frame_path.py`` (``FloatFramePath``, ``FloatModels``)
      - The same chain in double precision with the same quantized
@@ -868,10 +870,10 @@ and each test logs which shifts it ran.
        window total passes 2^32 within two frames and nears 2^54.
      - SR-3
    * - ``test_flags_and_prediction``
-     - Twelve rounds cycling modes 0, 1 and 2 with random G, fixed
-       thresholds, reject enable, ``PRED_EN``, hysteresis, low-count and
-       irregular flags, window clears and aborts, with marker backpressure of
-       60%.
+     - Twelve rounds cycling modes 0, 1 and 2 with random G, window lengths
+       of 1, 8 and 30 changed without a new scan, fixed thresholds, reject
+       enable, ``PRED_EN``, hysteresis, low-count and irregular flags, window
+       clears and aborts, with marker backpressure of 60%.
      - Gating, Prediction and the inline gate
 
 Breathing model tests

@@ -123,7 +123,8 @@ class HostMemory:
             self.aw_held = None
             return
         fields = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value),
-                  int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value))
+                  int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value),
+                  int(dut.m_axi_awcache.value), int(dut.m_axi_awprot.value))
         if self.aw_since is None:
             self.aw_since = cycle
         if self.aw_held is not None and self.aw_held != fields:
@@ -131,9 +132,10 @@ class HostMemory:
         if not int(dut.m_axi_awready.value):
             self.aw_held = fields
             return
-        address, length, size, burst_type = fields
-        if size != 3 or burst_type != 1:
-            self.error(f"cycle {cycle}: AWSIZE {size} AWBURST {burst_type}, expected 3 and 1")
+        address, length, size, burst_type, cache, prot = fields
+        if (size, burst_type, cache, prot) != (3, 1, 0, 0):
+            self.error(f"cycle {cycle}: AWSIZE {size} AWBURST {burst_type} AWCACHE {cache} "
+                       f"AWPROT {prot}, expected 3, 1, 0 and 0")
         if (address & 0xFFF) + (length + 1) * BEAT_BYTES > 0x1000:
             self.error(f"cycle {cycle}: burst at {address:#x} of {length + 1} beats crosses 4 KB")
         burst = self.ring.address(address, cycle, self.aw_since)

@@ -285,11 +285,15 @@ class GateStage:
         self.window.clear()
         self.inline_gate = 0
         self.direct = True
+        self.window_key = None
 
     def decide(self, frame, amplitude, low_count, irregular, weight, clear_window,
                inline_amplitude, cfg):
-        if clear_window:
+        # a new window length, AMP_MIN or bin shift empties the window, as does the caller
+        key = (cfg.window_len, cfg.amp_min, cfg.hist_shift)
+        if clear_window or (self.window_key is not None and key != self.window_key):
             self.window.clear()
+        self.window_key = key
         flags = REJECT_LOW_COUNT if low_count else 0
         if irregular:
             flags |= REJECT_IRREGULAR

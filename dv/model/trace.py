@@ -94,6 +94,7 @@ class Burst:
     resp: int = None
     dropped: bool = False
     published: bool = False
+    ignored: bool = False
 
 
 @dataclass
@@ -123,11 +124,15 @@ class TraceRing:
     rewind_cycle: int = 0
 
     def configure(self, base, slots, tail=0):
+        """A write of TRACE_SLOTS: head and issue to 0, responses still due are ignored."""
         self.base = base & ~(BASE_ALIGN - 1)
         self.slots = slots
         self.tail = tail
         self.head = 0
         self.issue = 0
+        self.rewind = None
+        for burst in self.outstanding:
+            burst.ignored = True
 
     def slot_address(self, slot):
         return self.base + slot * slot_bytes(self.zones)
@@ -208,6 +213,8 @@ class TraceRing:
             return
         burst = self.outstanding.pop(0)
         burst.resp = resp
+        if burst.ignored:
+            return
         if self.rewind is not None:
             burst.dropped = True
             return

@@ -168,16 +168,21 @@ class GateBench:
                        f"expected) {diff}")
 
     async def drain(self):
-        start = self.cycle
+        """Wait until every item is taken and every marker has left; fails when neither an
+        item nor a marker moves for WATCHDOG cycles."""
+        last = self.cycle
+        progress = (len(self.items), self.markers)
         while self.items or self.expected:
-            if self.cycle - start > WATCHDOG * (1 + len(self.items) + len(self.expected)):
+            if (len(self.items), self.markers) != progress:
+                progress = (len(self.items), self.markers)
+                last = self.cycle
+            if self.cycle - last > WATCHDOG:
                 waiting = ", ".join(f"frame {r['frame']} (retro {m['retro_gate']}, reject "
                                     f"{m['reject']})" for m, r, _ in self.expected)
                 cfg = self.active[1][0] if self.active else None
                 self.error(f"stuck: {len(self.items)} items left and no marker for {waiting} "
-                           f"after {self.cycle - start} cycles with input idle; mode "
-                           f"{cfg.gate_mode}, G {cfg.gate_count}, window {cfg.window_len}, "
-                           f"shift {cfg.hist_shift}, o_marker_valid "
+                           f"in {WATCHDOG} cycles; mode {cfg.gate_mode}, G {cfg.gate_count}, "
+                           f"window {cfg.window_len}, shift {cfg.hist_shift}, o_marker_valid "
                            f"{int(self.dut.o_marker_valid.value)}, o_frame_ready "
                            f"{int(self.dut.o_frame_ready.value)}")
                 break
@@ -282,10 +287,9 @@ async def test_flags_and_prediction(dut):
     await bench.start()
     rng = bench.rng
     k = 0
-    window = 8
     for round_index in range(12):
         mode = [MODE_FIXED, MODE_EQUAL, MODE_QUIESCENT][round_index % 3]
-        previous, window = window, rng.choice([1, 8, 30])
+        window = rng.choice([1, 8, 30])
         count = rng.randrange(2, 17)
         thresholds = sorted(rng.randrange(-3000, 3000) for _ in range(15))
         bench.set_config(config(gate_count=count, gate_mode=mode, window_len=window,
@@ -294,9 +298,7 @@ async def test_flags_and_prediction(dut):
                                 threshold=thresholds, amp_min=-128, amp_max=127,
                                 quiescent=rng.randrange(1 << 16), delay_comp=rng.randrange(8),
                                 zone_enable=rng.randrange(1 << 16)))
-        # a window that shrinks below its fill is left to a new scan, the specification gives
-        # no rule for it
-        if round_index % 4 == 0 or window < previous:
+        if round_index % 4 == 0:
             bench.abort()
         pred_en = bench.shadow[0].pred_en
         for _ in range(60):
