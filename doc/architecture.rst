@@ -55,9 +55,10 @@ Units
      - one biquad section per cycle
      - present
    * - ``fw_gate``
-     - thresholds, hysteresis, reject decision, marker request
-     - one frame at a time
-     - fixed thresholds only
+     - learning window, Fenwick tree histogram, thresholds, hysteresis,
+       reject decision, marker request, frame result
+     - one frame at a time, at most about 170 cycles
+     - present
    * - ``fw_tag``
      - gate field write, marker insertion, output register, gate statistics
      - LANES words per cycle
@@ -75,7 +76,7 @@ Units
    * - ``fw_trace``
      - per-frame records to a host ring buffer over ``m_axi``
      - one record per frame
-     - not built
+     - present
 
 Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` is a
 behavioral model in simulation. When synthesized for ASAP7 it maps an array over
@@ -165,10 +166,59 @@ served within two cycles and results leave each port in request order.
 ``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
 one section per cycle. It sends one frame sample to ``fw_gate`` per closed
 frame and, for the QR array, one zone sample per enabled zone. That second
-output is tied ready in this build. ``fw_gate`` computes the amplitude gate,
-the hysteresis and the reject decision and sends one marker request per
+output is tied ready in this build. ``fw_gate`` updates the learning window,
+finds the frame's thresholds, computes the amplitude gates, the hysteresis and
+the reject decision, and sends one marker request and one frame result per
 closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
 and produce no marker.
+
+Until ``fw_pred`` is present, ``fw_gate`` takes the frame sample straight from
+``fw_cond`` with every prediction field 0, and the frame result has no
+consumer.
+
+Histogram engine
+~~~~~~~~~~~~~~~~
+
+``fw_gate_hist`` serves one request per frame or abort, while the frame waits
+in the first stage of ``fw_gate``. The learning window is a ring of 1,024
+entries (bin, 48-bit weight) in a 1R1W RAM with a write pointer, a count and a
+58-bit total. Only entries written since the last emptying are ever read, so
+the window RAM needs no clearing. The histogram is a binary indexed (Fenwick)
+tree of bins 1 to 256 with 58-bit nodes. Node 256 is the total and lives in a
+register, so nodes 1 to 255 sit in a 256 x 58 1R1W RAM. Each node has a valid
+bit, and a node whose bit is clear reads as 0, so emptying the window clears
+the bits and the total in one cycle.
+
+A request runs these steps in order:
+
+1. The oldest window entry is read when the window is full and the frame is
+   admitted.
+2. Removal of the oldest entry walks the tree from node bin + 1 upwards, eight
+   fixed steps of read, add and write back, one step per cycle. Steps past
+   node 255 write nothing.
+3. Two idle cycles let the last write settle, then the new entry is written to
+   the window and added to the tree by the same walk.
+4. In modes 1 and 2, the targets (T * Q) >> 16 are formed one per cycle in
+   four stages: the fraction lookup, four 16 x 16 products of T against the
+   fraction, two partial sums and one final add. Q[G][i] is a constant table
+   folded at elaboration.
+5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
+   moving on when the node is not above the remaining target. The up to 15
+   descents are interleaved one per cycle, level by level, so every probe
+   reads the RAM once and sees the result of the same descent's previous
+   level. A single descent takes two slots per level for the same reason.
+
+Steps 2 and 3 never overlap on the RAM. A request with 15 cuts takes 163
+cycles and one in mode 0 at most 24. The cuts are held until the next request.
+``fw_gate`` turns them into thresholds (AMP_MIN + (cut << S), 24 bits) when
+the frame leaves the first stage and carries them with the frame, so a frame
+stalled in the compare stages never sees the thresholds of the next one.
+
+``fw_gate`` compares A, the inline amplitude and the inline amplitude lowered
+and raised by the hysteresis against every threshold in one stage, counts the
+results in the next, and decides the gates in the last. The frame result is
+presented in the cycle the marker request is taken, because the trace writer
+always accepts it.
 
 Every item carries its frame number, zone and a last-of-frame flag. Every unit
 takes frames in order, and a unit may start frame k+1 while a later unit still
@@ -468,6 +518,98 @@ of each frame.
      - logic
      - Pulse per frame with any reject flag set, for ``CNT_REJECT``.
 
+``fw_trace`` ports
+~~~~~~~~~~~~~~~~~~
+
+Every input of ``fw_trace`` is always accepted. The register-side ports are
+named as in ``fw_ddg``, where ``fw_csr`` drives or takes the same nets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset.
+   * - ``i_close_valid``
+     - in
+     - logic [LANES-1:0]
+     - One bit per lane, a frame close in this cycle. Lane 0 is the earlier
+       close when both are set.
+   * - ``i_close``
+     - in
+     - ``frame_close_t`` [LANES-1:0]
+     - Frame number and extended time of the closing tag, per lane. Driven by
+       ``o_close_valid`` and ``o_close`` of ``fw_ingress``.
+   * - ``i_cod_valid``
+     - in
+     - logic
+     - A result from ``fw_div`` that ``fw_cond`` takes (``cod_res_valid``).
+   * - ``i_cod_res``, ``i_cod_side``
+     - in
+     - ``cod_res_t``, ``cod_side_t``
+     - The result and its sums and transaxial centers. ``i_cod_side`` is 0
+       until ``fw_div`` drives ``o_cod_side``.
+   * - ``i_result_valid``, ``i_result``
+     - in
+     - logic, ``frame_result_t``
+     - ``o_result_valid`` and ``o_result`` of ``fw_gate``, one per marker.
+   * - ``i_trace_enable``
+     - in
+     - logic
+     - ``CTRL.TRACE_ENABLE``.
+   * - ``i_trace_base``
+     - in
+     - logic [63:0]
+     - {``TRACE_BASE_HI``, ``TRACE_BASE_LO``}. Bits [11:0] are not used.
+   * - ``i_trace_slots``, ``i_trace_tail``
+     - in
+     - logic [15:0]
+     - ``TRACE_SLOTS`` and ``TRACE_TAIL``.
+   * - ``i_trace_restart``
+     - in
+     - logic
+     - Pulse in the cycle a write of ``TRACE_SLOTS`` takes effect. Head and
+       issue pointer return to slot 0.
+   * - ``o_trace_head``
+     - out
+     - logic [15:0]
+     - ``TRACE_HEAD``, registered.
+   * - ``o_trace_overflow``
+     - out
+     - logic
+     - Pulse per record dropped for a full ring or a full record buffer,
+       for ``CNT_TRACE_OVF`` and ``IRQ_STATUS.TRACE_OVERFLOW``. At most one per
+       cycle.
+   * - ``o_trace_drop``
+     - out
+     - logic
+     - Pulse per record dropped after a write error, for ``CNT_TRACE_DROP``.
+       At most one per cycle.
+   * - ``o_trace_error``
+     - out
+     - logic
+     - Pulse per write response that is not OKAY, for
+       ``IRQ_STATUS.TRACE_ERROR``.
+   * - ``o_awaddr`` to ``o_awvalid``, ``i_awready``
+     - out, in
+     - AXI4
+     - Write address channel (``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awcache``, ``awprot``), driven to ``o_m_axi_*``.
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``, ``o_wvalid``, ``i_wready``
+     - out, in
+     - AXI4
+     - Write data channel.
+   * - ``i_bresp``, ``i_bvalid``, ``o_bready``
+     - in, in, out
+     - AXI4
+     - Write response channel.
+
 Configuration epochs
 --------------------
 
@@ -518,13 +660,13 @@ horizon of 8 at a block end, the worst case.
      - 200
    * - prediction, 16 contexts x 8 steps
      - 150
-   * - gate decision and marker insertion
-     - 30
+   * - histogram update, thresholds, gate decision and marker insertion
+     - 180
    * - total
-     - about 2,600
+     - about 2,750
 
 In this build only the geometry, drain, division, conditioning and gate steps
-are present. Their share of the budget is about 260 cycles, and
+are present. Their share of the budget is about 410 cycles, and
 ``test_marker_latency`` measures the real figure.
 
 RAMs
@@ -567,12 +709,16 @@ RAMs
      - present
    * - histogram (Fenwick tree)
      - ``fw_gate``
-     - 256 nodes x 58, 1R1W
-     - not built
+     - 256 nodes x 58, 1R1W, a valid bit per node in flops
+     - present
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
-     - not built
+     - present
+   * - trace record buffer
+     - ``fw_trace``
+     - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
+     - present
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes
@@ -617,10 +763,64 @@ prediction horizon and marker stamp stay correct when the rate bin changes.
 Trace
 -----
 
-``fw_trace`` is not built. It will take every frame record into a small FIFO,
-dropping a whole record and counting an overflow when the FIFO or the ring is
-full, so the frame path never waits on the write master. It keeps a write
-pointer ahead of the head and tests for a full ring on it, and the head moves
-only over contiguous records with OKAY responses. On an error response it
-stops, drains, rewinds to the failed slot and counts the failed and later
-records as dropped. In this build ``m_axi`` is held idle at the top level.
+``fw_trace`` is split into record assembly (``fw_trace_rec``) and the write
+master (``fw_trace_axi``). Every input is always accepted, so the frame path
+never waits on host memory.
+
+Record assembly
+~~~~~~~~~~~~~~~
+
+A frame reaches the writer in three parts, in frame order on each input: the
+close from ``fw_ingress`` with the extended time of the closing tag (up to
+LANES per cycle), the ZONES center of distribution results that ``fw_cond``
+takes from ``fw_div`` with their sums, and the frame result of ``fw_gate`` when
+the marker request is taken. Closes wait in a 16-entry queue with one write
+port per lane.
+
+The record buffer has 16 slots. Each slot holds the zone words of one frame in
+a 1R1W RAM (one entry per zone, 128 bits in the clinical variant and 288 in the
+total-body variant) and the four header words in flops. The first zone result
+of a frame takes the lowest free slot from a free mask, and the zone results
+are written into it as they arrive. If no slot is free the frame is marked
+lost. An abort item between frames leaves nothing behind, and one that found a
+frame half staged would free its slot. When the last zone arrives, the slot,
+the lost flag and the below-threshold flags go into a staged queue.
+
+The frame result pops the staged queue and the close queue in the same cycle
+and forms the header. The record is taken when ``CTRL.TRACE_ENABLE`` is set,
+the frame was not lost and fewer than 8 taken records are held. A taken record
+writes its header into the slot and its slot number into the record queue.
+Otherwise the slot is freed, and the record counts as an overflow if the
+enable was set. A slot is freed again when the write master has read its last
+beat or has left the record out. Staging therefore always has at least 8
+slots, more than the frames that the frame path can hold between ``fw_div`` and
+``fw_gate``.
+
+Write master
+~~~~~~~~~~~~
+
+The head of the record queue is discarded while the enable is clear, waits
+during an error drain, is dropped as an overflow when the ring is full on the
+issue pointer, or is issued. An issue loads the address register with
+{base[63:12] + offset[25:12], offset[11:0]}, where the offset is the issue
+pointer shifted by 7 or 10, and puts the slot in a four-entry write queue. An
+overflow at the queue head waits while a frame result is being processed, so
+the two sources of overflow never pulse in the same cycle.
+
+A beat reader takes slots from the write queue and issues one buffer read per
+cycle, header words first and then every word of every zone, while the
+four-entry beat FIFO in front of ``WDATA`` has room for the read in flight. The
+zone word is selected from the RAM entry after the read. The slot is released
+as its last read is issued. The read captures the RAM word at the end of that
+cycle, and a new owner can write the slot one cycle later at the earliest.
+
+The outstanding count rises when an address is loaded and falls at each write
+response, so a loaded address that waits for ``AWREADY`` counts. An OKAY
+response moves the head unless an error drain is running. A response that is
+not OKAY starts the drain. Every response in the drain pulses the drop output,
+and when the count reaches zero the issue pointer is loaded from the head. A
+``TRACE_SLOTS`` write clears both pointers and the drain, and marks every
+outstanding burst stale, so its response is taken without effect.
+
+The overflow, drop and error outputs are registered one-cycle pulses, at most
+one of each per cycle, and ``fw_csr`` counts them.

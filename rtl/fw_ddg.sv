@@ -53,9 +53,6 @@ module fw_ddg
   output logic [3:0]               o_m_axi_awcache,
   output logic [2:0]               o_m_axi_awprot,
   output logic                     o_m_axi_awvalid,
-  // write master responses have no consumer until the trace writer is built
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-port"
   input  logic                     i_m_axi_awready,
   output logic [63:0]              o_m_axi_wdata,
   output logic [7:0]               o_m_axi_wstrb,
@@ -64,7 +61,6 @@ module fw_ddg
   input  logic                     i_m_axi_wready,
   input  logic [1:0]               i_m_axi_bresp,
   input  logic                     i_m_axi_bvalid,
-  `pragma diagnostic pop
   output logic                     o_m_axi_bready,
 
   output logic                     o_irq
@@ -98,11 +94,6 @@ module fw_ddg
   logic                          xtal_wr_valid;
   logic [XTAL_W-1:0]             xtal_wr_addr;
   logic [DATA_W-1:0]             xtal_wr_data;
-  logic                          trace_enable;
-  logic [TRACE_ADDR_W-1:0]       trace_base;
-  logic [fw_csr_pkg::POINTER_W-1:0] trace_slots;
-  logic [fw_csr_pkg::POINTER_W-1:0] trace_tail;
-  logic                          trace_restart;
   /* verilator lint_on UNUSEDSIGNAL */
   `pragma diagnostic pop
   logic                          host_push_valid;
@@ -133,10 +124,7 @@ module fw_ddg
   logic                          cod_req_ready;
   logic                          cod_res_valid;
   cod_res_t                      cod_res;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   cod_side_t                     cod_side;
-  `pragma diagnostic pop
   logic                          cod_res_credit;
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
@@ -146,12 +134,8 @@ module fw_ddg
   logic                          pred_frame_ready;
   pred_fields_t                  frame_pred;
 
-  // frame results feed the trace writer, which is outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          frame_result_valid;
   frame_result_t                 frame_result;
-  `pragma diagnostic pop
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
   logic                          marker_valid;
@@ -196,14 +180,20 @@ module fw_ddg
   logic [FRAME_W-1:0]            open_frame;
   logic                          scanning;
 
-  // closed frames for the trace writer, not yet consumed
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  /* verilator lint_off UNUSEDSIGNAL */
+  // closed frames for the trace writer
   logic         [LANES-1:0]      close_valid;
   frame_close_t [LANES-1:0]      close;
-  /* verilator lint_on UNUSEDSIGNAL */
-  `pragma diagnostic pop
+
+  // trace writer registers
+  logic                          trace_enable;
+  logic [TRACE_ADDR_W-1:0]       trace_base;
+  logic [fw_csr_pkg::POINTER_W-1:0] trace_slots;
+  logic [fw_csr_pkg::POINTER_W-1:0] trace_tail;
+  logic                          trace_restart;
+  logic [fw_csr_pkg::POINTER_W-1:0] trace_head;
+  logic                          trace_overflow;
+  logic                          trace_drop;
+  logic                          trace_error;
   logic                          low_zone;
   logic                          frame_reject;
   logic                          marker_sent;
@@ -259,10 +249,10 @@ module fw_ddg
     .o_trace_slots    (trace_slots),
     .o_trace_tail     (trace_tail),
     .o_trace_restart  (trace_restart),
-    .i_trace_head     ('0),
-    .i_trace_ovf      (1'b0),
-    .i_trace_drop     ('0),
-    .i_trace_error    (1'b0),
+    .i_trace_head     (trace_head),
+    .i_trace_ovf      (trace_overflow),
+    .i_trace_drop     (3'(trace_drop)),
+    .i_trace_error    (trace_error),
     .o_ring_wr_valid  (ring_wr_valid),
     .o_ring_wr_addr   (ring_wr_addr),
     .o_ring_wr_data   (ring_wr_data),
@@ -346,6 +336,7 @@ module fw_ddg
   );
 
   fw_div #(
+    .VARIANT          (VARIANT),
     .COD_RES_SLOTS    (COD_RES_SLOTS),
     .SOLVE_RES_SLOTS  (SOLVE_RES_SLOTS)
   ) u_div (
@@ -518,18 +509,43 @@ module fw_ddg
   assign model_rd_done = array_rd_valid || theta_rd_valid;
   assign model_rd_data = theta_rd_valid ? theta_rd_data : array_rd_data;
 
-  // trace write master held idle until the trace writer is built
-  assign o_m_axi_awaddr = '0;
-  assign o_m_axi_awlen = '0;
-  assign o_m_axi_awsize = 3'd3;
-  assign o_m_axi_awburst = 2'b01;
-  assign o_m_axi_awcache = '0;
-  assign o_m_axi_awprot = '0;
-  assign o_m_axi_awvalid = 1'b0;
-  assign o_m_axi_wdata = '0;
-  assign o_m_axi_wstrb = '0;
-  assign o_m_axi_wlast = 1'b0;
-  assign o_m_axi_wvalid = 1'b0;
-  assign o_m_axi_bready = 1'b0;
+  fw_trace #(
+    .VARIANT(VARIANT)
+  ) u_trace (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_close_valid    (close_valid),
+    .i_close          (close),
+    .i_cod_valid      (cod_res_valid),
+    .i_cod_res        (cod_res),
+    .i_cod_side       (cod_side),
+    .i_result_valid   (frame_result_valid),
+    .i_result         (frame_result),
+    .i_trace_enable   (trace_enable),
+    .i_trace_base     (trace_base),
+    .i_trace_slots    (trace_slots),
+    .i_trace_tail     (trace_tail),
+    .i_trace_restart  (trace_restart),
+    .o_trace_head     (trace_head),
+    .o_trace_overflow (trace_overflow),
+    .o_trace_drop     (trace_drop),
+    .o_trace_error    (trace_error),
+    .o_awaddr         (o_m_axi_awaddr),
+    .o_awlen          (o_m_axi_awlen),
+    .o_awsize         (o_m_axi_awsize),
+    .o_awburst        (o_m_axi_awburst),
+    .o_awcache        (o_m_axi_awcache),
+    .o_awprot         (o_m_axi_awprot),
+    .o_awvalid        (o_m_axi_awvalid),
+    .i_awready        (i_m_axi_awready),
+    .o_wdata          (o_m_axi_wdata),
+    .o_wstrb          (o_m_axi_wstrb),
+    .o_wlast          (o_m_axi_wlast),
+    .o_wvalid         (o_m_axi_wvalid),
+    .i_wready         (i_m_axi_wready),
+    .i_bresp          (i_m_axi_bresp),
+    .i_bvalid         (i_m_axi_bvalid),
+    .o_bready         (o_m_axi_bready)
+  );
 
 endmodule
