@@ -48,28 +48,10 @@ One source builds two variants, selected by the top-level parameter
 Availability
 ------------
 
-This build contains the stream path, the
-registers, the frame path from geometry to the gate, with fixed and histogram
-thresholds, the tagger, and the motion trace writer. The table lists the features of the complete block that are not present
-in this build and what the ports and registers show in their place. Their
-registers exist, take writes and hold their values.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Behaviour in this build
-   * - QR-RLS breathing model (model group registers)
-     - Not present. A MODEL commit completes in the cycle after it takes effect.
-   * - Prediction (``GATE_CTRL.PRED_EN``)
-     - Not present. Ahat and the irregular flag are 0, so with the bit set
-       the inline gate follows an amplitude of 0.
-   * - Residual rejection (``RESID_LIMIT``)
-     - Not present. Reject bit 1 is always 0.
-   * - Pivot reporting
-     - Not present. ``CNT_PIVOT`` and interrupt bit 5 stay 0.
-   * - Host sample port and model read-back
-     - Not present. No address is assigned to them yet.
+This build contains every unit of the block: the stream path and tagger, the
+registers, the frame path from geometry through conditioning, the QR-RLS
+breathing model, prediction and the rate estimate to the gate with fixed and
+histogram thresholds, and the motion trace writer.
 
 Ports
 -----
@@ -1152,7 +1134,7 @@ k:
 A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
 formed for every closed frame, low-count or not, and whether or not
 ``GATE_CTRL.PRED_EN`` is set. It goes into the trace record of frame k and,
-with ``PRED_EN``, into the inline gate (see `Prediction and the inline gate`_).
+with ``PRED_EN``, into the inline gate (see `Inline gate`_).
 
 Residual
 ~~~~~~~~
@@ -1487,8 +1469,6 @@ configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
 The sums are the frame's 48-bit zone sums (`Geometry and accumulation`_) and
 the centers are those of `Center of distribution`_. Every zone is written,
 enabled or not. A below-threshold zone carries its sums and centers of 0.
-Fields that come from features not present in this build (see Availability)
-are written as 0.
 
 Registers
 ---------
@@ -2063,11 +2043,11 @@ set by its event whether or not it is enabled.
      - Enables the reject gate. Refused together with COUNT = 16.
    * - [9]
      - PRED_EN
-     - Prediction enable. Ignored in this build.
+     - Prediction enable (see `Inline gate`_ and
+       `Residual`_).
    * - [13:12]
      - MODE
-     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused. 1 and 2
-       behave as 0 in this build.
+     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused.
    * - [18:16]
      - DELAY
      - Filter delay compensation D in frames, 0 to 7.
