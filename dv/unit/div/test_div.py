@@ -22,8 +22,8 @@ FRAME_CFG_FIELDS = [
     ("sections", 3), ("coef_swap", 1), ("polarity", 16), ("weight", 16 * 16),
     ("gate_count", 5), ("reject_en", 1), ("pred_en", 1), ("gate_mode", 2), ("delay_comp", 3),
     ("hysteresis", 16), ("amp_min", 16), ("amp_max", 16), ("threshold", 15 * 16),
-    ("window_len", 11), ("quiescent", 16), ("resid_limit", 32), ("rate_hyst", 16),
-    ("rate_smooth", 4), ("rate_edge", 15 * 16),
+    ("window_len", 11), ("quiescent", 16), ("resid_limit", 32), ("rate_edge", 15 * 16),
+    ("rate_hyst", 16), ("rate_smooth", 4), ("hist_shift", 4), ("tof_ctrl", 32),
 ]
 
 # the total-body build divides z, x and y for every center-of-distribution request
