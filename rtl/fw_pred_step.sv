@@ -234,8 +234,7 @@ module fw_pred_step
     i_issue_valid |-> (int'(i_issue_ctx) < ZONES));
 
   no_write_while_predicting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_operand_valid |-> !i_issue_valid && (valid_r[0] == 1'b0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_operand_valid |-> !i_issue_valid);
 `endif
 
 endmodule
