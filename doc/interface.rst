@@ -1115,9 +1115,8 @@ t = k + h - L_i, with these exceptions for samples that do not exist yet:
 The tap's sign applies in every case, so a negated y tap past the newest
 sample uses -yhat(t) (25-bit, no saturation). A tap whose lag is 0 (the reset
 value of ``TAP[i]``, outside the range of `Regressor`_) contributes 0 to every
-step. The history holds the samples
-that the context has taken, so a sample older than the context's last full
-reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
+step. The history holds the samples that the context has taken, so a sample
+older than the context's last full reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
 yhat(k+H). A zone whose context has taken no sample since its last full reset
 predicts yhat_z = 0 at every step.
 
@@ -1162,8 +1161,8 @@ closed frame with the hysteresis h = ``RATE_CTRL.HYST`` (unsigned 16-bit) and
 the smoothing shift m = ``RATE_CTRL.SMOOTH`` of that frame. The detector keeps
 an armed bit, a frame count I (unsigned, saturating at 4,095) and the smoothed
 period P (unsigned 16-bit, 4 fraction bits, in frames). Every closed frame k
-that is not low-count runs the steps below in order, with C as signed 24-bit
-and h as a non-negative value:
+runs the steps below in order, with C as signed 24-bit and h as a non-negative
+value:
 
 ::
 
@@ -1176,8 +1175,8 @@ and h as a non-negative value:
    elif C <= -h:
        armed = 1
 
-A low-count frame only increments I (saturating), so it counts in the interval
-but never arms, fires or disarms. The difference in the smoothing step is
+A low-count frame runs the first step only, so it counts in the interval but
+never arms, fires or disarms. The difference in the smoothing step is
 signed 17-bit and the shift is arithmetic, so P stays between its old value
 and I << 4. At every scan start the detector is disarmed, I is 0, there is no
 period and the rate bin is 0.
