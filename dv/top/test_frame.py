@@ -62,6 +62,7 @@ class FrameTest(FwTest):
         self.table = ring_table(self.sizes.rings)
         self.bounds, (self.low, self.high) = zone_bounds(self.table, self.zones)
         await bench.load_ring_table(self.table)
+        await bench.load_padding()
         await self.run()
 
     async def run(self):
