@@ -296,7 +296,7 @@ module fw_gate
       .i_req_descend (histogram && !in_abort_r),
       .i_req_cuts    (SLOT_W'(gate_count - 1'b1)),
       .i_req_single  (active_mode_r == GATE_MODE_QUIESCENT),
-      .i_req_gates_m1(SLOT_W'(active_count_r - 1'b1)),
+      .i_req_gates   (active_count_r),
       .i_req_fraction(active_quiescent_r),
       .i_req_window  (window_frames),
       .o_done        (hist_done),

@@ -18,7 +18,7 @@ module fw_gate_hist
     input  logic                  i_req_descend,
     input  logic [    SLOT_W-1:0] i_req_cuts,
     input  logic                  i_req_single,
-    input  logic [    SLOT_W-1:0] i_req_gates_m1,
+    input  logic [    SLOT_W:0]   i_req_gates,
     input  logic [          15:0] i_req_fraction,
     input  logic [    WINDOW_W:0] i_req_window,
 
@@ -41,18 +41,18 @@ module fw_gate_hist
   localparam int MUL_DEPTH = 4;
 
   // Q[G][i] = floor(i * 2^16 / G), a constant table folded at elaboration
-  function automatic logic [MAX_GATES-1:0][MAX_GATES-1:0][FRACTION_W-1:0] build_q_table();
-    logic [MAX_GATES-1:0][MAX_GATES-1:0][FRACTION_W-1:0] table_q;
+  function automatic logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] build_q_table();
+    logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] table_q;
     table_q = '0;
     for (int g = 2; g <= MAX_GATES; g++) begin
       for (int i = 1; i < g; i++) begin
-        table_q[g-1][i] = FRACTION_W'((i * (1 << FRACTION_W)) / g);
+        table_q[g][i] = FRACTION_W'((i * (1 << FRACTION_W)) / g);
       end
     end
     return table_q;
   endfunction
 
-  localparam logic [MAX_GATES-1:0][MAX_GATES-1:0][FRACTION_W-1:0] Q_TABLE = build_q_table();
+  localparam logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] Q_TABLE = build_q_table();
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -77,7 +77,7 @@ module fw_gate_hist
   logic        [               ACC_W-1:0]    weight_r;
   logic        [              SLOT_W-1:0]    cuts_r;
   logic                                      single_r;
-  logic        [              SLOT_W-1:0]    gates_m1_r;
+  logic        [                SLOT_W:0]    gates_r;
   logic        [          FRACTION_W-1:0]    fraction_r;
   logic        [            WINDOW_W:0]      window_r;
 
@@ -242,7 +242,7 @@ module fw_gate_hist
       weight_r <= i_req_weight;
       cuts_r <= i_req_cuts;
       single_r <= i_req_single;
-      gates_m1_r <= i_req_gates_m1;
+      gates_r <= i_req_gates;
       fraction_r <= i_req_fraction;
     end
   end
@@ -357,7 +357,7 @@ module fw_gate_hist
   );
 
   // targets (T * Q) >> 16, fraction lookup then three stages with T split into 16-bit parts
-  assign fraction = single_r ? fraction_r : Q_TABLE[gates_m1_r][slot+1'b1];
+  assign fraction = single_r ? fraction_r : Q_TABLE[gates_r][slot+1'b1];
   assign total_wide = (PARTS * PART_W)'(total_r);
 
   always_ff @(posedge i_clk) begin
