@@ -1666,12 +1666,12 @@ Register map
      - ``WINDOW_LEN``
      - SH frame
      - 0
-     - [10:0] learning window in frames. Held.
+     - [10:0] learning window in frames.
    * - 0x134
      - ``QUIESCENT``
      - SH frame
      - 0
-     - [15:0] quiescent gate count fraction. Held.
+     - [15:0] quiescent gate count fraction, unsigned.
    * - 0x138
      - ``RESID_LIMIT``
      - SH frame
@@ -1964,11 +1964,10 @@ set by its event whether or not it is enabled.
      - Enables the reject gate. Refused together with COUNT = 16.
    * - [9]
      - PRED_EN
-     - Prediction enable. Ignored in this build.
+     - Prediction enable. The inline gate follows Ahat.
    * - [13:12]
      - MODE
-     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused. 1 and 2
-       behave as 0 in this build.
+     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused.
    * - [18:16]
      - DELAY
      - Filter delay compensation D in frames, 0 to 7.
