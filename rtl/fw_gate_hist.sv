@@ -40,19 +40,29 @@ module fw_gate_hist
   localparam int HALF_SUM_W = PRODUCT_W + PART_W + 1;
   localparam int MUL_DEPTH = 4;
 
-  // Q[G][i] = floor(i * 2^16 / G), a constant table folded at elaboration
-  function automatic logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] build_q_table();
-    logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] table_q;
+  // Q[G][i] = floor(i * 2^16 / G) is stepped from i to i + 1 by adding floor(2^16 / G) with
+  // the remainder 2^16 mod G carried, so only a per-G constant table is needed and no wide ROM
+  // is inferred.
+  function automatic logic [MAX_GATES:0][FRACTION_W-1:0] build_step_quotient();
+    logic [MAX_GATES:0][FRACTION_W-1:0] table_q;
     table_q = '0;
     for (int g = 2; g <= MAX_GATES; g++) begin
-      for (int i = 1; i < g; i++) begin
-        table_q[g][i] = FRACTION_W'((i * (1 << FRACTION_W)) / g);
-      end
+      table_q[g] = FRACTION_W'((1 << FRACTION_W) / g);
     end
     return table_q;
   endfunction
 
-  localparam logic [MAX_GATES:0][MAX_GATES-1:0][FRACTION_W-1:0] Q_TABLE = build_q_table();
+  function automatic logic [MAX_GATES:0][SLOT_W:0] build_step_remainder();
+    logic [MAX_GATES:0][SLOT_W:0] table_r;
+    table_r = '0;
+    for (int g = 2; g <= MAX_GATES; g++) begin
+      table_r[g] = (SLOT_W + 1)'((1 << FRACTION_W) % g);
+    end
+    return table_r;
+  endfunction
+
+  localparam logic [MAX_GATES:0][FRACTION_W-1:0] STEP_QUOTIENT = build_step_quotient();
+  localparam logic [MAX_GATES:0][SLOT_W:0] STEP_REMAINDER = build_step_remainder();
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -116,6 +126,9 @@ module fw_gate_hist
   logic        [                SLOT_W:0]    slot_r;
   logic        [              SLOT_W-1:0]    slot;
   logic        [          FRACTION_W-1:0]    fraction;
+  logic        [          FRACTION_W-1:0]    equal_quotient_r;
+  logic        [                SLOT_W:0]    equal_remainder_r;
+  logic        [              SLOT_W+1:0]    remainder_sum;
   logic        [          FRACTION_W-1:0]    mul_fraction_r;
   logic        [           MUL_DEPTH-1:0]    mul_valid_r;
   logic        [MUL_DEPTH-1:0][SLOT_W-1:0]   mul_slot_r;
@@ -356,8 +369,24 @@ module fw_gate_hist
       .o_rd_data(node_rd_data)
   );
 
-  // targets (T * Q) >> 16, fraction lookup then three stages with T split into 16-bit parts
-  assign fraction = single_r ? fraction_r : Q_TABLE[gates_r][slot+1'b1];
+  // equal-count fractions Q[G][1], Q[G][2] and on, one per target issued
+  assign remainder_sum = {1'b0, equal_remainder_r} + {1'b0, STEP_REMAINDER[gates_r]};
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_TARGET) begin
+      equal_quotient_r  <= STEP_QUOTIENT[gates_r];
+      equal_remainder_r <= STEP_REMAINDER[gates_r];
+    end else if (remainder_sum >= {1'b0, gates_r}) begin
+      equal_quotient_r  <= equal_quotient_r + STEP_QUOTIENT[gates_r] + 1'b1;
+      equal_remainder_r <= (SLOT_W + 1)'(remainder_sum - {1'b0, gates_r});
+    end else begin
+      equal_quotient_r  <= equal_quotient_r + STEP_QUOTIENT[gates_r];
+      equal_remainder_r <= (SLOT_W + 1)'(remainder_sum);
+    end
+  end
+
+  // targets (T * Q) >> 16, fraction register then three stages with T split into 16-bit parts
+  assign fraction = single_r ? fraction_r : equal_quotient_r;
   assign total_wide = (PARTS * PART_W)'(total_r);
 
   always_ff @(posedge i_clk) begin
