@@ -199,9 +199,10 @@ A request runs these steps in order:
 3. Two idle cycles let the last write settle, then the new entry is written to
    the window and added to the tree by the same walk.
 4. In modes 1 and 2, the targets (T * Q) >> 16 are formed one per cycle in
-   four stages: the fraction lookup, four 16 x 16 products of T against the
-   fraction, two partial sums and one final add. Q[G][i] is a constant table
-   folded at elaboration.
+   four stages: the fraction register, four 16 x 16 products of T against the
+   fraction, two partial sums and one final add. Q[G][i] is stepped from i to
+   i + 1 by adding floor(2^16 / G) and carrying the remainder 2^16 mod G, both
+   taken from a constant table of 17 entries, so no wide ROM is built.
 5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
    moving on when the node is not above the remaining target. The up to 15
    descents are interleaved one per cycle, level by level, so every probe
