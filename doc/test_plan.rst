@@ -782,7 +782,8 @@ Trace tests
 
 Each trace test enables ``CTRL.TRACE_ENABLE`` with the block, with a model
 group of order 2 so that every record carries a prediction, and rate edges so
-that the rate bin moves. The ring model checks every burst as it completes.
+that the rate bin moves. The total-body runs load a transaxial table, so that
+the transaxial sums and centers of each record are defined. The ring model checks every burst as it completes.
 After the drain the host memory must be idle, and ``TRACE_HEAD``,
 ``CNT_TRACE_OVF`` and ``CNT_TRACE_DROP`` must match the model in full. Every
 slot from the tail to the head must hold, in memory, the whole OKAY record
@@ -829,7 +830,7 @@ that was last written to it.
        ring with the head at 4.
      - Reset, Motion trace
    * - ``test_trace_stalled_master``
-     - Every write response held for about six frames of 8 tags at 550 x LANES
+     - Every write response held for 14 frames of 8 tags at 540 x LANES
        events per tag, four sections, output ready high, then released.
      - Input ready drops at most once per marker, every marker leaves within
        4,096 cycles, records are lost to overflow and counted, and the records

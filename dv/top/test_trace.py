@@ -33,6 +33,16 @@ class TraceTest(FrameTest):
 
     # set-up
 
+    async def load_transaxial(self):
+        """A transaxial table, so that the total-body sums are defined."""
+        if self.zones != 16:
+            return
+        for crystal in range(1024):
+            x = (crystal % 32) * 3 - 48
+            y = (crystal // 32) * 3 - 48
+            await self.bench.write(config.XTAL_BASE + 4 * crystal,
+                                   (x & 0xFFFF) | ((y & 0xFFFF) << 16), expect=0)
+
     async def setup_trace(self, slots, base=TRACE_BASE, tail=0):
         bench = self.bench
         await bench.write("TRACE_BASE_LO", base & 0xFFFF_FFFF, expect=0)
@@ -41,6 +51,7 @@ class TraceTest(FrameTest):
         await bench.write("TRACE_SLOTS", slots, expect=0)
 
     async def setup_scan(self, frame_len=1, model=True, sections=2, **fields):
+        await self.load_transaxial()
         regs = self.regs(FRAME_LEN=frame_len, SECTIONS=sections, BASELINE=4, MIN_COUNT=2,
                          GATE_CTRL=gate_ctrl(4, reject=1, delay=2),
                          RATE_CTRL=(2 << 16) | 20, **fields)
@@ -230,8 +241,9 @@ class test_trace_reset_midburst(TraceTest):
 
 @pyuvm.test()
 class test_trace_stalled_master(TraceTest):
-    """DR-5: the host holds every write response for about six frames at full stream rate.
-    Input ready may drop only for markers, and markers keep their latency."""
+    """DR-5: the host holds every write response for 14 frames at full stream rate, longer
+    than the four outstanding bursts and eight held records can cover. Input ready may drop
+    only for markers, and markers keep their latency."""
 
     seed = 46
     ready = 1.0
@@ -243,17 +255,18 @@ class test_trace_stalled_master(TraceTest):
         self.memory.hold = True
         await self.setup_scan(frame_len=8, sections=4)
         await self.setup_trace(slots=32)
-        phantom = self.phantom(8 * 12, 46, 550.0 * self.lanes / self.zones, 40.0)
+        phantom = self.phantom(8 * 16, 46, 540.0 * self.lanes / self.zones, 40.0)
         await self.start_scan()
         bench.count_stalls_strictly()
         stalls_before = bench.ready_stalls
         self.send(phantom.beats(self.lanes))
 
         async def release_later():
-            await ClockCycles(bench.clock, 6 * 8 * 600)
+            while len(bench.scoreboard.markers_out) < 14:
+                await ClockCycles(bench.clock, 64)
             self.memory.release()
         cocotb.start_soon(release_later())
-        frames = await self.finish(11)
+        frames = await self.finish(15)
         _, overflow, _ = await self.settle()
         markers = len(bench.scoreboard.markers_out)
         stalls = bench.ready_stalls - stalls_before
