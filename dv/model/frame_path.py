@@ -764,12 +764,22 @@ class BreathingModels:
         return (self.contexts[zone].group.ext_source >> zone) & 1
 
     def predict(self, zone, horizon):
-        """None where a tap in use has a lag outside 1 to 32 (the reset value of TAP is lag 0),
-        for which the specification gives no prediction."""
         context = self.contexts[zone]
-        if not legal_taps(context.group):
-            return None
-        return context.predict(horizon)
+        if legal_taps(context.group):
+            return context.predict(horizon)
+
+        # a tap of lag 0 (the reset value of TAP) contributes 0 to every step
+        if not context.fresh:
+            return [0] * horizon
+        group = context.group
+        newest_u = context.history_u[-1]
+        steps = []
+        for step in range(1, horizon + 1):
+            phi = regressor(context.history_y, context.history_u, HISTORY, group, step, steps,
+                            newest_u)
+            total = sum(theta * value for theta, value in zip(context.theta, phi))
+            steps.append(saturate((total + (1 << 23)) >> 24, 24))
+        return steps
 
     @property
     def pivot_events(self):
@@ -818,8 +828,6 @@ class FloatModels(BreathingModels):
         return (self.groups[zone].ext_source >> zone) & 1
 
     def predict(self, zone, horizon):
-        if not legal_taps(self.groups[zone]):
-            return None
         return self.float_contexts[zone].predict(horizon, self.groups[zone])
 
     @property
