@@ -205,8 +205,6 @@ def build_register_map(variant):
               for i in range(TAPS)]
     model += [Register(f"THETA0_{i}", 0x340 + 4 * i, MODEL_GROUP) for i in range(TAPS)]
     regs += model
-    regs += [Register("HOST_Y", 0x380, RW, mask=0xFF_FFFF),
-             Register("HOST_U", 0x384, RW, mask=0xFF_FFFF)]
 
     regs += [
         Register("HOST_Y", 0x380, RW, mask=0xFF_FFFF),
