@@ -42,6 +42,7 @@ from model.frame_path import FramePath, decode_marker
 from model.fw_model import GATE_MASK, GATE_SHIFT, OKAY, SLVERR, TIME_TAG, FwModel
 
 CLOCK_NS = 2
+PAD_WORD = 20
 
 FLAG_S_VALID = 1 << 0
 FLAG_S_READY = 1 << 1
@@ -287,6 +288,7 @@ class Bench:
         self.stall_log = []
         self.closing_waits = 0
         self.closing_wait_log = []
+        self.closing_held = False
         self.flag_trace = bytearray()
         self.strict_stalls = False
         self.stall_credits = 0
@@ -436,8 +438,8 @@ class Bench:
                 if flags & FLAG_M_READY:
                     self.ready_stalls += 1
                     self.stall_log.append(cycle)
-                value = int(s_handle.value)
-                if self.model.would_close(value & data_mask, (value >> width) & keep_mask):
+                # a closing beat is taken at once and the beats behind it wait for its bank
+                if self.closing_held:
                     self.closing_waits += 1
                     self.closing_wait_log.append(cycle)
                     self.model.stall_wait(cycle, certain=self._bank_wait_certain(cycle, flags))
@@ -448,6 +450,7 @@ class Bench:
                 tlast = (value >> (width + width // 8)) & 1
                 self._note_first("s_axis", cycle)
                 closes = self.model.accept_beat(cycle, data, keep, tlast)
+                self.closing_held = bool(closes)
                 self._cover_beat()
                 if len(closes) > 1:
                     self.coverage.two_closes += 1
@@ -507,6 +510,7 @@ class Bench:
 
     def _enter_reset(self):
         self.strict_stalls = False
+        self.closing_held = False
         self.model.reset()
         self.scoreboard.reset()
         self.pending_aw.clear()
@@ -591,12 +595,15 @@ class Bench:
         if not self.r_seen:
             self.r_seen = True
             record.rvalid = cycle
+            if record.expect is None:
+                record.expect = self.model.read(record.address)
             due = record.accepted + READ_RESPONSE_DELAY
+            limit = record.expect.read_limit
+            if limit is not None and due <= cycle <= record.accepted + limit:
+                due = cycle
             if cycle != due:
                 self.error(f"cycle {cycle}: RVALID of read {record.address:#06x} (AR "
                            f"{record.accepted}), expected in cycle {due}")
-            if record.expect is None:
-                record.expect = self.model.read(record.address)
         if not sig["rready"].value:
             return
         self.r_seen = False
@@ -670,6 +677,13 @@ class Bench:
     async def load_ring_table(self, table):
         for ring, value in enumerate(table):
             await self.write(config.RING_BASE + 4 * ring, value, expect=OKAY)
+
+    async def load_padding(self, delays=None):
+        """Padding delay word of every rate bin (0 unless given); the table is not reset."""
+        for rate_bin in range(config.RATE_BINS):
+            delay = delays[rate_bin] if delays else 0
+            await self.write(config.COEF_BASE + 4 * (32 * rate_bin + PAD_WORD), delay,
+                             expect=OKAY)
 
     async def load_coefficients(self, bank):
         """bank: 16 lists of 32 signed coefficients (written to the shadow bank)."""

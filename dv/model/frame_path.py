@@ -285,11 +285,15 @@ class GateStage:
         self.window.clear()
         self.inline_gate = 0
         self.direct = True
+        self.window_key = None
 
     def decide(self, frame, amplitude, low_count, irregular, weight, clear_window,
                inline_amplitude, cfg):
-        if clear_window:
+        # a new window length, AMP_MIN or bin shift empties the window, as does the caller
+        key = (cfg.window_len, cfg.amp_min, cfg.hist_shift)
+        if clear_window or (self.window_key is not None and key != self.window_key):
             self.window.clear()
+        self.window_key = key
         flags = REJECT_LOW_COUNT if low_count else 0
         if irregular:
             flags |= REJECT_IRREGULAR
@@ -476,7 +480,8 @@ class FramePath:
                          low_count=low_count, chat=chat, ahat=ahat, residual=residual,
                          period=self.rate.period_field, rate_bin=next_bin, used_bin=rate_bin,
                          weight=weight, thresholds=thresholds, window=decision["window"],
-                         restart=sorted(restart), zone_enable=cfg.zone_enable)
+                         restart=sorted(restart), zone_enable=cfg.zone_enable,
+                         pivots=list(getattr(self.models, "pivots", [])))
         self.history.append(self.last)
         return result
 
@@ -500,6 +505,7 @@ class FramePath:
         models = self.models
         if models is None:
             return None
+        models.pivots = []
         for z in sorted(restart):
             models.restart(z)
         for z in range(self.zones):
@@ -726,8 +732,13 @@ class BreathingModels:
 
     def __init__(self, zones, group=None):
         self.block = Block(zones, group or ModelGroup())
+        self.pivots = []
         for context in self.block.contexts:
             context.record_updates = False
+
+    def attach(self, block):
+        """Share the contexts of the register model, which also takes host samples."""
+        self.block = block
 
     @property
     def contexts(self):
@@ -742,7 +753,9 @@ class BreathingModels:
     def sample(self, zone, y, u):
         context = self.contexts[zone]
         if not (context.group.host_sample >> zone) & 1:
-            context.take(y, u)
+            record = context.take(y, u)
+            if record is not None and record.pivot_low:
+                self.pivots.append(zone)
 
     def frame_done(self, frame):
         pass
@@ -751,12 +764,22 @@ class BreathingModels:
         return (self.contexts[zone].group.ext_source >> zone) & 1
 
     def predict(self, zone, horizon):
-        """None where a tap in use has a lag outside 1 to 32 (the reset value of TAP is lag 0),
-        for which the specification gives no prediction."""
         context = self.contexts[zone]
-        if not legal_taps(context.group):
-            return None
-        return context.predict(horizon)
+        if legal_taps(context.group):
+            return context.predict(horizon)
+
+        # a tap of lag 0 (the reset value of TAP) contributes 0 to every step
+        if not context.fresh:
+            return [0] * horizon
+        group = context.group
+        newest_u = context.history_u[-1]
+        steps = []
+        for step in range(1, horizon + 1):
+            phi = regressor(context.history_y, context.history_u, HISTORY, group, step, steps,
+                            newest_u)
+            total = sum(theta * value for theta, value in zip(context.theta, phi))
+            steps.append(saturate((total + (1 << 23)) >> 24, 24))
+        return steps
 
     @property
     def pivot_events(self):
@@ -766,7 +789,11 @@ class BreathingModels:
 class FloatModels(BreathingModels):
     """Float least-squares contexts of every zone, with the same commits and resets."""
 
+    def attach(self, block):
+        pass
+
     def __init__(self, zones, group=None):
+        self.pivots = []
         self.group = group or ModelGroup()
         self.float_contexts = [FloatContext(self.group) for _ in range(zones)]
         self.groups = [self.group] * zones
@@ -801,8 +828,6 @@ class FloatModels(BreathingModels):
         return (self.groups[zone].ext_source >> zone) & 1
 
     def predict(self, zone, horizon):
-        if not legal_taps(self.groups[zone]):
-            return None
         return self.float_contexts[zone].predict(horizon, self.groups[zone])
 
     @property

@@ -94,6 +94,7 @@ class Burst:
     resp: int = None
     dropped: bool = False
     published: bool = False
+    ignored: bool = False
 
 
 @dataclass
@@ -123,11 +124,15 @@ class TraceRing:
     rewind_cycle: int = 0
 
     def configure(self, base, slots, tail=0):
+        """A write of TRACE_SLOTS: head and issue to 0, responses still due are ignored."""
         self.base = base & ~(BASE_ALIGN - 1)
         self.slots = slots
         self.tail = tail
         self.head = 0
         self.issue = 0
+        self.rewind = None
+        for burst in self.outstanding:
+            burst.ignored = True
 
     def slot_address(self, slot):
         return self.base + slot * slot_bytes(self.zones)
@@ -187,6 +192,20 @@ class TraceRing:
                                f"beats, a record has {length}")
         self._match(burst, cycle)
 
+    def _match(self, burst, cycle):
+        for index in range(self.next_record, len(self.records)):
+            frame, words = self.records[index]
+            if frame == burst.frame:
+                if words != burst.words:
+                    detail = "; ".join(describe_difference(burst.words, words, self.zones)[:6])
+                    self.errors.append(f"cycle {cycle}: record of frame {frame} in slot "
+                                       f"{burst.slot}: {detail}")
+                self.next_record = index + 1
+                return
+        self.errors.append(f"cycle {cycle}: burst in slot {burst.slot} carries frame "
+                           f"{burst.frame}, which has no record left after record "
+                           f"{self.next_record}")
+
     def response(self, resp, cycle):
         """A write response, in burst order (the bus has no IDs)."""
         if not self.outstanding:
@@ -194,6 +213,8 @@ class TraceRing:
             return
         burst = self.outstanding.pop(0)
         burst.resp = resp
+        if burst.ignored:
+            return
         if self.rewind is not None:
             burst.dropped = True
             return
