@@ -196,10 +196,6 @@ the reject decision, and sends one marker request and one frame result per
 closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
 and produce no marker.
 
-Until ``fw_pred`` is present, ``fw_gate`` takes the frame sample straight from
-``fw_cond`` with every prediction field 0, and the frame result has no
-consumer.
-
 Histogram engine
 ~~~~~~~~~~~~~~~~
 
@@ -223,9 +219,10 @@ A request runs these steps in order:
 3. Two idle cycles let the last write settle, then the new entry is written to
    the window and added to the tree by the same walk.
 4. In modes 1 and 2, the targets (T * Q) >> 16 are formed one per cycle in
-   four stages: the fraction lookup, four 16 x 16 products of T against the
-   fraction, two partial sums and one final add. Q[G][i] is a constant table
-   folded at elaboration.
+   four stages: the fraction register, four 16 x 16 products of T against the
+   fraction, two partial sums and one final add. Q[G][i] is stepped from i to
+   i + 1 by adding floor(2^16 / G) and carrying the remainder 2^16 mod G, both
+   taken from a constant table of 17 entries, so no wide ROM is built.
 5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
    moving on when the node is not above the remaining target. The up to 15
    descents are interleaved one per cycle, level by level, so every probe
@@ -597,7 +594,7 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
      - in
      - ``pred_fields_t``
      - Prediction of the same item (irregular flag, Chat, Ahat, residual,
-       period, rate bin). Zero until ``fw_pred`` is present.
+       period, rate bin).
    * - ``o_marker_valid``, ``i_marker_ready``
      - out, in
      - logic

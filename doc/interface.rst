@@ -1749,12 +1749,12 @@ Register map
      - ``WINDOW_LEN``
      - SH frame
      - 0
-     - [10:0] learning window in frames. Held.
+     - [10:0] learning window in frames.
    * - 0x134
      - ``QUIESCENT``
      - SH frame
      - 0
-     - [15:0] quiescent gate count fraction. Held.
+     - [15:0] quiescent gate count fraction, unsigned.
    * - 0x138
      - ``RESID_LIMIT``
      - SH frame
@@ -2049,8 +2049,7 @@ set by its event whether or not it is enabled.
      - Enables the reject gate. Refused together with COUNT = 16.
    * - [9]
      - PRED_EN
-     - Prediction enable (see `Inline gate`_ and
-       `Residual`_).
+     - Prediction enable. The inline gate follows Ahat.
    * - [13:12]
      - MODE
      - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused.
