@@ -813,7 +813,7 @@ that was last written to it.
        ``TRACE_OVERFLOW`` is set.
      - Motion trace, use case 5
    * - ``test_trace_error_rewind``
-     - A ring of 8 slots, responses held 20 to 120 cycles so that bursts
+     - A ring of 8 slots, responses held 150 to 450 cycles so that bursts
        overlap, SLVERR on the third burst, DECERR on the eighth and SLVERR
        on the ninth, the host releasing slots every 1,500 cycles.
      - Issue stops until every outstanding response is taken, the next burst

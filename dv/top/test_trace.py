@@ -177,7 +177,7 @@ class test_trace_error_rewind(TraceTest):
     full. Only whole OKAY records may stand behind the head."""
 
     seed = 43
-    delay = (20, 120)
+    delay = (150, 450)
     errors = {2: SLVERR, 7: DECERR, 8: SLVERR}
 
     async def run(self):
