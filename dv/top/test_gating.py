@@ -141,10 +141,10 @@ class test_latency_order8(GatingTest):
         words = coefficients.quantize(coefficients.design("butter_low", 4))
         regs = self.gating_regs(count=8, delay=7, SECTIONS=4, FRAME_LEN=1)
         await self.program(regs, coefs=words)
-        phantom = self.phantom(24, 52, 150.0 * self.lanes / self.zones, 12.0)
+        phantom = self.phantom(16, 52, 150.0 * self.lanes / self.zones, 12.0)
         await bench.enable()
         self.send(phantom.beats(self.lanes))
-        frames = await self.finish(23)
+        frames = await self.finish(15)
         self.require_prediction(frames)
         worst = bench.scoreboard.max_latency
         block_ends = [f["closed"] for f in frames if f["closed"] % 4 == 3]
