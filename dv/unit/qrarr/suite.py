@@ -3,7 +3,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 
 # the array and any submodules it is split into
-ARRAY = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("fw_qrarr*.sv"))
+ARRAY = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("fw_qr*.sv"))
 
 SUITES = [
     dict(

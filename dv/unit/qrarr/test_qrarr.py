@@ -25,6 +25,8 @@ WATCHDOG = 40_000
 # end must finish within the QR update row, one with a block end within update, solve and the
 # parameter divisions with the theta return
 MAX_BLOCK = 20
+SETTLE = 4_096
+RESET_SETTLE = 256
 UPDATE_BOUND = 600
 BLOCK_END_BOUND = 600 + 1_400 + 200
 
@@ -57,6 +59,8 @@ class QrarrBench:
         self.theta_delay = (0, 8)
         self.scanning = 0
         self.zone_enable = 0
+        self.host_u = 0
+        self.held_u = None
         self.quiet = False
         self.resetting = False
         self.reset_model(ModelGroup())
@@ -129,6 +133,7 @@ class QrarrBench:
 
     def drive_idle(self):
         dut = self.dut
+        dut.host_u.value = self.host_u & 0xFF_FFFF
         for name in ("zone_valid", "host_push_valid", "model_pending", "theta_valid",
                      "rd_valid", "pair_ready", "mframe_ready", "scanning", "zone_enable"):
             getattr(dut, name).value = 0
@@ -194,6 +199,7 @@ class QrarrBench:
             dut.host_push_ctx.value = push[0]
             dut.host_y.value = push[1] & 0xFF_FFFF
             dut.host_u.value = push[2] & 0xFF_FFFF
+            self.host_u = push[2]
 
         if not self.pending:
             self.pending_low += 1
@@ -306,6 +312,7 @@ class QrarrBench:
         self.reset_model(ModelGroup())
         self.drive_cfg(self.group)
         self.resetting = False
+        await self.cycles(RESET_SETTLE)
 
     def busy(self):
         return bool(self.zone_queue or self.zone_current or self.push_queue or self.push_current
@@ -315,7 +322,8 @@ class QrarrBench:
 
     def take_item(self, item):
         if item.get("abort"):
-            self.pending_frames.append(dict(frame=item["frame"], abort=True, fresh=0,
+            fresh = sum(1 << c.index for c in self.block.contexts if c.fresh)
+            self.pending_frames.append(dict(frame=item["frame"], abort=True, fresh=fresh,
                                              closed=self.cycle, block_end=False))
             return
         context = self.block.contexts[item["zone"]]
@@ -330,14 +338,19 @@ class QrarrBench:
             if item.get("restart"):
                 context.full_reset()
             if item.get("valid_sample"):
-                record = context.take(item["y"], item["u"])
+                # HOST_U is the u of a frame sample unless the total-body variant takes the
+                # zone's transaxial signal
+                external = VARIANT and (context.group.ext_source >> context.index) & 1
+                record = context.take(item["y"], item["u"] if external else self.host_u)
                 self.sample_frame[context.index] = item["frame"]
                 self.frame_close.pop(item["frame"], None)
-                frame["fresh"] |= 1 << context.index
                 frame["block_end"] |= record is not None
                 self.expected_operands.setdefault(context.index, deque()).append(
-                    (item["frame"], context.operands(STEPS)))
+                    (item["frame"], context.operands(STEPS), context.fresh))
         if item.get("last"):
+            # fresh marks the contexts that predict, those with a sample since their last
+            # full reset
+            frame["fresh"] = sum(1 << c.index for c in self.block.contexts if c.fresh)
             self.frame_close[item["frame"]] = (self.cycle, frame["alone"])
             del self.frame_taken[item["frame"]]
             self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
@@ -364,6 +377,7 @@ class QrarrBench:
     def take_operand(self):
         """Operands of one context arrive as a set of every tap and step after each of its
         frame samples, and each set is compared with the model's operands after that sample.
+        A set ends when a key repeats, which starts the next one, or at the end of the test.
         Only the value of a plain operand and the step of a prediction reference carry
         meaning, so the other field is not compared."""
         dut = self.dut
@@ -373,19 +387,28 @@ class QrarrBench:
                    src_step=int(dut.operand_src_step.value),
                    negate=bool(int(dut.operand_negate.value)),
                    value=signed(dut.operand_value.value, 25))
+        collected = self.operands.get(context)
+        if collected is not None and key in collected:
+            self.close_operands(context)
+        self.operands.setdefault(context, {})[key] = got
+
+    def close_operands(self, context):
+        collected = self.operands.pop(context, {})
         expected = self.expected_operands.get(context)
+        model = self.block.contexts[context]
         if not expected:
-            host = (self.block.contexts[context].group.host_sample >> context) & 1
-            self.check(host, f"cycle {self.cycle}: operand of context {context} with no frame "
-                             f"sample waiting for it")
+            # a context without a sample since its full reset predicts 0, so a set that
+            # refreshes its operands after a reset carries no expectation
+            self.check((model.group.host_sample >> context) & 1 or not model.fresh,
+                       f"cycle {self.cycle}: operands of context {context} with no frame "
+                       f"sample waiting for them (host sample {model.group.host_sample:#x}, "
+                       f"zones {self.zone_enable:#x})")
             return
-        frame, entries = expected[0]
-        collected = self.operands.setdefault(context, {})
-        collected[key] = got
-        if len(collected) < len(entries):
+        frame, entries, fresh = expected.popleft()
+
+        # a context with no sample since its full reset predicts 0 whatever its operands
+        if not fresh:
             return
-        expected.popleft()
-        del self.operands[context]
         for entry in entries:
             key = (entry["tap"], entry["step"])
             want = dict(use_pred=entry["use_pred"], src_step=entry["src_step"],
@@ -399,6 +422,9 @@ class QrarrBench:
             if not self.check(seen == want, f"frame {frame} context {context}: operand tap "
                                             f"{key[0]} step {key[1]} is {seen}, expected {want}"):
                 return
+        self.check(len(collected) == len(entries),
+                   f"frame {frame} context {context}: {len(collected)} operands, expected "
+                   f"{len(entries)}")
 
     # fw_pred role
 
@@ -475,6 +501,8 @@ class QrarrBench:
         return True
 
     def push(self, context, y, u):
+        if self.held_u is not None:
+            u = self.held_u
         self.push_queue.append((context, y, u))
 
     def frame(self, number, samples, restart=0, epoch=0):
@@ -490,9 +518,11 @@ class QrarrBench:
         self.zone_queue.append(dict(frame=number & 0xFFFF, zone=0, last=1, abort=1))
 
     async def drain(self, limit=WATCHDOG):
+        """Wait until every item, push, solve and theta return is done; fail after limit
+        cycles without progress."""
         start = self.cycle
         while self.busy() or self.theta_queue or self.theta_current or self.pairs:
-            if self.cycle - start > limit:
+            if self.cycle - max(start, self.progress) > limit:
                 self.fail(f"not drained after {limit} cycles: {len(self.pending_frames)} frames,"
                           f" {len(self.push_queue) + bool(self.push_current)} pushes, "
                           f"{len(self.theta_queue)} theta returns open")
@@ -524,30 +554,41 @@ class QrarrBench:
         return request["data"]
 
     async def compare_state(self, contexts=None):
-        """Read [R | b] and the status word of each context and compare with the model."""
+        """Read [R | b] and the status word of each context until they equal the model, at
+        most SETTLE cycles, as a host sample can still be in its update after it was taken."""
         for context in contexts if contexts is not None else range(ZONES):
-            model = self.block.contexts[context]
-            n = model.order
+            start = self.cycle
+            while True:
+                mismatch = await self.context_mismatch(context)
+                if mismatch is None or self.cycle - start > SETTLE:
+                    break
+                await self.cycles(32)
+            if not self.check(mismatch is None, mismatch or ""):
+                return
             base = context << 9
-            elements = model.rb_elements()
-            for e, value in enumerate(elements):
-                if value is None:
-                    continue
-                low = await self.read(base + 8 * e)
-                high = await self.read(base + 8 * e + 4)
-                if low is None or high is None:
-                    return
-                got = wrap(((high & 0xFF) << 32) | low, 40)
-                if not self.check(got == value and wrap(high, 32) == wrap(value >> 32, 8),
-                                  f"context {context} (order {n}): element {e} read "
-                                  f"{got} (high word {high:#x}), model {value}"):
-                    return
-            status = await self.read(base + WINDOW_STATUS)
-            want = model.window(WINDOW_STATUS, idle=self.idle(context))
-            self.check(status == want, f"context {context}: status {status}, model {want}")
             for offset in (0x160, 0x17C, WINDOW_STATUS + 4):
                 value = await self.read(base + offset)
                 self.check(value == 0, f"context {context}: offset {offset:#x} reads {value}")
+
+    async def context_mismatch(self, context):
+        model = self.block.contexts[context]
+        base = context << 9
+        for e, value in enumerate(model.rb_elements()):
+            if value is None:
+                continue
+            low = await self.read(base + 8 * e)
+            high = await self.read(base + 8 * e + 4)
+            if low is None or high is None:
+                return f"context {context}: element {e} read unanswered"
+            got = wrap(((high & 0xFF) << 32) | low, 40)
+            if got != value or wrap(high, 32) != wrap(value >> 32, 8):
+                return (f"context {context} (order {model.order}, count {model.count}): "
+                        f"element {e} reads {got} (high word {high:#x}), model {value}")
+        status = await self.read(base + WINDOW_STATUS)
+        want = model.window(WINDOW_STATUS, idle=self.idle(context))
+        if status != want:
+            return f"context {context}: status {status}, model {want}"
+        return None
 
     def finish(self, label):
         for kind, values in self.latency.items():
@@ -569,6 +610,8 @@ class QrarrBench:
                    f"block end took {max(self.latency['block_end'] or [0])} cycles, bound "
                    f"{BLOCK_END_BOUND}")
         self.check(self.solves > 0, "no solve was checked")
+        for context in list(self.operands):
+            self.close_operands(context)
         missing = {c: len(q) for c, q in self.expected_operands.items() if q}
         self.check(not missing, f"operand sets never received (context: count) {missing}")
         leftover = [entry[0] for entry in self.theta_loads]
@@ -596,6 +639,7 @@ def sample(rng, scale=1 << 18):
 async def setup(dut, seed, group=None):
     bench = QrarrBench(dut, seed)
     await bench.start()
+    await bench.cycles(RESET_SETTLE)
     if group is not None:
         if not bench.check(await bench.commit(group), "first commit never taken"):
             raise AssertionError(bench.errors[0])
@@ -670,6 +714,7 @@ async def test_hardware_reset_mid_block(dut):
     reset and in the cycle after it, and the array works from a fresh commit afterwards."""
     bench = await setup(dut, 17)
     rng = bench.rng
+    bench.held_u = sample(rng)
     for round_ in range(2):
         group = random_group(rng, host_sample=1, order=5, block_len=6)
         bench.check(await bench.commit(group), f"round {round_}: commit not taken")
@@ -699,6 +744,7 @@ async def test_model_commits(dut):
     sample), and at the block end by running ones, with and without a change of structure."""
     bench = await setup(dut, 14)
     rng = bench.rng
+    bench.held_u = sample(rng)
     host = 1
     bench.check(await bench.commit(random_group(rng, host_sample=host, block_len=8)),
                 "commit with the block off not taken at once")
@@ -761,6 +807,7 @@ async def test_random_sweep(dut):
     pair and frame outputs, slow theta returns."""
     bench = await setup(dut, 16)
     rng = bench.rng
+    bench.held_u = sample(rng)
     bench.pair_ready_rate = 0.6
     bench.mframe_ready_rate = 0.7
     bench.theta_delay = (0, 40)
