@@ -365,8 +365,11 @@ class QrarrBench:
                                                f"frame open"):
             return
         expected = self.pending_frames.popleft()
+
+        # a host context may take a push on either side of the frame, so its bit is free
+        care = ~self.group.host_sample & ((1 << ZONES) - 1)
         self.check(frame == expected["frame"] and abort == expected["abort"]
-                   and fresh == expected["fresh"],
+                   and (fresh ^ expected["fresh"]) & care == 0,
                    f"cycle {self.cycle}: mframe frame {frame} abort {abort} fresh {fresh:#x}, "
                    f"expected frame {expected['frame']} abort {expected['abort']} fresh "
                    f"{expected['fresh']:#x}")
@@ -802,6 +805,22 @@ async def test_plant_sweep(dut):
 
 
 @cocotb.test()
+async def test_reset_group_scan(dut):
+    """A scan right after reset with the reset values of the model group, whose taps have
+    lag 0. The model reads a tap of lag 0 as 0, the value of a sample before the reset."""
+    bench = await setup(dut, 18)
+    rng = bench.rng
+    bench.held_u = sample(rng)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for frame in range(2 * ModelGroup().block_len + 3):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        await bench.drain()
+    await bench.compare_state()
+    bench.finish("reset group scan")
+
+
+@cocotb.test()
 async def test_random_sweep(dut):
     """Long random sweep: configurations, host and frame contexts mixed, backpressure on the
     pair and frame outputs, slow theta returns."""
@@ -821,7 +840,17 @@ async def test_random_sweep(dut):
         bench.zone_enable = rng.getrandbits(ZONES)
         group = random_group(rng, host_sample=host)
         await bench.drain()
-        bench.commit_request = group
+        for context in bench.block.contexts:
+            if (host >> context.index) & 1 and context.count:
+                for _ in range(context.group.block_len - context.count):
+                    bench.push(context.index, sample(rng), sample(rng))
+        await bench.drain()
+
+        # commit with every context idle, as a commit that meets a push in flight may find
+        # the context idle or running
+        bench.scanning = 0
+        bench.check(await bench.commit(group), f"trial {trial}: commit not taken at once")
+        bench.scanning = 1
         for _ in range(group.block_len * 4):
             samples = {z: (sample(rng), sample(rng)) for z in range(ZONES)
                        if (bench.zone_enable >> z) & 1 and rng.random() < 0.9}
