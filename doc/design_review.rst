@@ -47,8 +47,9 @@ the interface specification.
        cycle.
      - ``dv/top/test_regs.py`` ``test_commit_while_disabled``,
        ``dv/top/test_model.py`` ``test_model_commit_idle`` and
-       ``test_model_commit_running``, ``dv/unit/qrarr/test_qrarr.py``
-       ``test_model_commits`` (known failures until ``fw_qrarr`` is built)
+       ``test_model_commit_running`` (known failures until ``fw_ddg``
+       contains ``fw_qrarr``), ``dv/unit/qrarr/test_qrarr.py``
+       ``test_model_commits``
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -93,7 +94,8 @@ the interface specification.
      - A negate bit per tap (``TAP[i].NEGATE``), used in update and
        prediction.
      - ``dv/top/test_model.py`` ``test_plant_noiseless`` and
-       ``test_plant_noise`` (known failures until ``fw_qrarr`` is built)
+       ``test_plant_noise`` (known failures until ``fw_ddg`` contains
+       ``fw_qrarr``), ``dv/unit/qrarr/test_qrarr.py`` ``test_plant_sweep``
    * - DR-10
      - At a block end the array must reset with sigma0 times the new theta,
        but no path returns theta to it and the scheduler bound ignores the
@@ -101,9 +103,10 @@ the interface specification.
      - medium
      - A theta channel from ``fw_pred`` to ``fw_qrarr``. The reset waits for
        it and the bound includes the round trip.
-     - ``dv/top/test_model.py`` ``test_block_end_theta``, every solve in
-       ``dv/unit/qrarr/test_qrarr.py`` (known failures until ``fw_qrarr`` is
-       built). The scheduler bound proof is not written.
+     - ``dv/top/test_model.py`` ``test_block_end_theta`` (known failure until
+       ``fw_ddg`` contains ``fw_qrarr``), every solve in
+       ``dv/unit/qrarr/test_qrarr.py``. The scheduler bound proof is not
+       written.
    * - DR-11
      - Eight long-lag taps with a horizon of 8 need 1,024 history reads
        through one port, far over the prediction budget.
@@ -118,8 +121,8 @@ the interface specification.
      - Six 1R1W banks, [R | b] and scratch separate for each pipeline.
      - Block-end completion at order 8 with 16 contexts against the latency
        budget in ``dv/unit/qrarr/test_qrarr.py`` ``test_frame_all_contexts``
-       (total-body, known failure until ``fw_qrarr`` is built). The marker
-       latency at order 8 and the synthesis report are not yet run.
+       (total-body). The marker latency at order 8 and the synthesis report
+       are not yet run.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.
@@ -140,8 +143,8 @@ the interface specification.
      - The specification states the reference thesis convention (initial
        data matrix sigma0 I) and the model follows it.
      - ``dv/top/test_model.py`` ``test_sigma0_convention`` at sigma0 = 1 and
-       8 against ``numpy.linalg.lstsq`` (known failure until ``fw_qrarr`` is
-       built)
+       8 against ``numpy.linalg.lstsq`` (known failure until ``fw_ddg``
+       contains ``fw_qrarr``)
    * - SR-1
      - A commit is captured at the start of a frame and the block is disabled
        in that frame. Later units never see the stamped frame, the commit

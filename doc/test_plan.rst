@@ -810,8 +810,20 @@ takes the solve pairs, forms theta with the division rule and pivot floor of
 the specification, and returns it on the theta channel after a random delay).
 Every solve pair, every theta load at a full reset, every operand set and
 every frame completion is compared with the bit-exact model, and [R | b] and
-the status word of every context are read through the window port and
-compared after each phase. Frame completion is measured from the last zone
+the status word of every context are read through the window port after each
+phase until they equal the model, at most 4,096 cycles.
+
+The u of a frame sample is ``HOST_U`` (the total-body variant takes the zone's
+own u when ``EXT_SOURCE`` is set), so tests that mix host pushes and frames
+hold ``HOST_U`` at one value, as the specification asks. ``fresh`` of a frame
+completion is taken to mark the contexts with a sample since their last full
+reset, the contexts whose prediction is not 0, and its bits for host-sample
+contexts are not compared because a push can land on either side of the
+frame. An operand set ends where a tap and step repeat. Sets of a context
+with no sample since its full reset are not compared, because such a context
+predicts 0. Model commits are made while every context is idle, except in
+``test_model_commits``, because a commit that meets a push in flight may find
+the context idle or running. Frame completion is measured from the last zone
 item of a frame that found the array idle, and must stay within the
 specification's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
@@ -832,6 +844,13 @@ divisions and theta return).
        samples. Latency against the budget.
    * - ``test_reset_mid_block``
      - Restarts of single contexts in mid-block and an abort item.
+   * - ``test_hardware_reset_mid_block``
+     - Two resets with samples, solves and theta returns in flight. No output
+       carries a transfer from the first edge in reset to the edge that
+       samples its release, and the array works from a fresh commit after it.
+   * - ``test_reset_group_scan``
+     - A scan with the reset values of the model group, whose taps have lag 0,
+       read as 0 by the model.
    * - ``test_model_commits``
      - Commits with the block off and with every zone off (taken at once),
        then with running host and frame contexts (taken at their block ends,
@@ -842,7 +861,7 @@ divisions and theta return).
    * - ``test_random_sweep``
      - Six random groups with host and frame contexts mixed, backpressure on
        the pair and frame outputs and theta returns delayed by up to 40
-       cycles, commits taken while contexts run.
+       cycles.
 
 Cover points
 ------------
@@ -1282,9 +1301,10 @@ build.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
      - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
-     - Written and checked against the bit-exact model, which meets every
-       target on these stimuli. The tests fail against this build, which has
-       no QR array and no host sample port.
+     - The bit-exact model meets every target on these stimuli. The QR array
+       testbench passes against ``fw_qrarr`` in both variants except the
+       clinical random sweep, where a scheduler bound assertion of the array
+       fails. The top-level tests fail until ``fw_ddg`` contains the array.
    * - Motion trace
      - None
      - Not built.
@@ -1384,8 +1404,8 @@ cover it.
        reference thesis, Chapter II, Section E.
      - Written: ``test_sigma0_convention``.
 
-The breathing model rows above are written and listed as known failures until
-``fw_qrarr`` and the host sample port are in the build. Order, block length
+The top-level breathing model tests above are written and listed as known
+failures until ``fw_ddg`` contains ``fw_qrarr``. Order, block length
 and tap changes during a frame-path scan, taken at the next block boundary,
 are checked in the QR array testbench only. Trace records must equal the
 model, and an overflow must be counted without corrupting a record.
