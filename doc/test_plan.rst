@@ -857,7 +857,8 @@ divisions and theta return).
        with a block reset for the same structure and a full reset for a new
        order).
    * - ``test_plant_sweep``
-     - The reference plant on every context at block lengths 5, 10, 15 and 64.
+     - The reference plant on every context, six blocks at block lengths 5,
+       10 and 15 and three at 64.
    * - ``test_random_sweep``
      - Six random groups with host and frame contexts mixed, backpressure on
        the pair and frame outputs and theta returns delayed by up to 40

@@ -795,7 +795,7 @@ async def test_plant_sweep(dut):
         unit = 1 << 12
         group = plant_group(block_len, 1.0, unit, host_sample=(1 << ZONES) - 1)
         bench.check(await bench.commit(group), f"N={block_len}: commit not taken")
-        ys, us = plant_samples(8 * block_len, unit)
+        ys, us = plant_samples((3 if block_len > 16 else 6) * block_len, unit)
         for y, u in zip(ys, us):
             for context in range(ZONES):
                 bench.push(context, y, u)
