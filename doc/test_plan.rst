@@ -211,6 +211,10 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_div``
      - ``dv/unit/div/test_div.py``
      - 11
+   * - ``trace_clinical``, ``trace_total_body``
+     - ``fw_trace``
+     - ``dv/unit/trace/test_trace.py``
+     - 9
 
 The nine suites hold 77 tests. Verilator builds with ``--assert``, so the
 concurrent assertions of the RTL units run in all tests, and a failing
@@ -699,6 +703,86 @@ simulation time limit.
      - Requests before any epoch swap use the reset values of the active copy,
        whatever the shadow holds.
      - Reset
+
+Trace writer testbench
+----------------------
+
+The trace writer testbench (``dv/unit/trace``) drives ``fw_trace`` in both
+variants (suites ``trace_clinical`` and ``trace_total_body``). A frame source
+presents closes (two in one beat now and then in the total-body variant),
+zone results with random sums, centers and below-threshold flags, abort items
+between frames, and frame results, in the order of the unit interface table
+and with up to six frames in flight. The host memory is an AXI4 write slave
+written in the test with random ready on AW and W, random ``BVALID`` delay,
+responses held back for a chosen number of cycles, and SLVERR or DECERR on
+chosen or random bursts. A failed burst leaves random data in its slot. The
+host reads the ring from its tail to ``TRACE_HEAD`` at random times and moves
+the tail.
+
+The checks come from the Motion trace section of the specification and from
+AXI4, never from the design:
+
+* AWLEN, AWSIZE, AWBURST and WSTRB, ``WLAST`` on the last beat of each burst,
+  no burst across a 4 KB boundary, AW and W held stable until taken, and at
+  most four bursts outstanding.
+* Every burst address is the slot of a model issue pointer, which rewinds to
+  the head after an error drain, and never a slot between tail and head or the
+  one that would fill the ring.
+* Every burst carries the record of the next expected frame, word for word
+  against a record built from the layout tables, and every record the host
+  reads between tail and head is the record of a later frame than the one
+  before it.
+* ``TRACE_HEAD`` equals the model head every cycle, one cycle after the
+  response that moves it. The drop and error pulses equal the model's counts,
+  and published plus overflow plus dropped records equal the records produced.
+* ``AWVALID``, ``WVALID`` and ``BREADY`` are low in reset and in the first
+  cycle after it.
+
+.. list-table:: ``dv/unit/trace/test_trace.py``
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Drives and checks
+     - Covers
+   * - ``test_every_record_lands``
+     - 60 spaced frames, a base with nonzero low bits, random ready on every
+       channel. Every record is published and none overflows.
+     - Motion trace
+   * - ``test_full_rate_four_outstanding``
+     - Frames back to back with responses held 30 to 120 cycles. Four bursts
+       outstanding are reached, and records overflow whole.
+     - Motion trace, DR-5
+   * - ``test_error_rewind``
+     - A ring of 9 slots, SLVERR and DECERR on bursts 0, 5 and 6 and on 12% of
+       the others, responses held up to 60 cycles. Rewind, drops and head
+       against the model.
+     - DR-4
+   * - ``test_ring_full``
+     - A ring of 4 slots and a slow host. Overflows are counted and no unread
+       slot is written.
+     - DR-4, overflow
+   * - ``test_responses_held``
+     - No response for 3,000 cycles while 40 frames arrive. The inputs never
+       wait and the records in excess overflow whole.
+     - DR-5
+   * - ``test_tiny_rings``
+     - Rings of 0, 1 and 2 slots after ``TRACE_SLOTS`` writes. No record is
+       written to the first two, and the third publishes one at a time.
+     - Ring pointers
+   * - ``test_disable_and_restart``
+     - Enable cleared with bursts outstanding, then a slots write. The late
+       responses move no pointer and count nothing, and the new ring is
+       checked in full.
+     - Enable, slots write
+   * - ``test_reset_mid_burst``
+     - Reset with two or more bursts outstanding and a burst in its data
+       phase, then 40 frames from a clean start.
+     - Reset
+   * - ``test_header_layout``
+     - The record layout macros of the register header against the record
+       built from the specification's tables.
+     - Register header
 
 Cover points
 ------------
