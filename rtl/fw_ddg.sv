@@ -99,11 +99,11 @@ module fw_ddg
   logic [SAMPLE_W-1:0]           host_y;
   logic [SAMPLE_W-1:0]           host_u;
   logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  `pragma diagnostic pop
   logic                          xtal_wr_valid;
   logic [XTAL_W-1:0]             xtal_wr_addr;
   logic [DATA_W-1:0]             xtal_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  `pragma diagnostic pop
   logic                          host_push_valid;
   logic                          host_push_taken;
   logic                          model_rd_valid;
@@ -301,7 +301,10 @@ module fw_ddg
     .o_frame_taken    (frame_taken[OWNER_GEOM]),
     .i_ring_wr_valid  (ring_wr_valid),
     .i_ring_wr_addr   (ring_wr_addr),
-    .i_ring_wr_data   (ring_wr_data)
+    .i_ring_wr_data   (ring_wr_data),
+    .i_xtal_wr_valid  (xtal_wr_valid),
+    .i_xtal_wr_addr   (xtal_wr_addr),
+    .i_xtal_wr_data   (xtal_wr_data)
   );
 
   fw_codacc #(
@@ -318,6 +321,7 @@ module fw_ddg
   );
 
   fw_div #(
+    .VARIANT          (VARIANT),
     .COD_RES_SLOTS    (COD_RES_SLOTS),
     .SOLVE_RES_SLOTS  (SOLVE_RES_SLOTS)
   ) u_div (
