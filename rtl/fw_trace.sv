@@ -2,8 +2,8 @@ module fw_trace
   import fw_pkg::*;
   import fw_trace_pkg::*;
 #(
-    parameter int VARIANT = VARIANT_CLINICAL,
-    localparam int LANES = lanes_of(VARIANT)
+    parameter  int VARIANT = VARIANT_CLINICAL,
+    localparam int LANES   = lanes_of(VARIANT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,24 +47,24 @@ module fw_trace
     output logic                      o_bready
 );
 
-  logic                    rec_valid;
-  logic [  BUF_SLOT_W-1:0] rec_slot;
-  logic                    rec_pop;
-  logic                    rec_busy;
-  logic                    release_head_valid;
-  logic [  BUF_SLOT_W-1:0] release_head_slot;
-  logic                    release_sent_valid;
-  logic [  BUF_SLOT_W-1:0] release_sent_slot;
-  logic                    rd_valid;
-  rec_read_t               rd;
-  logic [TRACE_DATA_W-1:0] rd_data;
-  logic                    rec_overflow;
-  logic                    ring_overflow;
-  logic                    drop;
-  logic                    error;
-  logic                    overflow_r;
-  logic                    drop_r;
-  logic                    error_r;
+  logic                         rec_valid;
+  logic      [  BUF_SLOT_W-1:0] rec_slot;
+  logic                         rec_pop;
+  logic                         rec_busy;
+  logic                         release_head_valid;
+  logic      [  BUF_SLOT_W-1:0] release_head_slot;
+  logic                         release_sent_valid;
+  logic      [  BUF_SLOT_W-1:0] release_sent_slot;
+  logic                         rd_valid;
+  rec_read_t                    rd;
+  logic      [TRACE_DATA_W-1:0] rd_data;
+  logic                         rec_overflow;
+  logic                         ring_overflow;
+  logic                         drop;
+  logic                         error;
+  logic                         overflow_r;
+  logic                         drop_r;
+  logic                         error_r;
 
   fw_trace_rec #(
       .VARIANT(VARIANT)

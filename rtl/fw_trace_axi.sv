@@ -2,8 +2,8 @@ module fw_trace_axi
   import fw_pkg::*;
   import fw_trace_pkg::*;
 #(
-    parameter int VARIANT = VARIANT_CLINICAL,
-    localparam int ZONES = zones_of(VARIANT)
+    parameter  int VARIANT = VARIANT_CLINICAL,
+    localparam int ZONES   = zones_of(VARIANT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,9 +30,9 @@ module fw_trace_axi
     output logic [BUF_SLOT_W-1:0] o_release_sent_slot,
 
     // record beats
-    output logic                    o_rd_valid,
-    output rec_read_t               o_rd,
-    input  logic [TRACE_DATA_W-1:0] i_rd_data,
+    output logic                         o_rd_valid,
+    output rec_read_t                    o_rd,
+    input  logic      [TRACE_DATA_W-1:0] i_rd_data,
 
     // ring state and events
     output logic [RING_PTR_W-1:0] o_head,
@@ -77,60 +77,60 @@ module fw_trace_axi
   localparam int WBEAT_W = $bits(wbeat_t);
 
   // ring pointers and response accounting
-  logic [   RING_PTR_W-1:0] issue_r;
-  logic [   RING_PTR_W-1:0] issue_next;
-  logic [   RING_PTR_W-1:0] head_r;
-  logic [   RING_PTR_W-1:0] head_next;
-  logic                     ring_full;
-  logic [OUTSTANDING_W-1:0] outstanding_r;
-  logic [OUTSTANDING_W-1:0] outstanding_nxt;
-  logic [OUTSTANDING_W-1:0] stale_r;
-  logic                     error_mode_r;
-  logic                     response;
-  logic                     response_counted;
-  logic                     response_ok;
-  logic                     response_bad;
-  logic                     drain_done;
+  logic   [   RING_PTR_W-1:0] issue_r;
+  logic   [   RING_PTR_W-1:0] issue_next;
+  logic   [   RING_PTR_W-1:0] head_r;
+  logic   [   RING_PTR_W-1:0] head_next;
+  logic                       ring_full;
+  logic   [OUTSTANDING_W-1:0] outstanding_r;
+  logic   [OUTSTANDING_W-1:0] outstanding_nxt;
+  logic   [OUTSTANDING_W-1:0] stale_r;
+  logic                       error_mode_r;
+  logic                       response;
+  logic                       response_counted;
+  logic                       response_ok;
+  logic                       response_bad;
+  logic                       drain_done;
 
   // issue
-  logic                     aw_free;
-  logic                     can_issue;
-  logic                     issue;
-  logic                     discard;
-  logic                     ring_drop;
-  logic [     OFFSET_W-1:0] slot_offset;
-  logic [TRACE_ADDR_W-1:0] issue_addr;
-  logic                     awvalid_r;
-  logic [TRACE_ADDR_W-1:0] awaddr_r;
-  logic                     bready_r;
+  logic                       aw_free;
+  logic                       can_issue;
+  logic                       issue;
+  logic                       discard;
+  logic                       ring_drop;
+  logic   [     OFFSET_W-1:0] slot_offset;
+  logic   [ TRACE_ADDR_W-1:0] issue_addr;
+  logic                       awvalid_r;
+  logic   [ TRACE_ADDR_W-1:0] awaddr_r;
+  logic                       bready_r;
 
   // records whose beats are still to be read
-  logic                     wq_ready;
-  logic                     wq_valid;
-  logic [   BUF_SLOT_W-1:0] wq_slot;
-  logic                     wq_pop;
-  logic [OUTSTANDING_W-1:0] wq_count;
+  logic                       wq_ready;
+  logic                       wq_valid;
+  logic   [   BUF_SLOT_W-1:0] wq_slot;
+  logic                       wq_pop;
+  logic   [OUTSTANDING_W-1:0] wq_count;
 
   // beat reader
-  logic                     reader_active_r;
-  logic [   BUF_SLOT_W-1:0] reader_slot_r;
-  logic                     reader_header_r;
-  logic [       ZONE_W-1:0] reader_zone_r;
-  logic [              2:0] reader_word_r;
-  logic                     reader_last;
-  logic                     reader_step;
-  logic                     read_pending_r;
-  logic                     read_last_r;
-  logic [  WFIFO_CNT_W-1:0] wfifo_count;
-  logic                     wfifo_room;
-  wbeat_t                   wbeat_in;
-  wbeat_t                   wbeat_out;
-  logic                     wfifo_valid;
-  logic                     wfifo_ready;
+  logic                       reader_active_r;
+  logic   [   BUF_SLOT_W-1:0] reader_slot_r;
+  logic                       reader_header_r;
+  logic   [       ZONE_W-1:0] reader_zone_r;
+  logic   [              2:0] reader_word_r;
+  logic                       reader_last;
+  logic                       reader_step;
+  logic                       read_pending_r;
+  logic                       read_last_r;
+  logic   [  WFIFO_CNT_W-1:0] wfifo_count;
+  logic                       wfifo_room;
+  wbeat_t                     wbeat_in;
+  wbeat_t                     wbeat_out;
+  logic                       wfifo_valid;
+  logic                       wfifo_ready;
 
   // slot arithmetic
   function automatic logic [RING_PTR_W-1:0] ring_next(logic [RING_PTR_W-1:0] ptr,
-                                                       logic [RING_PTR_W-1:0] slots);
+                                                      logic [RING_PTR_W-1:0] slots);
     return (ptr + 1'b1 == slots) ? '0 : ptr + 1'b1;
   endfunction
 
@@ -381,8 +381,7 @@ module fw_trace_axi
 
   // a record is dropped or issued, never both
   a_one_fate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({discard, ring_drop, issue}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({discard, ring_drop, issue}));
 `endif
 
 endmodule

@@ -2,9 +2,9 @@ module fw_trace_rec
   import fw_pkg::*;
   import fw_trace_pkg::*;
 #(
-    parameter int VARIANT = VARIANT_CLINICAL,
-    localparam int LANES = lanes_of(VARIANT),
-    localparam int ZONES = zones_of(VARIANT)
+    parameter  int VARIANT = VARIANT_CLINICAL,
+    localparam int LANES   = lanes_of(VARIANT),
+    localparam int ZONES   = zones_of(VARIANT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,9 +36,9 @@ module fw_trace_rec
     input logic [BUF_SLOT_W-1:0] i_release_sent_slot,
 
     // record beats, data one cycle after the request
-    input  logic                    i_rd_valid,
-    input  rec_read_t               i_rd,
-    output logic [TRACE_DATA_W-1:0] o_rd_data,
+    input  logic                         i_rd_valid,
+    input  rec_read_t                    i_rd,
+    output logic      [TRACE_DATA_W-1:0] o_rd_data,
 
     output logic o_overflow,
     output logic o_busy
@@ -63,72 +63,72 @@ module fw_trace_rec
   localparam int HEADER_W = $bits(header_t);
 
   // registered inputs
-  logic                                    cod_valid_r;
-  cod_res_t                                cod_res_r;
+  logic                                       cod_valid_r;
+  cod_res_t                                   cod_res_r;
   // the clinical record carries sum_z only
   /* verilator lint_off UNUSEDSIGNAL */
-  cod_side_t                               cod_side_r;
+  cod_side_t                                  cod_side_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    result_valid_r;
-  frame_result_t                           result_r;
+  logic                                       result_valid_r;
+  frame_result_t                              result_r;
 
   // slot pool
-  logic           [       BUF_SLOTS-1:0]   free_r;
-  logic           [       BUF_SLOTS-1:0]   free_nxt;
-  logic                                    free_any;
-  logic           [      BUF_SLOT_W-1:0]   free_first;
-  logic           [          HELD_W-1:0]   held_r;
-  logic           [          HELD_W-1:0]   held_nxt;
+  logic          [             BUF_SLOTS-1:0] free_r;
+  logic          [             BUF_SLOTS-1:0] free_nxt;
+  logic                                       free_any;
+  logic          [            BUF_SLOT_W-1:0] free_first;
+  logic          [                HELD_W-1:0] held_r;
+  logic          [                HELD_W-1:0] held_nxt;
 
   // staging
-  logic                                    stage_active_r;
-  logic                                    stage_lost_r;
-  logic           [      BUF_SLOT_W-1:0]   stage_slot_r;
-  logic           [           ZONES-1:0]   stage_below_r;
-  logic           [          ZONE_W-1:0]   stage_zone_r;
-  logic                                    item_zone;
-  logic                                    item_abort;
-  logic                                    item_lost;
-  logic           [      BUF_SLOT_W-1:0]   item_slot;
-  logic                                    alloc;
-  logic                                    abort_release;
-  logic                                    zone_wr;
-  logic           [     ZONE_ADDR_W-1:0]   zone_wr_addr;
-  logic           [       ZONE_BITS-1:0]   zone_wr_data;
-  staged_t                                 staged_in;
-  staged_t                                 staged_out;
-  logic                                    staged_push;
-  logic                                    staged_valid;
-  logic                                    staged_ready;
-  logic           [$clog2(STAGED_DEPTH+1)-1:0] staged_count;
+  logic                                       stage_active_r;
+  logic                                       stage_lost_r;
+  logic          [            BUF_SLOT_W-1:0] stage_slot_r;
+  logic          [                 ZONES-1:0] stage_below_r;
+  logic          [                ZONE_W-1:0] stage_zone_r;
+  logic                                       item_zone;
+  logic                                       item_abort;
+  logic                                       item_lost;
+  logic          [            BUF_SLOT_W-1:0] item_slot;
+  logic                                       alloc;
+  logic                                       abort_release;
+  logic                                       zone_wr;
+  logic          [           ZONE_ADDR_W-1:0] zone_wr_addr;
+  logic          [             ZONE_BITS-1:0] zone_wr_data;
+  staged_t                                    staged_in;
+  staged_t                                    staged_out;
+  logic                                       staged_push;
+  logic                                       staged_valid;
+  logic                                       staged_ready;
+  logic          [$clog2(STAGED_DEPTH+1)-1:0] staged_count;
 
   // close queue
-  frame_close_t   [     CLOSE_DEPTH-1:0]   close_q_r;
-  logic           [     CLOSE_PTR_W-1:0]   close_wr_r;
-  logic           [     CLOSE_PTR_W-1:0]   close_rd_r;
-  logic           [     CLOSE_CNT_W-1:0]   close_count_r;
-  logic           [           LANES-1:0]   close_push;
-  logic           [     CLOSE_CNT_W-1:0]   close_push_count;
-  logic                                    close_pop;
-  frame_close_t                            close_head;
+  frame_close_t  [           CLOSE_DEPTH-1:0] close_q_r;
+  logic          [           CLOSE_PTR_W-1:0] close_wr_r;
+  logic          [           CLOSE_PTR_W-1:0] close_rd_r;
+  logic          [           CLOSE_CNT_W-1:0] close_count_r;
+  logic          [                 LANES-1:0] close_push;
+  logic          [           CLOSE_CNT_W-1:0] close_push_count;
+  logic                                       close_pop;
+  frame_close_t                               close_head;
 
   // result decision
-  logic                                    take;
-  logic                                    drop_overflow;
-  logic                                    result_release;
-  header_t                                 header;
+  logic                                       take;
+  logic                                       drop_overflow;
+  logic                                       result_release;
+  header_t                                    header;
 
   // record queue
-  logic                                    rec_ready;
-  logic           [$clog2(HELD_MAX+1)-1:0] rec_count;
+  logic                                       rec_ready;
+  logic          [    $clog2(HELD_MAX+1)-1:0] rec_count;
 
   // read side
-  logic                                    rd_header_r;
-  logic           [                   2:0] rd_word_r;
-  logic           [        HEADER_W-1:0]   rd_header_bits;
-  header_t                                 rd_header;
-  logic           [       ZONE_BITS-1:0]   rd_zone;
-  logic           [    TRACE_DATA_W-1:0]   rd_zone_word;
+  logic                                       rd_header_r;
+  logic          [                       2:0] rd_word_r;
+  logic          [              HEADER_W-1:0] rd_header_bits;
+  header_t                                    rd_header;
+  logic          [             ZONE_BITS-1:0] rd_zone;
+  logic          [          TRACE_DATA_W-1:0] rd_zone_word;
 
   // input registers
   always_ff @(posedge i_clk) begin
@@ -184,14 +184,16 @@ module fw_trace_rec
       cod_res_r.net
     };
   end else begin : g_zone_clinical
-    assign zone_wr_data = {cod_res_r.below ? COD_W'(0) : cod_res_r.cod, cod_side_r.sum_z, cod_res_r.net};
+    assign zone_wr_data = {
+      cod_res_r.below ? COD_W'(0) : cod_res_r.cod, cod_side_r.sum_z, cod_res_r.net
+    };
   end
 
   always_comb begin
-    staged_in       = '0;
-    staged_in.lost  = item_lost;
-    staged_in.slot  = item_slot;
-    staged_in.below = stage_active_r ? stage_below_r : '0;
+    staged_in                                              = '0;
+    staged_in.lost                                         = item_lost;
+    staged_in.slot                                         = item_slot;
+    staged_in.below                                        = stage_active_r ? stage_below_r : '0;
     staged_in.below[cod_res_r.hdr.zone[$clog2(ZONES)-1:0]] = cod_res_r.below;
   end
 
@@ -253,7 +255,7 @@ module fw_trace_rec
     end
   end
 
-  assign close_pop = result_valid_r && (close_count_r != '0);
+  assign close_pop  = result_valid_r && (close_count_r != '0);
   assign close_head = close_q_r[close_rd_r];
 
   always_ff @(posedge i_clk) begin
@@ -422,8 +424,7 @@ module fw_trace_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     close_count_r + close_push_count - CLOSE_CNT_W'(close_pop) <= CLOSE_CNT_W'(CLOSE_DEPTH));
   a_staged_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    staged_push |-> staged_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_push |-> staged_ready);
   a_records_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rec_ready);
 
