@@ -1252,9 +1252,9 @@ handled by the first rule that applies:
 #. When fewer than four bursts are outstanding, it is issued into the slot of
    the issue pointer, which moves to next(issue). Otherwise it waits.
 
-A burst is outstanding from the cycle in which its ``AWVALID`` rises until its
-write response is taken, so at most four addresses have been presented without
-a response. ``BREADY`` is high outside reset. Data beats of a burst follow its
+A burst is outstanding from the cycle in which its address is first presented
+until its write response is taken, so at most four addresses have been
+presented without a response. ``BREADY`` is high outside reset. Data beats of a burst follow its
 address in the order of the addresses, and may be presented before the address
 is accepted.
 
@@ -1316,8 +1316,8 @@ Accounting
 ~~~~~~~~~~
 
 Every frame that yields a record is, exactly once, published, counted in
-``CNT_TRACE_OVF``, counted in ``CNT_TRACE_DROP``, or discarded by a clear of
-``CTRL.TRACE_ENABLE``. Which records overflow or are discarded depends on
+``CNT_TRACE_OVF``, counted in ``CNT_TRACE_DROP``, discarded by a clear of
+``CTRL.TRACE_ENABLE``, or lost to a reset. Which records overflow or are discarded depends on
 timing, but the published records always appear in frame order.
 
 Record layout
