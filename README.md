@@ -20,7 +20,7 @@ one 450 MHz clock.
                  bank credit back to ingress
 
  s_axil ---> fw_csr (registers, shadow and active configuration, counters, interrupt)
- m_axi  <--- reserved for the motion trace (held idle in this build)
+ m_axi  <--- fw_trace (one record per frame into a host ring buffer)
 ```
 
 The specification is in `doc/interface.rst`, the microarchitecture in `doc/architecture.rst`
@@ -47,14 +47,17 @@ and the design review in `doc/design_review.rst`. Software uses `include/fw_ddg_
 - AXI4-Lite registers with shadow and active configuration, commits applied to the same frame in
   every unit, every refusal answered with SLVERR, counters, per-gate event and dwell counts and
   a level interrupt. The C header `include/fw_ddg_regs.h` is checked against the RTL.
+- Motion trace: one record per frame as one AXI4 INCR burst into a host ring buffer, up to four
+  bursts outstanding, the head moved only over contiguous OKAY responses, a rewind of the issue
+  pointer after an error response, and whole-record overflow so the frame path never waits on
+  host memory. The record layout is in the C header.
 
 ## Not yet built
 
 The QR-RLS breathing model (`fw_qrarr`), the prediction unit (`fw_pred`), histogram gating
-(equal-count and quiescent modes), the trace writer (`fw_trace`, so `m_axi` is held idle), the
-total-body transaxial center of distribution with TOF-shifted positions, the breathing-rate
-estimate (the rate bin is 0) and the per-bin padding delay are specified in `doc/interface.rst`
-but not built. Their registers exist and hold their values.
+(equal-count and quiescent modes), the total-body transaxial center of distribution with
+TOF-shifted positions, the breathing-rate estimate (the rate bin is 0) and the per-bin padding
+delay are specified in `doc/interface.rst` but not built. Their trace record fields are 0. Their registers exist and hold their values.
 
 ## Using it
 
