@@ -55,9 +55,10 @@ Units
      - one biquad section per cycle
      - present
    * - ``fw_gate``
-     - thresholds, hysteresis, reject decision, marker request
-     - one frame at a time
-     - fixed thresholds only
+     - learning window, Fenwick tree histogram, thresholds, hysteresis,
+       reject decision, marker request, frame result
+     - one frame at a time, at most about 170 cycles
+     - present
    * - ``fw_tag``
      - gate field write, marker insertion, output register, gate statistics
      - LANES words per cycle
@@ -189,10 +190,59 @@ served within two cycles and results leave each port in request order.
 ``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
 one section per cycle. It sends one frame sample to ``fw_gate`` per closed
 frame and, for the QR array, one zone sample per enabled zone. That second
-output is tied ready in this build. ``fw_gate`` computes the amplitude gate,
-the hysteresis and the reject decision and sends one marker request per
+output is tied ready in this build. ``fw_gate`` updates the learning window,
+finds the frame's thresholds, computes the amplitude gates, the hysteresis and
+the reject decision, and sends one marker request and one frame result per
 closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
 and produce no marker.
+
+Until ``fw_pred`` is present, ``fw_gate`` takes the frame sample straight from
+``fw_cond`` with every prediction field 0, and the frame result has no
+consumer.
+
+Histogram engine
+~~~~~~~~~~~~~~~~
+
+``fw_gate_hist`` serves one request per frame or abort, while the frame waits
+in the first stage of ``fw_gate``. The learning window is a ring of 1,024
+entries (bin, 48-bit weight) in a 1R1W RAM with a write pointer, a count and a
+58-bit total. Only entries written since the last emptying are ever read, so
+the window RAM needs no clearing. The histogram is a binary indexed (Fenwick)
+tree of bins 1 to 256 with 58-bit nodes. Node 256 is the total and lives in a
+register, so nodes 1 to 255 sit in a 256 x 58 1R1W RAM. Each node has a valid
+bit, and a node whose bit is clear reads as 0, so emptying the window clears
+the bits and the total in one cycle.
+
+A request runs these steps in order:
+
+1. The oldest window entry is read when the window is full and the frame is
+   admitted.
+2. Removal of the oldest entry walks the tree from node bin + 1 upwards, eight
+   fixed steps of read, add and write back, one step per cycle. Steps past
+   node 255 write nothing.
+3. Two idle cycles let the last write settle, then the new entry is written to
+   the window and added to the tree by the same walk.
+4. In modes 1 and 2, the targets (T * Q) >> 16 are formed one per cycle in
+   four stages: the fraction lookup, four 16 x 16 products of T against the
+   fraction, two partial sums and one final add. Q[G][i] is a constant table
+   folded at elaboration.
+5. Each target runs a descent of eight levels, probing node pos + 2^(7-l) and
+   moving on when the node is not above the remaining target. The up to 15
+   descents are interleaved one per cycle, level by level, so every probe
+   reads the RAM once and sees the result of the same descent's previous
+   level. A single descent takes two slots per level for the same reason.
+
+Steps 2 and 3 never overlap on the RAM. A request with 15 cuts takes 163
+cycles and one in mode 0 at most 24. The cuts are held until the next request.
+``fw_gate`` turns them into thresholds (AMP_MIN + (cut << S), 24 bits) when
+the frame leaves the first stage and carries them with the frame, so a frame
+stalled in the compare stages never sees the thresholds of the next one.
+
+``fw_gate`` compares A, the inline amplitude and the inline amplitude lowered
+and raised by the hysteresis against every threshold in one stage, counts the
+results in the next, and decides the gates in the last. The frame result is
+presented in the cycle the marker request is taken, because the trace writer
+always accepts it.
 
 Every item carries its frame number, zone and a last-of-frame flag. Every unit
 takes frames in order, and a unit may start frame k+1 while a later unit still
@@ -269,7 +319,9 @@ valid and ready both high, and valid is held with its data until then.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``pair``
      - ``solve_pair_t``
-     - The n solve pairs of one context in index order, ``last`` on the last.
+     - The n solve pairs of a solve, from index n-1 down to 0, ``last`` on
+       index 0. Pairs of different contexts may interleave. Each pair carries
+       the pivot floor of the context (``floor``).
    * - ``fw_pred`` to ``fw_qrarr``
      - ``theta``
      - ``theta_ret_t``
@@ -283,14 +335,22 @@ valid and ready both high, and valid is held with its data until then.
      - ``operand``
      - ``pred_operand_t``
      - Prediction operands of each context and step, written while the array
-       runs. Always accepted. An operand that needs the prediction of an
-       earlier step has ``use_pred`` set with that step in ``src_step`` and
-       the tap's ``negate``. Any other operand is the signed value itself.
+       runs. Always accepted. ``step`` and ``src_step`` count from 0 for
+       step 1. An operand that needs the prediction of an earlier step has
+       ``use_pred`` set with that step in ``src_step`` and the tap's
+       ``negate``. Any other operand is the signed value itself. Taps at or
+       above the order are not written. An operand not written since the last
+       ``mframe`` was taken reads as 0, because ``fw_pred`` empties the banks
+       when it takes an ``mframe``. The operands of a frame must therefore be
+       written after the ``mframe`` of the frame before has been taken.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``mframe``
      - ``model_frame_t``
      - One per frame or abort, when every context has taken the frame's
        sample and finished any solve and reset that the frame started.
+       ``fresh[c]`` is set when context c has taken a sample since its last
+       full reset. ``fw_pred`` takes it once every step of the frame has read
+       its operands.
    * - ``fw_pred`` to ``fw_div``
      - ``solve``
      - ``div_req_t``, ``div_res_t``
@@ -326,6 +386,98 @@ valid and ready both high, and valid is held with its data until then.
      - ``xtal_wr``
      - address, 32-bit data
      - Transaxial table writes, total-body only.
+
+The ports of ``fw_qrarr`` and ``fw_pred_solve`` are listed below. A
+``fw_pred_solve`` instance sits inside ``fw_pred`` and keeps the theta store
+of every context.
+
+.. list-table:: ``fw_qrarr`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_zone_valid``, ``i_zone``, ``o_zone_ready``
+     - in
+     - Zone samples from ``fw_cond`` (``zone_sample_t``).
+   * - ``i_host_push_valid``, ``i_host_push_ctx``, ``i_host_y``
+     - in
+     - Host sample push, held until ``o_host_taken`` pulses.
+   * - ``i_host_u``
+     - in
+     - ``HOST_U``, the u of host samples and of frame samples without
+       ``EXT_SOURCE``.
+   * - ``o_host_taken``
+     - out
+     - One-cycle pulse, the pushed sample was taken or discarded.
+   * - ``i_model_cfg``, ``i_model_pending``
+     - in
+     - Shadow model group, stable while pending.
+   * - ``o_model_taken``
+     - out
+     - One-cycle pulse, every context has taken the pending group.
+   * - ``i_scanning``, ``i_zone_enable``
+     - in
+     - Scan state and the active zone enables, for the idle rule.
+   * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
+     - out
+     - Solve pairs (``solve_pair_t``).
+   * - ``i_theta_valid``, ``i_theta``, ``o_theta_ready``
+     - in
+     - Theta for the block reset (``theta_ret_t``).
+   * - ``o_theta_load_valid``, ``o_theta_load``
+     - out
+     - ``THETA0`` at every full reset. Always accepted.
+   * - ``o_operand_valid``, ``o_operand``
+     - out
+     - Prediction operands (``pred_operand_t``). Always accepted.
+   * - ``o_mframe_valid``, ``o_mframe``, ``i_mframe_ready``
+     - out
+     - Frame completion (``model_frame_t``).
+   * - ``i_model_rd_valid``, ``i_model_rd_addr``
+     - in
+     - Model window read, context in the upper bits and byte offset in the
+       lower ``MODEL_OFFSET_W`` bits.
+   * - ``o_model_rd_valid``, ``o_model_rd_data``
+     - out
+     - Answer to every read outside the theta offsets.
+
+.. list-table:: ``fw_pred_solve`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_pair_valid``, ``i_pair``, ``o_pair_ready``
+     - in
+     - Solve pairs from ``fw_qrarr``.
+   * - ``o_theta_valid``, ``o_theta``, ``i_theta_ready``
+     - out
+     - One ``theta_ret_t`` per solve, to ``fw_qrarr``.
+   * - ``i_theta_load_valid``, ``i_theta_load``
+     - in
+     - Full reset from ``fw_qrarr``. Always accepted.
+   * - ``o_div_valid``, ``o_div``, ``i_div_ready``
+     - out
+     - Ratio requests to the ``fw_div`` solve port, den made non-negative.
+   * - ``i_div_res_valid``, ``i_div_res``, ``o_div_res_credit``
+     - in
+     - Ratio results, always taken. One credit pulse per result.
+   * - ``o_pivot_valid``, ``o_pivot_ctx``
+     - out
+     - One-cycle pulse per solve with a pivot below the floor.
+   * - ``i_theta_rd_ctx``, ``o_theta_rd``
+     - in, out
+     - Prediction read. ``o_theta_rd`` holds the 8 parameters of the
+       context given one cycle earlier.
+   * - ``i_host_rd_valid``, ``i_host_rd_addr``
+     - in
+     - Model window read, same request as ``fw_qrarr`` gets.
+   * - ``o_host_rd_valid``, ``o_host_rd_data``
+     - out
+     - Answer one cycle later to reads of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
 delay, prediction enable, residual limit, rate registers, polarity and weights
@@ -532,13 +684,13 @@ horizon of 8 at a block end, the worst case.
      - 200
    * - prediction, 16 contexts x 8 steps
      - 150
-   * - gate decision and marker insertion
-     - 30
+   * - histogram update, thresholds, gate decision and marker insertion
+     - 180
    * - total
-     - about 2,600
+     - about 2,750
 
 In this build only the geometry, drain, division, conditioning and gate steps
-are present. Their share of the budget is about 260 cycles, and
+are present. Their share of the budget is about 410 cycles, and
 ``test_marker_latency`` measures the real figure.
 
 RAMs
@@ -579,16 +731,16 @@ RAMs
      - not built
    * - prediction operand banks
      - ``fw_pred``
-     - 8 banks x ZONES x 8 steps x 24, flops
-     - not built
+     - 8 banks x ZONES x 8 steps x 30, flops
+     - present
    * - histogram (Fenwick tree)
      - ``fw_gate``
-     - 256 nodes x 58, 1R1W
-     - not built
+     - 256 nodes x 58, 1R1W, a valid bit per node in flops
+     - present
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
-     - not built
+     - present
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W

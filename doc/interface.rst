@@ -48,35 +48,10 @@ One source builds two variants, selected by the top-level parameter
 Availability
 ------------
 
-This build contains the stream path, the
-registers, the frame path from geometry to a fixed-threshold gate and the
-tagger, and the motion trace writer. The table lists the features of the complete block that are not present
-in this build and what the ports and registers show in their place. Their
-registers exist, take writes and hold their values.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Behaviour in this build
-   * - QR-RLS breathing model (model group registers)
-     - Not present. A MODEL commit completes in the cycle after it takes effect.
-   * - Prediction (``GATE_CTRL.PRED_EN``)
-     - Not present. The bit is ignored and the inline gate follows the
-       measured amplitude.
-   * - Histogram gating (``GATE_CTRL.MODE`` 1 and 2, ``WINDOW_LEN``,
-       ``QUIESCENT``)
-     - Not present. Modes 1 and 2 behave as mode 0.
-   * - Residual rejection (``RESID_LIMIT``) and learning flag
-     - Not present. Reject bits 1 and 3 are always 0.
-   * - Breathing-rate estimate (``RATE_EDGE``)
-     - Not present. The coefficient rate bin is always 0.
-   * - Padding delay (coefficient word 20)
-     - Not present. The word is accepted and has no effect.
-   * - Pivot reporting
-     - Not present. ``CNT_PIVOT`` and interrupt bit 5 stay 0.
-   * - Host sample port and model read-back
-     - Not present. No address is assigned to them yet.
+This build contains every unit of the block: the stream path and tagger, the
+registers, the frame path from geometry through conditioning, the QR-RLS
+breathing model, prediction and the rate estimate to the gate with fixed and
+histogram thresholds, and the motion trace writer.
 
 Ports
 -----
@@ -701,8 +676,31 @@ start and is set to 0 again when the zone's first valid cod arrives. Sections at
 or above S are not run and keep their state. A change of coefficients or of S
 does not clear any state.
 
-The coefficients come from the active bank of the coefficient table, rate bin
-0, section s, words 5s to 5s+4.
+The coefficients come from the active bank of the coefficient table, section
+s, words 5s to 5s+4 of the rate bin that `Breathing rate`_ selects for the
+frame. The biquad output w_z (the value y above) is then delayed as described
+under `Padding delay`_, which gives the zone signal y_z.
+
+Transaxial signal
+~~~~~~~~~~~~~~~~~
+
+Every zone also forms a transaxial signal v_z from its transaxial center cod_y
+(`Center of distribution`_). It uses the hold and baseline rules above with
+cod_y in place of cod, its own baseline and the same shift k, and no biquads
+and no padding delay:
+
+::
+
+   first valid cod:   By = xy << 16;  dy = 0
+   every later frame: dy = xy - (By >>> 16)
+                      By = By + ((dy << 16) >>> k)
+   v_z = sat24(dy)
+
+The value xy is cod_y when the zone is not below threshold and the last valid
+cod_y otherwise. The first valid cod, the no-valid-cod state and the scan start
+are those of the axial signal of the same zone, so v_z is 0 whenever y_z is
+held at 0. In the clinical variant cod_y is 0 and so is v_z. The model uses
+v_z as its external input u where ``EXT_SOURCE`` selects it (see `Samples`_).
 
 Polarity and combination
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,38 +715,50 @@ Polarity and combination
 is low-count when every enabled zone is below threshold, which includes a frame
 with no zone enabled.
 
+A frame commit affects zone z (see `Changes that invalidate learned state`_)
+when it changes the zone's own entry of ``POLARITY``, ``WEIGHT``,
+``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES. The learning
+window is cleared at the stamped frame when any zone is affected.
+
 Gating
 ------
 
-This build gates by fixed thresholds. G = ``GATE_CTRL.COUNT`` (2 to 16) gates
-are numbered 0 to G-1. The gate of a signed value a is the number of the first
-G-1 thresholds that do not exceed it.
+Each closed frame gets a retrospective gate from its amplitude A and an inline
+gate for the events that follow its marker. G = ``GATE_CTRL.COUNT`` (2 to 16)
+gates are numbered 0 to G-1, except in the quiescent mode, where G = 2. The gate
+of a signed value a is the number of the first G-1 thresholds that do not
+exceed it.
 
 ::
 
    gate(a) = count of i < G-1 with THRESHOLD[i] <= a
 
-Thresholds are signed 16-bit and are meant to be ascending, but the rule holds
-whatever their order. Gate code 15 is the reject gate.
+In mode 0 (``GATE_CTRL.MODE``) the thresholds are the ``THRESHOLD`` registers,
+signed 16-bit. In modes 1 and 2 every frame gets its own thresholds from the
+histogram of recent amplitudes (see `Histogram gating`_). Thresholds are meant
+to be ascending, but the rule holds whatever their order. Gate code 15 is the
+reject gate.
 
 .. list-table:: Reject flags of a frame
    :header-rows: 1
 
    * - Bit
      - Flag
-     - Condition in this build
+     - Condition
    * - 0
      - low count
      - The frame is low-count.
    * - 1
      - irregular
-     - Always 0.
+     - The frame is irregular (see `Prediction`_).
    * - 2
      - out of range
-     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed).
+     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed). In modes 1 and 2 also
+       bin(A) > 255.
    * - 3
      - learning
-     - Always 0.
+     - Modes 1 and 2 only. The learning window, after the frame's admission,
+       holds fewer than W frames.
 
 A frame is rejected when ``GATE_CTRL.REJECT_EN`` is set and any flag is set.
 The flags appear in the marker whether or not rejection is enabled.
@@ -761,21 +771,26 @@ r = gate(A) otherwise.
 Inline gate
 ~~~~~~~~~~~
 
-The inline gate is the gate written into events. Without prediction it follows
-the frame's amplitude with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit). Let
-g_old be the inline gate announced by the previous marker of the scan. A frame
-is rejected when ``REJECT_EN`` is set and any reject flag is set, so with 16
-gates no frame is rejected and gate 15 is an ordinary gate.
+The inline gate is the gate written into events. It follows the inline
+amplitude a with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit), where a is
+the predicted amplitude Ahat (see `Prediction`_) when ``GATE_CTRL.PRED_EN`` is
+set and A otherwise. Let g_old be the inline gate announced by the previous
+marker of the scan. A frame is rejected when ``REJECT_EN`` is set and any reject
+flag is set, so with 16 gates no frame is rejected and gate 15 is an ordinary
+gate.
 
 ::
 
    if frame rejected:                                   new = 15
-   elif first frame of the scan or previous one rejected: new = gate(A)
+   elif first frame of the scan or previous one rejected: new = gate(a)
    else:
-       g_up = gate(A - h);  g_dn = gate(A + h)       18-bit signed, no wrap
+       g_up = gate(a - h);  g_dn = gate(a + h)       exact, no wrap
        if g_up > g_old:   new = g_up
        elif g_dn < g_old: new = g_dn
        else:              new = g_old
+
+The thresholds are those of the same frame. The retrospective gate, the reject
+flags and the marker's amplitude field always use A.
 
 Marker contents
 ~~~~~~~~~~~~~~~
@@ -1070,108 +1085,181 @@ defined. Offsets 0x160 to 0x17F and above 0x1A0 read 0.
 Prediction
 ----------
 
-After the samples of frame k have been taken, and after the solve of any
-context whose block ended with frame k, every enabled zone's context predicts
-H = 1 + ``GATE_CTRL.DELAY`` samples ahead. Step h (1 to H) forms
+After the samples of frame k have been taken, and after the solve and reset of
+any context whose block ended with frame k, every enabled zone's context
+predicts H = 1 + D samples ahead, with D = ``GATE_CTRL.DELAY`` of frame k. The
+prediction uses the context's theta at that point, which is the new theta when
+a solve replaced it. Step h (1 to H) forms
 
 ::
 
    yhat(k+h) = sat24( (sum over i < n of theta_i * phi_i(k+h) + 2^23) >>> 24 )
 
-with phi_i(k+h) from the tap rule above, except that a y tap whose sample
-k + h - L_i lies after k uses yhat(k + h - L_i) of an earlier step, and a u tap
-whose sample lies after k uses u(k), the newest u. The zone prediction is
-yhat_z = yhat(k+H). The predicted combined signal and amplitude follow the rule
-of `Polarity and combination`_ with yhat_z in place of y_z and the same
-configuration:
+The sum of the n products (signed 32-bit times signed 25-bit) is exact. The
+regressor phi_i(k+h) follows the tap rule of `Regressor`_ for the sample index
+t = k + h - L_i, with these exceptions for samples that do not exist yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap source
+     - t <= k
+     - t > k
+   * - y
+     - y(t) from the context's history
+     - yhat(t), the result of step t - k of this prediction
+   * - u
+     - u(t) from the context's history
+     - u(k), the newest u, held
+
+The tap's sign applies in every case, so a negated y tap past the newest
+sample uses -yhat(t) (25-bit, no saturation). A tap whose lag is 0 (the reset
+value of ``TAP[i]``, outside the range of `Regressor`_) contributes 0 to every
+step. The history holds the samples
+that the context has taken, so a sample older than the context's last full
+reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
+yhat(k+H). A zone whose context has taken no sample since its last full reset
+predicts yhat_z = 0 at every step.
+
+The predicted combined signal and amplitude follow `Polarity and combination`_
+with yhat_z in place of y_z and the polarity, weights and zone enables of frame
+k:
 
 ::
 
    Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
    Ahat = sat16( Chat >>> 4 )
+   s(y) = POLARITY[z] ? sat24(-y) : y
 
-A zone whose context has taken no sample since its last full reset predicts
-yhat_z = 0.
+A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
+formed for every closed frame, low-count or not, and whether or not
+``GATE_CTRL.PRED_EN`` is set. It goes into the trace record of frame k and,
+with ``PRED_EN``, into the inline gate (see `Inline gate`_).
 
-The residual of frame k compares the measured combined signal with the
-one-step prediction made after frame k-1, Chat1(k), formed like Chat with
-yhat(k) of step 1 in place of yhat_z:
+Residual
+~~~~~~~~
+
+After frame k-1 the block also forms the one-step combined prediction Chat1,
+exactly like Chat but with yhat(k) of step 1 in place of yhat_z, and with the
+configuration of frame k-1. The residual of frame k compares the measured
+combined signal with it:
 
 ::
 
-   resid(k) = C(k) - Chat1(k)                     25-bit signed
+   resid(k) = C(k) - Chat1                        25-bit signed, exact
 
-The residual is 0 for the first frame of a scan. The frame is irregular when
-``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and |resid(k)| >
-``RESID_LIMIT``.
+The residual is 0 for the first closed frame of a scan (see `Scans and
+frames`_), which has no Chat1. The frame is irregular when
+``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and abs(resid(k)) >
+``RESID_LIMIT`` (unsigned 32-bit compare). The irregular flag is reject flag 1
+of the frame.
 
 Breathing rate
 --------------
 
-The rate estimate follows upward crossings of the combined signal C with
-hysteresis h_r = ``RATE_CTRL.HYST``. The crossing detector is armed when C <=
--h_r, and an armed detector fires at the first frame with C >= h_r and disarms.
-The interval I is the number of frames since the previous firing, at most
-4,095. The smoothed period P (unsigned 16-bit, 4 fraction bits, in frames)
-follows
+The rate estimate follows upward crossings of the combined signal C of each
+closed frame with the hysteresis h = ``RATE_CTRL.HYST`` (unsigned 16-bit) and
+the smoothing shift m = ``RATE_CTRL.SMOOTH`` of that frame. The detector keeps
+an armed bit, a frame count I (unsigned, saturating at 4,095) and the smoothed
+period P (unsigned 16-bit, 4 fraction bits, in frames). Every closed frame k
+that is not low-count runs the steps below in order, with C as signed 24-bit
+and h as a non-negative value:
 
 ::
 
-   first firing of a scan:    no period yet
-   second firing:             P = I << 4
-   later firings:             P = P + ( ((I << 4) - P) >>> RATE_CTRL.SMOOTH )
+   I = min(I + 1, 4095)
+   if armed and C >= h:                             a firing
+       if no firing yet in this scan:   (no period)
+       elif exactly one firing yet:     P = I << 4
+       else:                            P = P + ( ((I << 4) - P) >>> m )
+       I = 0;  armed = 0
+   elif C <= -h:
+       armed = 1
 
-Low-count frames do not fire and do not disarm, but they count in I. The rate
-bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
-``RATE_EDGE[i]``, and is 0 while there is no period. The bin found after frame
-k selects the coefficient set used to condition frame k+1 and every later frame
-until it changes. The detector and the period restart at every scan start.
+A low-count frame only increments I (saturating), so it counts in the interval
+but never arms, fires or disarms. The difference in the smoothing step is
+signed 17-bit and the shift is arithmetic, so P stays between its old value
+and I << 4. At every scan start the detector is disarmed, I is 0, there is no
+period and the rate bin is 0.
+
+The rate bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
+``RATE_EDGE[i]`` (unsigned 16-bit compare), and 0 while there is no period. The
+bin found after frame k, with the edges of frame k, selects the coefficient set
+that conditions frame k+1, and holds for every later frame until it changes.
+Frame 0 of a scan uses bin 0. The trace record of frame k carries P (0 while
+there is no period) and the bin found after frame k.
 
 Padding delay
 ~~~~~~~~~~~~~
 
-Coefficient word 20 of rate bin r holds the padding delay P_r (0 to 7 frames).
-The zone signal after the biquads is delayed by the P of the set used for the
-frame:
+Coefficient word 20 of rate bin r holds the padding delay P_r in bits [2:0] (0
+to 7 frames). The other bits of the word are ignored. Each enabled zone keeps
+its last seven biquad outputs, and its signal is the output of P_r frames
+earlier, where r is the bin that conditions frame k:
 
 ::
 
-   y_z(k) = w_z(k - P_r)        w_z: biquad output of frame k, before polarity
+   y_z(k) = w_z(k - P_r)        w_z: biquad output, before polarity
 
-where w_z values from before the zone's first valid cod of the scan read as 0.
-The host programs each set so that its filter delay plus P equals
-``GATE_CTRL.DELAY``, so the marker stamp and the prediction horizon stay
-correct across a change of rate bin.
+A zone's delay line is cleared at its first valid cod (see `Hold`_), so every
+w_z from before the zone's first valid cod of the scan, or before it was last
+enabled, reads as 0. The line moves once per closed frame in which the zone is
+enabled, whatever the rate bin. The host programs each set so that its filter
+delay plus P_r equals ``GATE_CTRL.DELAY``, so the marker stamp and the
+prediction horizon stay correct across a change of rate bin.
 
 Histogram gating
 ----------------
 
-``GATE_CTRL.MODE`` 1 and 2 derive the thresholds from a histogram of recent
-amplitudes instead of ``THRESHOLD``. Everything after the thresholds (the gate
-rule, hysteresis, rejection and the marker) is as for fixed thresholds.
-
-Amplitudes fall into 256 bins:
+``GATE_CTRL.MODE`` 1 (equal count) and 2 (quiescent) derive the thresholds of
+every frame from a count-weighted histogram of the amplitudes of recent frames.
+Everything after the thresholds (the gate rule, hysteresis, rejection and the
+marker) is as in mode 0. The histogram has 256 bins of 2^S amplitude units
+from ``AMP_MIN``, with S = ``HIST_SHIFT``:
 
 ::
 
-   bin(A) = (A - AMP_MIN) >> HIST_SHIFT        A >= AMP_MIN, 18-bit difference
+   bin(A) = (A - AMP_MIN) >> S        for A >= AMP_MIN, exact
 
-In modes 1 and 2 the out-of-range flag is also set when bin(A) > 255.
+Learning window
+~~~~~~~~~~~~~~~
 
-The learning window holds the last W = max(``WINDOW_LEN``, 1) admitted frames
-(at most 1,024), each with its bin and its weight, the frame's net count over
-the enabled zones clamped to 0 .. 2^48 - 1. A frame is admitted when none of
-the low-count, irregular and out-of-range flags is set. Admitting a frame to a
-full window removes the oldest entry. The histogram node sums are 58 bits wide,
-and the window total T is the sum of the weights in the window. The learning
-flag is set while the window, after the frame's admission, holds fewer than W
-frames. The window is emptied at every scan start and at the frame that
-changes the learned state (see `Changes that invalidate learned state`_).
+The learning window holds the last W admitted frames, each with its bin and
+its weight, where
+
+::
+
+   W = min(max(WINDOW_LEN, 1), 1024)
+
+The weight of a frame is its net count over the enabled zones, clamped to
+0 .. 2^48 - 1. In modes 1 and 2 a frame is admitted when none of the
+low-count, irregular and out-of-range flags is set. Admitting a frame to a
+window that holds W frames removes the oldest entry. The window total T is the
+sum of the weights in the window. The histogram sums and T are 58 bits wide,
+so they never wrap.
+
+Frames of mode 0 leave the window as it is, so a return to mode 1 or 2
+continues with what was learned before. The window is emptied in the cases
+below, in every mode. Emptying happens before the frame's admission, so that
+frame can be the first entry of the new window.
+
+- at reset and at every scan start
+- at the frame that changes the learned state (see `Changes that invalidate
+  learned state`_)
+- at the first frame of a frame group in which ``WINDOW_LEN``, ``AMP_MIN`` or
+  ``HIST_SHIFT`` differs from the previous group
+
+The learning flag of a frame in modes 1 and 2 is set when the window, after
+the frame's admission, holds fewer than W frames.
+
+Thresholds
+~~~~~~~~~~
 
 Thresholds are found after the frame's admission. With c(p) the total weight
-of bins 0 to p-1, the cut of a target t is the largest p <= 255 with c(p) <=
-t. The threshold of a cut p is AMP_MIN + (p << HIST_SHIFT), an 18-bit signed
-value.
+of bins 0 to p-1 (c(0) = 0), the cut of a target t is the largest p <= 255
+with c(p) <= t. The threshold of a cut p is AMP_MIN + (p << S), computed
+exactly (it fits in 24 bits signed). An empty window, or one whose weights are
+all 0, gives the cut 255 for every target.
 
 .. list-table::
    :header-rows: 1
@@ -1179,19 +1267,18 @@ value.
    * - Mode
      - Thresholds
    * - 1, equal count
-     - THRESHOLD_i = threshold of the cut of (T * Q[G][i]) >> 16 for i = 1 to
-       G-1, with Q[G][i] = floor(i * 2^16 / G).
+     - For i = 1 to G-1, the threshold of the cut of (T * Q[G][i]) >> 16
+       takes the place of ``THRESHOLD[i-1]``, with
+       Q[G][i] = floor(i * 2^16 / G). The product is exact.
    * - 2, quiescent
-     - One threshold, of the cut of (T * ``QUIESCENT``) >> 16. The gate count
-       is 2 whatever ``GATE_CTRL.COUNT`` holds: gate 0 below the threshold,
-       gate 1 at or above it.
+     - G = 2 whatever ``GATE_CTRL.COUNT`` holds. The threshold of the cut of
+       (T * ``QUIESCENT``) >> 16 takes the place of ``THRESHOLD[0]``, so gate
+       0 lies below it and gate 1 at or above it. ``QUIESCENT`` is unsigned
+       16-bit.
 
-Prediction and the inline gate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When ``GATE_CTRL.PRED_EN`` is set, the inline gate rule of `Inline gate`_ uses
-Ahat in place of A. The retrospective gate, the reject flags and the marker's
-amplitude field always use A.
+``THRESHOLD`` registers are not used in modes 1 and 2. A frame whose flags
+are set still gets thresholds and a retrospective gate, which its marker
+carries when rejection is disabled.
 
 Motion trace
 ------------
@@ -1382,8 +1469,6 @@ configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
 The sums are the frame's 48-bit zone sums (`Geometry and accumulation`_) and
 the centers are those of `Center of distribution`_. Every zone is written,
 enabled or not. A below-threshold zone carries its sums and centers of 0.
-Fields that come from features not present in this build (see Availability)
-are written as 0.
 
 Registers
 ---------
@@ -1958,11 +2043,11 @@ set by its event whether or not it is enabled.
      - Enables the reject gate. Refused together with COUNT = 16.
    * - [9]
      - PRED_EN
-     - Prediction enable. Ignored in this build.
+     - Prediction enable (see `Inline gate`_ and
+       `Residual`_).
    * - [13:12]
      - MODE
-     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused. 1 and 2
-       behave as 0 in this build.
+     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused.
    * - [18:16]
      - DELAY
      - Filter delay compensation D in frames, 0 to 7.
@@ -2139,16 +2224,6 @@ block. This rule applies once histogram gating and the QR-RLS model are
 present. In this build such a change takes effect at the stamped frame and
 clears no conditioning state, except that a zone that becomes enabled starts
 from the no-valid-cod state of `Hold`_.
-
-Padding delay
-~~~~~~~~~~~~~
-
-Each coefficient set carries a padding delay P (coefficient word 20, 0 to 7
-frames). The conditioned signal of a set is delayed by P frames after the
-biquads, and the host programs P so that every set has the same total delay as
-``GATE_CTRL.DELAY``. A switch of rate bin then leaves the marker stamp and the
-prediction horizon correct. The padding delay is not applied in this build,
-where the rate bin is always 0.
 
 Histogram sizes
 ~~~~~~~~~~~~~~~

@@ -78,12 +78,8 @@ module fw_ddg
   logic [RING_W:0]               ring_count;
   logic [XTAL_W:0]               xtal_count;
 
-  // model group, zone samples and solve results feed units outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   model_cfg_t                    model_cfg;
   logic                          model_pending;
-  `pragma diagnostic pop
   logic                          ring_wr_valid;
   logic [RING_W-1:0]             ring_wr_addr;
   logic [COORD_W-1:0]            ring_wr_data;
@@ -91,23 +87,18 @@ module fw_ddg
   logic [COEF_ADDR_W-1:0]        coef_wr_addr;
   logic [COEF_W-1:0]             coef_wr_data;
 
-  // host sample port, model window and transaxial table, consumed by units outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTX_W-1:0]              host_push_ctx;
-  logic [SAMPLE_W-1:0]           host_y;
-  logic [SAMPLE_W-1:0]           host_u;
-  logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  `pragma diagnostic pop
   logic                          xtal_wr_valid;
   logic [XTAL_W-1:0]             xtal_wr_addr;
   logic [DATA_W-1:0]             xtal_wr_data;
   logic                          host_push_valid;
   logic                          host_push_taken;
+  logic [CTX_W-1:0]              host_push_ctx;
+  logic [SAMPLE_W-1:0]           host_y;
+  logic [SAMPLE_W-1:0]           host_u;
   logic                          model_rd_valid;
+  logic [fw_csr_pkg::MODEL_WINDOW_W-1:0] model_rd_addr;
   logic                          model_rd_done;
+  logic [31:0]                   model_rd_data;
 
   // pass-through path
   logic                          beat_valid;
@@ -132,29 +123,50 @@ module fw_ddg
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
+  logic                          pred_frame_valid;
+  frame_sample_t                 pred_frame;
+  logic                          pred_frame_ready;
   pred_fields_t                  frame_pred;
 
   logic                          frame_result_valid;
   frame_result_t                 frame_result;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
-  `pragma diagnostic pop
   logic                          marker_valid;
   marker_req_t                   marker;
   logic                          marker_ready;
 
-  // solve requests arrive with the prediction unit
+  // solve ratios and rate bin
   logic                          solve_valid;
   div_req_t                      solve_req;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          solve_ready;
   logic                          solve_res_valid;
   div_res_t                      solve_res;
-  `pragma diagnostic pop
-  logic [3:0]                    rate_bin;
+  logic                          solve_res_credit;
+  logic                          rate_valid;
+  logic [RATE_BIN_W-1:0]         rate_bin;
+
+  // model array to prediction
+  logic                          mframe_valid;
+  model_frame_t                  mframe;
+  logic                          mframe_ready;
+  logic                          operand_valid;
+  pred_operand_t                 operand;
+  logic                          pair_valid;
+  solve_pair_t                   pair;
+  logic                          theta_load_valid;
+  theta_ret_t                    theta_load;
+  logic                          pair_ready;
+  logic                          theta_valid;
+  theta_ret_t                    theta;
+  logic                          theta_ready;
+  logic                          pivot_valid;
+  logic [CTX_W-1:0]              pivot_ctx;
+  logic                          array_rd_valid;
+  logic [31:0]                   array_rd_data;
+  logic                          theta_rd_valid;
+  logic [31:0]                   theta_rd_data;
+  logic                          zone_sample_ready;
 
   // status and counter increments
   ingress_stats_t                ingress_stats;
@@ -223,9 +235,9 @@ module fw_ddg
     .o_model_rd_valid (model_rd_valid),
     .o_model_rd_addr  (model_rd_addr),
     .i_model_rd_done  (model_rd_done),
-    .i_model_rd_data  ('0),
-    .i_pivot_valid    (1'b0),
-    .i_pivot_ctx      ('0),
+    .i_model_rd_data  (model_rd_data),
+    .i_pivot_valid    (pivot_valid),
+    .i_pivot_ctx      (pivot_ctx),
     .o_trace_enable   (trace_enable),
     .o_trace_base     (trace_base),
     .o_trace_slots    (trace_slots),
@@ -339,7 +351,7 @@ module fw_ddg
     .o_solve_ready      (solve_ready),
     .o_solve_res_valid  (solve_res_valid),
     .o_solve_res        (solve_res),
-    .i_solve_res_credit (1'b0),
+    .i_solve_res_credit (solve_res_credit),
     .i_frame_cfg        (frame_cfg),
     .o_frame_taken      (frame_taken[OWNER_DIV]),
     .o_low_zone         (low_zone)
@@ -353,13 +365,15 @@ module fw_ddg
     .i_rst_n          (i_rst_n),
     .i_res_valid      (cod_res_valid),
     .i_res            (cod_res),
+    .i_side           (cod_side),
     .o_res_credit     (cod_res_credit),
     .o_frame_valid    (frame_sample_valid),
     .o_frame          (frame_sample),
     .i_frame_ready    (frame_sample_ready),
     .o_zone_valid     (zone_sample_valid),
     .o_zone           (zone_sample),
-    .i_zone_ready     (1'b1),
+    .i_zone_ready     (zone_sample_ready),
+    .i_rate_valid     (rate_valid),
     .i_rate_bin       (rate_bin),
     .i_frame_cfg      (frame_cfg),
     .o_frame_taken    (frame_taken[OWNER_COND]),
@@ -368,13 +382,56 @@ module fw_ddg
     .i_coef_wr_data   (coef_wr_data)
   );
 
+  fw_pred #(
+    .VARIANT(VARIANT)
+  ) u_pred (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_frame_valid      (frame_sample_valid),
+    .i_frame            (frame_sample),
+    .o_frame_ready      (frame_sample_ready),
+    .o_rate_valid       (rate_valid),
+    .o_rate_bin         (rate_bin),
+    .o_frame_valid      (pred_frame_valid),
+    .o_frame            (pred_frame),
+    .o_pred             (frame_pred),
+    .i_frame_ready      (pred_frame_ready),
+    .i_mframe_valid     (mframe_valid),
+    .i_mframe           (mframe),
+    .o_mframe_ready     (mframe_ready),
+    .i_operand_valid    (operand_valid),
+    .i_operand          (operand),
+    .i_pair_valid       (pair_valid),
+    .i_pair             (pair),
+    .o_pair_ready       (pair_ready),
+    .o_theta_valid      (theta_valid),
+    .o_theta            (theta),
+    .i_theta_ready      (theta_ready),
+    .i_theta_load_valid (theta_load_valid),
+    .i_theta_load       (theta_load),
+    .o_div_valid        (solve_valid),
+    .o_div              (solve_req),
+    .i_div_ready        (solve_ready),
+    .i_div_res_valid    (solve_res_valid),
+    .i_div_res          (solve_res),
+    .o_div_res_credit   (solve_res_credit),
+    .i_frame_cfg        (frame_cfg),
+    .o_frame_taken      (frame_taken[OWNER_PRED]),
+    .o_pivot_valid      (pivot_valid),
+    .o_pivot_ctx        (pivot_ctx),
+    .i_host_rd_valid    (model_rd_valid),
+    .i_host_rd_addr     (MODEL_ADDR_W'(model_rd_addr)),
+    .o_host_rd_valid    (theta_rd_valid),
+    .o_host_rd_data     (theta_rd_data)
+  );
+
   fw_gate u_gate (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_frame_valid    (frame_sample_valid),
-    .i_frame          (frame_sample),
+    .i_frame_valid    (pred_frame_valid),
+    .i_frame          (pred_frame),
     .i_pred           (frame_pred),
-    .o_frame_ready    (frame_sample_ready),
+    .o_frame_ready    (pred_frame_ready),
     .o_marker_valid   (marker_valid),
     .o_marker         (marker),
     .i_marker_ready   (marker_ready),
@@ -408,30 +465,46 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // fw_gate takes the conditioned frame directly, with no prediction, until fw_pred is built
-  assign frame_pred = '0;
+  fw_qrarr #(
+    .VARIANT(VARIANT)
+  ) u_qrarr (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_zone_valid       (zone_sample_valid),
+    .i_zone             (zone_sample),
+    .o_zone_ready       (zone_sample_ready),
+    .i_host_push_valid  (host_push_valid),
+    .i_host_push_ctx    (host_push_ctx),
+    .i_host_y           (host_y),
+    .i_host_u           (host_u),
+    .o_host_taken       (host_push_taken),
+    .i_model_cfg        (model_cfg),
+    .i_model_pending    (model_pending),
+    .o_model_taken      (model_taken),
+    .i_scanning         (scanning),
+    .i_zone_enable      (frame_cfg.zone_enable),
+    .o_pair_valid       (pair_valid),
+    .o_pair             (pair),
+    .i_pair_ready       (pair_ready),
+    .i_theta_valid      (theta_valid),
+    .i_theta            (theta),
+    .o_theta_ready      (theta_ready),
+    .o_theta_load_valid (theta_load_valid),
+    .o_theta_load       (theta_load),
+    .o_operand_valid    (operand_valid),
+    .o_operand          (operand),
+    .o_mframe_valid     (mframe_valid),
+    .o_mframe           (mframe),
+    .i_mframe_ready     (mframe_ready),
+    .i_model_rd_valid   (model_rd_valid),
+    .i_model_rd_addr    (MODEL_ADDR_W'(model_rd_addr)),
+    .o_model_rd_valid   (array_rd_valid),
+    .o_model_rd_data    (array_rd_data)
+  );
 
-  // Temporary connections until the QR array and prediction units are merged: the model group,
-  // a host push and a window read are each answered one cycle after they are raised (a window
-  // read returns 0), and the prediction owner takes a frame commit with the gate unit.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      model_taken     <= 1'b0;
-      host_push_taken <= 1'b0;
-      model_rd_done   <= 1'b0;
-    end else begin
-      model_taken     <= model_pending && !model_taken;
-      host_push_taken <= host_push_valid && !host_push_taken;
-      model_rd_done   <= model_rd_valid;
-    end
-  end
-
-  assign frame_taken[OWNER_PRED] = frame_taken[OWNER_GATE];
-
-  // no solve requester and no rate estimate in this build
-  assign solve_valid = 1'b0;
-  assign solve_req = '0;
-  assign rate_bin = '0;
+  // model window reads, theta offsets answered by the prediction unit
+  assign model_rd_done = array_rd_valid || theta_rd_valid;
+  assign model_rd_data = theta_rd_valid ? theta_rd_data : array_rd_data;
 
   fw_trace #(
     .VARIANT(VARIANT)
