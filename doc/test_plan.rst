@@ -281,7 +281,7 @@ a suite or one test (``suite::test``) can be named on the command line.
      - 11
    * - ``trace_clinical``, ``trace_total_body``
      - ``fw_trace``
-     - ``dv/unit/trace/test_trace.py``
+     - ``dv/unit/trace/test_trace_writer.py``
      - 9
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
@@ -1061,7 +1061,7 @@ AXI4, never from the design:
 * ``AWVALID``, ``WVALID`` and ``BREADY`` are low in reset and in the first
   cycle after it.
 
-.. list-table:: ``dv/unit/trace/test_trace.py``
+.. list-table:: ``dv/unit/trace/test_trace_writer.py``
    :header-rows: 1
    :widths: 24 58 18
 

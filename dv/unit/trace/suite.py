@@ -14,13 +14,13 @@ SUITES = [
         toplevel="fw_trace",
         sources=SOURCES,
         parameters={"VARIANT": 0},
-        test_module="test_trace",
+        test_module="test_trace_writer",
     ),
     dict(
         name="trace_total_body",
         toplevel="fw_trace",
         sources=SOURCES,
         parameters={"VARIANT": 1},
-        test_module="test_trace",
+        test_module="test_trace_writer",
     ),
 ]
