@@ -57,8 +57,8 @@ and the design review in `doc/design_review.rst`. Software uses `include/fw_ddg_
 The QR-RLS breathing model (`fw_qrarr`), the prediction unit (`fw_pred`), histogram gating
 (equal-count and quiescent modes), the total-body transaxial center of distribution with
 TOF-shifted positions, the breathing-rate estimate (the rate bin is 0) and the per-bin padding
-delay are specified in `doc/interface.rst` but not built. Their trace record fields are 0.
-Their registers exist and hold their values.
+delay are specified in `doc/interface.rst` but not built. Their registers exist and hold their
+values.
 
 ## Using it
 
