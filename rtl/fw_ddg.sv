@@ -87,15 +87,9 @@ module fw_ddg
   logic [COEF_ADDR_W-1:0]        coef_wr_addr;
   logic [COEF_W-1:0]             coef_wr_data;
 
-  // host sample port, model window and transaxial table, consumed by units outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          xtal_wr_valid;
   logic [XTAL_W-1:0]             xtal_wr_addr;
   logic [DATA_W-1:0]             xtal_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  `pragma diagnostic pop
   logic                          host_push_valid;
   logic                          host_push_taken;
   logic [CTX_W-1:0]              host_push_ctx;
