@@ -45,7 +45,10 @@ the interface specification.
      - Idle contexts take the model group at once with a reset. In this build
        no unit owns the model group and the commit completes in the next
        cycle.
-     - ``dv/top/test_regs.py`` ``test_commit_while_disabled``
+     - ``dv/top/test_regs.py`` ``test_commit_while_disabled``,
+       ``dv/top/test_model.py`` ``test_model_commit_idle`` and
+       ``test_model_commit_running``, ``dv/unit/qrarr/test_qrarr.py``
+       ``test_model_commits`` (known failures until ``fw_qrarr`` is built)
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -54,14 +57,15 @@ the interface specification.
      - Separate write pointer with the full test on it, head advance over
        contiguous OKAY records only, and drain, rewind and drop count on an
        error.
-     - not built yet
+     - ``dv/top/test_trace.py`` ``test_trace_error_rewind`` and
+       ``test_trace_overflow``
    * - DR-5
      - Host memory holds the write response for several frames. The trace
        FIFO fills and back-pressure reaches ``s_axis``.
      - medium
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - not built yet
+     - ``dv/top/test_trace.py`` ``test_trace_stalled_master``
    * - DR-6
      - Enable cleared mid-frame and set again. The open bank keeps its partial
        sums, which leak into the first frame of the next scan.
@@ -82,14 +86,15 @@ the interface specification.
      - medium
      - Such a u tap uses the newest u, held. A y tap uses the earlier steps'
        predictions.
-     - not built yet
+     - ``dv/top/test_gating.py`` ``test_u_taps_past_newest``
    * - DR-9
      - The reference plant needs negated output lags. Taps without a sign
        converge to parameters of the wrong sign.
      - medium
      - A negate bit per tap (``TAP[i].NEGATE``), used in update and
        prediction.
-     - not built yet
+     - ``dv/top/test_model.py`` ``test_plant_noiseless`` and
+       ``test_plant_noise`` (known failures until ``fw_qrarr`` is built)
    * - DR-10
      - At a block end the array must reset with sigma0 times the new theta,
        but no path returns theta to it and the scheduler bound ignores the
@@ -97,20 +102,25 @@ the interface specification.
      - medium
      - A theta channel from ``fw_pred`` to ``fw_qrarr``. The reset waits for
        it and the bound includes the round trip.
-     - not built yet
+     - ``dv/top/test_model.py`` ``test_block_end_theta``, every solve in
+       ``dv/unit/qrarr/test_qrarr.py`` (known failures until ``fw_qrarr`` is
+       built). The scheduler bound proof is not written.
    * - DR-11
      - Eight long-lag taps with a horizon of 8 need 1,024 history reads
        through one port, far over the prediction budget.
      - medium
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
-     - not built yet
+     - ``dv/top/test_gating.py`` ``test_latency_order8``
    * - DR-12
      - The solve reads rows and the scratch triangle from the same three
        banks and needs more reads than the banks have cycles.
      - medium
      - Six 1R1W banks, [R | b] and scratch separate for each pipeline.
-     - not built yet
+     - Block-end completion at order 8 with 16 contexts against the latency
+       budget in ``dv/unit/qrarr/test_qrarr.py`` ``test_frame_all_contexts``
+       (total-body, known failure until ``fw_qrarr`` is built). The marker
+       latency at order 8 and the synthesis report are not yet run.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.
@@ -123,14 +133,18 @@ the interface specification.
        histogram RAM form a loop that searches a RAM.
      - low
      - A Fenwick tree with fixed-step add, remove and descent.
-     - not built yet
+     - ``dv/unit/gate/test_gate.py`` ``test_equal_count_descent`` and
+       ``test_quiescent_descent``, ``dv/top/test_gating.py``
+       ``test_histogram_thresholds``
    * - DR-15
      - R = sigma0 I implies a covariance of sigma0^-2 I, not sigma0 I, except
        at sigma0 = 1.
      - low
      - The specification states the reference thesis convention (initial
        data matrix sigma0 I) and the model follows it.
-     - not built yet
+     - ``dv/top/test_model.py`` ``test_sigma0_convention`` at sigma0 = 1 and
+       8 against ``numpy.linalg.lstsq`` (known failure until ``fw_qrarr`` is
+       built)
    * - SR-1
      - A commit is captured at the start of a frame and the block is disabled
        in that frame. Later units never see the stamped frame, the commit
@@ -155,21 +169,21 @@ the interface specification.
      - high
      - Frame weights are stored at the full 48-bit count width, and the nodes
        and total are 58 bits wide.
-     - not built yet
+     - ``dv/unit/gate/test_gate.py`` ``test_large_window_sums``, at the
+       ports of ``fw_gate`` only
    * - SR-4
      - A polarity flip leaves the learning window and the regressor history
        with the old sign, so gates and the fit stay wrong for hundreds of
        frames. Weight and zone map changes act alike.
      - medium
      - Such a change clears the learning window and resets the affected
-       contexts with their history at the stamped frame. In this build the
-       change applies at the stamped frame and no learned state exists.
-     - ``dv/top/test_frame.py`` ``test_polarity_flip`` for this build. Window
-       and context reset not built yet.
+       contexts with their history at the stamped frame.
+     - ``dv/top/test_frame.py`` ``test_polarity_flip`` and
+       ``dv/top/test_gating.py`` ``test_polarity_flip_learned``
    * - SR-5
      - The rate bin switches to a coefficient set with a different delay, but
        the marker stamp and the horizon keep the old delay.
      - medium
      - Each set carries a padding delay word so that every set has the same
        total delay, from which the stamp and horizon are derived.
-     - not built yet, rate bin fixed at 0
+     - ``dv/top/test_gating.py`` ``test_rate_switch_padding``

@@ -5,11 +5,12 @@ Fireweed-DDG is a data-driven respiratory gating block for PET list-mode. It
 passes a stream of 64-bit list-mode words from an AXI4-Stream input to an
 AXI4-Stream output in the same order and writes an amplitude gate into the gate
 field of every well-formed event word. Beside the stream, a frame path measures
-the axial center of distribution of each zone over a frame of time tags,
+the center of distribution of each zone over a frame of time tags,
 conditions it into a respiratory signal, and gates it. After every frame the
 block inserts one gate marker word into the output stream, and from that marker
 on the events carry the gate that the marker announces. Registers sit on
-AXI4-Lite. An AXI4 write master is reserved for the motion trace.
+AXI4-Lite. An AXI4 write master writes one motion trace record per frame to a
+ring buffer in host memory.
 
 The block runs on one clock (``i_clk``, 450 MHz) with one synchronous active-low
 reset (``i_rst_n``). There is no other clock domain.
@@ -48,8 +49,8 @@ Availability
 ------------
 
 This build contains the stream path, the
-registers, and the frame path from geometry to a fixed-threshold gate and the
-tagger. The table lists the features of the complete block that are not present
+registers, the frame path from geometry to the gate, with fixed and histogram
+thresholds, the tagger, and the motion trace writer. The table lists the features of the complete block that are not present
 in this build and what the ports and registers show in their place. Their
 registers exist, take writes and hold their values.
 
@@ -61,25 +62,12 @@ registers exist, take writes and hold their values.
    * - QR-RLS breathing model (model group registers)
      - Not present. A MODEL commit completes in the cycle after it takes effect.
    * - Prediction (``GATE_CTRL.PRED_EN``)
-     - Not present. The bit is ignored and the inline gate follows the
-       measured amplitude.
-   * - Histogram gating (``GATE_CTRL.MODE`` 1 and 2, ``WINDOW_LEN``,
-       ``QUIESCENT``)
-     - Not present. Modes 1 and 2 behave as mode 0.
-   * - Residual rejection (``RESID_LIMIT``) and learning flag
-     - Not present. Reject bits 1 and 3 are always 0.
-   * - Breathing-rate estimate (``RATE_EDGE``)
-     - Not present. The coefficient rate bin is always 0.
-   * - Padding delay (coefficient word 20)
-     - Not present. The word is accepted and has no effect.
-   * - Trace writer (``m_axi``, ``TRACE_*``, ``CTRL.TRACE_ENABLE``)
-     - Not present. The write master is idle and ``TRACE_HEAD`` reads 0.
-   * - Transaxial center of distribution and TOF shift (total-body)
-     - Not present. The TOF field is not used and the transaxial window
-       stores nothing.
-   * - Pivot, trace error and trace overflow reporting
-     - Not present. ``CNT_PIVOT``, ``CNT_TRACE_OVF``, ``CNT_TRACE_DROP`` and
-       interrupt bits 5 to 7 stay 0.
+     - Not present. Ahat and the irregular flag are 0, so with the bit set
+       the inline gate follows an amplitude of 0.
+   * - Residual rejection (``RESID_LIMIT``)
+     - Not present. Reject bit 1 is always 0.
+   * - Pivot reporting
+     - Not present. ``CNT_PIVOT`` and interrupt bit 5 stay 0.
    * - Host sample port and model read-back
      - Not present. A push is taken at once and discarded, and a model window
        read returns 0.
@@ -237,71 +225,59 @@ LANES is 1 or 2 as set by the variant.
    * - Port
      - Dir
      - Width
-     - Value in this build
+     - Description
    * - ``o_m_axi_awaddr``
      - out
      - 64
-     - 0
+     - Byte address of a record slot (`Motion trace`_).
    * - ``o_m_axi_awlen``
      - out
      - 8
-     - 0
+     - Record length in beats minus 1, 15 or 99.
    * - ``o_m_axi_awsize``
      - out
      - 3
-     - 3 (8 bytes)
+     - 3 (8 bytes).
    * - ``o_m_axi_awburst``
      - out
      - 2
-     - 1 (INCR)
+     - 1 (INCR).
    * - ``o_m_axi_awcache``
      - out
      - 4
-     - 0
+     - 0.
    * - ``o_m_axi_awprot``
      - out
      - 3
-     - 0
-   * - ``o_m_axi_awvalid``
-     - out
-     - 1
-     - 0
-   * - ``i_m_axi_awready``
-     - in
-     - 1
-     - Ignored
+     - 0.
+   * - ``o_m_axi_awvalid``, ``i_m_axi_awready``
+     - out, in
+     - 1, 1
+     - Write address handshake.
    * - ``o_m_axi_wdata``
      - out
      - 64
-     - 0
+     - Record word.
    * - ``o_m_axi_wstrb``
      - out
      - 8
-     - 0
+     - ``8'hFF``.
    * - ``o_m_axi_wlast``
      - out
      - 1
-     - 0
-   * - ``o_m_axi_wvalid``
-     - out
-     - 1
-     - 0
-   * - ``i_m_axi_wready``
-     - in
-     - 1
-     - Ignored
+     - Set on the last beat of a record.
+   * - ``o_m_axi_wvalid``, ``i_m_axi_wready``
+     - out, in
+     - 1, 1
+     - Write data handshake.
    * - ``i_m_axi_bresp``
      - in
      - 2
-     - Ignored
-   * - ``i_m_axi_bvalid``
-     - in
-     - 1
-     - Ignored
-   * - ``o_m_axi_bready``
-     - out
-     - 1
-     - 0
+     - Write response. Any value other than ``2'b00`` (OKAY) is an error.
+   * - ``i_m_axi_bvalid``, ``o_m_axi_bready``
+     - in, out
+     - 1, 1
+     - Write response handshake. ``o_m_axi_bready`` is high outside reset.
 
 Reset
 -----
@@ -553,25 +529,98 @@ low for one more cycle after the bank is free.
 Geometry and accumulation
 -------------------------
 
-Every well-formed event accepted while scanning is placed by its rings. The
-ring coordinate table holds one 16-bit unsigned axial coordinate z per ring.
+Every well-formed event accepted while scanning is placed by its two crystals A
+(ring_a, xtal_a) and B (ring_b, xtal_b). The ring coordinate table holds one
+16-bit unsigned axial coordinate z per ring. In the total-body variant the
+transaxial coordinate table holds one signed 16-bit pair (x, y) per transaxial
+index, the same for every ring. All positions are kept at twice the coordinate,
+so the midpoint of the line of response (LOR) is exact.
+
+Clinical positions
+~~~~~~~~~~~~~~~~~~
 
 ::
 
-   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned, twice the midpoint
+   pos_z = z[ring_a] + z[ring_b]        17-bit unsigned
+
+The TOF field is not used in the clinical variant.
+
+Total-body positions
+~~~~~~~~~~~~~~~~~~~~
+
+The total-body variant shifts the LOR midpoint m along the LOR by the TOF
+offset d of the event, p = m + (d / L)(B - A), where L = \|B - A\|. A positive
+TOF bin moves the position towards crystal B. The offset is the TOF bin times
+``TOF_CTRL.BIN_WIDTH``, a bin width in coordinate units with 4 fraction bits,
+and 1/L comes from a reciprocal square root with a fixed integer rule. Every
+quantity below is an integer. ``>>`` on a non-negative value and ``>>>`` on a
+signed value are floor divisions by a power of two, ``clamp(v, lo, hi)``
+limits v to [lo, hi], and isqrt(n) is the largest integer whose square is at
+most n.
+
+::
+
+   zA, zB = z[ring_a], z[ring_b]                unsigned 16-bit
+   xA, yA = x[xtal_a], y[xtal_a]                signed 16-bit
+   xB, yB = x[xtal_b], y[xtal_b]
+
+   dx = xB - xA,  dy = yB - yA,  dz = zB - zA   signed 17-bit
+   s  = dx*dx + dy*dy + dz*dz                   unsigned, below 2^34
+
+When s = 0 (A and B at the same position, L = 0) the direction is taken as
+zero, cx = cy = cz = 0. Otherwise the reciprocal square root is formed as
+follows.
+
+::
+
+   e  = floor(log2(s) / 2)                       0 to 16, 4^e <= s < 4^(e+1)
+   m  = (s << (32 - 2e)) >> 10                   2^22 <= m < 2^24
+   i  = (m >> 18) - 16                           0 to 47
+   y0 = SEED[i] = isqrt(floor(2^45 / (2i + 33)))
+
+   repeat twice (y1 from y0, then y2 from y1):
+     t1 = (y * y) >> 20
+     t2 = (t1 * m) >> 22
+     t3 = 3 * 2^20 - t2
+     y  = (y * t3) >> 21
+
+   cx = clamp((dx * y2) >>> e, -2^20, 2^20)     direction cosines, 20 fraction bits
+   cy = clamp((dy * y2) >>> e, -2^20, 2^20)
+   cz = clamp((dz * y2) >>> e, -2^20, 2^20)
+
+y2 is 2^20 / sqrt(m / 2^22) to within 3 parts in 10^6 and never exceeds 2^20.
+t3 is always positive. The shift and the positions follow.
+
+::
+
+   D  = tof * BIN_WIDTH                          signed, tof signed 8-bit
+   shift_k = (D * ck + 2^22) >>> 23              k = x, y, z, twice the offset
+
+   pos_x = clamp(xA + xB + shift_x, -2^17, 2^17 - 1)     signed 18-bit
+   pos_y = clamp(yA + yB + shift_y, -2^17, 2^17 - 1)     signed 18-bit
+   pos_z = clamp(zA + zB + shift_z, 0, 2^17 - 1)         unsigned 17-bit
+
+With a TOF bin of 0, a bin width of 0 or L = 0 the shift is 0 and the
+positions are the plain sums. A shift that carries a position past the end of
+its range is clamped, and the event is then placed and accumulated at the
+clamped value.
+
+Window, zone and sums
+~~~~~~~~~~~~~~~~~~~~~
 
 The event is accumulated only if ``AXIAL_LO`` <= pos_z <= ``AXIAL_HI`` and it
 falls in a zone. Its zone is the lowest-numbered zone i < ZONES with
-``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. The weight
-is +1 for a prompt and -1 for a delayed event. For each frame and zone the block
-keeps two sums, 48-bit two's complement, wrapping modulo 2^48.
+``ZONE_ENABLE[i]`` set and ``ZONE_LO[i]`` <= pos_z <= ``ZONE_HI[i]``. In the
+total-body variant these compares use the TOF-shifted pos_z. The weight w is
++1 for a prompt and -1 for a delayed event. For each frame and zone the block
+keeps these sums, 48-bit two's complement, wrapping modulo 2^48.
 
 ::
 
-   sum_w = sum of weight             net count
-   sum_z = sum of weight * pos_z
-
-The TOF field is not used in this build.
+   sum_w = sum of w                  net count
+   sum_z = sum of w * pos_z
+   sum_x = sum of w * pos_x          total-body only, 0 in the clinical variant
+   sum_y = sum of w * pos_y          total-body only, 0 in the clinical variant
 
 Center of distribution
 ----------------------
@@ -582,14 +631,20 @@ below threshold when sum_w (signed 48-bit) is less than max(``MIN_COUNT``, 1)
 always below threshold. ``CNT_LOW_ZONE`` counts each enabled zone below
 threshold. Disabled zones are not counted.
 
-A zone that is not below threshold has a center of distribution in pos_z units
-with 8 fraction bits.
+A zone that is not below threshold has centers of distribution in position
+units (twice the coordinate) with 8 fraction bits. The quotient is truncated
+toward zero and saturated to signed 32-bit.
 
 ::
 
-   cod = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod   = sat32( trunc(sum_z * 2^8 / sum_w) )
+   cod_x = sat32( trunc(sum_x * 2^8 / sum_w) )       total-body only
+   cod_y = sat32( trunc(sum_y * 2^8 / sum_w) )       total-body only
 
-The quotient is truncated toward zero and saturated to signed 32-bit.
+A below-threshold zone has cod, cod_x and cod_y of 0, and in the clinical
+variant cod_x and cod_y are always 0. The axial cod feeds conditioning. The
+sums, cod_x and cod_y go to the motion trace, and cod_y also serves as the
+zone's transaxial signal.
 
 Conditioning
 ------------
@@ -643,8 +698,31 @@ start and is set to 0 again when the zone's first valid cod arrives. Sections at
 or above S are not run and keep their state. A change of coefficients or of S
 does not clear any state.
 
-The coefficients come from the active bank of the coefficient table, rate bin
-0, section s, words 5s to 5s+4.
+The coefficients come from the active bank of the coefficient table, section
+s, words 5s to 5s+4 of the rate bin that `Breathing rate`_ selects for the
+frame. The biquad output w_z (the value y above) is then delayed as described
+under `Padding delay`_, which gives the zone signal y_z.
+
+Transaxial signal
+~~~~~~~~~~~~~~~~~
+
+Every zone also forms a transaxial signal v_z from its transaxial center cod_y
+(`Center of distribution`_). It uses the hold and baseline rules above with
+cod_y in place of cod, its own baseline and the same shift k, and no biquads
+and no padding delay:
+
+::
+
+   first valid cod:   By = xy << 16;  dy = 0
+   every later frame: dy = xy - (By >>> 16)
+                      By = By + ((dy << 16) >>> k)
+   v_z = sat24(dy)
+
+The value xy is cod_y when the zone is not below threshold and the last valid
+cod_y otherwise. The first valid cod, the no-valid-cod state and the scan start
+are those of the axial signal of the same zone, so v_z is 0 whenever y_z is
+held at 0. In the clinical variant cod_y is 0 and so is v_z. The model uses
+v_z as its external input u where ``EXT_SOURCE`` selects it (see `Samples`_).
 
 Polarity and combination
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,38 +737,50 @@ Polarity and combination
 is low-count when every enabled zone is below threshold, which includes a frame
 with no zone enabled.
 
+A frame commit affects zone z (see `Changes that invalidate learned state`_)
+when it changes the zone's own entry of ``POLARITY``, ``WEIGHT``,
+``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES. The learning
+window is cleared at the stamped frame when any zone is affected.
+
 Gating
 ------
 
-This build gates by fixed thresholds. G = ``GATE_CTRL.COUNT`` (2 to 16) gates
-are numbered 0 to G-1. The gate of a signed value a is the number of the first
-G-1 thresholds that do not exceed it.
+Each closed frame gets a retrospective gate from its amplitude A and an inline
+gate for the events that follow its marker. G = ``GATE_CTRL.COUNT`` (2 to 16)
+gates are numbered 0 to G-1, except in the quiescent mode, where G = 2. The gate
+of a signed value a is the number of the first G-1 thresholds that do not
+exceed it.
 
 ::
 
    gate(a) = count of i < G-1 with THRESHOLD[i] <= a
 
-Thresholds are signed 16-bit and are meant to be ascending, but the rule holds
-whatever their order. Gate code 15 is the reject gate.
+In mode 0 (``GATE_CTRL.MODE``) the thresholds are the ``THRESHOLD`` registers,
+signed 16-bit. In modes 1 and 2 every frame gets its own thresholds from the
+histogram of recent amplitudes (see `Histogram gating`_). Thresholds are meant
+to be ascending, but the rule holds whatever their order. Gate code 15 is the
+reject gate.
 
 .. list-table:: Reject flags of a frame
    :header-rows: 1
 
    * - Bit
      - Flag
-     - Condition in this build
+     - Condition
    * - 0
      - low count
      - The frame is low-count.
    * - 1
      - irregular
-     - Always 0.
+     - The frame is irregular (see `Prediction`_).
    * - 2
      - out of range
-     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed).
+     - A < ``AMP_MIN`` or A > ``AMP_MAX`` (signed). In modes 1 and 2 also
+       bin(A) > 255.
    * - 3
      - learning
-     - Always 0.
+     - Modes 1 and 2 only. The learning window, after the frame's admission,
+       holds fewer than W frames.
 
 A frame is rejected when ``GATE_CTRL.REJECT_EN`` is set and any flag is set.
 The flags appear in the marker whether or not rejection is enabled.
@@ -703,21 +793,26 @@ r = gate(A) otherwise.
 Inline gate
 ~~~~~~~~~~~
 
-The inline gate is the gate written into events. Without prediction it follows
-the frame's amplitude with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit). Let
-g_old be the inline gate announced by the previous marker of the scan. A frame
-is rejected when ``REJECT_EN`` is set and any reject flag is set, so with 16
-gates no frame is rejected and gate 15 is an ordinary gate.
+The inline gate is the gate written into events. It follows the inline
+amplitude a with hysteresis h = ``HYSTERESIS`` (unsigned 16-bit), where a is
+the predicted amplitude Ahat (see `Prediction`_) when ``GATE_CTRL.PRED_EN`` is
+set and A otherwise. Let g_old be the inline gate announced by the previous
+marker of the scan. A frame is rejected when ``REJECT_EN`` is set and any reject
+flag is set, so with 16 gates no frame is rejected and gate 15 is an ordinary
+gate.
 
 ::
 
    if frame rejected:                                   new = 15
-   elif first frame of the scan or previous one rejected: new = gate(A)
+   elif first frame of the scan or previous one rejected: new = gate(a)
    else:
-       g_up = gate(A - h);  g_dn = gate(A + h)       18-bit signed, no wrap
+       g_up = gate(a - h);  g_dn = gate(a + h)       exact, no wrap
        if g_up > g_old:   new = g_up
        elif g_dn < g_old: new = g_dn
        else:              new = g_old
+
+The thresholds are those of the same frame. The retrospective gate, the reject
+flags and the marker's amplitude field always use A.
 
 Marker contents
 ~~~~~~~~~~~~~~~
@@ -1012,108 +1107,181 @@ defined. Offsets 0x160 to 0x17F and above 0x1A0 read 0.
 Prediction
 ----------
 
-After the samples of frame k have been taken, and after the solve of any
-context whose block ended with frame k, every enabled zone's context predicts
-H = 1 + ``GATE_CTRL.DELAY`` samples ahead. Step h (1 to H) forms
+After the samples of frame k have been taken, and after the solve and reset of
+any context whose block ended with frame k, every enabled zone's context
+predicts H = 1 + D samples ahead, with D = ``GATE_CTRL.DELAY`` of frame k. The
+prediction uses the context's theta at that point, which is the new theta when
+a solve replaced it. Step h (1 to H) forms
 
 ::
 
    yhat(k+h) = sat24( (sum over i < n of theta_i * phi_i(k+h) + 2^23) >>> 24 )
 
-with phi_i(k+h) from the tap rule above, except that a y tap whose sample
-k + h - L_i lies after k uses yhat(k + h - L_i) of an earlier step, and a u tap
-whose sample lies after k uses u(k), the newest u. The zone prediction is
-yhat_z = yhat(k+H). The predicted combined signal and amplitude follow the rule
-of `Polarity and combination`_ with yhat_z in place of y_z and the same
-configuration:
+The sum of the n products (signed 32-bit times signed 25-bit) is exact. The
+regressor phi_i(k+h) follows the tap rule of `Regressor`_ for the sample index
+t = k + h - L_i, with these exceptions for samples that do not exist yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap source
+     - t <= k
+     - t > k
+   * - y
+     - y(t) from the context's history
+     - yhat(t), the result of step t - k of this prediction
+   * - u
+     - u(t) from the context's history
+     - u(k), the newest u, held
+
+The tap's sign applies in every case, so a negated y tap past the newest
+sample uses -yhat(t) (25-bit, no saturation). A tap whose lag is 0 (the reset
+value of ``TAP[i]``, outside the range of `Regressor`_) contributes 0 to every
+step. The history holds the samples
+that the context has taken, so a sample older than the context's last full
+reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
+yhat(k+H). A zone whose context has taken no sample since its last full reset
+predicts yhat_z = 0 at every step.
+
+The predicted combined signal and amplitude follow `Polarity and combination`_
+with yhat_z in place of y_z and the polarity, weights and zone enables of frame
+k:
 
 ::
 
    Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
    Ahat = sat16( Chat >>> 4 )
+   s(y) = POLARITY[z] ? sat24(-y) : y
 
-A zone whose context has taken no sample since its last full reset predicts
-yhat_z = 0.
+A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
+formed for every closed frame, low-count or not, and whether or not
+``GATE_CTRL.PRED_EN`` is set. It goes into the trace record of frame k and,
+with ``PRED_EN``, into the inline gate (see `Prediction and the inline gate`_).
 
-The residual of frame k compares the measured combined signal with the
-one-step prediction made after frame k-1, Chat1(k), formed like Chat with
-yhat(k) of step 1 in place of yhat_z:
+Residual
+~~~~~~~~
+
+After frame k-1 the block also forms the one-step combined prediction Chat1,
+exactly like Chat but with yhat(k) of step 1 in place of yhat_z, and with the
+configuration of frame k-1. The residual of frame k compares the measured
+combined signal with it:
 
 ::
 
-   resid(k) = C(k) - Chat1(k)                     25-bit signed
+   resid(k) = C(k) - Chat1                        25-bit signed, exact
 
-The residual is 0 for the first frame of a scan. The frame is irregular when
-``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and |resid(k)| >
-``RESID_LIMIT``.
+The residual is 0 for the first closed frame of a scan (see `Scans and
+frames`_), which has no Chat1. The frame is irregular when
+``GATE_CTRL.PRED_EN`` is set, ``RESID_LIMIT`` is not 0 and abs(resid(k)) >
+``RESID_LIMIT`` (unsigned 32-bit compare). The irregular flag is reject flag 1
+of the frame.
 
 Breathing rate
 --------------
 
-The rate estimate follows upward crossings of the combined signal C with
-hysteresis h_r = ``RATE_CTRL.HYST``. The crossing detector is armed when C <=
--h_r, and an armed detector fires at the first frame with C >= h_r and disarms.
-The interval I is the number of frames since the previous firing, at most
-4,095. The smoothed period P (unsigned 16-bit, 4 fraction bits, in frames)
-follows
+The rate estimate follows upward crossings of the combined signal C of each
+closed frame with the hysteresis h = ``RATE_CTRL.HYST`` (unsigned 16-bit) and
+the smoothing shift m = ``RATE_CTRL.SMOOTH`` of that frame. The detector keeps
+an armed bit, a frame count I (unsigned, saturating at 4,095) and the smoothed
+period P (unsigned 16-bit, 4 fraction bits, in frames). Every closed frame k
+that is not low-count runs the steps below in order, with C as signed 24-bit
+and h as a non-negative value:
 
 ::
 
-   first firing of a scan:    no period yet
-   second firing:             P = I << 4
-   later firings:             P = P + ( ((I << 4) - P) >>> RATE_CTRL.SMOOTH )
+   I = min(I + 1, 4095)
+   if armed and C >= h:                             a firing
+       if no firing yet in this scan:   (no period)
+       elif exactly one firing yet:     P = I << 4
+       else:                            P = P + ( ((I << 4) - P) >>> m )
+       I = 0;  armed = 0
+   elif C <= -h:
+       armed = 1
 
-Low-count frames do not fire and do not disarm, but they count in I. The rate
-bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
-``RATE_EDGE[i]``, and is 0 while there is no period. The bin found after frame
-k selects the coefficient set used to condition frame k+1 and every later frame
-until it changes. The detector and the period restart at every scan start.
+A low-count frame only increments I (saturating), so it counts in the interval
+but never arms, fires or disarms. The difference in the smoothing step is
+signed 17-bit and the shift is arithmetic, so P stays between its old value
+and I << 4. At every scan start the detector is disarmed, I is 0, there is no
+period and the rate bin is 0.
+
+The rate bin is the number of edges i < 15 with ``RATE_EDGE[i]`` != 0 and P >=
+``RATE_EDGE[i]`` (unsigned 16-bit compare), and 0 while there is no period. The
+bin found after frame k, with the edges of frame k, selects the coefficient set
+that conditions frame k+1, and holds for every later frame until it changes.
+Frame 0 of a scan uses bin 0. The trace record of frame k carries P (0 while
+there is no period) and the bin found after frame k.
 
 Padding delay
 ~~~~~~~~~~~~~
 
-Coefficient word 20 of rate bin r holds the padding delay P_r (0 to 7 frames).
-The zone signal after the biquads is delayed by the P of the set used for the
-frame:
+Coefficient word 20 of rate bin r holds the padding delay P_r in bits [2:0] (0
+to 7 frames). The other bits of the word are ignored. Each enabled zone keeps
+its last seven biquad outputs, and its signal is the output of P_r frames
+earlier, where r is the bin that conditions frame k:
 
 ::
 
-   y_z(k) = w_z(k - P_r)        w_z: biquad output of frame k, before polarity
+   y_z(k) = w_z(k - P_r)        w_z: biquad output, before polarity
 
-where w_z values from before the zone's first valid cod of the scan read as 0.
-The host programs each set so that its filter delay plus P equals
-``GATE_CTRL.DELAY``, so the marker stamp and the prediction horizon stay
-correct across a change of rate bin.
+A zone's delay line is cleared at its first valid cod (see `Hold`_), so every
+w_z from before the zone's first valid cod of the scan, or before it was last
+enabled, reads as 0. The line moves once per closed frame in which the zone is
+enabled, whatever the rate bin. The host programs each set so that its filter
+delay plus P_r equals ``GATE_CTRL.DELAY``, so the marker stamp and the
+prediction horizon stay correct across a change of rate bin.
 
 Histogram gating
 ----------------
 
-``GATE_CTRL.MODE`` 1 and 2 derive the thresholds from a histogram of recent
-amplitudes instead of ``THRESHOLD``. Everything after the thresholds (the gate
-rule, hysteresis, rejection and the marker) is as for fixed thresholds.
-
-Amplitudes fall into 256 bins:
+``GATE_CTRL.MODE`` 1 (equal count) and 2 (quiescent) derive the thresholds of
+every frame from a count-weighted histogram of the amplitudes of recent frames.
+Everything after the thresholds (the gate rule, hysteresis, rejection and the
+marker) is as in mode 0. The histogram has 256 bins of 2^S amplitude units
+from ``AMP_MIN``, with S = ``HIST_SHIFT``:
 
 ::
 
-   bin(A) = (A - AMP_MIN) >> HIST_SHIFT        A >= AMP_MIN, 18-bit difference
+   bin(A) = (A - AMP_MIN) >> S        for A >= AMP_MIN, exact
 
-In modes 1 and 2 the out-of-range flag is also set when bin(A) > 255.
+Learning window
+~~~~~~~~~~~~~~~
 
-The learning window holds the last W = max(``WINDOW_LEN``, 1) admitted frames
-(at most 1,024), each with its bin and its weight, the frame's net count over
-the enabled zones clamped to 0 .. 2^48 - 1. A frame is admitted when none of
-the low-count, irregular and out-of-range flags is set. Admitting a frame to a
-full window removes the oldest entry. The histogram node sums are 58 bits wide,
-and the window total T is the sum of the weights in the window. The learning
-flag is set while the window, after the frame's admission, holds fewer than W
-frames. The window is emptied at every scan start and at the frame that
-changes the learned state (see `Changes that invalidate learned state`_).
+The learning window holds the last W admitted frames, each with its bin and
+its weight, where
+
+::
+
+   W = min(max(WINDOW_LEN, 1), 1024)
+
+The weight of a frame is its net count over the enabled zones, clamped to
+0 .. 2^48 - 1. In modes 1 and 2 a frame is admitted when none of the
+low-count, irregular and out-of-range flags is set. Admitting a frame to a
+window that holds W frames removes the oldest entry. The window total T is the
+sum of the weights in the window. The histogram sums and T are 58 bits wide,
+so they never wrap.
+
+Frames of mode 0 leave the window as it is, so a return to mode 1 or 2
+continues with what was learned before. The window is emptied in the cases
+below, in every mode. Emptying happens before the frame's admission, so that
+frame can be the first entry of the new window.
+
+- at reset and at every scan start
+- at the frame that changes the learned state (see `Changes that invalidate
+  learned state`_)
+- at the first frame of a frame group in which ``WINDOW_LEN``, ``AMP_MIN`` or
+  ``HIST_SHIFT`` differs from the previous group
+
+The learning flag of a frame in modes 1 and 2 is set when the window, after
+the frame's admission, holds fewer than W frames.
+
+Thresholds
+~~~~~~~~~~
 
 Thresholds are found after the frame's admission. With c(p) the total weight
-of bins 0 to p-1, the cut of a target t is the largest p <= 255 with c(p) <=
-t. The threshold of a cut p is AMP_MIN + (p << HIST_SHIFT), an 18-bit signed
-value.
+of bins 0 to p-1 (c(0) = 0), the cut of a target t is the largest p <= 255
+with c(p) <= t. The threshold of a cut p is AMP_MIN + (p << S), computed
+exactly (it fits in 24 bits signed). An empty window, or one whose weights are
+all 0, gives the cut 255 for every target.
 
 .. list-table::
    :header-rows: 1
@@ -1121,48 +1289,152 @@ value.
    * - Mode
      - Thresholds
    * - 1, equal count
-     - THRESHOLD_i = threshold of the cut of (T * Q[G][i]) >> 16 for i = 1 to
-       G-1, with Q[G][i] = floor(i * 2^16 / G).
+     - For i = 1 to G-1, the threshold of the cut of (T * Q[G][i]) >> 16
+       takes the place of ``THRESHOLD[i-1]``, with
+       Q[G][i] = floor(i * 2^16 / G). The product is exact.
    * - 2, quiescent
-     - One threshold, of the cut of (T * ``QUIESCENT``) >> 16. The gate count
-       is 2 whatever ``GATE_CTRL.COUNT`` holds: gate 0 below the threshold,
-       gate 1 at or above it.
+     - G = 2 whatever ``GATE_CTRL.COUNT`` holds. The threshold of the cut of
+       (T * ``QUIESCENT``) >> 16 takes the place of ``THRESHOLD[0]``, so gate
+       0 lies below it and gate 1 at or above it. ``QUIESCENT`` is unsigned
+       16-bit.
 
-Prediction and the inline gate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When ``GATE_CTRL.PRED_EN`` is set, the inline gate rule of `Inline gate`_ uses
-Ahat in place of A. The retrospective gate, the reject flags and the marker's
-amplitude field always use A.
+``THRESHOLD`` registers are not used in modes 1 and 2. A frame whose flags
+are set still gets thresholds and a retrospective gate, which its marker
+carries when rejection is disabled.
 
 Motion trace
 ------------
 
 While ``CTRL.TRACE_ENABLE`` is set, every closed frame whose marker is
-produced yields one record, written to a ring buffer in host memory as one
-AXI4 INCR burst of 64-bit beats (``AWSIZE`` 3, ``WSTRB`` all ones). The ring
-holds ``TRACE_SLOTS`` slots of RS bytes from ``TRACE_BASE`` (bits [11:0]
-ignored, so the base is 4 KB aligned), and slot s starts at ``TRACE_BASE`` + s
-RS. RS is 128 bytes in the clinical variant and 1,024 bytes in the total-body
-variant, so no burst crosses a 4 KB boundary.
+produced yields one record. A record is written to a ring buffer in host memory
+as one AXI4 INCR burst of 64-bit beats, and its layout is given below.
+
+.. list-table:: Trace bursts
+   :header-rows: 1
+
+   * - Quantity
+     - Clinical
+     - Total-body
+   * - Record length
+     - 16 words (``AWLEN`` 15)
+     - 100 words (``AWLEN`` 99)
+   * - Slot size RS
+     - 128 bytes
+     - 1,024 bytes
+   * - Burst attributes
+     - ``AWSIZE`` 3, ``AWBURST`` INCR, ``AWCACHE`` 0, ``AWPROT`` 0, ``WSTRB``
+       all ones
+     - same
+
+The ring holds ``TRACE_SLOTS`` slots. Slot s starts at byte address
+{``TRACE_BASE``\ [63:12], 12'b0} + s RS, so bits [11:0] of the base are
+ignored, and no burst crosses a 4 KB boundary. The write master has no ID
+signals, so responses return in issue order.
+
+Ring pointers
+~~~~~~~~~~~~~
 
 The host owns ``TRACE_TAIL``, the slot it will read next, and the block owns
 ``TRACE_HEAD``, the slot after the last record published. The ring is empty
-when head equals tail and holds at most ``TRACE_SLOTS`` - 1 records. A write of
-``TRACE_SLOTS`` sets the head to 0. ``TRACE_BASE_LO``, ``TRACE_BASE_HI`` and
-``TRACE_SLOTS`` are refused with SLVERR while ``CTRL.TRACE_ENABLE`` is set.
+when head equals tail and holds at most ``TRACE_SLOTS`` - 1 records, so a ring
+of fewer than 2 slots takes no record. The host must keep ``TRACE_TAIL`` below
+``TRACE_SLOTS`` and may only advance it towards the head. A write of
+``TRACE_SLOTS`` sets the head and the issue pointer to 0. ``TRACE_BASE_LO``,
+``TRACE_BASE_HI`` and ``TRACE_SLOTS`` are refused with SLVERR while
+``CTRL.TRACE_ENABLE`` is set.
 
-Records are issued in frame order into consecutive slots. A record is dropped
-whole, counted in ``CNT_TRACE_OVF`` and flagged in
-``IRQ_STATUS.TRACE_OVERFLOW``, when its slot would make the ring full, counting
-every record issued and not yet published as occupying its slot, or when the
-block holds 8 records waiting to be issued. No record is ever written in part.
-Up to four bursts are outstanding. The head advances over a record once its
-write response is OKAY and every earlier record's response was OKAY. When a
-response is SLVERR or DECERR, issue stops, every outstanding response is taken,
-the issue pointer returns to the failed slot, the failed record and every record
-issued after it are counted in ``CNT_TRACE_DROP``, ``IRQ_STATUS.TRACE_ERROR`` is
-set, and issue resumes with the next record into the failed slot.
+Besides the head, the block keeps an issue pointer, the slot of its next burst.
+It runs ahead of the head by the records whose bursts have been issued and not
+yet published. Slot arithmetic wraps at ``TRACE_SLOTS``:
+next(s) = 0 when s + 1 = ``TRACE_SLOTS``, and s + 1 otherwise.
+
+Issue
+~~~~~
+
+Records are issued in frame order. In every cycle the record next in line is
+handled by the first rule that applies:
+
+#. While ``CTRL.TRACE_ENABLE`` is clear it is discarded. It is not counted.
+#. While an error is being drained it waits.
+#. When ``TRACE_SLOTS`` < 2 or next(issue) = ``TRACE_TAIL``, the ring is full.
+   The record is dropped whole and counted in ``CNT_TRACE_OVF``.
+#. When fewer than four bursts are outstanding, it is issued into the slot of
+   the issue pointer, which moves to next(issue). Otherwise it waits.
+
+A burst is outstanding from the cycle in which its ``AWVALID`` rises until its
+write response is taken, so at most four addresses have been presented without
+a response. ``BREADY`` is high outside reset. Data beats of a burst follow its
+address in the order of the addresses, and may be presented before the address
+is accepted.
+
+Records are formed before they are issued. The block holds at most 8 records
+that have been formed and whose last data beat has not yet left its buffer. A
+record formed while 8 are held is dropped whole and counted in
+``CNT_TRACE_OVF``. The same happens to a record whose frame found no room to
+stage its zone results, which takes more than 8 frames between the center of
+distribution step and the marker. Every record that is dropped for a full ring
+or a full buffer also sets ``IRQ_STATUS.TRACE_OVERFLOW``. No record is ever
+written in part, and the frame path never waits for the write master.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+Responses are taken in issue order. An OKAY response publishes its record, and
+``TRACE_HEAD`` moves to the next slot in the cycle after the response
+handshake, provided no error is being drained.
+
+Any other response (SLVERR, DECERR or EXOKAY) starts an error drain:
+
+#. ``IRQ_STATUS.TRACE_ERROR`` is set. It is set again by every later response
+   that is not OKAY.
+#. No new burst is issued. An address already presented stays valid until it
+   is accepted, and its burst completes.
+#. Every response up to the last outstanding one is taken. The failed record
+   and every record issued after it are counted in ``CNT_TRACE_DROP``, one per
+   response, whatever their responses are, and the head does not move.
+#. When no burst is outstanding, the issue pointer returns to the head, which
+   is the failed slot. Issue resumes with the next record in line, which is
+   written into the failed slot. Dropped records are not written again.
+
+The head therefore advances only over a contiguous run of records with OKAY
+responses, and a slot that the host has not released is never written.
+
+Enable, slots write and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Whether a frame yields a record depends on ``CTRL.TRACE_ENABLE`` when the frame
+path hands its marker to the tagger. A frame whose marker beat is first
+presented on ``m_axis`` before a change of the enable takes effect follows the
+old value. A frame whose marker beat is first presented more than 16 cycles
+after the change, with ``i_m_axis_tready`` high during those cycles, follows
+the new value. Other frames may follow either. Clearing the enable discards the
+records that have not been issued. Bursts already issued complete, and their
+responses publish or drop records as described above.
+
+Responses to bursts that were outstanding at a write of ``TRACE_SLOTS`` are
+taken and ignored. They neither move the head nor count, and each counts
+towards the four outstanding bursts until it arrives.
+
+Reset abandons every burst in progress, including its remaining data beats, and
+discards every record held. ``AWVALID``, ``WVALID`` and ``BREADY`` are low while
+``i_rst_n`` is low and in the first cycle in which it is sampled high. After
+reset no burst is outstanding, and a response that arrives while none is
+outstanding is taken and ignored.
+
+Accounting
+~~~~~~~~~~
+
+Every frame that yields a record is, exactly once, published, counted in
+``CNT_TRACE_OVF``, counted in ``CNT_TRACE_DROP``, or discarded by a clear of
+``CTRL.TRACE_ENABLE``. Which records overflow or are discarded depends on
+timing, but the published records always appear in frame order.
+
+Record layout
+~~~~~~~~~~~~~
+
+The record is the header followed by the zone words of zones 0 to ZONES-1.
+Word w of a record is written at byte offset 8w of its slot. Signed fields are
+written in two's complement within their bits, and unused bits are 0.
 
 .. list-table:: Trace record header
    :header-rows: 1
@@ -1182,12 +1454,14 @@ set, and issue resumes with the next record into the failed slot.
      - combined signal C, predicted combined signal Chat, predicted amplitude
        Ahat
    * - 3
-     - [24:0], [47:32], [63:48]
-     - residual, below-threshold flag per zone, ``ZONE_ENABLE`` of the frame
+     - [24:0], [32+ZONES-1:32], [63:48]
+     - residual, below-threshold flag of zone z in bit 32 + z, ``ZONE_ENABLE``
+       of the frame
 
-Signed fields are written in two's complement within their bits. Zone z
-follows the header in 3 words (clinical) or 6 words (total-body). Records are
-16 and 100 words long.
+The fields of word 0 to 3 are those of the frame's marker (`Marker contents`_),
+its prediction (`Prediction`_), its rate estimate (`Breathing rate`_) and the
+configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
+(clinical) or 4 + 6z to 9 + 6z (total-body).
 
 .. list-table:: Trace record zone words
    :header-rows: 1
@@ -1214,7 +1488,11 @@ follows the header in 3 words (clinical) or 6 words (total-body). Records are
      -
      - [31:0] cod_y
 
-A below-threshold zone carries its sums and a cod of 0. Unused bits are 0.
+The sums are the frame's 48-bit zone sums (`Geometry and accumulation`_) and
+the centers are those of `Center of distribution`_. Every zone is written,
+enabled or not. A below-threshold zone carries its sums and centers of 0.
+Fields that come from features not present in this build (see Availability)
+are written as 0.
 
 Registers
 ---------
@@ -1884,12 +2162,12 @@ Table windows
      - Never. The window is read only.
    * - Transaxial coordinate
      - 0x3000 + 4 * crystal, crystal 0 to 1023
-     - One 32-bit word per crystal. Not stored in this build.
+     - [15:0] x, [31:16] y, both signed.
      - Total-body only, and only while disabled. Always refused in the
        clinical variant.
 
-The unused upper bits of a table write are ignored. A ring table write takes
-effect like any register write. The coefficient window writes the shadow bank,
+The unused upper bits of a table write are ignored. A ring or transaxial table
+write takes effect like any register write. The coefficient window writes the shadow bank,
 which the next frame commit makes active (see `Configuration groups`_).
 
 SLVERR
@@ -2017,16 +2295,6 @@ block. This rule applies once histogram gating and the QR-RLS model are
 present. In this build such a change takes effect at the stamped frame and
 clears no conditioning state, except that a zone that becomes enabled starts
 from the no-valid-cod state of `Hold`_.
-
-Padding delay
-~~~~~~~~~~~~~
-
-Each coefficient set carries a padding delay P (coefficient word 20, 0 to 7
-frames). The conditioned signal of a set is delayed by P frames after the
-biquads, and the host programs P so that every set has the same total delay as
-``GATE_CTRL.DELAY``. A switch of rate bin then leaves the marker stamp and the
-prediction horizon correct. The padding delay is not applied in this build,
-where the rate bin is always 0.
 
 Histogram sizes
 ~~~~~~~~~~~~~~~

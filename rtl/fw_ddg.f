@@ -1,6 +1,7 @@
 pkg/fw_pkg.sv
 pkg/fw_reg_pkg.sv
 pkg/fw_csr_pkg.sv
+pkg/fw_trace_pkg.sv
 common/fw_ram_1r1w.sv
 common/fw_ram_1rw.sv
 common/fw_fifo.sv
@@ -17,6 +18,21 @@ fw_div.sv
 fw_cond_coef.sv
 fw_cond_biquad.sv
 fw_cond.sv
+fw_qr_scale.sv
+fw_qr_comp.sv
+fw_qr_vec.sv
+fw_qr_rot.sv
+fw_qr_sched.sv
+fw_qr_taps.sv
+fw_qrarr.sv
+fw_pred_solve.sv
+fw_pred_rate.sv
+fw_pred_step.sv
+fw_pred.sv
+fw_gate_hist.sv
 fw_gate.sv
 fw_tag.sv
+fw_trace_rec.sv
+fw_trace_axi.sv
+fw_trace.sv
 fw_ddg.sv

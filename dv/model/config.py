@@ -60,6 +60,14 @@ RING_BASE = 0x2000
 RING_END = 0x3000
 XTAL_BASE = 0x3000
 XTAL_END = 0x4000
+MODEL_BASE = 0x4000
+MODEL_END = 0x6000
+MODEL_STRIDE = 0x200
+
+# host sample port
+HOST_PUSH_BIT = 31
+MODEL_READ_LIMIT = 64
+MODEL_SETTLE = 4096
 
 # irq bits
 IRQ_FRAME_DONE = 0
@@ -73,6 +81,9 @@ IRQ_TRACE_OVERFLOW = 7
 IRQ_BITS = 8
 
 # status bits
+CTRL_ENABLE = 0
+CTRL_TRACE_ENABLE = 1
+
 STATUS_ENABLED = 0
 STATUS_SCANNING = 1
 STATUS_FRAME_PENDING = 2
@@ -166,6 +177,9 @@ def build_register_map(variant):
         Register("WINDOW_LEN", 0x130, FRAME_GROUP, 0x7FF),
         Register("QUIESCENT", 0x134, FRAME_GROUP, 0xFFFF),
         Register("RESID_LIMIT", 0x138, FRAME_GROUP),
+        Register("RATE_CTRL", 0x13C, FRAME_GROUP, 0xFFFFF),
+        Register("HIST_SHIFT", 0x1C0, FRAME_GROUP, 0xF),
+        Register("TOF_CTRL", 0x1C4, FRAME_GROUP, 0xFFFF),
     ]
     frame += [Register(f"THRESHOLD{i}", 0x140 + 4 * i, FRAME_GROUP, 0xFFFF)
               for i in range(THRESHOLDS)]
@@ -182,7 +196,7 @@ def build_register_map(variant):
         Register("ORDER", 0x300, MODEL_GROUP, 0xF, 4, check=lambda v: 1 <= v <= 8),
         Register("BLOCK_LEN", 0x304, MODEL_GROUP, 0x7FF, 16, check=lambda v: 4 <= v <= 1024),
         Register("FORGET", 0x308, MODEL_GROUP, 0x1FFFF),
-        Register("SIGMA0", 0x30C, MODEL_GROUP, 0xFFFF, 0x0100),
+        Register("SIGMA0", 0x30C, MODEL_GROUP, 0xFF_FFFF, 0x0100),
         Register("PIVOT_FLOOR", 0x310, MODEL_GROUP),
         Register("HOST_SAMPLE", 0x314, MODEL_GROUP, 0xFFFF),
         Register("EXT_SOURCE", 0x318, MODEL_GROUP, 0xFFFF),
@@ -191,6 +205,13 @@ def build_register_map(variant):
               for i in range(TAPS)]
     model += [Register(f"THETA0_{i}", 0x340 + 4 * i, MODEL_GROUP) for i in range(TAPS)]
     regs += model
+
+    regs += [
+        Register("HOST_Y", 0x380, RW, mask=0xFF_FFFF),
+        Register("HOST_U", 0x384, RW, mask=0xFF_FFFF),
+        Register("HOST_PUSH", 0x388, RW, mask=0x8000_000F),
+        Register("PIVOT_FLAGS", 0x38C, W1C, mask=0xFFFF),
+    ]
 
     regs += [
         Register("TRACE_BASE_LO", 0x500, RW),
@@ -224,8 +245,8 @@ class FrameConfig:
 
     Every field is named after its register in lower case. Signed registers (amp_min, amp_max,
     threshold, weight, coef) hold Python signed ints, the others unsigned ints. ``coef`` is the
-    active coefficient bank, 16 rate bins of 32 words (b0 b1 b2 a1 a2 of section s at word 5 s + c),
-    and ``ring_z`` the ring coordinate table. ``zones`` is the variant's zone count.
+    active coefficient bank, 16 rate bins of 32 words (b0 b1 b2 a1 a2 of section s at word 5 s + c,
+    the padding delay in word 20), and ``ring_z`` the ring coordinate table. ``zones`` is the variant's zone count.
     """
 
     frame_len: int = 1
@@ -247,6 +268,10 @@ class FrameConfig:
     window_len: int = 0
     quiescent: int = 0
     resid_limit: int = 0
+    rate_hyst: int = 0
+    rate_smooth: int = 0
+    hist_shift: int = 0
+    tof_width: int = 0
     threshold: list = field(default_factory=lambda: [0] * THRESHOLDS)
     weight: list = field(default_factory=lambda: [0] * MAX_ZONES)
     zone_lo: list = field(default_factory=lambda: [0] * MAX_ZONES)
@@ -254,15 +279,17 @@ class FrameConfig:
     rate_edge: list = field(default_factory=lambda: [0] * RATE_EDGES)
     coef: list = field(default_factory=lambda: [[0] * COEF_WORDS for _ in range(RATE_BINS)])
     ring_z: list = field(default_factory=list)
+    xtal_xy: list = field(default_factory=list)
     zones: int = 4
 
 
-def decode_frame_config(regs, coef_bank, ring_table, zones=None):
+def decode_frame_config(regs, coef_bank, ring_table, zones=None, xtal_table=None):
     """Build a FrameConfig from active register values.
 
     regs: mapping from byte address to the 32-bit active value of every frame-group register.
     coef_bank: 16 x 32 raw words of the active coefficient bank (18-bit fields, sign-extended here).
     ring_table: RINGS unsigned 16-bit ring coordinates.
+    xtal_table: 32-bit transaxial table words ([15:0] x, [31:16] y), total-body only.
     zones: zone count of the variant (default: 4 for 256 rings, else 16).
     """
     if zones is None:
@@ -270,7 +297,7 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
     zone_mask = (1 << zones) - 1
 
     def get(name):
-        return regs[register_address(name)] & 0xFFFF_FFFF
+        return regs.get(register_address(name), 0) & 0xFFFF_FFFF
 
     gate_ctrl = get("GATE_CTRL")
     return FrameConfig(
@@ -293,6 +320,10 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
         window_len=get("WINDOW_LEN") & 0x7FF,
         quiescent=get("QUIESCENT") & 0xFFFF,
         resid_limit=get("RESID_LIMIT"),
+        rate_hyst=get("RATE_CTRL") & 0xFFFF,
+        rate_smooth=(get("RATE_CTRL") >> 16) & 0xF,
+        hist_shift=get("HIST_SHIFT") & 0xF,
+        tof_width=get("TOF_CTRL") & 0xFFFF if register_address("TOF_CTRL") in regs else 0,
         threshold=[sext(get(f"THRESHOLD{i}"), 16) for i in range(THRESHOLDS)],
         weight=[sext(get(f"WEIGHT{z}"), 16) for z in range(MAX_ZONES)],
         zone_lo=[get(f"ZONE_LO{z}") & 0x1FFFF for z in range(MAX_ZONES)],
@@ -300,5 +331,6 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None):
         rate_edge=[get(f"RATE_EDGE{i}") & 0xFFFF for i in range(RATE_EDGES)],
         coef=[[sext(word, 18) for word in coef_bank[b]] for b in range(RATE_BINS)],
         ring_z=[value & 0xFFFF for value in ring_table],
+        xtal_xy=[(sext(word, 16), sext(word >> 16, 16)) for word in xtal_table or []],
         zones=zones,
     )
