@@ -1,11 +1,11 @@
 from collections import deque
 from dataclasses import dataclass, field
-from math import isqrt
 
 import numpy as np
 
 from model.breathing import Block, ModelGroup
 from model.config import VARIANTS
+from model.geometry import positions
 
 REJECT_LOW_COUNT = 1 << 0
 REJECT_IRREGULAR = 1 << 1
@@ -117,41 +117,6 @@ def zone_of(pos_z, cfg, zones):
 
 def clamp(value, low, high):
     return low if value < low else high if value > high else value
-
-
-def reciprocal_length(s):
-    """2^20 / sqrt(m / 2^22) by the fixed seed and two Newton steps, with the exponent e."""
-    e = (s.bit_length() - 1) // 2
-    m = (s << (32 - 2 * e)) >> 10
-    i = (m >> 18) - 16
-    y = isqrt((1 << 45) // (2 * i + 33))
-    for _ in range(2):
-        t1 = (y * y) >> 20
-        t2 = (t1 * m) >> 22
-        y = (y * (3 * (1 << 20) - t2)) >> 21
-    return y, e
-
-
-def positions(event, cfg, total_body):
-    """Twice the LOR midpoint (pos_x, pos_y, pos_z), TOF-shifted in the total-body variant."""
-    z_a, z_b = cfg.ring_z[event.ring_a], cfg.ring_z[event.ring_b]
-    if not total_body:
-        return 0, 0, z_a + z_b
-    table = cfg.xtal_xy or [(0, 0)] * 1024
-    x_a, y_a = table[event.xtal_a]
-    x_b, y_b = table[event.xtal_b]
-    deltas = (x_b - x_a, y_b - y_a, z_b - z_a)
-    s = sum(d * d for d in deltas)
-    offset = event.tof * cfg.tof_width
-    shifts = [0, 0, 0]
-    if s and offset:
-        y2, e = reciprocal_length(s)
-        for k, d in enumerate(deltas):
-            cosine = clamp((d * y2) >> e, -(1 << 20), 1 << 20)
-            shifts[k] = (offset * cosine + (1 << 22)) >> 23
-    return (clamp(x_a + x_b + shifts[0], -(1 << 17), (1 << 17) - 1),
-            clamp(y_a + y_b + shifts[1], -(1 << 17), (1 << 17) - 1),
-            clamp(z_a + z_b + shifts[2], 0, (1 << 17) - 1))
 
 
 def accumulate_sums(events, cfg, zones, total_body=False):
