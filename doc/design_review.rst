@@ -27,7 +27,10 @@ the interface specification.
      - Only ingress captures a commit, at the next frame start, and stamps a
        one-bit epoch in band. Each unit swaps when the stamped frame reaches
        it, and pending clears when every owner has swapped.
-     - ``dv/top/test_frame.py`` ``test_commit_random_midscan``
+     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` and
+       ``dv/top/test_reconfig.py`` ``test_reconfig_random``, which also
+       changes the model group and checks trace records (known failure in
+       this build, see the known-issues list)
    * - DR-2
      - Total-body, frame length 1. One beat carries two closing tags while
        only one bank is free, so a third bank would be needed.
@@ -48,7 +51,9 @@ the interface specification.
      - ``dv/top/test_regs.py`` ``test_commit_while_disabled``,
        ``dv/top/test_model.py`` ``test_model_commit_idle`` and
        ``test_model_commit_running``, ``dv/unit/qrarr/test_qrarr.py``
-       ``test_model_commits`` (known failures until ``fw_qrarr`` is built)
+       ``test_model_commits`` (known failures until ``fw_qrarr`` is built),
+       ``dv/top/test_reconfig.py`` ``test_commit_idle_contexts`` with zones
+       and then the block disabled, and ``test_commit_with_disable``
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -127,7 +132,12 @@ the interface specification.
      - medium
      - A per-lane reciprocal square root pipeline (seed table and Newton
        steps) in ``fw_geom``.
-     - not built yet
+     - ``dv/top/test_geometry.py`` ``test_tof_positions_random`` (random
+       crystal pairs at every TOF bin, three bin widths) and
+       ``test_tof_extremes`` (L of 0 and 1, the longest LOR, every exponent
+       of the reciprocal square root, clamped positions), total-body, against
+       the sums of every trace record. ``dv/unit/geom/test_geom_shift.py`` for
+       the unit.
    * - DR-14
      - Equal-count and quiescent thresholds from a running-sum scan of the
        histogram RAM form a loop that searches a RAM.

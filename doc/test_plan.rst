@@ -837,6 +837,146 @@ that was last written to it.
        that were published are exact.
      - DR-5
 
+Geometry tests
+--------------
+
+The geometry tests run in the total-body variant only. They write rings with
+axial coordinates 0, 1, 0xFFFE, 0xFFFF and 0x8000 and a random transaxial
+table with both corners of the coordinate range, a crystal one unit from a
+corner, a crystal at the origin and a ladder of crystals at x = 2^k. Sixteen
+disjoint zones of 8,192 position units cover the whole axial range, so every
+placed event is accumulated. Each trace record's sums and centers of every zone
+must equal the geometry model in ``dv/model/geometry.py``, which the frame
+path uses for its positions. A zone that differs is reported with its events
+and their intermediate values (s, e, y2 and the shifts). Records outside the
+zone words are left to the trace tests. Each test first checks the model's
+integer reciprocal square root against floating point over 20,000 random and
+every power-of-two length (within 3 parts in 10^6, never above 2^20) and its
+direction cosines against d / L.
+
+.. list-table:: ``dv/top/test_geometry.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_tof_positions_random``
+     - Three scans with ``TOF_CTRL.BIN_WIDTH`` 16, a random width and 0xFFFF.
+       Each has 64 one-tag frames of 16 events, 30% of them on the special
+       pairs below, 20% delayed, and every TOF bin from -128 to 127 four
+       times. 10% input gaps and output backpressure.
+     - Every record's zone sums and centers equal the model, and at least
+       62 records per scan are written.
+     - Total-body positions, DR-13
+   * - ``test_tof_extremes``
+     - One event per frame on 24 crystal pairs (L = 0 on one crystal and on
+       two crystals at one position, L = 1 along x and along z, the longest
+       LOR both ways and across, and s = 4^k for k of 0 to 15) at TOF bins
+       -128, -1, 1 and 127, with bin widths 0xFFFF and 1.
+     - Each record holds one event, so its sums are the event's positions
+       exactly. At least 8 events reach a clamp at the largest width.
+     - Total-body positions, DR-13
+
+Counter tests
+-------------
+
+``CNT_LOW_ZONE`` and ``CNT_REJECT`` are read while the stream runs, at the
+points where their values are fixed: every closed frame's marker has left, 32
+cycles have passed, and no later frame has closed. They must then equal the
+model's tallies of every closed frame exactly. ``CNT_STALL`` is exact where no
+marker can share a cycle with a bank wait.
+
+.. list-table:: ``dv/top/test_counters.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_frame_counters_exact``
+     - 36 one-tag frames with zones empty, thin, dominated by delayed events
+       or full, reject enabled and a narrow amplitude range, 20% gaps and
+       backpressure. After each closing tag the first half of the next
+       frame's events is sent, and a frame commit changes the zones halfway.
+     - Both counters equal the model after every frame, and at least one
+       frame is rejected and one zone is low.
+     - Center of distribution, Gating, counters
+   * - ``test_stall_count_exact``
+     - Twelve bursts of one frame of events followed by three closing tags in
+       consecutive beats and further events, output ready high, no gaps.
+       Each burst starts after every earlier marker has left.
+     - No marker leaves within two cycles of a bank wait (a stimulus check),
+       and ``CNT_STALL`` then equals the number of cycles in which a beat was
+       held behind a closing beat. ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are
+       exact after every burst.
+     - Bank stall
+
+Reconfiguration tests
+---------------------
+
+The reconfiguration tests run use case 4 with prediction enabled, histogram
+gating, two biquad sections, the trace writer on, and a model group of order
+3 and block length 8 committed while disabled. Frames are two tags long. The
+model owes a context the group from a model commit until the context's block
+end, and the tests judge every read of ``COMMIT.MODEL`` by it: the bit must
+read 1 while a running context still owes the group, and 0 once no context
+owes it, every closed frame's marker has left and 64 cycles have passed. A
+context that owes the group and is then disabled is not judged, because the
+specification does not say when it takes the group. Markers, tags and every
+trace record are compared with the model frame by frame, so a context that
+resets at the wrong frame, or a context that resets without cause, shows in
+Chat, Ahat, the residual or the inline gate.
+
+.. list-table:: ``dv/top/test_reconfig.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_reconfig_random``
+     - A 70-frame phantom scan with 15% gaps and backpressure. Every 2 to 6
+       frames either a model commit (random order, block length 4 to 12, taps
+       with lags, sources and negation, forgetting, ``EXT_SOURCE`` and at
+       times one host-sample context) or a frame commit (gate count 2 to 8,
+       gate mode, zone enable, zone edges, weights, polarity and, in 40% of
+       commits, a new coefficient table).
+     - Markers, tags, records and ``COMMIT.MODEL`` as above. At least three
+       accepted commits of each group and one frame with a reset context.
+     - Use case 4, DR-1
+   * - ``test_commit_idle_contexts``
+     - Half the zones enabled, a model commit at frame 5, a second one as
+       soon as the first clears, then a disable and a model commit with the
+       block disabled, followed by one more commit.
+     - The first commit clears once the running contexts reach their block
+       end. The commit while disabled clears within 64 cycles, and the next
+       commit is accepted.
+     - DR-3
+   * - ``test_commit_last_frame_of_block``
+     - Block length 5, frames sent one by one. The model commit (order 3 to
+       5) is written while the frame that holds the last sample of some
+       context's block is open.
+     - Those contexts take the group at that block end, the others at
+       theirs, and no context still owes the group at the end.
+     - Model group
+   * - ``test_commit_with_disable``
+     - A frame and a model commit in one write at frame 6, followed at once by
+       a disable that keeps the trace writer on.
+     - Both commits clear within 6,000 cycles without another frame, and the
+       markers and records of the closed frames equal the model.
+     - Frame group, Model group, DR-3
+   * - ``test_commits_back_to_back``
+     - A frame commit, a second frame commit written while it is pending, a
+       third as soon as the first clears, then model commits in two
+       consecutive frames, block length 4.
+     - The commit written while pending gets SLVERR, the others are
+       accepted, and markers and records follow the model.
+     - Frame group, Model group
+
 Gate testbench
 --------------
 
@@ -1657,9 +1797,9 @@ Not verified in this build
    * - Marker latency at order 8
      - Not measured, because the QR array is not built.
    * - ``CNT_STALL``
-     - Bounded from both sides only in ``test_short_frames_stall`` and
-       required to be 0 in ``test_ready_rule``. Elsewhere a read is bounded
-       only from above.
+     - Exact in ``test_stall_count_exact``, bounded from both sides in
+       ``test_short_frames_stall`` and required to be 0 in
+       ``test_ready_rule``. Elsewhere a read is bounded only from above.
    * - Seeds
      - Each test runs on one fixed stimulus seed. A different run seed
        changes only the random initial state.
