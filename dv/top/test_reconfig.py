@@ -200,44 +200,6 @@ class ReconfigTest(TraceTest):
 
 
 @pyuvm.test()
-class test_reconfig_random(ReconfigTest):
-    """Use case 4 and DR-1: frame and model groups change at random frames under traffic
-    with gaps and backpressure. Markers, tags and every trace record follow the model frame by
-    frame, and COMMIT.MODEL is judged against the contexts that still owe the group."""
-
-    seed = 81
-
-    async def run(self):
-        bench, rng = self.bench, self.rng
-        await self.prepare()
-        await self.start(periods=2 * 70)
-        done = []
-        watcher = cocotb.start_soon(self.watch_commit(lambda: done))
-        consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
-        frame = 2
-        while frame < 58:
-            frame += int(rng.integers(2, 7))
-            await self.wait_frame(frame)
-            if rng.random() < 0.5:
-                await self.change_model_group(model_group(rng, self.zones))
-            else:
-                await self.change_frame_group(self.frame_change(),
-                                              new_table=rng.random() < 0.4)
-        frames = await self.finish(60)
-        done.append(True)
-        await watcher
-        await consumer
-        await self.settle()
-        kinds = [kind for kind, _, resp in self.commits if resp == OKAY]
-        self.log.info(f"{len(frames)} frames, commits {self.commits}, {self.pending_reads} "
-                      f"COMMIT reads judged")
-        assert kinds.count("model") >= 3 and kinds.count("frame") >= 3, \
-            f"too few accepted commits: {self.commits}"
-        restarts = sum(1 for f in frames if f["restart"])
-        assert restarts > 0, "no frame change reset a context"
-
-
-@pyuvm.test()
 class test_commit_idle_contexts(ReconfigTest):
     """DR-3: a model commit with some zones disabled completes once the running contexts reach
     their block end, one with the block disabled completes at once, and a second commit is
@@ -377,3 +339,41 @@ class test_commits_back_to_back(ReconfigTest):
             f"commits refused: {self.commits}"
         await self.finish(30)
         await self.settle()
+
+
+@pyuvm.test()
+class test_reconfig_random(ReconfigTest):
+    """Use case 4 and DR-1: frame and model groups change at random frames under traffic
+    with gaps and backpressure. Markers, tags and every trace record follow the model frame by
+    frame, and COMMIT.MODEL is judged against the contexts that still owe the group."""
+
+    seed = 81
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        await self.prepare()
+        await self.start(periods=2 * 70)
+        done = []
+        watcher = cocotb.start_soon(self.watch_commit(lambda: done))
+        consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
+        frame = 2
+        while frame < 58:
+            frame += int(rng.integers(2, 7))
+            await self.wait_frame(frame)
+            if rng.random() < 0.5:
+                await self.change_model_group(model_group(rng, self.zones))
+            else:
+                await self.change_frame_group(self.frame_change(),
+                                              new_table=rng.random() < 0.4)
+        frames = await self.finish(60)
+        done.append(True)
+        await watcher
+        await consumer
+        await self.settle()
+        kinds = [kind for kind, _, resp in self.commits if resp == OKAY]
+        self.log.info(f"{len(frames)} frames, commits {self.commits}, {self.pending_reads} "
+                      f"COMMIT reads judged")
+        assert kinds.count("model") >= 3 and kinds.count("frame") >= 3, \
+            f"too few accepted commits: {self.commits}"
+        restarts = sum(1 for f in frames if f["restart"])
+        assert restarts > 0, "no frame change reset a context"
