@@ -927,7 +927,9 @@ gating, two biquad sections, the trace writer on, and a model group of order
 model owes a context the group from a model commit until the context's block
 end, and the tests judge every read of ``COMMIT.MODEL`` by it: the bit must
 read 1 while a running context still owes the group, and 0 once no context
-owes it, every closed frame's marker has left and 64 cycles have passed. A
+owes it, every closed frame's marker has left and 64 cycles have passed.
+Reads of ``COMMIT`` never overlap a commit write, because the register model
+resolves an uncertain pending bit when the read data arrives. A
 context that owes the group and is then disabled is not judged, because the
 specification does not say when it takes the group. Markers, tags and every
 trace record are compared with the model frame by frame, so a context that
@@ -975,8 +977,8 @@ Chat, Ahat, the residual or the inline gate.
      - Frame group, Model group, DR-3
    * - ``test_commits_back_to_back``
      - A frame commit, a second frame commit written while it is pending, a
-       third as soon as the first clears, then model commits in two
-       consecutive frames, block length 4.
+       third as soon as the first clears, then a model commit in the next
+       frame and a second one as soon as it clears, block length 4.
      - The commit written while pending gets SLVERR, the others are
        accepted, and markers and records follow the model.
      - Frame group, Model group

@@ -2,6 +2,7 @@ import dataclasses
 
 import cocotb
 import pyuvm
+from cocotb.triggers import Lock
 
 from model import config
 from model.breathing import ModelGroup, Tap
@@ -54,6 +55,7 @@ class ReconfigTest(TraceTest):
     async def prepare(self, group=None):
         bench = self.bench
         self.commits = []
+        self.access = Lock()
         await self.load_transaxial()
         self.words = coefficients.quantize(coefficients.design("butter_low", 2))
         await self.program(self.base_regs(), commit=False)
@@ -99,7 +101,8 @@ class ReconfigTest(TraceTest):
             kind = str(self.rng.choice(["butter_low", "cheby_low"]))
             words = coefficients.quantize(coefficients.design(kind, 2))
             await self.coefficients(0, words)
-        resp = await bench.commit_frame(wait=False)
+        async with self.access:
+            resp = await bench.commit_frame(wait=False)
         self.commits.append(("frame", bench.model.frame, resp))
         self.log.info(f"cycle {bench.cycle}: frame commit in frame {bench.model.frame}, {resp}")
         return resp
@@ -108,7 +111,8 @@ class ReconfigTest(TraceTest):
         bench = self.bench
         await self.wait_model_taken()
         await bench.write_many(group.registers())
-        resp = await bench.write("COMMIT", COMMIT_MODEL)
+        async with self.access:
+            resp = await bench.write("COMMIT", COMMIT_MODEL)
         self.commits.append(("model", bench.model.frame, resp))
         self.log.info(f"cycle {bench.cycle}: model commit in frame {bench.model.frame}, {resp}, "
                       f"order {group.order}, block {group.block_len}, contexts owing "
@@ -172,7 +176,10 @@ class ReconfigTest(TraceTest):
                     self.quiet_since = self.bench.cycle
             else:
                 self.quiet_since = None
-            await self.read_model_pending()
+            # a COMMIT read answered after a commit write that it overlaps confuses the
+            # pending state of the register model, so reads and commits never overlap
+            async with self.access:
+                await self.read_model_pending()
             await self.bench.cycles(POLL)
 
     async def wait_model_taken(self, limit=200_000):
@@ -310,8 +317,9 @@ class test_commit_with_disable(ReconfigTest):
 
 @pyuvm.test()
 class test_commits_back_to_back(ReconfigTest):
-    """Two frame commits and two model commits in consecutive frames: each commit is written as
-    soon as the previous one reads clear, and one written while it is pending gets SLVERR."""
+    """Frame and model commits as close as the pending rule allows: a frame commit, one
+    written while it is pending (SLVERR), one as soon as it clears, a model commit in the next
+    frame and another as soon as that one clears."""
 
     seed = 85
     backpressure = 0.0
