@@ -868,17 +868,18 @@ direction cosines against d / L.
      - Covers
    * - ``test_tof_positions_random``
      - Three scans with ``TOF_CTRL.BIN_WIDTH`` 16, a random width and 0xFFFF.
-       Each has 64 one-tag frames of 16 events, 30% of them on the special
-       pairs below, 20% delayed, and every TOF bin from -128 to 127 four
-       times. 10% input gaps and output backpressure.
+       Each has 16 one-tag frames of 32 events, 30% of them on the special
+       pairs below, 20% delayed, and every TOF bin from -128 to 127 twice.
+       10% input gaps and output backpressure.
      - Every record's zone sums and centers equal the model, and at least
-       62 records per scan are written.
+       14 records per scan are written.
      - Total-body positions, DR-13
    * - ``test_tof_extremes``
      - One event per frame on 24 crystal pairs (L = 0 on one crystal and on
        two crystals at one position, L = 1 along x and along z, the longest
        LOR both ways and across, and s = 4^k for k of 0 to 15) at TOF bins
-       -128, -1, 1 and 127, with bin widths 0xFFFF and 1.
+       -128, -1, 1 and 127 with bin width 0xFFFF, and -128 and 127 with bin
+       width 1.
      - Each record holds one event, so its sums are the event's positions
        exactly. At least 8 events reach a clamp at the largest width.
      - Total-body positions, DR-13

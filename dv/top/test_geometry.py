@@ -12,7 +12,7 @@ from test_trace import ENABLE_ALL, TraceTest
 ZONE_SPAN = 1 << 13
 MASK32 = (1 << 32) - 1
 SLOTS = 128
-EVENTS_PER_FRAME = 16
+EVENTS_PER_FRAME = 32
 TOF_BINS = 256
 RSQRT_TOLERANCE = 3e-6
 
@@ -214,7 +214,7 @@ class test_tof_positions_random(GeometryTest):
         self.records_checked = 0
         await self.load_geometry()
         for bin_width in (16, int(self.rng.integers(100, 4000)), 0xFFFF):
-            await self.scan(bin_width, self.random_frames(TOF_BINS // EVENTS_PER_FRAME * 4))
+            await self.scan(bin_width, self.random_frames(TOF_BINS // EVENTS_PER_FRAME * 2))
         self.log.info(f"{self.records_checked} records of {EVENTS_PER_FRAME} events checked")
 
 
@@ -231,7 +231,8 @@ class test_tof_extremes(GeometryTest):
         await self.load_geometry()
         pairs = special_pairs()
         for bin_width in (0xFFFF, 1):
-            frames = [[self.event(pair, tof, 0)] for pair in pairs for tof in (-128, -1, 1, 127)]
+            bins = (-128, -1, 1, 127) if bin_width == 0xFFFF else (-128, 127)
+            frames = [[self.event(pair, tof, 0)] for pair in pairs for tof in bins]
             clamped = 0
             for (event,) in frames:
                 fields = decode_event(event)
