@@ -66,7 +66,7 @@ Units
      - folded QR-RLS array, CORDIC pipelines, context RAM, regressor taps,
        solve pass
      - one vectoring and two rotations per cycle
-     - not built
+     - present
    * - ``fw_pred``
      - solve ratios, theta return, multi-step prediction, residual, rate
        estimate
@@ -164,8 +164,8 @@ served within two cycles and results leave each port in request order.
 
 ``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
 one section per cycle. It sends one frame sample to ``fw_gate`` per closed
-frame and, for the QR array, one zone sample per enabled zone. That second
-output is tied ready in this build. ``fw_gate`` computes the amplitude gate,
+frame and, for the QR array, one zone sample per zone, which ``fw_qrarr``
+takes as described under Breathing model. ``fw_gate`` computes the amplitude gate,
 the hysteresis and the reject decision and sends one marker request per
 closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
 and produce no marker.
@@ -193,8 +193,8 @@ It holds 8 credits for ``fw_cond`` and 4 for the solve port, spends one per
 accepted request (abort items included), and gets one back each time the
 destination frees a slot. Results therefore never block the divider, and
 center-of-distribution traffic of frame k+1 cannot hold back the solve of
-frame k. The solve port has no requester in this build and its credit input is
-tied off at the top level.
+frame k. The solve port is fed by ``fw_pred_solve``, which takes every result
+in the cycle it arrives.
 
 Unit interfaces
 ---------------
@@ -251,7 +251,8 @@ valid and ready both high, and valid is held with its data until then.
    * - ``fw_pred`` to ``fw_qrarr``
      - ``theta``
      - ``theta_ret_t``
-     - One per solve, the theta that the block reset uses.
+     - One per solve, the theta that the block reset uses, ``kept`` set when
+       a pivot was below the floor.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``theta_load``
      - ``theta_ret_t``
@@ -261,14 +262,20 @@ valid and ready both high, and valid is held with its data until then.
      - ``operand``
      - ``pred_operand_t``
      - Prediction operands of each context and step, written while the array
-       runs. Always accepted. An operand that needs the prediction of an
-       earlier step has ``use_pred`` set with that step in ``src_step`` and
-       the tap's ``negate``. Any other operand is the signed value itself.
+       runs, for steps 1 to 8 (``step`` = h - 1) and taps 0 to n-1 of every
+       context that took a sample. Always accepted. An operand that needs the
+       prediction of step h - L_i has ``use_pred`` set, that step minus one in
+       ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
+       other operand is the signed value itself, negation applied.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``mframe``
      - ``model_frame_t``
      - One per frame or abort, when every context has taken the frame's
        sample and finished any solve and reset that the frame started.
+       ``fresh[z]`` is set when context z has taken a sample since its last
+       full reset. ``fw_pred`` accepts it only after it has read the
+       operands of that frame, because the next frame's operands overwrite
+       them.
    * - ``fw_pred`` to ``fw_div``
      - ``solve``
      - ``div_req_t``, ``div_res_t``
@@ -421,9 +428,9 @@ while scanning, so a commit that was captured by the abandoned frame still
 reaches every owner. One epoch bit is enough, because a new commit cannot be
 requested until the previous one has been taken everywhere.
 
-The model group has no owner in this build, and ``fw_csr`` clears its pending
-bit in the cycle after the commit. With ``fw_qrarr`` each running context will
-take the group at its next block boundary and an idle context at once.
+``fw_qrarr`` takes the model group as described under Breathing model. The
+register block in this build still clears the pending bit in the cycle after
+the commit instead of waiting for ``model_taken``.
 
 Latency budget
 --------------
@@ -456,8 +463,9 @@ horizon of 8 at a block end, the worst case.
    * - total
      - about 2,600
 
-In this build only the geometry, drain, division, conditioning and gate steps
-are present. Their share of the budget is about 260 cycles, and
+In this build the geometry, drain, division, conditioning, QR array and gate
+steps are present, and ``fw_qrarr`` returns each frame's model frame only to a
+tied-ready sink, so the marker does not yet wait for the array.
 ``test_marker_latency`` measures the real figure.
 
 RAMs
@@ -488,12 +496,12 @@ RAMs
      - not built
    * - context RAM
      - ``fw_qrarr``
-     - ZONES x 88 x 32 in six 1R1W banks
-     - not built
+     - six 1R1W banks of 40 bits, two of ZONES x 8 and four of ZONES x 32
+     - present
    * - regressor history
      - ``fw_qrarr``
-     - ZONES x 32 lags x (y, u), 1R1W
-     - not built
+     - ZONES x 32 lags x (y, u) x 24, 1R1W
+     - present
    * - prediction operand banks
      - ``fw_pred``
      - 8 banks x ZONES x 8 steps x 24, flops
@@ -524,28 +532,163 @@ exposes stale entries.
 Breathing model
 ---------------
 
-This section describes units that are not built yet. Each context fits
-y(t) = phi(t)^T theta by block processing with covariance resetting. At the
-start of a block [R | b] is set to [sigma0 I | sigma0 theta_prev], following the
-reference thesis on systolic QR-RLS identification with CORDIC, Chapter II,
-Section E (Block Processing and Covariance Resetting). Each sample rotates the
-row [phi(t) | y(t)] into [R | b] with Givens rotations computed by CORDIC with a
-fixed iteration count and a constant gain compensation. One vectoring pipeline
-works on the boundary element and produces the direction sequence, and two
-rotation pipelines apply it, stage k of a rotation reading the direction bit
-that stage k of its vectoring wrote. At a block end a second triangular pass
-through the same pipelines yields the pivot pairs, ``fw_pred`` has ``fw_div``
-form the ratios, and the kept or replaced theta returns to ``fw_qrarr`` on a
-theta channel before the context resets.
+``fw_qrarr`` runs the block QR-RLS of every context on one vectoring and two
+rotation CORDIC pipelines, following the reference thesis on systolic QR-RLS
+identification with CORDIC (Chapter III, Sections B and C) folded onto three
+pipelines. The arithmetic is fixed by the interface specification, and this
+section describes how the work is scheduled. The unit is built from
+``fw_qr_vec`` and ``fw_qr_rot`` (pipelines), ``fw_qr_scale`` and
+``fw_qr_comp`` (forgetting and gain compensation multipliers), ``fw_qr_sched``
+(scheduler) and ``fw_qr_taps`` (history, rows and prediction operands).
 
-The regressor has up to 8 taps, each with a source (y or u), a lag of 1 to 32
-frames and a negate bit. The tap unit prefetches every context's prediction
-operands into per-tap banks in ``fw_pred`` while the array runs, so a
-prediction step reads all its operands in one cycle. A change of polarity,
-zone weight or zone map clears the learning window and resets the affected
-contexts with their history at the stamped frame. Each coefficient set will
-carry a padding delay so that all sets have the same total delay, and the
-prediction horizon and marker stamp stay correct when the rate bin changes.
+Pipelines
+~~~~~~~~~
+
+Every pipeline takes one operation per cycle and returns it 32 cycles later:
+three stages of the forgetting multiply (the stored operand times ``FORGET``
+with a rounding shift of 16, or theta times sigma0 with a shift of 24 for a
+reset), one pre-rotation stage, 24 iteration stages of 48 bits, and four stages
+of the gain compensation multiply. Both multipliers split their operand into
+four digits, add the partial products in pairs and then in one sum, so no stage
+holds more than a 12 x 24 product or one add. An operation can also pass a
+value through unchanged, which is how reset constants, solve placements and row
+loads reach the RAMs through the same write ports.
+
+The vectoring pipeline writes the pre-rotation bit and each direction bit d_k
+into a direction record as it decides them. There are two records, used by
+alternate jobs. Rotation stage k reads bit k of its job's record, so a rotation
+issued one or more cycles after its vectoring finds every bit already written.
+The next vectoring into the same record issues no earlier than the last
+rotation of the job that used it, which the issue order guarantees.
+
+Storage
+~~~~~~~
+
+Element (l, j) of [R | b], with q = j - l and q = 0 standing for b, lives in
+the bank of the pipeline that processes it: the diagonal in the vectoring bank,
+b and even q in rotation bank A, odd q in rotation bank B. The scratch triangle
+S of the solve has the same layout in three more banks, so there are six 1R1W
+banks and each pipeline reads and writes only its own two. The diagonal banks
+hold ZONES x 8 words and the others ZONES x 32, all 40 bits wide. The row in
+flight of each context (x_1 .. x_8 and x_b, 9 x 40 bits) is kept in flops, read
+at issue and written by the pipeline outputs.
+
+Jobs
+~~~~
+
+Work is cut into jobs. A job belongs to one context and issues one vectoring or
+pass operation followed by its rotations in pairs (bank A and bank B in the
+same cycle), so a job with r rotations takes ceil(r/2) cycles after its first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Operations
+     - Rotations
+   * - update level l
+     - vectoring (R_ll, x_l), rotations (b_l, x_b) and (R_lj, x_j)
+     - n - l + 1
+   * - load row k
+     - row k of [R | b] copied into the row buffer, columns reversed
+     - n - k + 1
+   * - solve level l of row length m
+     - vectoring (S_ll, x_l), rotations (S_lb, x_b) and (S_lj, x_j), S_lm
+       read as 0
+     - m - l + 1
+   * - place row length m
+     - S_mm = x_m and S_mb = x_b written, solve pair sent
+     - 1
+   * - reset row i
+     - R_ii = sigma0, b_i = sigma0 theta_i, R_ij = 0
+     - n - i + 1
+
+A sample takes n update jobs. At a block end the solve takes, for m = 1 to n, a
+load, m - 1 solve levels and a place, and the reset takes n row jobs. Every job
+except a reset row waits until the previous job of its context has left the
+pipelines, because it reads what that job wrote. Reset rows do not depend on
+each other and issue back to back, and the job after the last one waits for it
+to leave.
+
+Scheduler
+~~~~~~~~~
+
+``fw_qr_sched`` keeps the job of each context and picks ready contexts round
+robin into a one-entry pick register. The issuer starts the picked job when the
+current job is on its last rotation pair, so the vectoring of one job overlaps
+the last rotations of the one before. When the last operation of a job leaves
+the pipelines, the next job of that context is derived from the one that
+finished and becomes ready in the next cycle. A place job is picked only with a
+free slot in the four-entry pair FIFO. After the last place the context waits
+for theta from ``fw_pred``. The theta of one block reset at a time is held in
+``fw_qrarr`` until its last reset row has read it, and a full reset takes
+``THETA0`` from the configuration instead.
+
+With C contexts, n_max the largest order in use and L the issue-to-retire
+latency of a job (34 cycles), every job leaves the pipelines within
+
+::
+
+   J = (C + 2) * (ceil(n_max / 2) + 1) + L + 2
+
+cycles of becoming ready: at most C + 1 jobs of other contexts are picked or
+issuing before it, each holding the issuer for at most ceil(n_max / 2) + 1
+cycles. A context of order n runs K(n) = n + n(n + 1)/2 + 2n jobs for a sample
+with a block end (n for a sample without), so its update, solve and reset
+finish within
+
+::
+
+   B(n, C) = K(n) * J + T_theta
+
+cycles of its sample reaching the array, where T_theta is the time from the
+last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
+(n ratios behind at most 4 divider credits, about 50 cycles with the divider
+free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
+about 7,600 cycles plus T_theta. The bound is loose because it charges every
+job with a full round of other contexts. Measured at order 8 with 16 contexts,
+the frame in which every context ends its block takes about 1,900 cycles from
+its first zone item to the model frame. Each model window read can delay the
+issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
+
+``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
+(without T_theta) and J in every simulation. SymbiYosys checks J on the
+scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
+pipelines replaced by a 4-cycle delay (``formal/fw_qrarr.sby``).
+
+Taps and samples
+~~~~~~~~~~~~~~~~
+
+One sample at a time passes through ``fw_qr_taps``. It reads the n tap values
+from the history RAM (ZONES x 32 x (y, u), one read per cycle) before the new
+sample is stored, so a lag of 32 still finds its sample, writes the row into
+the row buffer, and starts the update. It then stores the sample and reads the
+8 x n prediction operands while the update runs. A feeder in front of it takes,
+in order of priority, the full resets pending after reset, idle contexts that
+take a model commit, host samples and zone items. A zone item waits while its
+context is busy. After the last item of a frame the feeder waits until every
+context is idle and then offers ``mframe``. It takes no item of the next frame
+before ``fw_pred`` has accepted ``mframe``, so the operands of frame k stay in
+the prediction banks until then.
+
+Model group
+~~~~~~~~~~~
+
+``fw_qrarr`` copies the shadow model group when ``COMMIT.MODEL`` rises and
+keeps it until every context has taken it. A context uses the new copy from the
+moment it takes the group, and the old active copy until then. When the last
+context has taken it, the new copy becomes the active one and ``model_taken``
+pulses for one cycle. ``fw_csr`` must therefore keep the commit pending until
+that pulse, because a commit that rises while the previous one is still being
+taken is not seen.
+
+Model window
+~~~~~~~~~~~~
+
+A read of an [R | b] element stops new jobs from starting. In the first cycle
+without an operation the element's bank is read, and the answer follows two
+cycles later. Reads of the status word answer in the same way, and reads of
+theta are answered by ``fw_pred_solve``.
 
 Trace
 -----

@@ -23,6 +23,8 @@ proofs=(
   "fw_codacc cover_total_body"
   "fw_csr prove"
   "fw_csr cover"
+  "fw_qrarr bmc"
+  "fw_qrarr cover"
 )
 
 mkdir -p "$build"

@@ -16,6 +16,14 @@ fw_div.sv
 fw_cond_coef.sv
 fw_cond_biquad.sv
 fw_cond.sv
+fw_qr_scale.sv
+fw_qr_comp.sv
+fw_qr_vec.sv
+fw_qr_rot.sv
+fw_qr_sched.sv
+fw_qr_taps.sv
+fw_qrarr.sv
+fw_pred_solve.sv
 fw_gate.sv
 fw_tag.sv
 fw_ddg.sv

@@ -81,12 +81,8 @@ module fw_ddg
   logic [RING_W:0]               ring_count;
   logic [XTAL_W:0]               xtal_count;
 
-  // model group, zone samples and solve results feed units outside this build
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   model_cfg_t                    model_cfg;
   logic                          model_pending;
-  `pragma diagnostic pop
   logic                          ring_wr_valid;
   logic [RING_W-1:0]             ring_wr_addr;
   logic [COORD_W-1:0]            ring_wr_data;
@@ -116,23 +112,45 @@ module fw_ddg
   logic                          frame_sample_valid;
   frame_sample_t                 frame_sample;
   logic                          frame_sample_ready;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
-  `pragma diagnostic pop
+  logic                          zone_sample_ready;
   logic                          marker_valid;
   marker_req_t                   marker;
   logic                          marker_ready;
 
-  // solve requests arrive with the prediction unit
+  // breathing model
   logic                          solve_valid;
   div_req_t                      solve_req;
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                          solve_ready;
   logic                          solve_res_valid;
   div_res_t                      solve_res;
+  logic                          solve_res_credit;
+  logic                          pair_valid;
+  solve_pair_t                   pair;
+  logic                          pair_ready;
+  logic                          theta_valid;
+  theta_ret_t                    theta;
+  logic                          theta_ready;
+  logic                          theta_load_valid;
+  theta_ret_t                    theta_load;
+  // prediction operands, model frames, pivot events and the theta read port have no
+  // consumer until the prediction unit is built
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic                          operand_valid;
+  pred_operand_t                 operand;
+  logic                          mframe_valid;
+  model_frame_t                  mframe;
+  logic                          model_taken;
+  logic                          host_taken;
+  logic                          pivot_valid;
+  logic [CTX_W-1:0]              pivot_ctx;
+  logic [MAX_ORDER-1:0][THETA_W-1:0] theta_rd;
+  logic                          model_rd_valid;
+  logic [31:0]                   model_rd_data;
+  logic                          theta_rd_valid;
+  logic [31:0]                   theta_rd_data;
   `pragma diagnostic pop
   logic [3:0]                    rate_bin;
 
@@ -273,7 +291,7 @@ module fw_ddg
     .o_solve_ready      (solve_ready),
     .o_solve_res_valid  (solve_res_valid),
     .o_solve_res        (solve_res),
-    .i_solve_res_credit (1'b0),
+    .i_solve_res_credit (solve_res_credit),
     .i_frame_cfg        (frame_cfg),
     .o_frame_taken      (frame_taken[OWNER_DIV]),
     .o_low_zone         (low_zone)
@@ -293,13 +311,80 @@ module fw_ddg
     .i_frame_ready    (frame_sample_ready),
     .o_zone_valid     (zone_sample_valid),
     .o_zone           (zone_sample),
-    .i_zone_ready     (1'b1),
+    .i_zone_ready     (zone_sample_ready),
     .i_rate_bin       (rate_bin),
     .i_frame_cfg      (frame_cfg),
     .o_frame_taken    (frame_taken[OWNER_COND]),
     .i_coef_wr_valid  (coef_wr_valid),
     .i_coef_wr_addr   (coef_wr_addr),
     .i_coef_wr_data   (coef_wr_data)
+  );
+
+  fw_qrarr #(
+    .VARIANT(VARIANT)
+  ) u_qrarr (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_zone_valid       (zone_sample_valid),
+    .i_zone             (zone_sample),
+    .o_zone_ready       (zone_sample_ready),
+    .i_host_push_valid  (1'b0),
+    .i_host_push_ctx    ('0),
+    .i_host_y           ('0),
+    .i_host_u           ('0),
+    .o_host_taken       (host_taken),
+    .i_model_cfg        (model_cfg),
+    .i_model_pending    (model_pending),
+    .o_model_taken      (model_taken),
+    .i_scanning         (scanning),
+    .i_zone_enable      (frame_cfg.zone_enable),
+    .o_pair_valid       (pair_valid),
+    .o_pair             (pair),
+    .i_pair_ready       (pair_ready),
+    .i_theta_valid      (theta_valid),
+    .i_theta            (theta),
+    .o_theta_ready      (theta_ready),
+    .o_theta_load_valid (theta_load_valid),
+    .o_theta_load       (theta_load),
+    .o_operand_valid    (operand_valid),
+    .o_operand          (operand),
+    .o_mframe_valid     (mframe_valid),
+    .o_mframe           (mframe),
+    .i_mframe_ready     (1'b1),
+    .i_model_rd_valid   (1'b0),
+    .i_model_rd_addr    ('0),
+    .o_model_rd_valid   (model_rd_valid),
+    .o_model_rd_data    (model_rd_data)
+  );
+
+  // theta store and solve ratios, until the prediction unit takes them over
+  fw_pred_solve #(
+    .VARIANT(VARIANT)
+  ) u_pred_solve (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_pair_valid       (pair_valid),
+    .i_pair             (pair),
+    .o_pair_ready       (pair_ready),
+    .o_theta_valid      (theta_valid),
+    .o_theta            (theta),
+    .i_theta_ready      (theta_ready),
+    .i_theta_load_valid (theta_load_valid),
+    .i_theta_load       (theta_load),
+    .o_div_valid        (solve_valid),
+    .o_div              (solve_req),
+    .i_div_ready        (solve_ready),
+    .i_div_res_valid    (solve_res_valid),
+    .i_div_res          (solve_res),
+    .o_div_res_credit   (solve_res_credit),
+    .o_pivot_valid      (pivot_valid),
+    .o_pivot_ctx        (pivot_ctx),
+    .i_theta_rd_ctx     ('0),
+    .o_theta_rd         (theta_rd),
+    .i_host_rd_valid    (1'b0),
+    .i_host_rd_addr     ('0),
+    .o_host_rd_valid    (theta_rd_valid),
+    .o_host_rd_data     (theta_rd_data)
   );
 
   fw_gate u_gate (
@@ -339,9 +424,7 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // no solve requester and no rate estimate in this build
-  assign solve_valid = 1'b0;
-  assign solve_req = '0;
+  // no rate estimate in this build
   assign rate_bin = '0;
 
   // trace write master held idle until the trace writer is built

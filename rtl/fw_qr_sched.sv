@@ -116,27 +116,33 @@ module fw_qr_sched
   endfunction
 
   // contexts with a job to issue
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      ready[c] = (state_r[c] == ST_READY);
-      eligible[c] = ready[c] && ((kind_r[c] != QR_PLACE) || (pair_credit_r != '0));
-    end
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_ready
+    assign ready[c] = (state_r[c] == ST_READY);
+    assign eligible[c] = ready[c] && ((kind_r[c] != QR_PLACE) || (pair_credit_r != '0));
   end
 
+  // first eligible context at or after the round-robin pointer
   always_comb begin
-    pick_found = 1'b0;
-    pick_ctx = rr_r;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [2*CONTEXTS-1:0] doubled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [CONTEXTS-1:0] rotated;
+    logic [CTX_IDX_W:0] offset;
+    logic [CTX_IDX_W+1:0] wrapped;
+    doubled = {eligible, eligible} >> rr_r;
+    rotated = doubled[CONTEXTS-1:0];
+    pick_found = (rotated != '0);
+    offset = '0;
     for (int i = CONTEXTS - 1; i >= 0; i--) begin
-      logic [CTX_IDX_W:0] wrapped;
-      wrapped = (CTX_IDX_W + 1)'(rr_r) + (CTX_IDX_W + 1)'(i);
-      if (wrapped >= (CTX_IDX_W + 1)'(CONTEXTS)) begin
-        wrapped = wrapped - (CTX_IDX_W + 1)'(CONTEXTS);
-      end
-      if (eligible[CTX_IDX_W'(wrapped)]) begin
-        pick_found = 1'b1;
-        pick_ctx = CTX_IDX_W'(wrapped);
+      if (rotated[i]) begin
+        offset = (CTX_IDX_W + 1)'(i);
       end
     end
+    wrapped = (CTX_IDX_W + 2)'(rr_r) + (CTX_IDX_W + 2)'(offset);
+    if (wrapped >= (CTX_IDX_W + 2)'(CONTEXTS)) begin
+      wrapped = wrapped - (CTX_IDX_W + 2)'(CONTEXTS);
+    end
+    pick_ctx = CTX_IDX_W'(wrapped);
   end
 
   assign pick_load = pick_found && (!pick_valid_r || start_job);
@@ -373,7 +379,34 @@ module fw_qr_sched
     end
   end
 
+  // cycles of the current job since it may issue
+  logic [SEQ_W-1:0] job_cycles_r[CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        job_cycles_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if ((i_start_valid && i_start_ctx == CTX_IDX_W'(c))
+            || (i_theta_take && i_theta_ctx == CTX_IDX_W'(c))
+            || (i_ret_valid && i_ret_ctx == CTX_IDX_W'(c))
+            || (start_job && pick_r.kind == QR_RESET && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
+            || state_r[c] == ST_IDLE || state_r[c] == ST_THETA) begin
+          job_cycles_r[c] <= '0;
+        end else if (job_cycles_r[c] != '1) begin
+          job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
+    job_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(job_cycles_r[c]) <= qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY));
+
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(seq_cycles_r[c]) <= qr_bound(int'(i_order[c]), CONTEXTS, ORDER_MAX, RET_LATENCY));

@@ -16,6 +16,12 @@ module fw_qr_taps
     input  logic        [      QR_LEVEL_W-1:0]  i_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_taps,
     output logic                                o_idle,
+    output logic                                o_quiet,
+
+    // deferred operand fetch, configuration of the context it is about to serve
+    output logic        [       CTX_IDX_W-1:0]  o_fetch_ctx,
+    input  logic        [      QR_LEVEL_W-1:0]  i_fetch_order,
+    input  tap_t        [       MAX_ORDER-1:0]  i_fetch_taps,
 
     // history clear of a full reset
     input logic                 i_clear,
@@ -63,6 +69,10 @@ module fw_qr_taps
   logic        [   FILL_W-1:0]               fill;
   tap_t                                      tap;
   logic                                      last_tap;
+  logic        [ CONTEXTS-1:0]               fetch_r;
+  logic                                      fetch_any;
+  logic        [CTX_IDX_W-1:0]               fetch_ctx;
+  logic                                      fetch_go;
 
   // history reads
   logic                                      rd_en;
@@ -94,7 +104,23 @@ module fw_qr_taps
   assign fill = fill_r[ctx_r];
   assign tap = taps_r[tap_r];
   assign last_tap = (QR_LEVEL_W'(tap_r) + QR_LEVEL_W'(1)) >= order_r;
-  assign o_idle = (phase_r == PH_IDLE) && !back_row_r && !back_pred_r;
+  assign o_idle = (phase_r == PH_IDLE) && !back_row_r;
+  assign o_quiet = o_idle && !back_pred_r && !fetch_any;
+
+  // operands are fetched after the rows of waiting samples, lowest context first
+  always_comb begin
+    fetch_any = 1'b0;
+    fetch_ctx = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (fetch_r[c]) begin
+        fetch_any = 1'b1;
+        fetch_ctx = CTX_IDX_W'(c);
+      end
+    end
+  end
+
+  assign o_fetch_ctx = fetch_ctx;
+  assign fetch_go = fetch_any && !(i_clear && i_clear_ctx == fetch_ctx);
 
   // row taps read before the insert, so lag 32 still finds its sample
   always_comb begin
@@ -128,6 +154,7 @@ module fw_qr_taps
       phase_r <= PH_IDLE;
       tap_r <= '0;
       step_r <= '0;
+      fetch_r <= '0;
       for (int c = 0; c < CONTEXTS; c++) begin
         head_r[c] <= '0;
         fill_r[c] <= '0;
@@ -135,10 +162,13 @@ module fw_qr_taps
     end else begin
       case (phase_r)
         PH_IDLE: begin
+          tap_r <= '0;
+          step_r <= '0;
           if (i_start) begin
             phase_r <= PH_ROW;
-            tap_r <= '0;
-            step_r <= '0;
+          end else if (fetch_go) begin
+            phase_r <= PH_PRED;
+            fetch_r[fetch_ctx] <= 1'b0;
           end
         end
         PH_ROW: begin
@@ -150,7 +180,8 @@ module fw_qr_taps
           end
         end
         PH_INSERT: begin
-          phase_r <= PH_PRED;
+          phase_r <= PH_IDLE;
+          fetch_r[ctx_r] <= 1'b1;
           head_r[ctx_r] <= head + 1'b1;
           if (fill != FILL_W'(HIST_DEPTH)) begin
             fill_r[ctx_r] <= fill + 1'b1;
@@ -171,6 +202,7 @@ module fw_qr_taps
       endcase
       if (i_clear) begin
         fill_r[i_clear_ctx] <= '0;
+        fetch_r[i_clear_ctx] <= 1'b0;
       end
     end
   end
@@ -180,9 +212,12 @@ module fw_qr_taps
       ctx_r <= i_ctx;
       y_r <= i_y;
       u_r <= i_u;
-      order_r <= (i_order == '0) ? QR_LEVEL_W'(1)
-          : (i_order > QR_LEVEL_W'(MAX_ORDER)) ? QR_LEVEL_W'(MAX_ORDER) : i_order;
+      order_r <= i_order;
       taps_r <= i_taps;
+    end else if (phase_r == PH_IDLE && fetch_go) begin
+      ctx_r <= fetch_ctx;
+      order_r <= i_fetch_order;
+      taps_r <= i_fetch_taps;
     end
   end
 
@@ -269,9 +304,13 @@ module fw_qr_taps
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
 
-  clear_not_running :
+  clear_not_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> (phase_r == PH_IDLE) || (i_clear_ctx != ctx_r));
+    i_clear |-> (phase_r != PH_ROW && phase_r != PH_INSERT) || (i_clear_ctx != ctx_r));
+
+  order_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r != PH_IDLE |-> order_r >= QR_LEVEL_W'(1) && order_r <= QR_LEVEL_W'(MAX_ORDER));
 `endif
 
 endmodule

@@ -61,7 +61,7 @@ module fw_qrarr
   localparam int OFF_AW = $clog2(OFF_DEPTH);
   localparam int ROW_WORDS = MAX_ORDER + 1;
   localparam int PIPE_LATENCY = 32;
-  localparam int RET_LATENCY = PIPE_LATENCY + 4;
+  localparam int RET_LATENCY = PIPE_LATENCY + 2;
 
   // pipeline side data, written back when the operation leaves
   typedef struct packed {
@@ -106,8 +106,10 @@ module fw_qrarr
 
   // configuration, the shadow for contexts that took the pending group
   model_cfg_t                                   active_r;
+  model_cfg_t                                   pend_r;
   logic        [ZONES-1:0]                      took_r;
-  logic                                         taken_done_r;
+  logic                                         pending_seen_r;
+  logic                                         live_r;
   logic                                         model_live;
   logic                                         all_took;
   logic        [ZONES-1:0][QR_LEVEL_W-1:0]      ctx_order;
@@ -119,6 +121,7 @@ module fw_qrarr
   // scheduler
   logic        [ZONES-1:0]                      wait_theta;
   logic        [ZONES-1:0]                      busy;
+  logic        [ZONES-1:0]                      engaged;
   logic        [ZONES-1:0][BLOCK_CNT_W-1:0]     count;
   logic                                         sched_start;
   logic        [CTX_IDX_W-1:0]                  sched_start_ctx;
@@ -163,6 +166,8 @@ module fw_qrarr
   logic signed [SAMPLE_W-1:0]                   tap_y;
   logic signed [SAMPLE_W-1:0]                   tap_u;
   logic                                         taps_idle;
+  logic                                         taps_quiet;
+  logic        [CTX_IDX_W-1:0]                  fetch_ctx;
   logic                                         zone_take;
   logic                                         host_take;
   logic                                         mframe_valid_r;
@@ -242,7 +247,7 @@ module fw_qrarr
   logic [CTX_IDX_W-1:0]                         rd_ctx;
 
   function automatic model_cfg_t cfg_of(input logic took);
-    return took ? i_model_cfg : active_r;
+    return took ? pend_r : active_r;
   endfunction
 
   function automatic logic [QR_LEVEL_W-1:0] clamp_order(input logic [3:0] order);
@@ -254,8 +259,8 @@ module fw_qrarr
     return QR_LEVEL_W'(order);
   endfunction
 
-  // model group take
-  assign model_live = i_model_pending && !taken_done_r;
+  // model group take, the committed group is held here until every context has it
+  assign model_live = live_r;
   assign all_took = &took_r;
 
   always_comb begin
@@ -264,31 +269,34 @@ module fw_qrarr
       ctx_block_len[c] = cfg_of(took_r[c]).block_len;
       ctx_host[c] = cfg_of(took_r[c]).host_sample[c];
       ctx_ext[c] = cfg_of(took_r[c]).ext_source[c];
-      ctx_changed[c] = (i_model_cfg.order != active_r.order) || (i_model_cfg.taps != active_r.taps)
-          || (i_model_cfg.host_sample[c] != active_r.host_sample[c])
-          || (i_model_cfg.ext_source[c] != active_r.ext_source[c]);
+      ctx_changed[c] = (pend_r.order != active_r.order) || (pend_r.taps != active_r.taps)
+          || (pend_r.host_sample[c] != active_r.host_sample[c])
+          || (pend_r.ext_source[c] != active_r.ext_source[c]);
       idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
           : (!i_zone_enable[c] || !i_scanning);
-      init_ready[c] = init_r[c] && !busy[c];
-      take_ready[c] = model_live && !took_r[c] && idle_ctx[c] && !busy[c];
+      init_ready[c] = init_r[c] && !engaged[c];
+      take_ready[c] = model_live && !took_r[c] && idle_ctx[c] && !engaged[c];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= i_model_cfg;
+      pend_r <= i_model_cfg;
       took_r <= '0;
-      taken_done_r <= 1'b0;
+      pending_seen_r <= 1'b0;
+      live_r <= 1'b0;
       o_model_taken <= 1'b0;
     end else begin
       o_model_taken <= 1'b0;
-      if (!i_model_pending) begin
-        taken_done_r <= 1'b0;
-      end
-      if (model_live && all_took) begin
-        active_r <= i_model_cfg;
+      pending_seen_r <= i_model_pending;
+      if (i_model_pending && !pending_seen_r && !live_r) begin
+        pend_r <= i_model_cfg;
+        live_r <= 1'b1;
+      end else if (live_r && all_took) begin
+        active_r <= pend_r;
         took_r <= '0;
-        taken_done_r <= 1'b1;
+        live_r <= 1'b0;
         o_model_taken <= 1'b1;
       end else begin
         if (full_start && full_take) begin
@@ -319,6 +327,14 @@ module fw_qrarr
     end
   end
 
+  // a context whose row has just been written is busy from the next cycle
+  always_comb begin
+    engaged = busy;
+    if (row_done) begin
+      engaged[row_ctx] = 1'b1;
+    end
+  end
+
   // feeder: full resets, host samples and zone samples, one at a time through the taps
   assign zone_ctx = CTX_IDX_W'(i_zone.hdr.zone);
   assign zone_known = (32'(i_zone.hdr.zone) < ZONES);
@@ -335,17 +351,18 @@ module fw_qrarr
     tap_u = '0;
     zone_take = 1'b0;
     host_take = 1'b0;
-    if (feed_r == FD_IDLE && taps_idle && !row_done) begin
+    // a full reset shares the scheduler start port with the row that has just been written
+    if (feed_r == FD_IDLE && taps_idle) begin
       if (init_found) begin
-        full_start = 1'b1;
+        full_start = !row_done;
         full_ctx = init_ctx;
       end else if (take_found) begin
-        full_start = 1'b1;
+        full_start = !row_done;
         full_ctx = take_ctx;
         full_take = 1'b1;
       end else if (i_host_push_valid && !host_known) begin
         host_take = 1'b1;
-      end else if (i_host_push_valid && !busy[host_ctx]) begin
+      end else if (i_host_push_valid && !engaged[host_ctx]) begin
         host_take = 1'b1;
         tap_start = 1'b1;
         tap_ctx = host_ctx;
@@ -354,7 +371,7 @@ module fw_qrarr
       end else if (i_zone_valid) begin
         if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]) begin
           zone_take = 1'b1;
-        end else if (!busy[zone_ctx]) begin
+        end else if (!engaged[zone_ctx] && !(i_zone.restart && row_done)) begin
           zone_take = 1'b1;
           if (i_zone.restart) begin
             full_start = 1'b1;
@@ -367,7 +384,7 @@ module fw_qrarr
           end
         end
       end
-    end else if (feed_r == FD_WAIT && taps_idle && !row_done && !busy[wait_ctx_r]) begin
+    end else if (feed_r == FD_WAIT && taps_idle && !engaged[wait_ctx_r]) begin
       tap_start = 1'b1;
       tap_ctx = wait_ctx_r;
       tap_y = wait_y_r;
@@ -412,7 +429,7 @@ module fw_qrarr
           end
         end
         FD_DRAIN: begin
-          if (taps_idle && !row_done && (busy == '0) && !sched_start) begin
+          if (taps_quiet && !row_done && (busy == '0) && !sched_start) begin
             feed_r <= FD_FRAME;
             mframe_valid_r <= 1'b1;
           end
@@ -470,8 +487,12 @@ module fw_qrarr
       .i_order        (ctx_order[tap_ctx]),
       .i_taps         (cfg_of(took_r[tap_ctx]).taps),
       .o_idle         (taps_idle),
-      .i_clear        (load_valid_r),
-      .i_clear_ctx    (CTX_IDX_W'(load_r.ctx)),
+      .o_quiet        (taps_quiet),
+      .o_fetch_ctx    (fetch_ctx),
+      .i_fetch_order  (ctx_order[fetch_ctx]),
+      .i_fetch_taps   (cfg_of(took_r[fetch_ctx]).taps),
+      .i_clear        (full_start || (theta_take && theta_full)),
+      .i_clear_ctx    (full_start ? full_ctx : theta_ctx),
       .o_row_valid    (row_valid),
       .o_row_ctx      (row_ctx),
       .o_row_index    (row_index),
@@ -513,7 +534,7 @@ module fw_qrarr
       load_r.theta <= cfg_of(took_r[full_ctx] || full_take).theta0;
     end else begin
       load_r.ctx <= CTX_W'(theta_ctx);
-      load_r.theta <= i_model_cfg.theta0;
+      load_r.theta <= pend_r.theta0;
     end
   end
 

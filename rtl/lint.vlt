@@ -9,7 +9,11 @@ lint_off -rule SYMRSVDWORD -file "*rtl/pkg/fw_pkg.sv" -match "*'abort'*"
 // trace write master inputs have no consumer until the trace writer is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'i_m_axi_*"
 
-// model group, per-zone samples and solve results feed the QR array and prediction units
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'zone_sample*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'solve_re*"
+// model outputs that feed the prediction unit, and model window answers for the register block
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'operand*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'mframe*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_taken*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'host_taken*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'pivot_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'theta_rd*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'model_rd_*"

@@ -343,16 +343,17 @@ package fw_pkg;
     logic                  slot;
   } qr_op_t;
 
+  // cycles from the moment a job may issue until it has left the pipelines
+  function automatic int qr_job_bound(int contexts, int order_max, int latency);
+    return (contexts + 2) * ((order_max + 1) / 2 + 1) + latency + 2;
+  endfunction
+
   // cycles a context may spend in the scheduler for one sample, its solve and its reset,
   // with the theta round trip excluded
   function automatic int qr_bound(int order, int contexts, int order_max, int latency);
-    int pairs;
-    int job;
     int jobs;
-    pairs = (order_max + 1) / 2;
-    job = (contexts + 2) * (pairs + 1) + latency + 2;
     jobs = order + order * (order + 1) / 2 + order + order;
-    return jobs * job;
+    return jobs * qr_job_bound(contexts, order_max, latency);
   endfunction
 
   // fw_pred to fw_gate, the frame sample with its prediction

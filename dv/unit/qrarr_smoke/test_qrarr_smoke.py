@@ -357,3 +357,44 @@ async def frame_samples_forgetting(dut):
     """Exponential forgetting against lstsq on the weighted block system."""
     await frame_mode(dut, seed=12, order=5, forget=0.97)
 
+
+
+@cocotb.test()
+async def block_end_latency(dut):
+    """Cycles from the first zone item of a frame to its model frame, order 8, every zone."""
+    harness = Harness(dut)
+    zones = harness.zones
+    block = 4
+    taps = [(lag, src_u, 0) for lag in range(1, 5) for src_u in (0, 1)]
+    await harness.start(model_cfg(8, block, taps))
+    dut.i_scanning.value = 1
+    dut.i_zone_enable.value = (1 << zones) - 1
+    rng = np.random.default_rng(5)
+    cycles = []
+    for frame in range(2 * block):
+        dut.i_host_u.value = int(rng.integers(-3000, 3000)) & 0xFFFFFF
+        count = 0
+        for z in range(zones):
+            item = dict(frame=frame, zone=z, last=int(z == zones - 1), valid_sample=1,
+                        y=int(rng.integers(-20000, 20000)))
+            dut.i_zone.value = pack(ZONE_FIELDS, item)
+            dut.i_zone_valid.value = 1
+            while True:
+                await ReadOnly()
+                if dut.o_zone_ready.value:
+                    break
+                await RisingEdge(dut.i_clk)
+                count += 1
+            await RisingEdge(dut.i_clk)
+            count += 1
+            dut.i_zone_valid.value = 0
+        while True:
+            await ReadOnly()
+            if dut.o_mframe_valid.value:
+                break
+            await RisingEdge(dut.i_clk)
+            count += 1
+        await RisingEdge(dut.i_clk)
+        cycles.append(count)
+    dut._log.info(f"cycles per frame, {zones} contexts at order 8, block {block}: {cycles}")
+    assert max(cycles) < 4096, f"a frame took {max(cycles)} cycles in the array"
