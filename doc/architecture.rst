@@ -646,9 +646,10 @@ last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
 (n ratios behind at most 4 divider credits, about 50 cycles with the divider
 free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
 about 7,600 cycles plus T_theta. The bound is loose because it charges every
-job with a full round of other contexts. Measured at order 8 with 16 contexts,
-the frame in which every context ends its block takes about 1,900 cycles from
-its first zone item to the model frame. Each model window read can delay the
+job with a full round of other contexts. In the unit smoke test at order 8 with 16 contexts and H = 8, a frame in which
+every context ends its block takes 2,616 cycles from its first zone item to the
+model frame, and any other frame 1,202 cycles, which is the time of the operand
+fetch. Each model window read can delay the
 issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 ``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
@@ -663,11 +664,15 @@ One sample at a time passes through ``fw_qr_taps``. It reads the n tap values
 from the history RAM (ZONES x 32 x (y, u), one read per cycle) before the new
 sample is stored, so a lag of 32 still finds its sample, writes the row into
 the row buffer, and starts the update. It then stores the sample and reads the
-8 x n prediction operands while the update runs. A feeder in front of it takes,
+H x n prediction operands while the update runs, H being 1 plus
+``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is
+covered). A feeder in front of it takes,
 in order of priority, the full resets pending after reset, idle contexts that
 take a model commit, host samples and zone items. A zone item waits while its
 context is busy. After the last item of a frame the feeder waits until every
-context is idle and then offers ``mframe``. It takes no item of the next frame
+operand of the frame has been fetched and no context is in a solve or waiting
+for theta, and then offers ``mframe``. Updates that do not end a block may
+still be running, because the prediction needs only the operands and theta. It takes no item of the next frame
 before ``fw_pred`` has accepted ``mframe``, so the operands of frame k stay in
 the prediction banks until then.
 

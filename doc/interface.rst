@@ -798,6 +798,11 @@ external input of the context. In the clinical variant u is the value of
 read when the frame's sample reaches the model, so a host that feeds u through
 ``HOST_U`` during a scan must hold it stable.
 
+A zone item that marks the zone's learned state as invalidated (see `Changes
+that invalidate learned state`_) gives the context a full reset first, and the
+sample of the same frame, if there is one, is then the first sample after that
+reset.
+
 A context whose ``HOST_SAMPLE`` bit is set takes its samples only from the host
 sample port and ignores the frame path. A write to ``HOST_PUSH`` with bit 31
 set hands the pair (``HOST_Y``, ``HOST_U``) to the context named in bits
@@ -818,8 +823,9 @@ Tap i < n takes its source (y, or u when ``TAP[i].SRC_U`` is set), its lag L_i
 
    phi_i(t) = (NEGATE_i ? -1 : +1) * src_i(t - L_i)        25-bit signed
 
-Each context keeps the last 32 samples of y and of u. A sample older than the
-context's last reset reads as 0.
+Each context keeps the last 32 samples of y and of u before the sample being
+taken, so a lag of 32 reaches the oldest of them. A sample older than the
+context's last full reset reads as 0.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -843,6 +849,13 @@ Number formats
      - unsigned 32-bit, same LSB as [R | b]
 
 The element row of sample t is x = [phi_1 .. phi_n | y] << 8, in [R | b] units.
+
+With 8 fraction bits in [R | b], a parameter that the samples of a block do
+not excite (for example a tap whose lag reaches past every sample since a full
+reset) is fixed only by the prior row sigma0 theta_i, and so only to about one
+LSB of [R | b] divided by sigma0. Agreement with a floating-point least-squares
+solution of the same block system is therefore expected only for parameters
+that the block excites.
 
 CORDIC
 ~~~~~~
@@ -998,7 +1011,8 @@ after any single update of that element.
    * - 0x180 + 4i
      - theta_i, i = 0 to 7 (``THETA0`` layout).
    * - 0x1A0
-     - [10:0] samples taken in the current block, [16] idle.
+     - [10:0] samples taken in the current block (``BLOCK_LEN`` during the
+       solve), [16] idle as defined under `Model group`_.
 
 Element e numbers [R | b] row by row for the largest order 8 with zero-based
 indices. Row i (0 to 7) starts at e = 9i - i(i-1)/2 and holds R_ii to R_i7

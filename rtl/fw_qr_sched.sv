@@ -28,6 +28,7 @@ module fw_qr_sched
 
     // context state
     output logic [CONTEXTS-1:0]                  o_busy,
+    output logic [CONTEXTS-1:0]                  o_solving,
     output logic [CONTEXTS-1:0][BLOCK_CNT_W-1:0] o_count,
 
     // issue
@@ -355,6 +356,10 @@ module fw_qr_sched
     for (int c = 0; c < CONTEXTS; c++) begin
       o_wait_theta[c] = (state_r[c] == ST_THETA);
       o_busy[c] = (state_r[c] != ST_IDLE);
+      o_solving[c] = (state_r[c] == ST_THETA)
+          || ((state_r[c] != ST_IDLE) && (kind_r[c] inside {QR_LOAD, QR_SOLVE, QR_PLACE}))
+          || ((state_r[c] != ST_IDLE) && (kind_r[c] == QR_UPDATE)
+              && (count_r[c] + 1'b1 >= i_block_len[c]));
       o_count[c] = count_r[c];
     end
   end

@@ -15,6 +15,7 @@ module fw_qr_taps
     input  logic signed [        SAMPLE_W-1:0]  i_u,
     input  logic        [      QR_LEVEL_W-1:0]  i_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_taps,
+    input  logic        [     PRED_STEP_W-1:0]  i_last_step,
     output logic                                o_idle,
     output logic                                o_quiet,
 
@@ -65,6 +66,7 @@ module fw_qr_taps
   tap_t        [MAX_ORDER-1:0]               taps_r;
   logic        [TAP_IDX_W-1:0]               tap_r;
   logic        [PRED_STEP_W-1:0]             step_r;
+  logic        [PRED_STEP_W-1:0]             last_step_r;
   logic        [   SLOT_W-1:0]               head;
   logic        [   FILL_W-1:0]               fill;
   tap_t                                      tap;
@@ -190,7 +192,7 @@ module fw_qr_taps
         default: begin
           if (last_tap) begin
             tap_r <= '0;
-            if (step_r == PRED_STEP_W'(MAX_HORIZON - 1)) begin
+            if (step_r == last_step_r) begin
               phase_r <= PH_IDLE;
             end else begin
               step_r <= step_r + 1'b1;
@@ -215,6 +217,7 @@ module fw_qr_taps
       order_r <= i_order;
       taps_r <= i_taps;
     end else if (phase_r == PH_IDLE && fetch_go) begin
+      last_step_r <= i_last_step;
       ctx_r <= fetch_ctx;
       order_r <= i_fetch_order;
       taps_r <= i_fetch_taps;

@@ -26,6 +26,7 @@ module fw_qrarr
     output logic                 o_model_taken,
     input  logic                 i_scanning,
     input  logic [MAX_ZONES-1:0] i_zone_enable,
+    input  logic [PRED_STEP_W-1:0] i_last_step,
 
     // solve pairs and theta
     output logic        o_pair_valid,
@@ -121,6 +122,7 @@ module fw_qrarr
   // scheduler
   logic        [ZONES-1:0]                      wait_theta;
   logic        [ZONES-1:0]                      busy;
+  logic        [ZONES-1:0]                      solving;
   logic        [ZONES-1:0]                      engaged;
   logic        [ZONES-1:0][BLOCK_CNT_W-1:0]     count;
   logic                                         sched_start;
@@ -429,7 +431,7 @@ module fw_qrarr
           end
         end
         FD_DRAIN: begin
-          if (taps_quiet && !row_done && (busy == '0) && !sched_start) begin
+          if (taps_quiet && !row_done && (solving == '0) && !sched_start) begin
             feed_r <= FD_FRAME;
             mframe_valid_r <= 1'b1;
           end
@@ -486,6 +488,7 @@ module fw_qrarr
       .i_u            (tap_u),
       .i_order        (ctx_order[tap_ctx]),
       .i_taps         (cfg_of(took_r[tap_ctx]).taps),
+      .i_last_step    (i_last_step),
       .o_idle         (taps_idle),
       .o_quiet        (taps_quiet),
       .o_fetch_ctx    (fetch_ctx),
@@ -561,6 +564,7 @@ module fw_qrarr
       .o_reset_issued(reset_issued),
       .o_reset_ctx   (reset_ctx),
       .o_busy        (busy),
+      .o_solving     (solving),
       .o_count       (count),
       .i_hold        (hold_issue),
       .i_pair_pop    (pair_pop),
