@@ -399,3 +399,127 @@ async def block_end_latency(dut):
         cycles.append(count)
     dut._log.info(f"cycles per frame, {zones} contexts at order 8, block {block}: {cycles}")
     assert max(cycles) < 4096, f"a frame took {max(cycles)} cycles in the array"
+
+
+def element_index(i, j):
+    """Model window element of R_ij (j < 8) or of b_i (j = 8)."""
+    start = 9 * i - i * (i - 1) // 2
+    return start + (j - i)
+
+
+async def read_rb(harness, ctx, order):
+    r = np.zeros((order, order))
+    b = np.zeros(order)
+    for i in range(order):
+        for j in list(range(i, order)) + [8]:
+            e = element_index(i, j)
+            lo = await harness.read(ctx, 8 * e)
+            hi = await harness.read(ctx, 8 * e + 4)
+            value = signed(((hi & 0xFF) << 32) | lo, 40)
+            assert signed(hi, 32) == value >> 32, f"element {e} upper word {hi:#x} not sign-extended"
+            if j == 8:
+                b[i] = value
+            else:
+                r[i, j] = value
+    return r, b
+
+
+@cocotb.test()
+async def model_window_and_norm(dut):
+    """Reset contents and the norm invariant of one update, read through the model window."""
+    harness = Harness(dut)
+    ctx = 1
+    order = 4
+    sigma0 = 3 * SAMPLE_ONE // 2
+    taps = REFERENCE_TAPS
+    theta0 = [0.5, -0.25, 0.125, 2.0]
+    await harness.start(model_cfg(order, 50, taps, sigma0=sigma0, theta0=theta0,
+                                  host_sample=1 << ctx))
+    r, b = await read_rb(harness, ctx, order)
+    assert np.array_equal(r, sigma0 * np.eye(order)), f"R after reset {r}"
+    expected_b = np.floor(sigma0 * np.array(theta0) + 0.5)
+    assert np.max(np.abs(b - expected_b)) <= 1, f"b after reset {b}, expected {expected_b}"
+    theta_words = [await harness.read(ctx, 0x180 + 4 * i) for i in range(8)]
+    assert [signed(w, 32) / THETA_ONE for w in theta_words[:order]] == theta0, \
+        f"theta window {theta_words}"
+    status = await harness.read(ctx, 0x1A0)
+    assert status & 0x7FF == 0 and status >> 16 & 1 == 1, f"status {status:#x} after reset"
+
+    ys, us = reference_plant(12, seed=9)
+    for t in range(10):
+        await harness.push(ctx, ys[t], us[t])
+    await harness.settle(300)
+    status = await harness.read(ctx, 0x1A0)
+    assert status & 0x7FF == 10 and status >> 16 & 1 == 0, f"status {status:#x} after 10 samples"
+    for t in range(10, 12):
+        r, b = await read_rb(harness, ctx, order)
+        before = float(np.sum(r.astype(float) ** 2) + np.sum(b.astype(float) ** 2))
+        row = np.array(regressor(ys, us, taps, t) + [ys[t]], dtype=float) * SAMPLE_ONE
+        await harness.push(ctx, ys[t], us[t])
+        await harness.settle(300)
+        r, b = await read_rb(harness, ctx, order)
+        after = float(np.sum(r.astype(float) ** 2) + np.sum(b.astype(float) ** 2))
+        exact = before + float(np.sum(row ** 2))
+        allowed = 2.0 ** -20 * exact + 2 * (order + 1) * (order + 2) * np.sqrt(exact)
+        assert abs(after - exact) <= allowed, \
+            f"sample {t}: squared norm {after:.6e}, expected {exact:.6e} within {allowed:.3e}"
+        assert np.all(np.diag(r) >= 0), f"negative diagonal {np.diag(r)}"
+
+
+@cocotb.test()
+async def model_commit(dut):
+    """A model commit: idle contexts take it at once, running ones at their block end."""
+    harness = Harness(dut)
+    zones = harness.zones
+    taps = [(1, 0, 1), (2, 0, 1), (1, 1, 0), (3, 0, 0)]
+    await harness.start(model_cfg(4, 6, taps))
+    dut.i_scanning.value = 1
+    running = 0b11
+    dut.i_zone_enable.value = running
+    new_theta0 = [0.25, -0.5, 0.75]
+    new_cfg = model_cfg(3, 5, taps[:3], theta0=new_theta0)
+    rng = np.random.default_rng(4)
+    taken_at = None
+    cycle = 0
+    for frame in range(14):
+        for z in range(zones):
+            item = dict(frame=frame, zone=z, last=int(z == zones - 1),
+                        valid_sample=int(bool(running >> z & 1)), y=int(rng.integers(-9000, 9000)))
+            dut.i_zone.value = pack(ZONE_FIELDS, item)
+            dut.i_zone_valid.value = 1
+            while True:
+                await ReadOnly()
+                ready = dut.o_zone_ready.value
+                if dut.o_model_taken.value and taken_at is None:
+                    taken_at = frame
+                await RisingEdge(dut.i_clk)
+                cycle += 1
+                if ready:
+                    break
+            dut.i_zone_valid.value = 0
+        while True:
+            await ReadOnly()
+            valid = dut.o_mframe_valid.value
+            if dut.o_model_taken.value and taken_at is None:
+                taken_at = frame
+            await RisingEdge(dut.i_clk)
+            if valid:
+                break
+        if frame == 2:
+            dut.i_model_cfg.value = new_cfg
+            dut.i_model_pending.value = 1
+            await harness.settle(20)
+            for z in range(2, zones):
+                theta = (await harness.theta(z))[:3]
+                assert theta == new_theta0, f"idle context {z} theta {theta} after the commit"
+            for z in range(2):
+                theta = (await harness.theta(z))[:3]
+                assert theta != new_theta0, f"running context {z} took the commit before its block end"
+        if taken_at is not None and dut.i_model_pending.value:
+            dut.i_model_pending.value = 0
+    assert taken_at is not None, "model_taken never pulsed"
+    assert taken_at == 5, f"model_taken in frame {taken_at}, the running contexts end their block in frame 5"
+    await harness.settle(500)
+    status = await harness.read(0, 0x1A0)
+    assert status & 0x7FF == (14 - 6) % 5, \
+        f"context 0 status {status:#x}, the new block length of 5 applies from frame 6"
