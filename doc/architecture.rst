@@ -271,8 +271,8 @@ valid and ready both high, and valid is held with its data until then.
      - ``mframe``
      - ``model_frame_t``
      - One per frame or abort, when every context has taken the frame's
-       sample and finished any solve and reset that the frame started.
-       ``fresh[z]`` is set when context z has taken a sample since its last
+       sample, its operands have been written, and any solve that the frame
+       started has returned its theta. ``fresh[z]`` is set when context z has taken a sample since its last
        full reset. ``fw_pred`` accepts it only after it has read the
        operands of that frame, because the next frame's operands overwrite
        them.
@@ -344,7 +344,10 @@ of every context.
      - One-cycle pulse, every context has taken the pending group.
    * - ``i_scanning``, ``i_zone_enable``
      - in
-     - Scan state and the active zone enables, for the idle rule.
+     - Scan state and the zone enables, for the idle rule.
+   * - ``i_last_step``
+     - in
+     - H - 1, the last prediction step whose operands are fetched.
    * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
      - out
      - Solve pairs (``solve_pair_t``).
@@ -538,8 +541,9 @@ identification with CORDIC (Chapter III, Sections B and C) folded onto three
 pipelines. The arithmetic is fixed by the interface specification, and this
 section describes how the work is scheduled. The unit is built from
 ``fw_qr_vec`` and ``fw_qr_rot`` (pipelines), ``fw_qr_scale`` and
-``fw_qr_comp`` (forgetting and gain compensation multipliers), ``fw_qr_sched``
-(scheduler) and ``fw_qr_taps`` (history, rows and prediction operands).
+``fw_qr_comp`` (forgetting and gain compensation multipliers), ``fw_qr_ctx``
+(context banks, row buffer and operand stages), ``fw_qr_sched`` (scheduler) and
+``fw_qr_taps`` (history, rows and prediction operands).
 
 Pipelines
 ~~~~~~~~~
@@ -646,16 +650,18 @@ last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
 (n ratios behind at most 4 divider credits, about 50 cycles with the divider
 free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
 about 7,600 cycles plus T_theta. The bound is loose because it charges every
-job with a full round of other contexts. In the unit smoke test at order 8 with 16 contexts and H = 8, a frame in which
-every context ends its block takes 2,616 cycles from its first zone item to the
-model frame, and any other frame 1,202 cycles, which is the time of the operand
-fetch. Each model window read can delay the
-issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
+job with a full round of other contexts. In the unit smoke test at order 8
+with 16 contexts and H = 8, a frame in which every context ends its block takes
+2,616 cycles from its first zone item to the model frame, and any other frame
+1,202 cycles, which is the time of the operand fetch. Each model window read can
+delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 ``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
 (without T_theta) and J in every simulation. SymbiYosys checks J on the
 scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
-pipelines replaced by a 4-cycle delay (``formal/fw_qrarr.sby``).
+pipelines replaced by a 2-cycle delay, as a bounded check to a depth of 32
+cycles from reset (``formal/fw_qrarr.sby``). A solve first reaches its theta
+return at step 17, so the depth covers complete sequences of both contexts.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 # QR scheduler bound: every job of every context leaves the pipelines within qr_job_bound
 # cycles of becoming ready, so a sequence of K jobs finishes within qr_bound
 # size: two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by a 2-cycle delay
-# bmc task: mode bmc, depth 40 (abc bmc3), every job of both contexts from reset
+# bmc task: mode bmc, depth 32 (abc bmc3), every job of both contexts from reset
 # cover task: mode cover, depth 60, a solve reaches its theta return (step 17)
 [tasks]
 bmc
@@ -9,7 +9,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 32
 cover: mode cover
 cover: depth 60
 

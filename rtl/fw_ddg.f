@@ -22,6 +22,7 @@ fw_qr_vec.sv
 fw_qr_rot.sv
 fw_qr_sched.sv
 fw_qr_taps.sv
+fw_qr_ctx.sv
 fw_qrarr.sv
 fw_pred_solve.sv
 fw_gate.sv

@@ -10,6 +10,7 @@ SOURCES = [
     "rtl/fw_qr_rot.sv",
     "rtl/fw_qr_sched.sv",
     "rtl/fw_qr_taps.sv",
+    "rtl/fw_qr_ctx.sv",
     "rtl/fw_qrarr.sv",
     "rtl/fw_pred_solve.sv",
     "dv/unit/qrarr_smoke/qrarr_smoke_top.sv",
