@@ -85,7 +85,8 @@ module fw_qr_ctx
   } plan_t;
 
   // row buffer, one update or solve row per context
-  logic signed [ARRAY_W-1:0]                    row_r        [ZONES][ROW_WORDS];
+  // packed, so synthesis keeps it in flops rather than inferring a memory
+  logic [ZONES-1:0][ROW_WORDS-1:0][ARRAY_W-1:0] row_r;
 
   // operation stages
   qr_op_t                                       op_r         [3];
@@ -309,7 +310,7 @@ module fw_qr_ctx
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < 3; p++) begin
       plan_r[p][$bits(plan_t)-2:0] <= plan[p][$bits(plan_t)-2:0];
-      x_r[p] <= row_r[CTX_IDX_W'(op_r[p].ctx)][x_index[p]];
+      x_r[p] <= signed'(row_r[CTX_IDX_W'(op_r[p].ctx)][x_index[p]]);
     end
   end
 
