@@ -657,7 +657,9 @@ with 16 contexts and H = 8, a frame in which every context ends its block takes
 delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 ``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
-(without T_theta) and J in every simulation. SymbiYosys checks J on the
+(without T_theta) and J in every simulation, leaving out the cycles in which a
+model window read holds the issue. A sequence whose block end takes a model
+commit is checked against the larger of its old and new order. SymbiYosys checks J on the
 scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
 pipelines replaced by a 2-cycle delay, as a bounded check to a depth of 32
 cycles from reset (``formal/fw_qrarr.sby``). A solve first reaches its theta

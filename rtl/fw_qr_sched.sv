@@ -365,20 +365,30 @@ module fw_qr_sched
   end
 
 `ifndef SYNTHESIS
-  // cycles of the running sequence, the theta round trip excluded
+  // cycles of the running sequence, the theta round trip and held cycles excluded; the order
+  // of the sequence is the larger of the one it started with and the current one, because a
+  // model commit taken at the block end changes the order of the reset
   logic [SEQ_W-1:0] seq_cycles_r[CONTEXTS];
+  logic [QR_LEVEL_W-1:0] seq_order_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         seq_cycles_r[c] <= '0;
+        seq_order_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (state_r[c] == ST_IDLE) begin
           seq_cycles_r[c] <= '0;
-        end else if (state_r[c] != ST_THETA && seq_cycles_r[c] != '1) begin
-          seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          seq_order_r[c] <= i_order[c];
+        end else begin
+          if (i_order[c] > seq_order_r[c]) begin
+            seq_order_r[c] <= i_order[c];
+          end
+          if (state_r[c] != ST_THETA && !i_hold && seq_cycles_r[c] != '1) begin
+            seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          end
         end
       end
     end
@@ -400,7 +410,7 @@ module fw_qr_sched
             || (start_job && pick_r.kind == QR_RESET && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
             || state_r[c] == ST_IDLE || state_r[c] == ST_THETA) begin
           job_cycles_r[c] <= '0;
-        end else if (job_cycles_r[c] != '1) begin
+        end else if (!i_hold && job_cycles_r[c] != '1) begin
           job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
         end
       end
@@ -408,13 +418,17 @@ module fw_qr_sched
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
+    logic [QR_LEVEL_W-1:0] seq_order;
+
+    assign seq_order = (i_order[c] > seq_order_r[c]) ? i_order[c] : seq_order_r[c];
+
     job_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(job_cycles_r[c]) <= qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY));
 
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(seq_cycles_r[c]) <= qr_bound(int'(i_order[c]), CONTEXTS, ORDER_MAX, RET_LATENCY));
+      32'(seq_cycles_r[c]) <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY));
   end
 
   start_only_idle :
