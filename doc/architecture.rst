@@ -262,8 +262,8 @@ valid and ready both high, and valid is held with its data until then.
      - ``operand``
      - ``pred_operand_t``
      - Prediction operands of each context and step, written while the array
-       runs, for steps 1 to 8 (``step`` = h - 1) and taps 0 to n-1 of every
-       context that took a sample. Always accepted. An operand that needs the
+       runs, for steps 1 to H (``step`` = h - 1, H set by ``i_fetch_skip``)
+       and taps 0 to n-1 of every context that took a sample. Always accepted. An operand that needs the
        prediction of step h - L_i has ``use_pred`` set, that step minus one in
        ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
        other operand is the signed value itself, negation applied.
@@ -345,9 +345,10 @@ of every context.
    * - ``i_scanning``, ``i_zone_enable``
      - in
      - Scan state and the zone enables, for the idle rule.
-   * - ``i_last_step``
+   * - ``i_fetch_skip``
      - in
-     - H - 1, the last prediction step whose operands are fetched.
+     - 8 - H, the prediction steps left out of the operand fetch (0 fetches
+       all 8).
    * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
      - out
      - Solve pairs (``solve_pair_t``).

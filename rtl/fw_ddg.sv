@@ -338,7 +338,7 @@ module fw_ddg
     .o_model_taken      (model_taken),
     .i_scanning         (scanning),
     .i_zone_enable      (frame_cfg.zone_enable),
-    .i_last_step        (frame_pending ? PRED_STEP_W'(MAX_HORIZON - 1) : frame_cfg.delay_comp),
+    .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - frame_cfg.delay_comp),
     .o_pair_valid       (pair_valid),
     .o_pair             (pair),
     .i_pair_ready       (pair_ready),

@@ -26,7 +26,7 @@ module fw_qrarr
     output logic                 o_model_taken,
     input  logic                 i_scanning,
     input  logic [MAX_ZONES-1:0] i_zone_enable,
-    input  logic [PRED_STEP_W-1:0] i_last_step,
+    input  logic [PRED_STEP_W-1:0] i_fetch_skip,
 
     // solve pairs and theta
     output logic        o_pair_valid,
@@ -416,7 +416,7 @@ module fw_qrarr
       .i_u            (tap_u),
       .i_order        (ctx_order[tap_ctx]),
       .i_taps         (cfg_of(took_r[tap_ctx]).taps),
-      .i_last_step    (i_last_step),
+      .i_last_step    (PRED_STEP_W'(MAX_HORIZON - 1) - i_fetch_skip),
       .o_idle         (taps_idle),
       .o_quiet        (taps_quiet),
       .o_fetch_ctx    (fetch_ctx),

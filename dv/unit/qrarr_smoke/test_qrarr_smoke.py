@@ -94,7 +94,7 @@ class Harness:
         dut.i_model_pending.value = 0
         dut.i_scanning.value = 0
         dut.i_zone_enable.value = 0
-        dut.i_last_step.value = 7
+        dut.i_fetch_skip.value = 0
         dut.i_mframe_ready.value = 1
         dut.i_model_rd_valid.value = 0
         dut.i_model_rd_addr.value = 0
