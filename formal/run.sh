@@ -25,6 +25,8 @@ proofs=(
   "fw_csr prove_total_body"
   "fw_csr cover_clinical"
   "fw_csr cover_total_body"
+  "fw_qrarr bmc"
+  "fw_qrarr cover"
 )
 
 mkdir -p "$build"

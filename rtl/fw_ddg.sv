@@ -473,6 +473,8 @@ module fw_ddg
     .i_zone_valid       (zone_sample_valid),
     .i_zone             (zone_sample),
     .o_zone_ready       (zone_sample_ready),
+    // a pending frame commit may change the horizon, so every step is fetched until it is taken
+    .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - frame_cfg.delay_comp),
     .i_host_push_valid  (host_push_valid),
     .i_host_push_ctx    (host_push_ctx),
     .i_host_y           (host_y),

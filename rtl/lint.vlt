@@ -6,5 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // abort is a field name only, Verilator mangles it in the generated model
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/fw_pkg.sv" -match "*'abort'*"
 
-// zone sums and transaxial centers beside each result feed the trace writer and conditioning
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_ddg.sv" -match "*'cod_side'*"
