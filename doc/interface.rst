@@ -982,13 +982,20 @@ value is the one rotated.
 Each level reads the row elements that the previous level wrote. The update of
 one sample changes no element twice.
 
-For a rotation of exact arithmetic the squared norm of [R | b] grows by the
-squared norm of the row, times f^2 for the stored part when forgetting is
-enabled. With the CORDIC above, each element carries an error of at most
-2^-22 of the norm of its pair plus 1 LSB from the rounding of comp. For a
-sample of order n the squared norm of the updated [R | b] differs from the
-exact figure by at most 2^-20 of that figure plus 2(n+1)(n+2) times the norm in
-LSB, which is the bound the norm invariant is checked against.
+Every rotation preserves the squared norm of its pair, so in exact arithmetic
+a sample moves the squared norm of the row into [R | b]. The part that stays in
+the row is its residual r, the value of x_b after level n, which is not stored.
+
+::
+
+   |[R | b]'|^2 + r^2 = f^2 |[R | b]|^2 + |x|^2        (f = 1 without forgetting)
+
+With the CORDIC above, each element carries an error of at most 2^-22 of the
+norm of its pair plus 1 LSB from the rounding of comp. For a sample of order n
+the two sides differ by at most 2^-20 of the right-hand side plus 2(n+1)(n+2)
+times the norm in LSB, which is the bound the norm invariant is checked
+against. With forgetting, |[R | b]| is taken after the scaling of each stored
+element, as rounded.
 
 Block end and reset
 ~~~~~~~~~~~~~~~~~~~
