@@ -994,8 +994,8 @@ With the CORDIC above, each element carries an error of at most 2^-22 of the
 norm of its pair plus 1 LSB from the rounding of comp. For a sample of order n
 the two sides differ by at most 2^-20 of the right-hand side plus 2(n+1)(n+2)
 times the norm in LSB, which is the bound the norm invariant is checked
-against. With forgetting, |[R | b]| is taken after the scaling of each stored
-element, as rounded.
+against. With forgetting, f^2 |[R | b]|^2 is taken as the squared norm of the
+stored elements after their scaling, as rounded.
 
 Block end and reset
 ~~~~~~~~~~~~~~~~~~~
