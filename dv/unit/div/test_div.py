@@ -1,3 +1,4 @@
+import os
 import random
 from collections import deque
 
@@ -12,6 +13,7 @@ WATCHDOG_CYCLES = 20000
 HDR_FIELDS = [("frame", 16), ("zone", 4), ("last", 1), ("epoch", 1), ("abort", 1)]
 COD_REQ_FIELDS = [("hdr", 23), ("sum_z", 48), ("sum_w", 48), ("sum_x", 48), ("sum_y", 48)]
 COD_RES_FIELDS = [("hdr", 23), ("below", 1), ("net", 48), ("cod", 32)]
+COD_SIDE_FIELDS = [("sum_z", 48), ("sum_x", 48), ("sum_y", 48), ("cod_x", 32), ("cod_y", 32)]
 SOLVE_REQ_FIELDS = [("tag", 16), ("num", 64), ("den", 48), ("floor", 48)]
 SOLVE_RES_FIELDS = [("tag", 16), ("below", 1), ("quot", 32)]
 FRAME_CFG_FIELDS = [
@@ -23,6 +25,10 @@ FRAME_CFG_FIELDS = [
     ("window_len", 11), ("quiescent", 16), ("resid_limit", 32), ("rate_edge", 15 * 16),
     ("rate_hyst", 16), ("rate_smooth", 4), ("hist_shift", 4), ("tof_ctrl", 32),
 ]
+
+# the total-body build divides z, x and y for every center-of-distribution request
+TRANSAXIAL = int(os.environ.get("FW_DIV_VARIANT", "0")) == 1
+COD_PARTS = 3 if TRANSAXIAL else 1
 
 Q_MAX = (1 << 31) - 1
 Q_MIN = -(1 << 31)
@@ -71,15 +77,19 @@ def solve_quotient(num, den):
     return saturate32(trunc_div(num, den))
 
 
-def cod_expected(item, min_count, zone_enable):
+def cod_expected(item, min_count, zone_enable, transaxial):
     hdr = item["hdr"]
     if hdr["abort"]:
-        return dict(hdr=hdr, below=0, net=0, cod=0), False
+        return dict(hdr=hdr, below=0, net=0, cod=0), False, {}
     sum_z, sum_w = item["sum_z"], item["sum_w"]
     below = sum_w < max(min_count, 1)
     cod = 0 if below else saturate32(trunc_div(sum_z * 256, sum_w))
     low = below and bool((zone_enable >> hdr["zone"]) & 1)
-    return dict(hdr=hdr, below=int(below), net=sum_w, cod=cod), low
+    side = dict(sum_z=sum_z, sum_x=item["sum_x"], sum_y=item["sum_y"], cod_x=0, cod_y=0)
+    if transaxial and not below:
+        side["cod_x"] = saturate32(trunc_div(item["sum_x"] * 256, sum_w))
+        side["cod_y"] = saturate32(trunc_div(item["sum_y"] * 256, sum_w))
+    return dict(hdr=hdr, below=int(below), net=sum_w, cod=cod), low, side
 
 
 def solve_expected(item):
@@ -140,6 +150,7 @@ class Destination:
         self.name = port
         self.valid = getattr(env.dut, f"o_{port}_res_valid")
         self.data = getattr(env.dut, f"o_{port}_res")
+        self.side = getattr(env.dut, f"o_{port}_side", None)
         self.credit = getattr(env.dut, f"i_{port}_res_credit")
         self.fields = fields
         self.slots = slots
@@ -160,6 +171,8 @@ class Destination:
         if not int(self.valid.value):
             return
         got = unpack(self.fields, int(self.data.value))
+        if self.side is not None:
+            got["side"] = unpack(COD_SIDE_FIELDS, int(self.side.value))
         self.buffer.append(got)
         self.peak = max(self.peak, len(self.buffer))
         self.received += 1
@@ -177,6 +190,7 @@ class DivEnv:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.transaxial = TRANSAXIAL
         self.errors = []
         self.cycle = 0
         self.shadow = dict(min_count=0, zone_enable=0)
@@ -206,23 +220,28 @@ class DivEnv:
     @staticmethod
     def encode_cod(item):
         hdr = pack(HDR_FIELDS, item["hdr"])
-        return pack(COD_REQ_FIELDS, dict(hdr=hdr, sum_z=item["sum_z"], sum_w=item["sum_w"]))
+        return pack(COD_REQ_FIELDS, dict(hdr=hdr, sum_z=item["sum_z"], sum_w=item["sum_w"],
+                                         sum_x=item["sum_x"], sum_y=item["sum_y"]))
 
     @staticmethod
     def encode_solve(item):
         return pack(SOLVE_REQ_FIELDS, item)
 
-    def decode_cod(self, item):
+    def decode_cod(self, item, side):
+        masks = dict(sum_z=48, sum_x=48, sum_y=48, cod_x=32, cod_y=32)
         return dict(hdr=pack(HDR_FIELDS, item["hdr"]), below=item["below"],
-                    net=item["net"] & ((1 << 48) - 1), cod=item["cod"] & 0xFFFFFFFF)
+                    net=item["net"] & ((1 << 48) - 1), cod=item["cod"] & 0xFFFFFFFF,
+                    side={name: side.get(name, 0) & ((1 << width) - 1)
+                          for name, width in masks.items()})
 
     # reference model of acceptance
     def cod_accepted(self, item):
         if item["hdr"]["epoch"] != self.active["epoch"]:
             self.active = dict(epoch=item["hdr"]["epoch"], **self.shadow)
             self.taken_expected += 1
-        expected, low = cod_expected(item, self.active["min_count"], self.active["zone_enable"])
-        self.cod_dest.expected.append(self.decode_cod(expected))
+        expected, low, side = cod_expected(item, self.active["min_count"],
+                                           self.active["zone_enable"], self.transaxial)
+        self.cod_dest.expected.append(self.decode_cod(expected, side))
         self.low_expected += int(low)
 
     def solve_accepted(self, item):
@@ -237,6 +256,7 @@ class DivEnv:
         assert len(self.dut.i_frame_cfg) == width_of(FRAME_CFG_FIELDS), "frame_cfg_t layout"
         assert len(self.dut.i_cod) == width_of(COD_REQ_FIELDS), "cod_req_t layout"
         assert len(self.dut.o_cod_res) == width_of(COD_RES_FIELDS), "cod_res_t layout"
+        assert len(self.dut.o_cod_side) == width_of(COD_SIDE_FIELDS), "cod_side_t layout"
         assert len(self.dut.i_solve) == width_of(SOLVE_REQ_FIELDS), "div_req_t layout"
         assert len(self.dut.o_solve_res) == width_of(SOLVE_RES_FIELDS), "div_res_t layout"
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start(start_high=False))
@@ -347,12 +367,19 @@ class DivEnv:
             f"frame_taken pulses {self.taken_seen}, expected {self.taken_expected}"
 
     # item builders
-    def cod_item(self, sum_z, sum_w, zone=0, frame=0, abort=0, last=0, epoch=None):
+    def cod_item(self, sum_z, sum_w, zone=0, frame=0, abort=0, last=0, epoch=None, sum_x=None,
+                 sum_y=None):
         assert -(1 << 47) <= sum_z < (1 << 47) and -(1 << 47) <= sum_w < (1 << 47)
         if epoch is None:
             epoch = self.next_epoch
+        # transaxial sums default to values of the same size as sum_z
+        if sum_x is None:
+            sum_x = self.rng.randint(-abs(sum_z), abs(sum_z))
+        if sum_y is None:
+            sum_y = self.rng.choice([-sum_z, sum_z, self.rng.randint(-abs(sum_z), abs(sum_z))])
+        sum_y = max(-(1 << 47), min((1 << 47) - 1, sum_y))
         hdr = dict(frame=frame, zone=zone, last=last, epoch=epoch, abort=abort)
-        return dict(hdr=hdr, sum_z=sum_z, sum_w=sum_w)
+        return dict(hdr=hdr, sum_z=sum_z, sum_w=sum_w, sum_x=sum_x, sum_y=sum_y)
 
     def solve_item(self, num, den, floor=None, tag=None):
         assert -(1 << 63) <= num < (1 << 63) and -(1 << 47) <= den < (1 << 47)
@@ -494,11 +521,22 @@ async def test_full_rate_both_ports(dut):
     log = env.take_log[start:]
     busy = [entry for entry in log if entry[0] or entry[1]]
     first = log.index(busy[0])
-    window = log[first:first + 2900]
-    idle = sum(1 for cod_took, solve_took in window if not (cod_took or solve_took))
-    assert idle == 0, f"{idle} cycles without a grant while both ports were waiting"
-    for previous, current in zip(window, window[1:]):
-        assert previous != current, "grants did not alternate between the ports"
+    if TRANSAXIAL:
+        # slots alternate, so solve takes every other cycle and cod every sixth
+        window = log[first:first + 1400]
+        solve_cycles = [index for index, entry in enumerate(window) if entry[1]]
+        cod_cycles = [index for index, entry in enumerate(window) if entry[0]]
+        assert all(b - a == 2 for a, b in zip(solve_cycles, solve_cycles[1:])), \
+            "solve port not served every other cycle"
+        assert all(b - a == 6 for a, b in zip(cod_cycles, cod_cycles[1:])), \
+            "cod requests not taken every sixth cycle"
+        assert len(solve_cycles) >= 690 and len(cod_cycles) >= 230
+    else:
+        window = log[first:first + 2900]
+        idle = sum(1 for cod_took, solve_took in window if not (cod_took or solve_took))
+        assert idle == 0, f"{idle} cycles without a grant while both ports were waiting"
+        for previous, current in zip(window, window[1:]):
+            assert previous != current, "grants did not alternate between the ports"
     env.check()
     assert env.cod_dest.received == 1500 and env.solve_dest.received == 1500
 
@@ -515,7 +553,7 @@ async def test_credits_withheld(dut):
         env.cod.queue.append(random_cod(env))
     for _ in range(300):
         env.solve.queue.append(random_solve(env))
-    await env.cycles(400)
+    await env.cycles(400 * COD_PARTS)
     assert env.cod.accepted == COD_SLOTS, f"cod accepted {env.cod.accepted} with no credit back"
     assert env.solve.accepted == 300, "solve port blocked by the full cod destination"
     assert len(env.cod_dest.buffer) == COD_SLOTS
@@ -530,7 +568,7 @@ async def test_credits_withheld(dut):
         env.solve.queue.append(random_solve(env))
     for _ in range(300):
         env.cod.queue.append(random_cod(env))
-    await env.cycles(400)
+    await env.cycles(400 * COD_PARTS)
     assert env.solve.accepted - accepted_before == SOLVE_SLOTS
     assert env.cod.idle(), "cod port blocked by the full solve destination"
     env.solve_dest.drain_prob = 1.0
