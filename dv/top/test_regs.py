@@ -113,9 +113,9 @@ class test_slverr_cases(FwTest):
         await prepare(bench, {"FRAME_LEN": 1000}, table)
 
         # unmapped, read and write
-        unmapped = [0x034, 0x038, 0x03C, 0x074, 0x07C, 0x13C, 0x1C0, 0x1FC, 0x2BC, 0x2FC, 0x360,
+        unmapped = [0x034, 0x038, 0x03C, 0x074, 0x07C, 0x1C8, 0x1CC, 0x1FC, 0x2BC, 0x2FC, 0x360,
                     0x3FC, 0x400, 0x514, 0x800, 0x0FFC, 0x6000, 0x8000, 0xFFFC]
-        unmapped_aliases = [0x035, 0x03E, 0x077, 0x13D, 0x2BF, 0x515, 0x6001, 0xFFFF]
+        unmapped_aliases = [0x035, 0x03E, 0x077, 0x1C9, 0x2BF, 0x515, 0x6001, 0xFFFF]
         for address in unmapped + unmapped_aliases:
             await expect_write(bench, address, 0xFFFF_FFFF, SLVERR)
             await bench.read(address, expect_resp=SLVERR)
@@ -287,6 +287,9 @@ class test_read_write_same_cycle(FwTest):
 class test_commit_pending(FwTest):
     seed = 23
     backpressure = 0.1
+    # One-tag frames wait at the bank for the whole frame path, which with 16 model contexts
+    # takes over a thousand cycles a frame, so the watchdog allows for about 1,000 such frames.
+    max_cycles = 2_000_000
 
     async def body(self, bench):
         rng = random.Random(self.seed)

@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 MODEL_CFG_FIELDS = [
-    ("order", 4), ("block_len", 11), ("forget_en", 1), ("forget", 16), ("sigma0", 16),
+    ("order", 4), ("block_len", 11), ("forget_en", 1), ("forget", 16), ("sigma0", 24),
     ("pivot_floor", 32), ("host_sample", 16), ("ext_source", 16), ("taps", 64), ("theta0", 256),
 ]
 ZONE_FIELDS = [
