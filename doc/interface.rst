@@ -994,7 +994,7 @@ With the CORDIC above, each element carries an error of at most 2^-22 of the
 norm of its pair plus 1 LSB from the rounding of comp. For a sample of order n
 the two sides differ by at most 2^-20 of the right-hand side plus 2(n+1)(n+2)
 times the norm in LSB, which is the bound the norm invariant is checked
-against. With forgetting, f^2 |[R | b]|^2 is taken as the squared norm of the
+against. With forgetting, ``f^2 |[R | b]|^2`` is taken as the squared norm of the
 stored elements after their scaling, as rounded.
 
 Block end and reset
@@ -1048,7 +1048,7 @@ theta_k = rhs_k / pivot_k. The quotient is formed by the divider:
 
    theta_k = sat32( trunc( (rhs_k << 24) / pivot_k ) )
 
-A pivot is below the floor when |pivot_k| < max(``PIVOT_FLOOR``, 1). If any
+A pivot is below the floor when abs(pivot_k) < max(``PIVOT_FLOOR``, 1). If any
 pivot of a solve is below the floor, the context keeps its previous theta,
 ``CNT_PIVOT`` increments by one, ``PIVOT_FLAGS[z]`` and ``IRQ_STATUS.PIVOT``
 are set. Otherwise the n new values replace theta_1 .. theta_n. Parameters at
@@ -1817,7 +1817,7 @@ Register map
      - ``RATE_EDGE[i]``
      - SH frame
      - 0
-     - i = 0 to 14. [15:0] rate bin edge. Held.
+     - i = 0 to 14. [15:0] rate bin edge, see `Breathing rate`_.
    * - 0x300
      - ``ORDER``
      - SH model
@@ -1931,10 +1931,9 @@ Register map
 
 Zone-indexed registers (``WEIGHT``, ``ZONE_LO``, ``ZONE_HI``) exist for 16
 zones in both variants. Entries at or above ZONES read back what was written and
-have no effect. The registers marked "Held" and the model group registers hold
-their values and have no effect in this build. The formats of ``FORGET``,
-``PIVOT_FLOOR`` and ``THETA0`` are fixed with the QR-RLS model, which is not
-present in this build.
+have no effect. The model group registers are used as described under
+`Breathing model`_, which also gives the formats of ``FORGET``,
+``PIVOT_FLOOR`` and ``THETA0`` (see `Number formats`_).
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -1978,7 +1977,7 @@ Register fields
      - 1 enables gating and starts a scan at the next time tag.
    * - 1
      - TRACE_ENABLE
-     - Trace writer enable. No effect in this build.
+     - Trace writer enable, see `Motion trace`_.
 
 .. list-table:: ``COMMIT``
    :header-rows: 1
@@ -2039,13 +2038,13 @@ OKAY.
      - A pending bit of ``COMMIT`` clears.
    * - 5
      - PIVOT
-     - A solve pivot is below the floor. Never set in this build.
+     - A solve pivot is below the floor, see `Solve`_.
    * - 6
      - TRACE_ERROR
-     - A trace write response is not OKAY. Never set in this build.
+     - A trace write response is not OKAY, see `Write responses`_.
    * - 7
      - TRACE_OVERFLOW
-     - A trace record is dropped. Never set in this build.
+     - A trace record is dropped for a full ring or buffer, see `Issue`_.
 
 ``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. A status bit is
 set by its event whether or not it is enabled.
@@ -2064,10 +2063,12 @@ set by its event whether or not it is enabled.
      - Enables the reject gate. Refused together with COUNT = 16.
    * - [9]
      - PRED_EN
-     - Prediction enable. The inline gate follows Ahat.
+     - Prediction enable. The inline gate follows Ahat and the irregular
+       flag is formed (see `Inline gate`_ and `Residual`_).
    * - [13:12]
      - MODE
-     - 0 fixed thresholds, 1 equal count, 2 quiescent. 3 is refused.
+     - 0 fixed thresholds, 1 equal count, 2 quiescent (see `Histogram
+       gating`_). 3 is refused.
    * - [18:16]
      - DELAY
      - Filter delay compensation D in frames, 0 to 7.
@@ -2112,9 +2113,9 @@ Table windows
      - 0x1000 + 4 * (bin * 32 + word), bin 0 to 15, word 0 to 31
      - Word 5s + c (s 0 to 3, c 0 to 4 for b0, b1, b2, a1, a2): [17:0]
        signed coefficient with 16 fraction bits. Word 20: [2:0] padding delay
-       in frames. Words 21 to 31: reserved.
-     - Unless the frame group commit is pending. Words 20 to 31 are accepted
-       and have no effect in this build.
+       in frames (see `Padding delay`_). Words 21 to 31: reserved.
+     - Unless the frame group commit is pending. Words 21 to 31 are accepted
+       and have no effect.
    * - Ring coordinate
      - 0x2000 + 4 * ring, ring < RINGS
      - [15:0] axial coordinate z, unsigned.
@@ -2217,21 +2218,18 @@ completes. The shadow bank therefore always holds the active contents, and an
 entry that was not rewritten keeps its value across any number of commits.
 Before its first write after reset an entry is undefined.
 
-Model group
-~~~~~~~~~~~
+Model group commit
+~~~~~~~~~~~~~~~~~~
 
-The host writes the model group and then writes 1 to ``COMMIT.MODEL``. No step
-of this build uses the model group, so ``COMMIT.MODEL`` clears in the cycle
-after the commit takes effect and ``IRQ_STATUS.COMMIT_DONE`` is set. With the
-QR-RLS model, each running context takes the group at its next block boundary
-and a context that is idle (zone disabled, block disabled, or a host-sample
-context with no sample in its current block) takes it at once, with a reset.
-The commit is then pending only on running contexts. The initial data matrix of
-a reset context is [R | b] = [sigma0 I | sigma0 theta0], which follows the
-convention of the reference thesis on systolic QR-RLS identification with
-CORDIC, Chapter II, Section E (Block Processing and Covariance Resetting). The
-implied covariance is sigma0^-2 I. A change of order, taps or
-sample source resets the context.
+The host writes the model group and then writes 1 to ``COMMIT.MODEL``. Idle
+contexts take the group at once and running contexts at their next block end,
+as specified under `Model group`_ of the breathing model. ``COMMIT.MODEL``
+reads 1 until every context has taken the group. It then clears and
+``IRQ_STATUS.COMMIT_DONE`` is set. The initial data matrix of a reset context
+is [R | b] = [sigma0 I | sigma0 theta0], which follows the convention of the
+reference thesis on systolic QR-RLS identification with CORDIC, Chapter II,
+Section E (Block Processing and Covariance Resetting). The implied covariance
+is sigma0^-2 I.
 
 Changes that invalidate learned state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2240,18 +2238,8 @@ A frame commit that changes ``POLARITY``, ``WEIGHT``, ``ZONE_ENABLE``,
 ``ZONE_LO`` or ``ZONE_HI`` changes the meaning of past samples. At the stamped
 frame the histogram learning window is cleared, and the model contexts of the
 affected zones are reset with their regressor history, even in the middle of a
-block. This rule applies once histogram gating and the QR-RLS model are
-present. In this build such a change takes effect at the stamped frame and
-clears no conditioning state, except that a zone that becomes enabled starts
-from the no-valid-cod state of `Hold`_.
-
-Histogram sizes
-~~~~~~~~~~~~~~~
-
-When histogram gating is built, each frame's weight is stored at the full
-48-bit net count width, and the histogram nodes and total are 58 bits wide (the
-largest frame count plus 10 bits for a window of 1,024 frames), so no node can
-wrap.
+block. Conditioning state is not cleared, except that a zone that becomes
+enabled starts from the no-valid-cod state of `Hold`_.
 
 Ordering and concurrency
 ------------------------
