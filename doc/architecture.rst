@@ -20,69 +20,57 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 16 14
+   :widths: 16 60 24
 
    * - Unit
      - Job
      - Rate
-     - This build
    * - ``fw_csr``
      - AXI4-Lite slave, shadow and active configuration, commit and pending,
        table write ports, counters, interrupt
      - one read and one write in flight
-     - present
    * - ``fw_ingress``
      - lane parse, word classes, time-tag continuity and wrap, frame counting,
        commit capture and epoch, bank credit check, enable and abort
      - LANES words per cycle
-     - present
    * - ``fw_geom``
-     - ring coordinate lookup, axial midpoint, axial window, zone select,
-       weight
+     - ring coordinate lookup, axial midpoint, transaxial lookup and TOF
+       shift (total-body), axial window, zone select, weight
      - LANES events per cycle, fixed latency
-     - present, axial only
    * - ``fw_codacc``
      - per-zone sums in two frame banks, lane merge, drain to the divider
      - LANES events per cycle
-     - present
    * - ``fw_div``
      - shared pipelined divider for centers of distribution and solve ratios,
        count threshold
      - one division per cycle
-     - present
    * - ``fw_cond``
      - hold, baseline, biquad cascade, polarity, weight, combined signal
      - one biquad section per cycle
-     - present
    * - ``fw_gate``
      - learning window, Fenwick tree histogram, thresholds, hysteresis,
        reject decision, marker request, frame result
      - one frame at a time, at most about 170 cycles
-     - present
    * - ``fw_tag``
      - gate field write, marker insertion, output register, gate statistics
      - LANES words per cycle
-     - present
    * - ``fw_qrarr``
      - folded QR-RLS array, CORDIC pipelines, context RAM, regressor taps,
        solve pass
      - one vectoring and two rotations per cycle
-     - present
    * - ``fw_pred``
      - solve ratios, theta return, multi-step prediction, residual, rate
        estimate
      - one prediction step per cycle
-     - not built
    * - ``fw_trace``
      - per-frame records to a host ring buffer over ``m_axi``
      - one record per frame
-     - present
 
 Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` is a
 behavioral model in simulation. When synthesized for ASAP7 it maps an array over
 4,096 bits onto tiles of the 128 x 64 register file macro (``fw_ram_1r1w_macro``)
-and keeps smaller arrays in flops. ``fw_ram_1rw`` is the single-port wrapper for
-the units that are not built yet. ``fw_fifo`` is a show-ahead FIFO in flops, and
+and keeps smaller arrays in flops. ``fw_ram_1rw`` is a single-port wrapper that
+no unit of the block instantiates. ``fw_fifo`` is a show-ahead FIFO in flops, and
 ``fw_reg_slice`` is a full-throughput skid buffer with registered outputs.
 
 ::
@@ -777,7 +765,6 @@ horizon of 8 at a block end, the worst case.
    * - total
      - about 2,750
 
-Every step of the budget is present in this build.
 ``test_latency_order8`` of the gating tests measures the real figure.
 
 RAMs
@@ -789,49 +776,38 @@ RAMs
    * - RAM
      - Unit
      - Organization
-     - This build
    * - ring coordinate table
      - ``fw_geom``
      - RINGS x 16 packed as RINGS/4 x 64, one 1R1W copy per read
        (2 x LANES), two 128 x 64 macros per total-body copy
-     - present
    * - coefficient table
      - ``fw_cond``
      - 2 banks x 16 rate bins x 4 sections x 5 coefficients x 18, 1R1W
-     - present
    * - transaxial coordinate table
      - ``fw_geom``
      - 1024 x 32 packed as 512 x 64, one 1R1W copy per read (4), four
        128 x 64 macros per copy, total-body only
-     - present
    * - reciprocal square root seed
      - ``fw_geom``
      - 48 x 21 constant table per lane, total-body only
-     - present
    * - context RAM
      - ``fw_qrarr``
      - six 1R1W banks of 40 bits, two of ZONES x 8 and four of ZONES x 32
-     - present
    * - regressor history
      - ``fw_qrarr``
      - ZONES x 32 lags x (y, u) x 24, 1R1W
-     - present
    * - prediction operand banks
      - ``fw_pred``
      - 8 banks x ZONES x 8 steps x 30, flops
-     - present
    * - histogram (Fenwick tree)
      - ``fw_gate``
      - 256 nodes x 58, 1R1W, a valid bit per node in flops
-     - present
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
-     - present
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
-     - present
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes
