@@ -7,9 +7,9 @@ part of the architecture and the interface specification. A second review of
 the same architecture added the cases SR-1 to SR-5.
 
 Tests are named by file and function. Top-level tests run in both variants
-unless the case needs the total-body variant. "Not built yet" means that the
-unit the case concerns is not present in this build, and the rule is fixed in
-the interface specification.
+unless the case needs the total-body variant. A test named as failing is in the
+testbench's list of known failures for the variants given, and it covers its
+case only where it passes. A case with no passing test is marked not covered.
 
 .. list-table::
    :header-rows: 1
@@ -27,33 +27,34 @@ the interface specification.
      - Only ingress captures a commit, at the next frame start, and stamps a
        one-bit epoch in band. Each unit swaps when the stamped frame reaches
        it, and pending clears when every owner has swapped.
-     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` and
-       ``dv/top/test_reconfig.py`` ``test_reconfig_random``, which also
-       changes the model group and checks trace records (known failure in
-       this build, see the known-issues list)
+     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` in the
+       clinical variant. Failing: ``test_commit_random_midscan`` in the
+       total-body variant, and ``dv/top/test_reconfig.py``
+       ``test_reconfig_random``, which also changes the model group, in both
+       variants.
    * - DR-2
      - Total-body, frame length 1. One beat carries two closing tags while
        only one bank is free, so a third bank would be needed.
      - high
      - A frame that opens and closes inside one beat takes no bank and is
        sent downstream with zero sums.
-     - ``dv/top/test_stream.py`` ``test_two_closes_one_beat``, bank ownership
-       assertions in ``fw_codacc``, and the bank ownership and credit proofs in
-       ``formal/fw_codacc.sby`` (``make formal``).
+     - Bank ownership assertions in ``fw_codacc``, and the bank ownership and
+       credit proofs in ``formal/fw_codacc.sby`` (``make formal``). Failing:
+       ``dv/top/test_stream.py`` ``test_two_closes_one_beat`` in both
+       variants.
    * - DR-3
      - A model commit while zones or the block are disabled never reaches a
        block boundary. It stays pending and every later model write is
        refused.
      - high
-     - Idle contexts take the model group at once with a reset. In this build
-       no unit owns the model group and the commit completes in the next
-       cycle.
-     - ``dv/top/test_regs.py`` ``test_commit_while_disabled``,
-       ``dv/top/test_model.py`` ``test_model_commit_idle`` and
-       ``test_model_commit_running``, ``dv/unit/qrarr/test_qrarr.py``
-       ``test_model_commits``, ``dv/top/test_reconfig.py``
-       ``test_commit_idle_contexts`` with zones and then the block disabled,
-       and ``test_commit_with_disable``
+     - Idle contexts take the model group at once with a reset.
+     - ``dv/top/test_reconfig.py`` ``test_commit_with_disable``, and
+       ``test_commit_idle_contexts`` (zones and then the block disabled) in
+       the total-body variant. Failing: ``dv/top/test_regs.py``
+       ``test_commit_while_disabled`` and ``dv/top/test_model.py``
+       ``test_model_commit_idle`` and ``test_model_commit_running`` in both
+       variants, ``dv/unit/qrarr/test_qrarr.py`` ``test_model_commits``, and
+       ``test_commit_idle_contexts`` in the clinical variant.
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -63,21 +64,24 @@ the interface specification.
        contiguous OKAY records only, and drain, rewind and drop count on an
        error.
      - ``dv/top/test_trace.py`` ``test_trace_error_rewind`` and
-       ``test_trace_overflow``
+       ``test_trace_overflow`` in the clinical variant. Both fail in the
+       total-body variant.
    * - DR-5
      - Host memory holds the write response for several frames. The trace
        FIFO fills and back-pressure reaches ``s_axis``.
      - medium
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - ``dv/top/test_trace.py`` ``test_trace_stalled_master``
+     - ``dv/top/test_trace.py`` ``test_trace_stalled_master`` in the clinical
+       variant. It fails in the total-body variant.
    * - DR-6
      - Enable cleared mid-frame and set again. The open bank keeps its partial
        sums, which leak into the first frame of the next scan.
      - medium
      - Disable abandons the open frame and clears its bank. Closed frames
        still finish.
-     - ``dv/top/test_stream.py`` ``test_enable_toggle_midframe``
+     - Not covered. ``dv/top/test_stream.py`` ``test_enable_toggle_midframe``
+       fails in both variants.
    * - DR-7
      - With a filter delay of 3 frames, the retrospective gate of frame k
        describes frame k-3 but is stamped k.
@@ -91,16 +95,18 @@ the interface specification.
      - medium
      - Such a u tap uses the newest u, held. A y tap uses the earlier steps'
        predictions.
-     - ``dv/top/test_gating.py`` ``test_u_taps_past_newest``
+     - ``dv/unit/pred/test_pred_step.py`` ``test_u_taps_past_newest``, and
+       ``dv/top/test_gating.py`` ``test_u_taps_past_newest`` in the clinical
+       variant. The top-level test fails in the total-body variant.
    * - DR-9
      - The reference plant needs negated output lags. Taps without a sign
        converge to parameters of the wrong sign.
      - medium
      - A negate bit per tap (``TAP[i].NEGATE``), used in update and
        prediction.
-     - ``dv/top/test_model.py`` ``test_plant_noiseless`` and
-       ``test_plant_noise`` (known failures until ``fw_ddg`` contains
-       ``fw_qrarr``), ``dv/unit/qrarr/test_qrarr.py`` ``test_plant_sweep``
+     - Not covered. Failing: ``dv/top/test_model.py``
+       ``test_plant_noiseless`` and ``test_plant_noise`` in both variants, and
+       ``dv/unit/qrarr/test_qrarr.py`` ``test_plant_sweep``.
    * - DR-10
      - At a block end the array must reset with sigma0 times the new theta,
        but no path returns theta to it and the scheduler bound ignores the
@@ -108,10 +114,11 @@ the interface specification.
      - medium
      - A theta channel from ``fw_pred`` to ``fw_qrarr``. The reset waits for
        it and the bound includes the round trip.
-     - ``dv/top/test_model.py`` ``test_block_end_theta`` (known failure until
-       ``fw_ddg`` contains ``fw_qrarr``), every solve in
-       ``dv/unit/qrarr/test_qrarr.py``. The scheduler bound proof is not
-       written.
+     - Not covered. Failing: ``dv/top/test_model.py``
+       ``test_block_end_theta`` in both variants, and every test of
+       ``dv/unit/qrarr/test_qrarr.py``, whose suites do not build. The
+       scheduler bound has a bounded check in ``formal/fw_qrarr.sby`` for two
+       contexts of order 1 to 2 only.
    * - DR-11
      - Eight long-lag taps with a horizon of 8 need 1,024 history reads
        through one port, far over the prediction budget.
@@ -124,10 +131,10 @@ the interface specification.
        banks and needs more reads than the banks have cycles.
      - medium
      - Six 1R1W banks, [R | b] and scratch separate for each pipeline.
-     - Block-end completion at order 8 with 16 contexts against the latency
-       budget in ``dv/unit/qrarr/test_qrarr.py`` ``test_frame_all_contexts``
-       (total-body). The marker latency at order 8 and the synthesis report
-       are not yet run.
+     - ``dv/top/test_gating.py`` ``test_latency_order8`` for the marker
+       latency at order 8. Failing: ``dv/unit/qrarr/test_qrarr.py``
+       ``test_frame_all_contexts`` (block-end completion at order 8 with 16
+       contexts). The synthesis report is not covered.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.
@@ -154,9 +161,9 @@ the interface specification.
      - low
      - The specification states the reference thesis convention (initial
        data matrix sigma0 I) and the model follows it.
-     - ``dv/top/test_model.py`` ``test_sigma0_convention`` at sigma0 = 1 and
-       8 against ``numpy.linalg.lstsq`` (known failure until ``fw_ddg``
-       contains ``fw_qrarr``)
+     - Not covered. ``dv/top/test_model.py`` ``test_sigma0_convention``
+       (sigma0 = 1 and 8 against ``numpy.linalg.lstsq``) fails in both
+       variants.
    * - SR-1
      - A commit is captured at the start of a frame and the block is disabled
        in that frame. Later units never see the stamped frame, the commit
@@ -165,8 +172,8 @@ the interface specification.
      - The disable sends an in-band abort item with the epoch through every
        owner, so each takes the group. The same item applies commits made
        while not scanning.
-     - ``dv/top/test_regs.py`` ``test_disable_after_capture`` and
-       ``test_commit_while_disabled``
+     - Not covered. ``dv/top/test_regs.py`` ``test_disable_after_capture``
+       and ``test_commit_while_disabled`` fail in both variants.
    * - SR-2
      - The host rewrites one rate bin and commits. The newly active bank holds
        stale or power-up values in every other bin.
