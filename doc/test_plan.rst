@@ -5,16 +5,18 @@ Fireweed-DDG is verified mainly at the top level. A cocotb testbench drives
 ``fw_ddg`` in both variants and compares each output beat, gate marker,
 register response, register read and interrupt level with one
 transaction-level reference model, written from the interface specification.
-The divider (``fw_div``) also has a testbench of its own, because its exact
-quotients, thresholds and credit flow are easier to reach at its ports
-than through the frame path. Expected values come from the model, from
+The divider, the gate, the trace writer, the QR array, the prediction step and
+the TOF shift also have testbenches of their own, because their exact values
+and corner cases are easier to reach at their ports than through the frame
+path. Expected values come from the model, from
 arithmetic written out in the test, or from NumPy and SciPy, and never from the
 design.
 
 All simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
 watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator and shadow atomicity in the register block. One-line faults from a
+accumulator and shadow atomicity in the register block, and checks the QR
+scheduler bound to a fixed depth. One-line faults from a
 fixed mutant table are applied to copies of the RTL to show that the tests
 catch them.
 
@@ -712,7 +714,7 @@ same signal scale C to a multiple of y.
        commits at random points flip the polarity of all zones, of a random
        subset, and of all zones.
      - All three flips reach a frame. At least 100 frames.
-     - Polarity and combination, Frame group, SR-4 (this build)
+     - Polarity and combination, Frame group, SR-4
    * - ``test_gate_agreement``
      - Phantom scan of 160 frames of 2 tags, 4 gates (clinical) or 6
        (total-body) with equal-count thresholds from the floating-point model,
@@ -1450,8 +1452,7 @@ collect no cover points.
      - as above
      - Gate count and inline gate of each closed frame
 
-Coverage is collected per test, but no coverage closure target is checked in
-this build. Some tests assert that their stimulus reached the intended
+Coverage is collected per test, but no coverage closure target is checked. Some tests assert that their stimulus reached the intended
 condition, and these checks fail the test when missed.
 
 .. list-table:: Stimulus conditions asserted by tests
@@ -1515,7 +1516,7 @@ condition, and these checks fail the test when missed.
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the twelve SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the sixteen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 120 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
@@ -1584,8 +1585,18 @@ expressions over the ports and a few internal signals.
      - cover
      - smtbmc yices
      - 16
+   * - ``fw_qrarr.sby``
+     - ``bmc``
+     - bmc
+     - abc bmc3
+     - 32
+   * - ``fw_qrarr.sby``
+     - ``cover``
+     - cover
+     - smtbmc yices
+     - 60
 
-.. list-table:: Proved properties
+.. list-table:: Properties
    :header-rows: 1
    :widths: 14 26 60
 
@@ -1626,6 +1637,12 @@ expressions over the ports and a few internal signals.
        coefficient and commit writes to a pending group are refused, a refused
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
+   * - ``fw_qr_sched``
+     - Two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by
+       a 2-cycle delay
+     - Every job of every context leaves the pipelines within the job bound of
+       becoming ready. This is checked to a depth of 32 cycles from reset and
+       is not proved beyond it.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -1633,7 +1650,8 @@ restart, a tracked beat and a tracked marker, and two items in flight
 (``fw_tag``). A second handover, a drain beside adds, an abort while draining
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
-commit and a changed shadow (``fw_csr``).
+commit and a changed shadow (``fw_csr``). A solve that reaches its theta
+return (``fw_qrarr``).
 
 Mutants
 -------
