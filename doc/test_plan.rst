@@ -1680,55 +1680,73 @@ found, and a table with more than two waivers all fail the run.
 old text now stands, when that text is unique, and replaces the suite of each
 killed row with the first test that failed on it in the last run.
 
-.. list-table:: Mutant rows in this build
+.. list-table:: Mutant rows
    :header-rows: 1
-   :widths: 16 14 16 30 24
+   :widths: 14 12 12 42 20
 
    * - Unit
      - Rows
      - Control, data
-     - Catching suite
+     - Named tests
      - Survivor
    * - ``fw_div``
      - 1 to 3
      - 2, 1
-     - ``div``
+     - ``div::test_abort_order``, ``div::test_reset_defaults``
      -
    * - ``fw_ingress``
      - 4 to 6
      - 2, 1
-     - ``top_stream_total_body``
+     - ``top_stream_total_body::test_reset_mid_traffic``,
+       ``test_passthrough_random``, ``test_enable_toggle_midframe``
      -
    * - ``fw_tag``
      - 8, 22
      - 1, 1
-     - ``top_stream_clinical``
+     - ``top_stream_clinical::test_enable_toggle_midframe``
      -
    * - ``fw_csr``
      - 9 to 11
      - 2, 1
-     - ``top_regs_clinical``
+     - ``top_regs_clinical::test_commit_pending``
      -
    * - ``fw_geom``
-     - 12, 13
-     - 1, 1
-     - ``top_frame_total_body``
-     - 13 waived
+     - 12, 13, 32
+     - 2, 1
+     - ``top_frame_total_body::test_below_threshold``,
+       ``geom_shift::test_random_pairs``
+     - 13 waived, 32 equivalent
    * - ``fw_codacc``
      - 14 to 16
      - 2, 1
-     - ``top_frame_total_body``
+     - ``top_frame_total_body::test_below_threshold``
      -
    * - ``fw_cond``
      - 17 to 19
      - 2, 1
-     - ``top_frame_clinical``
+     - ``top_frame_clinical::test_below_threshold``
      - 19 equivalent
    * - ``fw_gate``
-     - 20, 21
-     - 1, 1
-     - ``top_frame_clinical``
+     - 21, 28, 29
+     - 1, 2
+     - ``gate::test_flags_and_prediction``,
+       ``gate::test_equal_count_descent``
      - 21 waived
+   * - ``fw_qrarr``
+     - 23 to 25
+     - 2, 1
+     - ``qrarr_clinical::test_random_sweep``, ``test_frame_all_contexts``
+     -
+   * - ``fw_pred``
+     - 26, 27
+     - 1, 1
+     - ``top_gating_clinical::test_gated_full_rate``
+     - 27 equivalent
+   * - ``fw_trace``
+     - 30, 31
+     - 1, 1
+     - ``trace_clinical::test_every_record_lands``, ``test_error_rewind``
+     -
 
 .. list-table:: Rows with an equivalence proof or a waiver
    :header-rows: 1
@@ -1745,39 +1763,73 @@ killed row with the first test that failed on it in the last run.
        either way.
    * - 19
      - A loop bound of ``fw_cond_biquad`` becomes ``i <= STAGES``.
-     - Proved equivalent by eqy with ``dv/mutants/m19.eqy``, which compares
-       ``fw_cond_biquad`` at ZONES = 16 with the SAT strategy at depth 10.
+     - Equivalent. ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at
+       ZONES = 16 with the SAT strategy at depth 10.
    * - 21
      - The active hysteresis of ``fw_gate`` resets to all ones.
      - Waived. The active hysteresis is used only before the first commit,
        when no zone is enabled and every amplitude is 0, so the inline gate
        cannot move whatever the hysteresis.
+   * - 27
+     - A loop bound of ``fw_pred_step`` becomes ``t <= MAX_ORDER``.
+     - Equivalent. ``dv/mutants/m27.eqy`` compares ``fw_pred_step`` at
+       ZONES = 4 with the SAT strategy at depth 10.
+   * - 32
+     - The lower clamp compare of ``fw_geom_shift`` becomes ``<=``.
+     - Equivalent. At the boundary the clamped value equals the value itself.
+       ``dv/mutants/m32.eqy`` compares ``fw_geom_shift`` with the SAT strategy
+       at depth 10.
 
-The table holds 21 rows (ids 1 to 22, id 7 having left it), 13 in control
-logic and 8 in data. The remaining rows of the 30 are to be drawn for the units
-that are not built.
+The table holds 30 rows (ids 1 to 32, ids 7 and 20 having left it), 18 in
+control logic and 12 in data. The tests named on rows 1 to 11 and 22 to 25 are
+known failures (see `Known failures`_), so a failure of those tests on the
+mutant copy does not show that the fault is caught.
 
-Results
--------
+Known failures
+--------------
+
+The tests below are listed with their reasons in ``dv/known_failures.txt``.
+They stay in their suites and cover nothing until they pass. A suite named
+without a test fails as a whole.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 28 72
 
-   * - Run
-     - Result
-   * - ``make test``
-     - 77 tests, 77 passed, 0 failed, in about 110 s on 8 cores.
-   * - ``make formal``
-     - 12 tasks, 12 passed, 0 failed.
-   * - ``make mutants``
-     - The results are given in the README.
+   * - Suites
+     - Failing tests
+   * - ``div``, ``div_total_body``
+     - Every test of the divider testbench.
+   * - ``top_stream_clinical``, ``top_stream_total_body``
+     - Every test of ``dv/top/test_stream.py``.
+   * - ``top_regs_clinical``, ``top_regs_total_body``
+     - ``test_slverr_cases``, ``test_commit_pending``,
+       ``test_commit_while_disabled``, ``test_disable_after_capture``,
+       ``test_irq``, ``test_regmap_header``.
+   * - ``top_model_clinical``, ``top_model_total_body``
+     - Every test of ``dv/top/test_model.py``.
+   * - ``qrarr_clinical``, ``qrarr_total_body``
+     - The suite does not build, so every test of ``dv/unit/qrarr`` fails.
+   * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
+     - ``reference_plant_host_samples``, ``frame_samples``,
+       ``frame_samples_forgetting``.
+   * - ``top_reconfig_clinical``
+     - ``test_commit_idle_contexts``, ``test_commits_back_to_back``,
+       ``test_reconfig_random``, and the suite run, which an assertion stops.
+   * - ``top_reconfig_total_body``
+     - ``test_commits_back_to_back``, ``test_reconfig_random``.
+   * - ``top_frame_total_body``
+     - ``test_commit_random_midscan``.
+   * - ``top_gating_total_body``
+     - ``test_u_taps_past_newest``.
+   * - ``top_trace_total_body``
+     - Every test of ``dv/top/test_trace.py``.
 
 Acceptance targets
 ------------------
 
-The table maps the acceptance targets of the requirements to the tests of this
-build.
+The table maps the acceptance targets of the requirements to the tests that
+exist for them.
 
 .. list-table::
    :header-rows: 1
@@ -1785,27 +1837,31 @@ build.
 
    * - Target
      - Tests
-     - Extent in this build
+     - Extent
    * - Every event word leaves once, in order, changed only in its gate field
      - Scoreboard in all top-level tests, ``test_passthrough_random``
-     - Checked.
+     - The scoreboard runs in every top-level test. ``test_passthrough_random``
+       fails in both variants.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
-     - ``test_ready_rule``
-     - Checked per marker for frames of at least 4,096 cycles, as the
-       specification states the rule, with output ready held high and under
-       random backpressure.
+     - ``test_ready_rule``, ``test_gated_full_rate``
+     - ``test_gated_full_rate`` checks the rule per marker with output ready
+       high. ``test_ready_rule``, which also runs under random backpressure,
+       fails in both variants.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
-     - ``test_gate_agreement``, ``test_marker_delay_stamp``
-     - Checked with fixed-threshold gating and without prediction.
+     - ``test_gate_agreement``, ``test_marker_delay_stamp``,
+       ``test_gated_full_rate``
+     - Fixed thresholds without prediction in the frame tests, and prediction
+       with histogram thresholds in ``test_gated_full_rate``.
    * - Center-of-distribution sums equal the model
      - ``test_cod_sums_exact``, ``test_below_threshold``,
-       ``test_delayed_outnumber_prompts``, ``fw_div`` tests
+       ``test_delayed_outnumber_prompts``, ``test_trace_records``, ``fw_div``
+       tests
      - Markers and counters match the model in full. Scans of one zone
-       resolve the center of distribution to one LSB through A. The 48-bit
-       sums reach the ports only through these values. Quotients are exact in
-       the divider testbench.
+       resolve the center of distribution to one LSB through A. Trace records
+       carry the sums and centers, and ``test_trace_records`` fails in the
+       total-body variant. The divider testbench fails in both variants.
    * - Filter output within 4 LSB of ``sosfilt``
      - ``test_filter_vs_sosfilt``
      - The model's y is checked to 4 LSB. Through A the block's y is resolved
@@ -1813,39 +1869,52 @@ build.
        variant, and A lies within 4 LSB (total-body) or 5 LSB (clinical) of
        ``sosfilt``.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
-     - ``test_marker_latency``, ``test_ready_rule``
-     - Measured at 16 zones and 4 sections without the QR-RLS model.
+     - ``test_latency_order8``, ``test_marker_latency``
+     - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
+       (see `Gating tests`_).
    * - Reconfiguration during a scan without loss
-     - ``test_commit_random_midscan``, ``test_commit_pending``,
-       ``test_polarity_flip``, ``test_coef_partial_update``
-     - Frame group only. Model group changes are not built.
+     - ``test_commit_random_midscan``, ``test_polarity_flip``,
+       ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
+       ``test_commit_pending``
+     - Frame group through ``test_polarity_flip``, ``test_coef_partial_update``
+       and, in the clinical variant, ``test_commit_random_midscan``. Model
+       group through ``test_commit_last_frame_of_block``,
+       ``test_commit_with_disable`` and, in the total-body variant,
+       ``test_commit_idle_contexts``. ``test_commit_pending``,
+       ``test_reconfig_random`` and ``test_commits_back_to_back`` fail in both
+       variants.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
+       ``test_polarity_flip``, ``test_corners_predicted``,
        ``test_time_tag_wrap``, ``test_event_and_tag_same_beat``,
-       ``test_polarity_flip``
-     - All but the rank-deficient breath hold, which needs the QR-RLS model.
+       ``test_breath_hold``
+     - ``test_time_tag_wrap``, ``test_event_and_tag_same_beat`` and the
+       rank-deficient breath hold (``test_breath_hold``) fail in both
+       variants.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
      - ``test_reset_mid_traffic`` (top level and divider), reset rule in every
        top-level test
-     - Checked. The block has one clock domain and one reset.
+     - Not covered. ``test_reset_mid_traffic`` fails at the top level and in
+       the divider testbench in both variants. The reset rule is checked in
+       every top-level test. The block has one clock domain and one reset.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
      - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
-     - The bit-exact model meets every target on these stimuli. The QR array
-       testbench passes against ``fw_qrarr`` in both variants except the
-       clinical random sweep, where a scheduler bound assertion of the array
-       fails. The top-level tests fail until ``fw_ddg`` contains the array.
+     - Not covered. Every top-level model test fails in both variants, and the
+       QR array testbench does not build.
    * - Motion trace
-     - None
-     - Not built.
+     - ``dv/top/test_trace.py``, trace writer testbench
+     - The trace writer testbench, and the top-level trace tests in the
+       clinical variant. Every top-level trace test fails in the total-body
+       variant.
 
-Planned tests
--------------
+Design review cases
+-------------------
 
-The cases below concern units that are not in this build. The specification or
-the design review already fixes the rule, and each row names the test that will
-cover it.
+The cases below were added to the design review for the units that came last.
+Each row names the tests of that name that exist. Where the test first planned
+for a case was not written, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -1853,96 +1922,85 @@ cover it.
 
    * - Id
      - Rule
-     - Planned test
+     - Tests
    * - SR-3
      - Frame weights are stored at the full 48-bit count width, and histogram
        nodes and the total are 58 bits wide, so no node wraps.
-     - ``fw_gate`` testbench ``test_histogram_wide_counts``. Frame items with
-       net counts of 2^31 to 2^47 push the window total past 2^32 within a few
-       frames, and the thresholds of both modes must equal the model's. Counts
-       this large cannot pass the stream ports in simulation time.
+     - ``test_large_window_sums`` of the gate testbench, at the ports of
+       ``fw_gate`` only. The planned ``test_histogram_wide_counts`` was not
+       written.
    * - SR-4
      - A frame commit that changes ``POLARITY``, ``WEIGHT``, ``ZONE_ENABLE``,
        ``ZONE_LO`` or ``ZONE_HI`` clears the learning window and resets the
        contexts of the affected zones with their history at the stamped frame,
        even in mid-block.
-     - ``test_learned_state_reset``. With a full learning window and running
-       contexts, commits change polarity, then a weight, then one zone's edges
-       in mid-block. Markers and records must equal the model from the stamped
-       frame on, and unaffected contexts must continue.
+     - ``test_polarity_flip`` and ``test_polarity_flip_learned``. The planned
+       ``test_learned_state_reset`` (weight and zone edge changes in
+       mid-block) was not written, so those changes are not covered.
    * - SR-5
      - Each coefficient set carries a padding delay P, so that every set has
        the total delay ``GATE_CTRL.DELAY`` and a rate-bin switch keeps the
        marker stamp exact.
-     - ``test_rate_bin_switch``. A phantom whose breathing rate crosses a
-       ``RATE_EDGE`` switches between two sets of different delay. Each
-       marker stamp stays (k - D) mod 2^16 and each marker equals the model.
+     - ``test_rate_switch_padding``. The planned ``test_rate_bin_switch`` was
+       not written.
    * - DR-4
      - A separate issue pointer carries the full test. The head advances only
        over contiguous OKAY records, and an error stops issue, drains, rewinds
        and counts the dropped records.
-     - ``test_trace_error_rewind``. The host memory model answers SLVERR on
-       chosen bursts with four outstanding and the ring nearly full. Each
-       published record must equal the model, and no unreleased slot may be
-       written.
+     - ``test_trace_error_rewind`` in the clinical variant, and
+       ``test_error_rewind`` of the trace writer testbench.
+       ``test_trace_error_rewind`` fails in the total-body variant.
    * - DR-5
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - ``test_trace_stalled_master``. BVALID held low for several frames at
-       full stream rate. The input ready rule and the 4,096-cycle marker
-       latency must hold, and ``CNT_TRACE_OVF`` must count the dropped records.
+     - ``test_trace_stalled_master`` in the clinical variant. It fails in the
+       total-body variant.
    * - DR-8
      - In a multi-step prediction a u tap past the newest sample uses the
        newest u, held, and a y tap uses the earlier steps' predictions.
-     - ``fw_pred`` unit test and top-level ``test_u_tap_horizon`` with taps
-       {y lag 1, y lag 2, u lag 1} and H = 3, against the model.
+     - ``test_u_taps_past_newest`` of the prediction step testbench, and at
+       the top level in the clinical variant. The top-level test fails in the
+       total-body variant. The planned ``test_u_tap_horizon`` was not written.
    * - DR-9
      - A negate bit per tap (``TAP[i].NEGATE``) is used in update and
        prediction.
-     - Written: ``test_plant_noiseless`` and ``test_plant_noise`` (see
-       Breathing model tests).
+     - Not covered. ``test_plant_noiseless`` and ``test_plant_noise`` fail in
+       both variants.
    * - DR-10
      - The reset after a block end uses sigma0 times the theta returned on the
        theta channel, and the scheduler bound includes that round trip.
-     - Written: ``test_block_end_theta`` and ``test_breath_hold`` at the top
-       level, and every solve of the QR array testbench. Planned: a
-       SymbiYosys proof of the scheduler bound that includes the theta wait.
+     - Not covered. ``test_block_end_theta`` and ``test_breath_hold`` fail in
+       both variants, and the QR array testbench does not build. The
+       scheduler bound is checked to a fixed depth in a reduced configuration
+       (see `Formal proofs`_) and is not proved.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
-     - ``test_marker_latency_order8``. Order 8, 16 zones, H = 8, eight taps
-       with lags of 8 to 32, frames that end blocks. Each marker within 4,096
-       cycles.
+     - ``test_latency_order8``. The planned name
+       ``test_marker_latency_order8`` was not used.
    * - DR-12
      - The context RAM has six 1R1W banks, [R | b] and scratch apart for each
        pipeline.
-     - ``test_marker_latency_order8`` at block ends, and the synthesis report
-       showing the six banks.
+     - ``test_latency_order8`` at block ends. The synthesis report showing
+       the six banks is not covered.
    * - DR-13
      - A per-lane reciprocal square root pipeline in ``fw_geom`` gives the TOF
        shift.
-     - ``test_tof_shift_exact`` (total-body). Random crystal pairs and TOF
-       bins, with the transaxial and TOF-shifted results in the trace records
-       bit-exact against the model.
+     - ``test_tof_positions_random`` and ``test_tof_extremes`` (total-body),
+       and the TOF shift testbench. The planned ``test_tof_shift_exact`` was
+       not written.
    * - DR-14
      - The histogram is a Fenwick tree with fixed-step add, remove and
        descent.
-     - ``test_histogram_thresholds``. Equal-count and quiescent modes, G from 2
-       to 16, window partly and fully learned, thresholds and gates against the
-       model.
+     - ``test_histogram_thresholds``, and ``test_equal_count_descent`` and
+       ``test_quiescent_descent`` of the gate testbench.
    * - DR-15
      - A reset context starts from the initial data matrix sigma0 I of the
        reference thesis, Chapter II, Section E.
-     - Written: ``test_sigma0_convention``.
+     - Not covered. ``test_sigma0_convention`` fails in both variants.
 
-The top-level breathing model tests above are written and listed as known
-failures until ``fw_ddg`` contains ``fw_qrarr``. Order, block length
-and tap changes during a frame-path scan, taken at the next block boundary,
-are checked in the QR array testbench only. Trace records must equal the
-model, and an overflow must be counted without corrupting a record.
-
-Not verified in this build
---------------------------
+Not verified
+------------
 
 .. list-table::
    :header-rows: 1
@@ -1951,12 +2009,12 @@ Not verified in this build
    * - Item
      - Status
    * - Formal proofs
-     - The CORDIC scheduler bound is not proved, because ``fw_qrarr`` is not
-       built. The tagger order, bank ownership and shadow atomicity properties
-       also run as concurrent assertions in ``fw_tag``, ``fw_codacc`` and
-       ``fw_csr`` in every top-level test. The tagger order assertions compare
-       the output with a reference copy of every item taken, in place of the
-       harness's single tracked item.
+     - The QR scheduler bound is checked for 32 cycles with two contexts of
+       order 1 to 2 and is not proved. The tagger order, bank ownership and
+       shadow atomicity properties also run as concurrent assertions in
+       ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every top-level test. The
+       tagger order assertions compare the output with a reference copy of
+       every item taken, in place of the harness's single tracked item.
    * - Line and branch coverage
      - Verilator builds without ``--coverage``, so the RTL's line and branch
        coverage is not measured and no exclusion is listed.
@@ -1968,22 +2026,16 @@ Not verified in this build
        not run.
    * - Place and route
      - Not part of this plan.
-   * - Units not built
-     - QR-RLS model, prediction, histogram gating, rate estimate, padding
-       delay, trace writer, transaxial center of distribution and TOF shift,
-       host sample port. Their registers are checked for access, reset and
-       read-back only.
-   * - Internal frame values
-     - Per-zone sums, centers of distribution and filter outputs are not
-       visible at the ports until trace records exist. They are checked
-       through the marker amplitude, to one LSB only in the dedicated scans,
-       and through the counters.
-   * - Marker latency at order 8
-     - Not measured, because the QR array is not built.
+   * - Filter outputs
+     - The trace record carries the combined signal, the amplitude and the
+       below-threshold flags but no per-zone filter output, so filter outputs
+       are checked through the marker amplitude, to one LSB only in the
+       dedicated scans.
    * - ``CNT_STALL``
-     - Exact in ``test_stall_count_exact``, bounded from both sides in
-       ``test_short_frames_stall`` and required to be 0 in
-       ``test_ready_rule``. Elsewhere a read is bounded only from above.
+     - Exact in ``test_stall_count_exact``. ``test_short_frames_stall`` and
+       ``test_ready_rule``, which bound it from both sides and require it to
+       be 0, fail in both variants. Elsewhere a read is bounded only from
+       above.
    * - Seeds
      - Each test runs on one fixed stimulus seed. A different run seed
        changes only the random initial state.
