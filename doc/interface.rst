@@ -48,7 +48,7 @@ One source builds two variants, selected by the top-level parameter
 Availability
 ------------
 
-This build contains every unit of the block: the stream path and tagger, the
+The block contains all of its units: the stream path and tagger, the
 registers, the frame path from geometry through conditioning, the QR-RLS
 breathing model, prediction and the rate estimate to the gate with fixed and
 histogram thresholds, and the motion trace writer.

@@ -1,7 +1,7 @@
 Fireweed-DDG test plan
 ======================
 
-Fireweed-DDG is verified mainly at the top level. A cocotb testbench drives
+Fireweed-DDG is tested mainly at the top level. A cocotb testbench drives
 ``fw_ddg`` in both variants and compares each output beat, gate marker,
 register response, register read and interrupt level with one
 transaction-level reference model, written from the interface specification.
