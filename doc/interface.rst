@@ -1386,7 +1386,9 @@ Any other response (SLVERR, DECERR or EXOKAY) starts an error drain:
 #. ``IRQ_STATUS.TRACE_ERROR`` is set. It is set again by every later response
    that is not OKAY.
 #. No new burst is issued. An address already presented stays valid until it
-   is accepted, and its burst completes.
+   is accepted, and its burst completes. The drain starts in the cycle of the
+   error response handshake, so a record next in line in that cycle waits and
+   no address is first presented after it until the drain ends.
 #. Every response up to the last outstanding one is taken. The failed record
    and every record issued after it are counted in ``CNT_TRACE_DROP``, one per
    response, whatever their responses are, and the head does not move.

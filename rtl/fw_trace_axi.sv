@@ -91,6 +91,7 @@ module fw_trace_axi
   logic                       response_ok;
   logic                       response_bad;
   logic                       drain_done;
+  logic                       draining;
 
   // issue
   logic                       aw_free;
@@ -146,11 +147,14 @@ module fw_trace_axi
   };
 
   // head of the record queue: leave out, drop whole, or issue
+  // the drain starts in the cycle the error response is taken, so issue and full-ring drops
+  // hold off in that cycle too and no address rises after the error
+  assign draining = error_mode_r || response_bad;
   assign aw_free = !awvalid_r || i_awready;
-  assign can_issue = !error_mode_r && !i_trace_restart && outstanding_r != OUTSTANDING_W'(OUTSTANDING_MAX) &&
+  assign can_issue = !draining && !i_trace_restart && outstanding_r != OUTSTANDING_W'(OUTSTANDING_MAX) &&
       aw_free && wq_ready;
   assign discard = i_rec_valid && !i_trace_enable;
-  assign ring_drop = i_rec_valid && i_trace_enable && !error_mode_r && ring_full && !i_rec_busy;
+  assign ring_drop = i_rec_valid && i_trace_enable && !draining && ring_full && !i_rec_busy;
   assign issue = i_rec_valid && i_trace_enable && !ring_full && can_issue;
   assign o_rec_pop = discard || ring_drop || issue;
 
@@ -370,6 +374,8 @@ module fw_trace_axi
   // issue stops while responses drain after an error
   a_no_issue_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_mode_r |-> !issue);
+  a_no_issue_on_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_bad |-> !issue && !ring_drop);
 
   // the reader never runs past the beat FIFO
   a_beat_room :
