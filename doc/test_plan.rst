@@ -1781,16 +1781,16 @@ killed row with the first test that failed on it in the last run.
        at depth 10.
 
 The table holds 30 rows (ids 1 to 32, ids 7 and 20 having left it), 18 in
-control logic and 12 in data. The tests named on rows 1 to 11 and 22 to 25 are
-known failures (see `Known failures`_), so a failure of those tests on the
-mutant copy does not show that the fault is caught.
+control logic and 12 in data. No test named in the table is a known failure
+(see `Known failures`_). Row 25 names ``test_frame_all_contexts`` in the
+clinical suite, and only its total-body run is listed.
 
 Known failures
 --------------
 
 The tests below are listed with their reasons in ``dv/known_failures.txt``.
-They stay in their suites and cover nothing until they pass. A suite named
-without a test fails as a whole.
+They stay in their suites and cover nothing until they pass. Every other test
+in ``dv`` is expected to pass.
 
 .. list-table::
    :header-rows: 1
@@ -1798,32 +1798,20 @@ without a test fails as a whole.
 
    * - Suites
      - Failing tests
-   * - ``div``, ``div_total_body``
-     - Every test of the divider testbench.
-   * - ``top_stream_clinical``, ``top_stream_total_body``
-     - Every test of ``dv/top/test_stream.py``.
-   * - ``top_regs_clinical``, ``top_regs_total_body``
-     - ``test_slverr_cases``, ``test_commit_pending``,
-       ``test_commit_while_disabled``, ``test_disable_after_capture``,
-       ``test_irq``, ``test_regmap_header``.
-   * - ``top_model_clinical``, ``top_model_total_body``
-     - Every test of ``dv/top/test_model.py``.
-   * - ``qrarr_clinical``, ``qrarr_total_body``
-     - The suite does not build, so every test of ``dv/unit/qrarr`` fails.
-   * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
-     - ``reference_plant_host_samples``, ``frame_samples``,
-       ``frame_samples_forgetting``.
    * - ``top_reconfig_clinical``
      - ``test_commit_idle_contexts``, ``test_commits_back_to_back``,
-       ``test_reconfig_random``, and the suite run, which an assertion stops.
+       ``test_reconfig_random``, and the suite run, which an assertion of the
+       QR scheduler stops in ``test_reconfig_random``.
    * - ``top_reconfig_total_body``
      - ``test_commits_back_to_back``, ``test_reconfig_random``.
-   * - ``top_frame_total_body``
-     - ``test_commit_random_midscan``.
-   * - ``top_gating_total_body``
-     - ``test_u_taps_past_newest``.
-   * - ``top_trace_total_body``
-     - Every test of ``dv/top/test_trace.py``.
+   * - ``qrarr_total_body``
+     - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
+       latency budget of the array at order 8 with 16 contexts (a block end
+       takes up to 2,415 cycles against 2,200, and a frame update up to 1,052
+       against 600). The marker latency of 4,096 cycles is checked apart, by
+       ``test_latency_order8``.
+   * - ``top_trace_clinical``
+     - ``test_trace_error_rewind``.
 
 Acceptance targets
 ------------------
@@ -1840,14 +1828,14 @@ exist for them.
      - Extent
    * - Every event word leaves once, in order, changed only in its gate field
      - Scoreboard in all top-level tests, ``test_passthrough_random``
-     - The scoreboard runs in every top-level test. ``test_passthrough_random``
-       fails in both variants.
+     - The scoreboard runs in every top-level test, and
+       ``test_passthrough_random`` runs in both variants.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
      - ``test_ready_rule``, ``test_gated_full_rate``
      - ``test_gated_full_rate`` checks the rule per marker with output ready
-       high. ``test_ready_rule``, which also runs under random backpressure,
-       fails in both variants.
+       high. ``test_ready_rule`` checks it in both variants and also runs
+       under random backpressure.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
@@ -1860,8 +1848,8 @@ exist for them.
        tests
      - Markers and counters match the model in full. Scans of one zone
        resolve the center of distribution to one LSB through A. Trace records
-       carry the sums and centers, and ``test_trace_records`` fails in the
-       total-body variant. The divider testbench fails in both variants.
+       carry the sums and centers, which ``test_trace_records`` compares in
+       both variants. The divider testbench runs in both variants.
    * - Filter output within 4 LSB of ``sosfilt``
      - ``test_filter_vs_sosfilt``
      - The model's y is checked to 4 LSB. Through A the block's y is resolved
@@ -1877,37 +1865,39 @@ exist for them.
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
        ``test_commit_pending``
      - Frame group through ``test_polarity_flip``, ``test_coef_partial_update``
-       and, in the clinical variant, ``test_commit_random_midscan``. Model
-       group through ``test_commit_last_frame_of_block``,
-       ``test_commit_with_disable`` and, in the total-body variant,
-       ``test_commit_idle_contexts``. ``test_commit_pending``,
+       and ``test_commit_random_midscan``, and the pending state through
+       ``test_commit_pending``. Model group through
+       ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and,
+       in the total-body variant, ``test_commit_idle_contexts``.
        ``test_reconfig_random`` and ``test_commits_back_to_back`` fail in both
-       variants.
+       variants, and ``test_commit_idle_contexts`` fails in the clinical
+       variant.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,
        ``test_time_tag_wrap``, ``test_event_and_tag_same_beat``,
        ``test_breath_hold``
-     - ``test_time_tag_wrap``, ``test_event_and_tag_same_beat`` and the
-       rank-deficient breath hold (``test_breath_hold``) fail in both
-       variants.
+     - Every test runs in both variants. ``test_breath_hold`` makes the model
+       rank-deficient for one block.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
      - ``test_reset_mid_traffic`` (top level and divider), reset rule in every
        top-level test
-     - Not covered. ``test_reset_mid_traffic`` fails at the top level and in
-       the divider testbench in both variants. The reset rule is checked in
-       every top-level test. The block has one clock domain and one reset.
+     - ``test_reset_mid_traffic`` at the top level and in the divider
+       testbench, in both variants. The reset rule is checked in every
+       top-level test. The block has one clock domain and one reset.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
      - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
-     - Not covered. Every top-level model test fails in both variants, and the
-       QR array testbench does not build.
+     - In both variants ``test_plant_noiseless`` checks lstsq agreement,
+       norm growth and theta within 1% at block 20, and ``test_breath_hold``
+       checks the breath hold. The QR array testbench runs in both variants.
+       ``test_frame_all_contexts`` and ``test_model_commits`` fail in the
+       total-body variant on the latency budget of the array.
    * - Motion trace
      - ``dv/top/test_trace.py``, trace writer testbench
-     - The trace writer testbench, and the top-level trace tests in the
-       clinical variant. Every top-level trace test fails in the total-body
-       variant.
+     - The trace writer testbench, and the top-level trace tests in both
+       variants. ``test_trace_error_rewind`` fails in the clinical variant.
 
 Design review cases
 -------------------
@@ -1947,32 +1937,31 @@ for a case was not written, the row says so.
      - A separate issue pointer carries the full test. The head advances only
        over contiguous OKAY records, and an error stops issue, drains, rewinds
        and counts the dropped records.
-     - ``test_trace_error_rewind`` in the clinical variant, and
+     - ``test_trace_error_rewind`` in the total-body variant, and
        ``test_error_rewind`` of the trace writer testbench.
-       ``test_trace_error_rewind`` fails in the total-body variant.
+       ``test_trace_error_rewind`` fails in the clinical variant.
    * - DR-5
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - ``test_trace_stalled_master`` in the clinical variant. It fails in the
-       total-body variant.
+     - ``test_trace_stalled_master`` in both variants.
    * - DR-8
      - In a multi-step prediction a u tap past the newest sample uses the
        newest u, held, and a y tap uses the earlier steps' predictions.
      - ``test_u_taps_past_newest`` of the prediction step testbench, and at
-       the top level in the clinical variant. The top-level test fails in the
-       total-body variant. The planned ``test_u_tap_horizon`` was not written.
+       the top level in both variants. The planned ``test_u_tap_horizon`` was
+       not written.
    * - DR-9
      - A negate bit per tap (``TAP[i].NEGATE``) is used in update and
        prediction.
-     - Not covered. ``test_plant_noiseless`` and ``test_plant_noise`` fail in
-       both variants.
+     - ``test_plant_noiseless`` and ``test_plant_noise`` in both variants,
+       and ``test_plant_sweep`` of the QR array testbench.
    * - DR-10
      - The reset after a block end uses sigma0 times the theta returned on the
        theta channel, and the scheduler bound includes that round trip.
-     - Not covered. ``test_block_end_theta`` and ``test_breath_hold`` fail in
-       both variants, and the QR array testbench does not build. The
-       scheduler bound is checked to a fixed depth in a reduced configuration
-       (see `Formal proofs`_) and is not proved.
+     - ``test_block_end_theta`` and ``test_breath_hold`` in both variants,
+       and ``test_random_sweep`` of the QR array testbench, which delays theta
+       returns. The scheduler bound is checked to a fixed depth in a reduced
+       configuration (see `Formal proofs`_) and is not proved.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
@@ -1981,8 +1970,10 @@ for a case was not written, the row says so.
    * - DR-12
      - The context RAM has six 1R1W banks, [R | b] and scratch apart for each
        pipeline.
-     - ``test_latency_order8`` at block ends. The synthesis report showing
-       the six banks is not covered.
+     - ``test_latency_order8`` at block ends, and ``test_frame_all_contexts``
+       of the QR array testbench in the clinical variant. The total-body run
+       of ``test_frame_all_contexts`` fails on the latency budget of the
+       array. The synthesis report showing the six banks is not covered.
    * - DR-13
      - A per-lane reciprocal square root pipeline in ``fw_geom`` gives the TOF
        shift.
@@ -1997,7 +1988,7 @@ for a case was not written, the row says so.
    * - DR-15
      - A reset context starts from the initial data matrix sigma0 I of the
        reference thesis, Chapter II, Section E.
-     - Not covered. ``test_sigma0_convention`` fails in both variants.
+     - ``test_sigma0_convention`` in both variants.
 
 Not verified
 ------------
@@ -2033,9 +2024,8 @@ Not verified
        dedicated scans.
    * - ``CNT_STALL``
      - Exact in ``test_stall_count_exact``. ``test_short_frames_stall`` and
-       ``test_ready_rule``, which bound it from both sides and require it to
-       be 0, fail in both variants. Elsewhere a read is bounded only from
-       above.
+       ``test_ready_rule`` bound it from both sides and require it to be 0.
+       Elsewhere a read is bounded only from above.
    * - Seeds
      - Each test runs on one fixed stimulus seed. A different run seed
        changes only the random initial state.
