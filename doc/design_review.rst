@@ -27,11 +27,9 @@ case only where it passes. A case with no passing test is marked not covered.
      - Only ingress captures a commit, at the next frame start, and stamps a
        one-bit epoch in band. Each unit swaps when the stamped frame reaches
        it, and pending clears when every owner has swapped.
-     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` in the
-       clinical variant. Failing: ``test_commit_random_midscan`` in the
-       total-body variant, and ``dv/top/test_reconfig.py``
-       ``test_reconfig_random``, which also changes the model group, in both
-       variants.
+     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` in both
+       variants. Failing: ``dv/top/test_reconfig.py`` ``test_reconfig_random``,
+       which also changes the model group, in both variants.
    * - DR-2
      - Total-body, frame length 1. One beat carries two closing tags while
        only one bank is free, so a third bank would be needed.
@@ -39,7 +37,7 @@ case only where it passes. A case with no passing test is marked not covered.
      - A frame that opens and closes inside one beat takes no bank and is
        sent downstream with zero sums.
      - Bank ownership assertions in ``fw_codacc``, and the bank ownership and
-       credit proofs in ``formal/fw_codacc.sby`` (``make formal``). Failing:
+       credit proofs in ``formal/fw_codacc.sby`` (``make formal``), and
        ``dv/top/test_stream.py`` ``test_two_closes_one_beat`` in both
        variants.
    * - DR-3
@@ -50,11 +48,13 @@ case only where it passes. A case with no passing test is marked not covered.
      - Idle contexts take the model group at once with a reset.
      - ``dv/top/test_reconfig.py`` ``test_commit_with_disable``, and
        ``test_commit_idle_contexts`` (zones and then the block disabled) in
-       the total-body variant. Failing: ``dv/top/test_regs.py``
+       the total-body variant. ``dv/top/test_regs.py``
        ``test_commit_while_disabled`` and ``dv/top/test_model.py``
        ``test_model_commit_idle`` and ``test_model_commit_running`` in both
-       variants, ``dv/unit/qrarr/test_qrarr.py`` ``test_model_commits``, and
-       ``test_commit_idle_contexts`` in the clinical variant.
+       variants, and ``dv/unit/qrarr/test_qrarr.py`` ``test_model_commits``
+       in the clinical variant. Failing: ``test_commit_idle_contexts`` in the
+       clinical variant, and ``test_model_commits`` in the total-body
+       variant, which misses the latency budget of the array.
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -63,25 +63,26 @@ case only where it passes. A case with no passing test is marked not covered.
      - Separate write pointer with the full test on it, head advance over
        contiguous OKAY records only, and drain, rewind and drop count on an
        error.
-     - ``dv/top/test_trace.py`` ``test_trace_error_rewind`` and
-       ``test_trace_overflow`` in the clinical variant. Both fail in the
-       total-body variant.
+     - ``dv/top/test_trace.py`` ``test_trace_overflow`` in both variants and
+       ``test_trace_error_rewind`` in the total-body variant, and
+       ``dv/unit/trace/test_trace_writer.py`` ``test_error_rewind``. Failing:
+       ``test_trace_error_rewind`` in the clinical variant.
    * - DR-5
      - Host memory holds the write response for several frames. The trace
        FIFO fills and back-pressure reaches ``s_axis``.
      - medium
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
-     - ``dv/top/test_trace.py`` ``test_trace_stalled_master`` in the clinical
-       variant. It fails in the total-body variant.
+     - ``dv/top/test_trace.py`` ``test_trace_stalled_master`` in both
+       variants.
    * - DR-6
      - Enable cleared mid-frame and set again. The open bank keeps its partial
        sums, which leak into the first frame of the next scan.
      - medium
      - Disable abandons the open frame and clears its bank. Closed frames
        still finish.
-     - Not covered. ``dv/top/test_stream.py`` ``test_enable_toggle_midframe``
-       fails in both variants.
+     - ``dv/top/test_stream.py`` ``test_enable_toggle_midframe`` in both
+       variants.
    * - DR-7
      - With a filter delay of 3 frames, the retrospective gate of frame k
        describes frame k-3 but is stamped k.
@@ -96,16 +97,16 @@ case only where it passes. A case with no passing test is marked not covered.
      - Such a u tap uses the newest u, held. A y tap uses the earlier steps'
        predictions.
      - ``dv/unit/pred/test_pred_step.py`` ``test_u_taps_past_newest``, and
-       ``dv/top/test_gating.py`` ``test_u_taps_past_newest`` in the clinical
-       variant. The top-level test fails in the total-body variant.
+       ``dv/top/test_gating.py`` ``test_u_taps_past_newest`` in both
+       variants.
    * - DR-9
      - The reference plant needs negated output lags. Taps without a sign
        converge to parameters of the wrong sign.
      - medium
      - A negate bit per tap (``TAP[i].NEGATE``), used in update and
        prediction.
-     - Not covered. Failing: ``dv/top/test_model.py``
-       ``test_plant_noiseless`` and ``test_plant_noise`` in both variants, and
+     - ``dv/top/test_model.py`` ``test_plant_noiseless`` and
+       ``test_plant_noise`` in both variants, and
        ``dv/unit/qrarr/test_qrarr.py`` ``test_plant_sweep``.
    * - DR-10
      - At a block end the array must reset with sigma0 times the new theta,
@@ -114,10 +115,9 @@ case only where it passes. A case with no passing test is marked not covered.
      - medium
      - A theta channel from ``fw_pred`` to ``fw_qrarr``. The reset waits for
        it and the bound includes the round trip.
-     - Not covered. Failing: ``dv/top/test_model.py``
-       ``test_block_end_theta`` in both variants, and every test of
-       ``dv/unit/qrarr/test_qrarr.py``, whose suites do not build. The
-       scheduler bound has a bounded check in ``formal/fw_qrarr.sby`` for two
+     - ``dv/top/test_model.py`` ``test_block_end_theta`` in both variants,
+       and ``dv/unit/qrarr/test_qrarr.py`` ``test_random_sweep`` (theta
+       returns delayed by up to 40 cycles). The scheduler bound has a bounded check in ``formal/fw_qrarr.sby`` for two
        contexts of order 1 to 2 only.
    * - DR-11
      - Eight long-lag taps with a horizon of 8 need 1,024 history reads
@@ -132,9 +132,11 @@ case only where it passes. A case with no passing test is marked not covered.
      - medium
      - Six 1R1W banks, [R | b] and scratch separate for each pipeline.
      - ``dv/top/test_gating.py`` ``test_latency_order8`` for the marker
-       latency at order 8. Failing: ``dv/unit/qrarr/test_qrarr.py``
-       ``test_frame_all_contexts`` (block-end completion at order 8 with 16
-       contexts). The synthesis report is not covered.
+       latency at order 8, and ``dv/unit/qrarr/test_qrarr.py``
+       ``test_frame_all_contexts`` (block-end completion at order 8 with every
+       context) in the clinical variant. Failing: ``test_frame_all_contexts``
+       in the total-body variant, whose 16 contexts miss the latency budget
+       of the array. The synthesis report is not covered.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.
@@ -161,9 +163,8 @@ case only where it passes. A case with no passing test is marked not covered.
      - low
      - The specification states the reference thesis convention (initial
        data matrix sigma0 I) and the model follows it.
-     - Not covered. ``dv/top/test_model.py`` ``test_sigma0_convention``
-       (sigma0 = 1 and 8 against ``numpy.linalg.lstsq``) fails in both
-       variants.
+     - ``dv/top/test_model.py`` ``test_sigma0_convention`` (sigma0 = 1 and
+       8 against ``numpy.linalg.lstsq``) in both variants.
    * - SR-1
      - A commit is captured at the start of a frame and the block is disabled
        in that frame. Later units never see the stamped frame, the commit
@@ -172,8 +173,8 @@ case only where it passes. A case with no passing test is marked not covered.
      - The disable sends an in-band abort item with the epoch through every
        owner, so each takes the group. The same item applies commits made
        while not scanning.
-     - Not covered. ``dv/top/test_regs.py`` ``test_disable_after_capture``
-       and ``test_commit_while_disabled`` fail in both variants.
+     - ``dv/top/test_regs.py`` ``test_disable_after_capture`` and
+       ``test_commit_while_disabled`` in both variants.
    * - SR-2
      - The host rewrites one rate bin and commits. The newly active bank holds
        stale or power-up values in every other bin.
