@@ -1337,7 +1337,7 @@ predicts 0. Model commits are made while every context is idle, except in
 ``test_model_commits``, because a commit that meets a push in flight may find
 the context idle or running. Frame completion is measured from the last zone
 item of a frame that found the array idle, and must stay within the
-specification's latency budget at order 8 with 16 contexts: 600 cycles for an
+architecture's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
 divisions and theta return).
 
