@@ -484,6 +484,7 @@ module fw_ddg
     .i_model_pending    (model_pending),
     .o_model_taken      (model_taken),
     .i_scanning         (scanning),
+    .i_open_frame       (open_frame),
     .i_zone_enable      (frame_cfg.zone_enable),
     .o_pair_valid       (pair_valid),
     .o_pair             (pair),

@@ -25,6 +25,7 @@ module fw_qrarr
     input  logic                 i_model_pending,
     output logic                 o_model_taken,
     input  logic                 i_scanning,
+    input  logic [FRAME_W-1:0]   i_open_frame,
     input  logic [MAX_ZONES-1:0] i_zone_enable,
     input  logic [PRED_STEP_W-1:0] i_fetch_skip,
 
@@ -70,6 +71,8 @@ module fw_qrarr
   model_cfg_t                                   active_r;
   model_cfg_t                                   pend_r;
   logic        [ZONES-1:0]                      took_r;
+  logic        [FRAME_W-1:0]                    stamp_r;
+  logic        [ZONES-1:0]                      after_r;
   logic                                         pending_seen_r;
   logic                                         live_r;
   logic                                         model_live;
@@ -128,6 +131,7 @@ module fw_qrarr
   logic        [CTX_IDX_W-1:0]                  tap_ctx;
   logic signed [SAMPLE_W-1:0]                   tap_y;
   logic signed [SAMPLE_W-1:0]                   tap_u;
+  logic                                         tap_after;
   logic                                         taps_idle;
   logic                                         taps_quiet;
   logic        [CTX_IDX_W-1:0]                  fetch_ctx;
@@ -180,6 +184,13 @@ module fw_qrarr
     return took ? pend_r : active_r;
   endfunction
 
+  // a frame that closed before the commit took effect, so its block end keeps the old group
+  function automatic logic frame_before(input logic [FRAME_W-1:0] frame);
+    logic [FRAME_W-1:0] distance;
+    distance = frame - stamp_r;
+    return distance[FRAME_W-1];
+  endfunction
+
   function automatic logic [QR_LEVEL_W-1:0] clamp_order(input logic [3:0] order);
     if (order == '0) begin
       return QR_LEVEL_W'(1);
@@ -213,6 +224,7 @@ module fw_qrarr
     if (!i_rst_n) begin
       active_r <= i_model_cfg;
       pend_r <= i_model_cfg;
+      stamp_r <= '0;
       took_r <= '0;
       pending_seen_r <= 1'b0;
       live_r <= 1'b0;
@@ -222,6 +234,7 @@ module fw_qrarr
       pending_seen_r <= i_model_pending;
       if (i_model_pending && !pending_seen_r && !live_r) begin
         pend_r <= i_model_cfg;
+        stamp_r <= i_open_frame;
         live_r <= 1'b1;
       end else if (live_r && all_took) begin
         active_r <= pend_r;
@@ -232,7 +245,7 @@ module fw_qrarr
         if (full_start && full_take) begin
           took_r[full_ctx] <= 1'b1;
         end
-        if (theta_take && model_live && !took_r[theta_ctx]) begin
+        if (theta_take && model_live && !took_r[theta_ctx] && after_r[theta_ctx]) begin
           took_r[theta_ctx] <= 1'b1;
         end
       end
@@ -279,6 +292,7 @@ module fw_qrarr
     tap_ctx = '0;
     tap_y = '0;
     tap_u = '0;
+    tap_after = 1'b0;
     zone_take = 1'b0;
     host_take = 1'b0;
     // a full reset shares the scheduler start port with the row that has just been written
@@ -298,6 +312,7 @@ module fw_qrarr
         tap_ctx = host_ctx;
         tap_y = i_host_y;
         tap_u = i_host_u;
+        tap_after = 1'b1;
       end else if (i_zone_valid) begin
         if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]) begin
           zone_take = 1'b1;
@@ -311,6 +326,7 @@ module fw_qrarr
             tap_ctx = zone_ctx;
             tap_y = i_zone.y;
             tap_u = ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
+            tap_after = !frame_before(i_zone.hdr.frame);
           end
         end
       end
@@ -319,6 +335,7 @@ module fw_qrarr
       tap_ctx = wait_ctx_r;
       tap_y = wait_y_r;
       tap_u = wait_u_r;
+      tap_after = !frame_before(frame_r);
     end
   end
 
@@ -333,6 +350,7 @@ module fw_qrarr
       feed_r <= FD_IDLE;
       init_r <= '1;
       sampled_r <= '0;
+      after_r <= '0;
       full_r <= '0;
       mframe_valid_r <= 1'b0;
       frame_r <= '0;
@@ -385,6 +403,11 @@ module fw_qrarr
       if (tap_start) begin
         sampled_r[tap_ctx] <= 1'b1;
       end
+      if (i_model_pending && !pending_seen_r && !live_r) begin
+        after_r <= '0;
+      end else if (tap_start && live_r) begin
+        after_r[tap_ctx] <= tap_after;
+      end
     end
   end
 
@@ -435,7 +458,8 @@ module fw_qrarr
 
   // theta back from the solve, and THETA0 out at every full reset
   assign theta_ctx = CTX_IDX_W'(i_theta.ctx);
-  assign theta_full = model_live && !took_r[theta_ctx] && ctx_changed[theta_ctx];
+  assign theta_full = model_live && !took_r[theta_ctx] && after_r[theta_ctx]
+      && ctx_changed[theta_ctx];
   assign o_theta_ready = !hold_busy_r && !full_start && wait_theta[theta_ctx];
   assign theta_take = i_theta_valid && o_theta_ready;
 

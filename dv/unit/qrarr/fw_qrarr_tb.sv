@@ -151,6 +151,7 @@ module fw_qrarr_tb
       .i_model_pending   (model_pending),
       .o_model_taken     (model_taken),
       .i_scanning        (scanning),
+      .i_open_frame      ('0),
       .i_zone_enable     (zone_enable),
       .o_pair_valid      (pair_valid),
       .o_pair            (pair),

@@ -72,6 +72,7 @@ module qrarr_smoke_top
       .i_model_pending   (i_model_pending),
       .o_model_taken     (o_model_taken),
       .i_scanning        (i_scanning),
+      .i_open_frame      ('0),
       .i_zone_enable     (i_zone_enable),
       .i_fetch_skip      (i_fetch_skip),
       .o_pair_valid      (o_pair_valid),
