@@ -1003,8 +1003,11 @@ Model group
 ~~~~~~~~~~~
 
 ``fw_qrarr`` copies the shadow model group when ``COMMIT.MODEL`` rises and
-keeps it until every context has taken it. A context uses the new copy from the
-moment it takes the group, and the old active copy until then. When the last
+keeps it until every context has taken it, together with the open frame number
+from ``fw_ingress`` as the commit's stamp. Each update of a frame-path context
+records whether its sample belongs to the stamped frame or a later one, and
+only a block end with such a sample takes the group. A context uses the new copy
+from the moment it takes the group, and the old active copy until then. When the last
 context has taken it, the new copy becomes the active one and ``model_taken``
 pulses for one cycle. ``fw_csr`` must therefore keep the commit pending until
 that pulse, because a commit that rises while the previous one is still being

@@ -1060,6 +1060,14 @@ after its solve. A running context whose order, taps, ``HOST_SAMPLE`` or
 context a block reset with the new sigma0, block length, forgetting and pivot
 floor. ``COMMIT.MODEL`` reads 1 until every context has taken the group.
 
+The next block end of a running context is counted in frames, not in the time
+at which the sample reaches the model. A frame-path context takes the group at
+the first block end whose last sample belongs to a frame that was open when the
+commit took effect, or to a later frame. A block that ends with a sample of an
+earlier frame, which can still be on its way through the frame path, ends with
+the old group. A host-sample context takes the group at the first block end
+whose last sample was taken after the commit took effect.
+
 Scheduling bound
 ~~~~~~~~~~~~~~~~
 
