@@ -172,6 +172,8 @@ module fw_ddg
   ingress_stats_t                ingress_stats;
   logic [TIME_W-1:0]             last_time;
   logic [FRAME_W-1:0]            open_frame;
+  logic [MAX_ZONES-1:0]          open_enable_r;
+  logic [PRED_STEP_W-1:0]        open_delay_r;
   logic                          scanning;
 
   // closed frames for the trace writer
@@ -465,6 +467,18 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
+  // zone enables and delay of the open frame, because the frame group outputs follow the shadow
+  // writes before the commit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_enable_r <= '0;
+      open_delay_r <= '0;
+    end else if (frame_taken[OWNER_INGRESS]) begin
+      open_enable_r <= frame_cfg.zone_enable;
+      open_delay_r <= PRED_STEP_W'(frame_cfg.delay_comp);
+    end
+  end
+
   fw_qrarr #(
     .VARIANT(VARIANT)
   ) u_qrarr (
@@ -474,7 +488,7 @@ module fw_ddg
     .i_zone             (zone_sample),
     .o_zone_ready       (zone_sample_ready),
     // a pending frame commit may change the horizon, so every step is fetched until it is taken
-    .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - frame_cfg.delay_comp),
+    .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - open_delay_r),
     .i_host_push_valid  (host_push_valid),
     .i_host_push_ctx    (host_push_ctx),
     .i_host_y           (host_y),
@@ -485,7 +499,7 @@ module fw_ddg
     .o_model_taken      (model_taken),
     .i_scanning         (scanning),
     .i_open_frame       (open_frame),
-    .i_zone_enable      (frame_cfg.zone_enable),
+    .i_zone_enable      (open_enable_r),
     .o_pair_valid       (pair_valid),
     .o_pair             (pair),
     .i_pair_ready       (pair_ready),
