@@ -20,13 +20,14 @@ lint-verilator:
 
 # slang runs every warning as an error except these:
 #   unused-package-parameter, unused-package-typedef: package constants also serve the C header
-#     check and units outside this build
+#     check and the testbench
 #   arith-op-mismatch, bitwise-op-mismatch, sign-compare: sized literal casts such as W'(1) are
 #     signed in SystemVerilog, and mixing them with unsigned vectors of the same width is intended
 #   sign-conversion: signed struct fields move to and from unsigned registers on purpose
 #   useless-cast: width casts of integer constants are kept to document the width
 #   case-enum-explicit: case statements over enums rely on their default arm
-#   unused-def: fw_ram_1rw is the single-port wrapper for units outside this build
+#   unused-def: fw_ram_1rw, the single-port RAM wrapper, is kept beside fw_ram_1r1w although no
+#     unit of this block uses it
 SLANG_WAIVE := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-arith-op-mismatch \
   -Wno-bitwise-op-mismatch -Wno-sign-compare -Wno-sign-conversion -Wno-useless-cast \
   -Wno-case-enum-explicit -Wno-unused-def
