@@ -30,6 +30,8 @@ module fw_gate_hist
 
   localparam int NODE_IDX_W = HIST_BIN_W + 1;
   localparam int ENTRY_W = HIST_BIN_W + ACC_W;
+  localparam int TOTAL_LO_W = HIST_NODE_W / 2;
+  localparam int TOTAL_HI_W = HIST_NODE_W - TOTAL_LO_W;
   localparam int WALK_STEPS = HIST_BIN_W;
   localparam int STEP_W = $clog2(WALK_STEPS);
   localparam int LEVEL_W = $clog2(HIST_BIN_W);
@@ -95,6 +97,15 @@ module fw_gate_hist
   logic        [            WINDOW_W:0]      count_r;
   logic        [          WINDOW_W-1:0]      write_ptr_r;
   logic        [         HIST_NODE_W-1:0]    total_r;
+  logic        [          TOTAL_LO_W-1:0]    total_lo_r;
+  logic        [          TOTAL_HI_W-1:0]    total_hi_r;
+  logic        [          TOTAL_HI_W-1:0]    total_hi_add_r;
+  logic                                      total_carry_r;
+  logic                                      total_hi_due_r;
+  logic                                      total_sub;
+  logic                                      total_step;
+  logic        [         HIST_NODE_W-1:0]    total_operand;
+  logic        [            TOTAL_LO_W:0]    total_lo_sum;
   logic                                      window_rd_en;
   logic        [          WINDOW_W-1:0]      window_rd_addr;
   logic        [             ENTRY_W-1:0]    window_rd_data;
@@ -260,35 +271,59 @@ module fw_gate_hist
     end
   end
 
+  // The 58-bit total is kept in two halves and the upper half takes its carry one cycle later, so
+  // no add spans the whole width in one cycle. The total is read only at the targets, many cycles
+  // after the last update.
+  assign total_sub = (state_r == ST_OLD) && remove_r;
+  assign total_step = total_sub || window_wr_en;
+  assign total_operand = total_sub ? ~HIST_NODE_W'(window_rd_data[ACC_W-1:0]) :
+      HIST_NODE_W'(weight_r);
+  assign total_lo_sum = {1'b0, total_lo_r} + {1'b0, total_operand[TOTAL_LO_W-1:0]} +
+      (TOTAL_LO_W + 1)'(total_sub);
+  assign total_r = {total_hi_r, total_lo_r};
+
   // window length, count, pointer and total
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_r <= (WINDOW_W + 1)'(1);
       count_r <= '0;
       write_ptr_r <= '0;
-      total_r <= '0;
+      total_lo_r <= '0;
+      total_hi_r <= '0;
+      total_hi_due_r <= 1'b0;
       node_known_r <= '0;
     end else begin
       if (take) begin
         window_r <= i_req_window;
       end
+      total_hi_due_r <= 1'b0;
+      if (total_hi_due_r) begin
+        total_hi_r <= total_hi_r + total_hi_add_r + TOTAL_HI_W'(total_carry_r);
+      end
       if (take && i_req_clear) begin
         count_r <= '0;
-        total_r <= '0;
+        total_lo_r <= '0;
+        total_hi_r <= '0;
         node_known_r <= '0;
-      end else if (state_r == ST_OLD && remove_r) begin
-        total_r <= total_r - HIST_NODE_W'(window_rd_data[ACC_W-1:0]);
-      end else if (window_wr_en) begin
-        total_r <= total_r + HIST_NODE_W'(weight_r);
-        write_ptr_r <= write_ptr_r + 1'b1;
-        if (!remove_r) begin
-          count_r <= count_r + 1'b1;
+      end else if (total_step) begin
+        total_lo_r <= total_lo_sum[TOTAL_LO_W-1:0];
+        total_hi_due_r <= 1'b1;
+        if (window_wr_en) begin
+          write_ptr_r <= write_ptr_r + 1'b1;
+          if (!remove_r) begin
+            count_r <= count_r + 1'b1;
+          end
         end
       end
       if (rmw_write_r) begin
         node_known_r[rmw_write_node_r] <= 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    total_hi_add_r <= total_operand[HIST_NODE_W-1:TOTAL_LO_W];
+    total_carry_r  <= total_lo_sum[TOTAL_LO_W];
   end
 
   // the oldest entry is read at the request and used in ST_OLD
@@ -464,6 +499,15 @@ module fw_gate_hist
   assign o_cut = pos_r;
 
 `ifndef SYNTHESIS
+  // the upper half of the total has settled whenever the targets read it
+  a_total_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_TARGET) |-> !total_hi_due_r);
+
+  // two total updates are never in consecutive cycles
+  a_total_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_hi_due_r |-> !total_step);
+
   // the window never holds more than its length
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= window_r);
