@@ -6,6 +6,7 @@ prep -top fw_geom_shift
 read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/fw_geom_mul.sv {rtl}/fw_geom_rsqrt_seed.sv {rtl}/fw_geom_rsqrt.sv {gate}/fw_geom_shift.sv --top fw_geom_shift
 prep -top fw_geom_shift
 
-[strategy simple]
-use sat
-depth 10
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
