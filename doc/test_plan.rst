@@ -1772,18 +1772,30 @@ killed row with the first test that failed on it in the last run.
        cannot move whatever the hysteresis.
    * - 27
      - A loop bound of ``fw_pred_step`` becomes ``t <= MAX_ORDER``.
-     - Equivalent. ``dv/mutants/m27.eqy`` compares ``fw_pred_step`` at
-       ZONES = 4 with the SAT strategy at depth 10.
+     - Survives. The extra iteration writes an element beyond the array, so
+       the fault changes no behaviour, but ``dv/mutants/m27.eqy`` does not
+       prove it: eqy stops in its partition step on conflicting matches.
+   * - 28
+     - The learning flag of ``fw_gate_hist`` is updated in every state except
+       the last instead of only in the last.
+     - Survives the whole ``gate`` suite. The count and the window length do
+       not change between the state before the last and the last, and
+       ``fw_gate`` reads the flag only after the histogram is done, so the
+       fault changes no behaviour. No proof exists.
    * - 32
      - The lower clamp compare of ``fw_geom_shift`` becomes ``<=``.
-     - Equivalent. At the boundary the clamped value equals the value itself.
-       ``dv/mutants/m32.eqy`` compares ``fw_geom_shift`` with the SAT strategy
-       at depth 10.
+     - Equivalent by argument, since at the boundary the clamped value equals
+       the value itself. ``dv/mutants/m32.eqy`` uses the sby strategy,
+       because the simple strategy skips the partition of the seed table. A
+       run of that proof was stopped after it had proved about 900 of its
+       12,000 partitions, so the proof has not completed.
 
-The table holds 30 rows (ids 1 to 32, ids 7 and 20 having left it), 18 in
-control logic and 12 in data. No test named in the table is a known failure
-(see `Known failures`_). Row 25 names ``test_frame_all_contexts`` in the
-clinical suite, and only its total-body run is listed.
+The table holds 30 rows (ids 1 to 33, ids 7, 20 and 25 having left it because
+their lines are gone). The last full run of ``make mutants``, before row 33
+was drawn, killed, proved or waived 26 of the 30 rows then in the table. Row 25
+left after that run, and row 33 is killed by its named test in a run of its
+own. Rows 27, 28 and 32 remain without a kill, a completed proof or a waiver,
+so ``make mutants`` fails and is not part of ``.ci/run`` in this build.
 
 Known failures
 --------------
