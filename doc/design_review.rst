@@ -48,13 +48,12 @@ case only where it passes. A case with no passing test is marked not covered.
      - Idle contexts take the model group at once with a reset.
      - ``dv/top/test_reconfig.py`` ``test_commit_with_disable``, and
        ``test_commit_idle_contexts`` (zones and then the block disabled) in
-       the total-body variant. ``dv/top/test_regs.py``
+       both variants. ``dv/top/test_regs.py``
        ``test_commit_while_disabled`` and ``dv/top/test_model.py``
        ``test_model_commit_idle`` and ``test_model_commit_running`` in both
        variants, and ``dv/unit/qrarr/test_qrarr.py`` ``test_model_commits``
-       in the clinical variant. Failing: ``test_commit_idle_contexts`` in the
-       clinical variant, and ``test_model_commits`` in the total-body
-       variant, which misses the latency budget of the array.
+       in the clinical variant. Failing: ``test_model_commits`` in the
+       total-body variant, which misses the latency budget of the array.
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -64,9 +63,8 @@ case only where it passes. A case with no passing test is marked not covered.
        contiguous OKAY records only, and drain, rewind and drop count on an
        error.
      - ``dv/top/test_trace.py`` ``test_trace_overflow`` in both variants and
-       ``test_trace_error_rewind`` in the total-body variant, and
-       ``dv/unit/trace/test_trace_writer.py`` ``test_error_rewind``. Failing:
-       ``test_trace_error_rewind`` in the clinical variant.
+       ``test_trace_error_rewind`` in both variants, and
+       ``dv/unit/trace/test_trace_writer.py`` ``test_error_rewind``.
    * - DR-5
      - Host memory holds the write response for several frames. The trace
        FIFO fills and back-pressure reaches ``s_axis``.

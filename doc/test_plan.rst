@@ -1811,9 +1811,7 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_reconfig_clinical``
-     - ``test_commit_idle_contexts``, ``test_commits_back_to_back``,
-       ``test_reconfig_random``, and the suite run, which an assertion of the
-       QR scheduler stops in ``test_reconfig_random``.
+     - ``test_commits_back_to_back``, ``test_reconfig_random``.
    * - ``top_reconfig_total_body``
      - ``test_commits_back_to_back``, ``test_reconfig_random``.
    * - ``qrarr_total_body``
@@ -1822,8 +1820,6 @@ in ``dv`` is expected to pass.
        takes up to 2,415 cycles against 2,200, and a frame update up to 1,052
        against 600). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
-   * - ``top_trace_clinical``
-     - ``test_trace_error_rewind``.
 
 Acceptance targets
 ------------------
@@ -1879,11 +1875,9 @@ exist for them.
      - Frame group through ``test_polarity_flip``, ``test_coef_partial_update``
        and ``test_commit_random_midscan``, and the pending state through
        ``test_commit_pending``. Model group through
-       ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and,
-       in the total-body variant, ``test_commit_idle_contexts``.
-       ``test_reconfig_random`` and ``test_commits_back_to_back`` fail in both
-       variants, and ``test_commit_idle_contexts`` fails in the clinical
-       variant.
+       ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and
+       ``test_commit_idle_contexts``. ``test_reconfig_random`` and
+       ``test_commits_back_to_back`` fail in both variants.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,
@@ -1909,7 +1903,7 @@ exist for them.
    * - Motion trace
      - ``dv/top/test_trace.py``, trace writer testbench
      - The trace writer testbench, and the top-level trace tests in both
-       variants. ``test_trace_error_rewind`` fails in the clinical variant.
+       variants.
 
 Design review cases
 -------------------
@@ -1949,9 +1943,8 @@ for a case was not written, the row says so.
      - A separate issue pointer carries the full test. The head advances only
        over contiguous OKAY records, and an error stops issue, drains, rewinds
        and counts the dropped records.
-     - ``test_trace_error_rewind`` in the total-body variant, and
+     - ``test_trace_error_rewind`` in both variants, and
        ``test_error_rewind`` of the trace writer testbench.
-       ``test_trace_error_rewind`` fails in the clinical variant.
    * - DR-5
      - The trace writer always accepts a record and drops a whole record,
        counted, when its FIFO is full.
