@@ -1817,7 +1817,7 @@ in ``dv`` is expected to pass.
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
        latency budget of the array at order 8 with 16 contexts (a block end
-       takes up to 2,415 cycles against 2,200, and a frame update up to 1,052
+       takes up to 2,444 cycles against 2,200, and a frame update up to 1,052
        against 600). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
 

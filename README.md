@@ -92,7 +92,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants) | TESTS | | all | `make test` |
+| tests passed (all suites, both variants) | 215 of 221, 6 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -139,7 +139,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   not when the register was sampled, so the reconfiguration tests keep `COMMIT` reads apart from
   commit writes.
 - At order 8 with 16 contexts the array misses the architecture's latency budget: a frame that
-  ends blocks takes up to 2,415 cycles against 2,200 and a frame update up to 1,052 cycles against
+  ends blocks takes up to 2,444 cycles against 2,200 and a frame update up to 1,052 cycles against
   600 (`qrarr_total_body::test_frame_all_contexts` and `test_model_commits` fail on it). The
   specification's marker latency of 4,096 cycles is met, as the table above shows.
 - The scheduler bound is checked by SymbiYosys only as a bounded check of depth 32, with two
@@ -168,6 +168,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - Line and branch coverage is not measured, and no `make coverage` target exists. Cover points
   are written per test with no closure target.
 - Every test runs a single fixed stimulus seed. `SEED` changes only the random initial state.
-- `fw_qrarr.sv` (955 lines) and `fw_cond.sv` (889 lines) are longer than the team's limit of
-  about 600 lines of logic per file. The front ends of `fw_qr_vec` and `fw_qr_rot` and the
+- `fw_cond.sv` (889 lines) is longer than the house limit of about 600 lines of logic per
+  file. The front ends of `fw_qr_vec` and `fw_qr_rot` and the
   saturation functions of `fw_cond` and `fw_pred` are repeated, as the duplicates check shows.
