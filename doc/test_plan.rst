@@ -590,9 +590,9 @@ past its simulated time limit (2 ms, or 5 ms for ``test_shadow_readback``).
 
 The register block port suites (``csr_ports_clinical``,
 ``csr_ports_total_body``) run on ``fw_csr`` alone, with the same master, and
-drive the ports that the top level ties off until the QR array, prediction and
-trace units are merged. Expected values follow the register map and the
-register block ports in the architecture description.
+drive the ports towards the QR array, the prediction unit and the trace writer
+directly. Expected values follow the register map and the register block ports
+in the architecture description.
 
 .. list-table:: ``dv/regmap/test_csr_ports.py``
    :header-rows: 1
