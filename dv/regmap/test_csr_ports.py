@@ -14,7 +14,7 @@ from cocotbext.axi.axil_channels import (
     AxiLiteWriteBus,
 )
 
-from regmap.test_regmap import HEADER, PREFIX, RegisterMap, load_header
+from regmap.test_regmap import HEADER, PREFIX, RegisterMap, load_header, port_bus
 
 CLOCK_NS = 10
 RESPONSE_CYCLES = 200
@@ -26,23 +26,6 @@ QUIET_INPUTS = ("i_frame_taken", "i_model_taken", "i_host_push_taken", "i_model_
                 "i_trace_ovf", "i_trace_drop", "i_trace_error", "i_ingress_stats",
                 "i_last_time", "i_open_frame", "i_scanning", "i_low_zone", "i_frame_reject",
                 "i_marker_sent", "i_gate_stats", "i_inline_gate", "i_awprot", "i_arprot")
-
-
-def port_bus(dut, bus_class):
-    """A channel bus on the register block's own ports, i_<signal> and o_<signal>."""
-    def mapping(signals):
-        found = {}
-        for signal in signals:
-            for direction in ("i_", "o_"):
-                if hasattr(dut, f"{direction}{signal}"):
-                    found[signal] = f"{direction}{signal}"
-        return found
-
-    renamed = type(bus_class.__name__, (bus_class,), {
-        "_signals": mapping(bus_class._signals),
-        "_optional_signals": mapping(bus_class._optional_signals),
-    })
-    return renamed(dut, None)
 
 
 class PulseCounter:
@@ -69,9 +52,9 @@ class Bench:
         self.zones = ZONES[self.variant]
         self.regmap = RegisterMap(load_header(HEADER))
         bus = AxiLiteBus(
-            AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus), port_bus(dut, AxiLiteWBus),
-                            port_bus(dut, AxiLiteBBus)),
-            AxiLiteReadBus(port_bus(dut, AxiLiteARBus), port_bus(dut, AxiLiteRBus)))
+            AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus, ""), port_bus(dut, AxiLiteWBus, ""),
+                            port_bus(dut, AxiLiteBBus, "")),
+            AxiLiteReadBus(port_bus(dut, AxiLiteARBus, ""), port_bus(dut, AxiLiteRBus, "")))
         self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
 
     def address(self, name, *index):

@@ -445,14 +445,14 @@ def compare_header_package(regmap, offsets, fields, values, widths):
     return errors
 
 
-def port_bus(dut, bus_class):
-    """A channel bus on the register ports, named i_s_axil_<signal> or o_s_axil_<signal>."""
+def port_bus(dut, bus_class, prefix="s_axil_"):
+    """A channel bus on the register ports, named i_<prefix><signal> or o_<prefix><signal>."""
     def mapping(signals):
         found = {}
         for signal in signals:
             for direction in ("i_", "o_"):
-                if hasattr(dut, f"{direction}s_axil_{signal}"):
-                    found[signal] = f"{direction}s_axil_{signal}"
+                if hasattr(dut, f"{direction}{prefix}{signal}"):
+                    found[signal] = f"{direction}{prefix}{signal}"
         return found
 
     renamed = type(bus_class.__name__, (bus_class,), {
