@@ -44,18 +44,14 @@ module fw_cond
   localparam int SPLIT_W = SAMPLE_W / 2;
   localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
   localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
-  localparam int SUM_W = SAMPLE_W + WEIGHT_W + 4;
-  localparam int SCALED_W = SUM_W - WEIGHT_FRAC;
+  localparam int SUM_W = COMBINE_SUM_W;
+  localparam int SCALED_W = COMBINE_SCALED_W;
   localparam int HOLD_W = 2 * (COD_W + BASE_W);
   localparam int PAD_W = 3;
   localparam int PAD_DEPTH = 7;
   localparam int NET_SUM_W = ACC_W + 5;
   localparam logic [ACC_W-1:0] WEIGHT_LIMIT = '1;
   localparam int ENTRY_W = ZONE_IDX_W + VALUE_W + 2;
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
-  localparam logic signed [AMP_W-1:0] AMP_MAX = signed'({1'b0, {(AMP_W - 1) {1'b1}}});
-  localparam logic signed [AMP_W-1:0] AMP_MIN = signed'({1'b1, {(AMP_W - 1) {1'b0}}});
 
   typedef logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] coef_set_t;
   typedef logic [PAD_DEPTH-1:0][SAMPLE_W-1:0] line_t;
@@ -104,25 +100,6 @@ module fw_cond
     return SAMPLE_W'(value);
   endfunction
 
-  function automatic logic signed [SAMPLE_W-1:0] sat_combined(
-      input logic signed [SCALED_W-1:0] value);
-    if (value > SCALED_W'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < SCALED_W'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
-  function automatic logic signed [AMP_W-1:0] sat_amplitude(
-      input logic signed [SAMPLE_W-AMP_SHIFT-1:0] value);
-    if (value > (SAMPLE_W - AMP_SHIFT)'(AMP_MAX)) begin
-      return AMP_MAX;
-    end else if (value < (SAMPLE_W - AMP_SHIFT)'(AMP_MIN)) begin
-      return AMP_MIN;
-    end
-    return AMP_W'(value);
-  endfunction
 
   // frame control
   state_e                                                state_r;
@@ -673,12 +650,7 @@ module fw_cond
   end
 
   // polarity, the negation saturates
-  always_comb begin
-    s_value = pad_y_r;
-    if (polarity_r[pad_zone_r]) begin
-      s_value = (pad_y_r == SAMPLE_MIN) ? SAMPLE_MAX : -pad_y_r;
-    end
-  end
+  assign s_value = polarize(pad_y_r, polarity_r[pad_zone_r]);
 
   // disabled zones add nothing to the sum
   always_ff @(posedge i_clk) begin

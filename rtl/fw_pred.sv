@@ -69,12 +69,8 @@ module fw_pred
   localparam int SPLIT_W = SAMPLE_W / 2;
   localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
   localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
-  localparam int SUM_W = SAMPLE_W + WEIGHT_W + 4;
-  localparam int SCALED_W = SUM_W - WEIGHT_FRAC;
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
-  localparam logic signed [AMP_W-1:0] AMP_MAX = signed'({1'b0, {(AMP_W - 1) {1'b1}}});
-  localparam logic signed [AMP_W-1:0] AMP_MIN = signed'({1'b1, {(AMP_W - 1) {1'b0}}});
+  localparam int SUM_W = COMBINE_SUM_W;
+  localparam int SCALED_W = COMBINE_SCALED_W;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -87,33 +83,6 @@ module fw_pred
     ST_OUT
   } state_e;
 
-  function automatic logic signed [SAMPLE_W-1:0] sat_combined(
-      input logic signed [SCALED_W-1:0] value);
-    if (value > SCALED_W'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < SCALED_W'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
-  function automatic logic signed [AMP_W-1:0] sat_amplitude(
-      input logic signed [SAMPLE_W-AMP_SHIFT-1:0] value);
-    if (value > (SAMPLE_W - AMP_SHIFT)'(AMP_MAX)) begin
-      return AMP_MAX;
-    end else if (value < (SAMPLE_W - AMP_SHIFT)'(AMP_MIN)) begin
-      return AMP_MIN;
-    end
-    return AMP_W'(value);
-  endfunction
-
-  function automatic logic signed [SAMPLE_W-1:0] polarize(input logic signed [SAMPLE_W-1:0] value,
-                                                          input logic flip);
-    if (!flip) begin
-      return value;
-    end
-    return (value == SAMPLE_MIN) ? SAMPLE_MAX : -value;
-  endfunction
 
   // frame control
   state_e                                               state_r;

@@ -40,8 +40,6 @@ module fw_pred_step
   localparam int SUM_W = PROD_W + $clog2(MAX_ORDER);
   localparam int SHIFTED_W = SUM_W - THETA_FRAC;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (THETA_FRAC - 1);
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
 
   typedef struct packed {
     logic                     use_pred;

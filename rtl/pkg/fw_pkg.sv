@@ -113,6 +113,43 @@ package fw_pkg;
   localparam int DIV_QUO_W = 32;
   localparam int DIV_TAG_W = 16;
 
+  // signal limits, polarity and the weighted zone combination, shared by the measured and the
+  // predicted amplitude
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
+  localparam logic signed [AMP_W-1:0] AMP_MAX = signed'({1'b0, {(AMP_W - 1) {1'b1}}});
+  localparam logic signed [AMP_W-1:0] AMP_MIN = signed'({1'b1, {(AMP_W - 1) {1'b0}}});
+  localparam int COMBINE_SUM_W = SAMPLE_W + WEIGHT_W + 4;
+  localparam int COMBINE_SCALED_W = COMBINE_SUM_W - WEIGHT_FRAC;
+
+  function automatic logic signed [SAMPLE_W-1:0] polarize(input logic signed [SAMPLE_W-1:0] value,
+                                                          input logic flip);
+    if (!flip) begin
+      return value;
+    end
+    return (value == SAMPLE_MIN) ? SAMPLE_MAX : -value;
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_combined(
+      input logic signed [COMBINE_SCALED_W-1:0] value);
+    if (value > COMBINE_SCALED_W'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < COMBINE_SCALED_W'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  function automatic logic signed [AMP_W-1:0] sat_amplitude(
+      input logic signed [SAMPLE_W-AMP_SHIFT-1:0] value);
+    if (value > (SAMPLE_W - AMP_SHIFT)'(AMP_MAX)) begin
+      return AMP_MAX;
+    end else if (value < (SAMPLE_W - AMP_SHIFT)'(AMP_MIN)) begin
+      return AMP_MIN;
+    end
+    return AMP_W'(value);
+  endfunction
+
   // ingress to tag: one beat of the pass-through path
   typedef struct packed {
     logic              valid;
