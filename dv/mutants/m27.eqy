@@ -1,11 +1,25 @@
 [gold]
-read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {gold}/fw_pred_step.sv --top fw_pred_step -G ZONES=4
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {gold}/fw_pred_step.sv --top fw_pred_step -G ZONES=2
 prep -top fw_pred_step
+memory_map
+opt_clean
 
 [gate]
-read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {gate}/fw_pred_step.sv --top fw_pred_step -G ZONES=4
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {gate}/fw_pred_step.sv --top fw_pred_step -G ZONES=2
 prep -top fw_pred_step
+memory_map
+opt_clean
+
+[collect *]
+join *
 
 [strategy simple]
 use sat
 depth 10
+
+[strategy banks]
+use sby
+pin fw_pred_step.bank_r
+noapply *
+depth 2
+engine smtbmc bitwuzla
