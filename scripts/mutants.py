@@ -191,6 +191,8 @@ def run_one(row):
          "--build", str(work / "sim"), row["test"]],
         capture_output=True, text=True)
     (work / "run.log").write_text(result.stdout + result.stderr)
+    # a row's simulation build is about 200 MB, so it is removed once the log is kept
+    shutil.rmtree(work / "sim", ignore_errors=True)
     if re.search(r"^FAIL\s+\S+::build", result.stdout, re.MULTILINE):
         return row, "no build"
     closing = re.search(r"^(\d+) passed, (\d+) failed", result.stdout, re.MULTILINE)
@@ -218,6 +220,7 @@ def prove_equivalent(row, work):
     result = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy")], cwd=work,
                             capture_output=True, text=True, env={**os.environ, "TMPDIR": "/tmp"})
     (work / "eqy.log").write_text(result.stdout + result.stderr)
+    shutil.rmtree(work / "eqy", ignore_errors=True)
     return "proved" if result.returncode == 0 and "DONE (PASS" in result.stdout else "survived"
 
 

@@ -1,3 +1,5 @@
+# The extra iteration only writes past the last tap of stage e, which does not depend on the
+# zone count, so two zones are enough and keep the operand banks small.
 [gold]
 read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {gold}/fw_pred_step.sv --top fw_pred_step -G ZONES=2
 prep -top fw_pred_step
@@ -10,6 +12,7 @@ prep -top fw_pred_step
 memory_map
 opt_clean
 
+# one partition per register, not per bit
 [collect *]
 join *
 
@@ -17,6 +20,8 @@ join *
 use sat
 depth 10
 
+# The sat strategy stalls on the operand bank partition (millions of variables), so that
+# partition goes to bitwuzla.
 [strategy banks]
 use sby
 pin fw_pred_step.bank_r

@@ -1,3 +1,4 @@
+# memory_map turns the seed table into logic, so the sat strategy takes its partition.
 [gold]
 read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/fw_geom_mul.sv {rtl}/fw_geom_rsqrt_seed.sv {rtl}/fw_geom_rsqrt.sv {gold}/fw_geom_shift.sv --top fw_geom_shift
 prep -top fw_geom_shift
@@ -10,6 +11,7 @@ prep -top fw_geom_shift
 memory_map
 opt_clean
 
+# one partition per register, not per bit
 [collect *]
 join *
 
