@@ -191,10 +191,10 @@ def run_one(row):
          "--build", str(work / "sim"), row["test"]],
         capture_output=True, text=True)
     (work / "run.log").write_text(result.stdout + result.stderr)
-    # a row's simulation build is about 200 MB, so it is removed once the log is kept
-    shutil.rmtree(work / "sim", ignore_errors=True)
     if re.search(r"^FAIL\s+\S+::build", result.stdout, re.MULTILINE):
         return row, "no build"
+    # a row's simulation build is about 200 MB, so it is removed once the log is kept
+    shutil.rmtree(work / "sim", ignore_errors=True)
     closing = re.search(r"^(\d+) passed, (\d+) failed", result.stdout, re.MULTILINE)
     if closing is None:
         return row, "no result"
@@ -232,6 +232,8 @@ def run(args):
     rows = read_table()
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
     if not rows:
         print("mutant table is empty for the selection")
         return 1
@@ -281,6 +283,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ids", help="comma-separated row ids, to rerun a few rows")
     run_parser.add_argument("units", nargs="*")
     sub.add_parser("narrow")
     args = parser.parse_args()

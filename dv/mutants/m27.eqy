@@ -16,6 +16,22 @@ opt_clean
 [collect *]
 join *
 
+# The sat strategy passes a stage e register that is never written, so stage e goes to sby,
+# which fails on that fault.
+[strategy stage_e]
+use sby
+pin fw_pred_step.e_prod_r.0
+pin fw_pred_step.e_prod_r.1
+pin fw_pred_step.e_prod_r.2
+pin fw_pred_step.e_prod_r.3
+pin fw_pred_step.e_prod_r.4
+pin fw_pred_step.e_prod_r.5
+pin fw_pred_step.e_prod_r.6
+pin fw_pred_step.e_prod_r.7
+noapply *
+depth 2
+engine smtbmc bitwuzla
+
 [strategy simple]
 use sat
 depth 10
