@@ -1675,7 +1675,9 @@ follows its old text, provided that the text occurs exactly once in the file.
 A failing suite kills the mutant. A mutant that survives passes only if its
 equivalence proof succeeds again on that copy or if its row is waived. A
 survivor without either, a copy that does not build, a line that cannot be
-found, and a table with more than two waivers all fail the run.
+found, and a table with more than two waivers all fail the run. The
+simulation build of a row (about 200 MB) is removed once its log is kept,
+unless it did not build. ``--ids`` reruns chosen rows.
 ``scripts/mutants.py narrow`` moves the line number of each row to where its
 old text now stands, when that text is unique, and replaces the suite of each
 killed row with the first test that failed on it in the last run.
@@ -1708,7 +1710,8 @@ killed row with the first test that failed on it in the last run.
    * - ``fw_csr``
      - 9 to 11
      - 2, 1
-     - ``top_regs_clinical::test_commit_pending``
+     - ``csr_ports_clinical::test_host_push``,
+       ``top_regs_clinical::test_commit_pending``
      -
    * - ``fw_geom``
      - 12, 13, 32
@@ -1731,7 +1734,7 @@ killed row with the first test that failed on it in the last run.
      - 1, 2
      - ``gate::test_flags_and_prediction``,
        ``gate::test_equal_count_descent``
-     - 21 waived
+     - 21 waived, 28 open
    * - ``fw_qrarr``
      - 23 to 25
      - 2, 1
@@ -1764,7 +1767,8 @@ killed row with the first test that failed on it in the last run.
    * - 19
      - A loop bound of ``fw_cond_biquad`` becomes ``i <= STAGES``.
      - Equivalent. ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at
-       ZONES = 16 with the SAT strategy at depth 10.
+       ZONES = 16, every register in one partition, with the sby strategy
+       (bitwuzla, depth 2) on every partition.
    * - 21
      - The active hysteresis of ``fw_gate`` resets to all ones.
      - Waived. The active hysteresis is used only before the first commit,
@@ -1772,30 +1776,54 @@ killed row with the first test that failed on it in the last run.
        cannot move whatever the hysteresis.
    * - 27
      - A loop bound of ``fw_pred_step`` becomes ``t <= MAX_ORDER``.
-     - Survives. The extra iteration writes an element beyond the array, so
-       the fault changes no behaviour, but ``dv/mutants/m27.eqy`` does not
-       prove it: eqy stops in its partition step on conflicting matches.
+     - Equivalent. The extra iteration writes an element beyond the array.
+       ``dv/mutants/m27.eqy`` proves it at ZONES = 2, since the loop runs
+       over the taps of one step and not over the zones. Every register
+       forms one partition and the small stage arrays are mapped to flops.
+       The stage e registers and the operand banks are proved with the sby
+       strategy (bitwuzla), and the rest with the SAT strategy.
    * - 28
      - The learning flag of ``fw_gate_hist`` is updated in every state except
        the last instead of only in the last.
      - Survives the whole ``gate`` suite. The count and the window length do
        not change between the state before the last and the last, and
        ``fw_gate`` reads the flag only after the histogram is done, so the
-       fault changes no behaviour. No proof exists.
+       fault changes no behaviour at the ports of ``fw_gate``. It does change
+       ``o_learning`` of ``fw_gate_hist`` between requests, so a proof has to
+       be made on ``fw_gate``. No proof has completed (see below).
    * - 32
      - The lower clamp compare of ``fw_geom_shift`` becomes ``<=``.
-     - Equivalent by argument, since at the boundary the clamped value equals
-       the value itself. ``dv/mutants/m32.eqy`` uses the sby strategy,
-       because the simple strategy skips the partition of the seed table. A
-       run of that proof was stopped after it had proved about 900 of its
-       12,000 partitions, so the proof has not completed.
+     - Equivalent, since at the boundary the clamped value equals the value
+       itself. ``dv/mutants/m32.eqy`` puts every register in one partition
+       and maps the seed table to logic, so the SAT strategy proves every
+       partition.
+
+Each proof was checked against a fault that does change behaviour on the same
+line: the loop stopping one element early (rows 19 and 27) and the clamp moved
+up by one (row 32). eqy fails on all three. Note that the SAT strategy passed
+the early loop stop of row 27, which leaves one register unwritten, so the
+partitions that such a loop writes go to the sby strategy.
+
+A proof of row 28 has been tried with eqy on ``fw_gate``, leaving the flag
+and the reject flags that it feeds unmatched and binding the histogram
+sequencer, the window count and the input stage into the partition that
+registers the reject flags, with ``abc pdr`` on that partition. PDR returns a
+counterexample in which the sequencer leaves its idle state without a request.
+That trace cannot occur in the design, so the partition still leaves out logic
+that the proof needs. No configuration has completed the proof.
 
 The table holds 30 rows (ids 1 to 33, ids 7, 20 and 25 having left it because
-their lines are gone). The last full run of ``make mutants``, before row 33
-was drawn, killed, proved or waived 26 of the 30 rows then in the table. Row 25
-left after that run, and row 33 is killed by its named test in a run of its
-own. Rows 27, 28 and 32 remain without a kill, a completed proof or a waiver,
-so ``make mutants`` fails and is not part of ``.ci/run`` in this build.
+their lines are gone). The last full run of ``make mutants``, with 3 jobs on a
+shared 8-core machine, took 22 minutes. It killed 24 rows, proved rows 19, 27 and 32 equivalent and
+reported rows 13 and 21 as waived. Row 28 survived, so ``make mutants`` fails
+and is not part of ``.ci/run`` in this build. The proofs took between 2 and 4
+minutes each.
+
+Rows 9 and 10 name ``csr_ports_clinical::test_host_push``, which kills both in
+under half a minute on the register block alone. In that run they still named
+``top_regs_clinical::test_commit_pending``, which also kills them but took 7
+minutes each, and 32 minutes each on a more heavily loaded machine. Both rows
+were then run again on their new test and killed.
 
 Known failures
 --------------

@@ -103,7 +103,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and bounded checks | 16 of 16 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 27 of 30 (rows 27, 28 and 32 open) | | all 30 | `make mutants` (see Known issues) |
+| mutants killed, proved equivalent or waived | 29 of 30 (row 28 open) | | all 30 | `make mutants` (see Known issues) |
 | cells after synthesis, clinical | 486,593 (23 macros) | not measured | | `make synth` (`synth-clinical`) |
 | worst setup slack at the slow corner, 450 MHz, before placement, clinical | -51.1 ps (TNS -119.1 ps) | not measured | 0 ps or more | `make synth` (`synth-clinical`) |
 
@@ -124,13 +124,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   also ends right after a model commit, so two contexts may never reach the block end that would
   take it while the test waits for `COMMIT.MODEL` to clear. Whether the test or the design is at
   fault there has not been settled.
-- Mutants: `make mutants` fails and is left out of `.ci/run`. Rows 27 and 28 of the table survive
-  their tests as faults that change no behaviour (an extra loop iteration that writes beyond an
-  array, and a flag updated in more states with the same value where it is read), but eqy has not
-  proved them, and the two waivers allowed are taken by rows 13 and 21. The eqy proof of row 32
-  needs the sby strategy and did not complete in the time available. The last full run killed,
-  proved or waived 26 of the 30 rows then in the table (row 25 has since left with its line, and
-  row 33, drawn in its place, is killed).
+- Mutants: `make mutants` fails and is left out of `.ci/run`, because row 28 survives its test.
+  The fault updates the learning flag of `fw_gate_hist` in more states, with the same value
+  wherever `fw_gate` reads it, so it changes nothing at the ports of `fw_gate`. No eqy proof of
+  that has completed, and the two waivers allowed are taken by rows 13 and 21. The last full run
+  took 22 minutes with 3 jobs on a shared 8-core machine and has not been timed with 8 jobs on
+  an idle one.
 - The specification does not say when a running context that owes a model commit and then
   becomes idle takes the group. The array gives it the group at once, while the model keeps it
   owing until a block end. The two differ only if the zone is enabled again before the commit
