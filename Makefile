@@ -6,7 +6,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab formal mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth clean
 
 all: lint test elab
 
@@ -40,6 +40,9 @@ lint-slang:
 
 test:
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS)
+
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/sim
 
 elab:
 	@for v in $(VARIANTS); do \

@@ -26,6 +26,10 @@ SIM_BUILD_ARGS = [
     "-O2",
 ]
 
+COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+COVERAGE = False
+
 
 def read_filelist(path):
     """Source files of a .f list, paths relative to the list; options are skipped."""
@@ -81,11 +85,17 @@ def run_suite(suite, seed, testcase=None):
     runner = get_runner("verilator")
     log = build_dir / "build.log"
     build_dir.mkdir(parents=True, exist_ok=True)
+
+    # a file left by an earlier run must never pass for this one
+    coverage_data = build_dir / COVERAGE_FILE
+    coverage_data.unlink(missing_ok=True)
+
+    build_args = SIM_BUILD_ARGS + (COVERAGE_BUILD_ARGS if COVERAGE else [])
     runner.build(
         sources=sources,
         hdl_toplevel=suite["toplevel"],
         parameters=suite.get("parameters", {}),
-        build_args=SIM_BUILD_ARGS + suite.get("build_args", []),
+        build_args=build_args + suite.get("build_args", []),
         build_dir=build_dir,
         always=True,
         log_file=log,
@@ -139,9 +149,12 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--rtl-root", help="tree whose rtl/ replaces this one's")
     parser.add_argument("--build", help="build folder (default build/sim)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and keep coverage.dat per suite")
     args = parser.parse_args()
 
-    global BUILD, RTL_ROOT
+    global BUILD, RTL_ROOT, COVERAGE
+    COVERAGE = args.coverage
     if args.rtl_root:
         RTL_ROOT = Path(args.rtl_root).resolve()
     if args.build:
