@@ -26,9 +26,9 @@ SIM_BUILD_ARGS = [
     "-O2",
 ]
 
-COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_BUILD_ARGS = ["--coverage-line"]
 COVERAGE_FILE = "coverage.dat"
-COVERAGE = False
+COVERAGE = True
 
 
 def read_filelist(path):
@@ -86,9 +86,10 @@ def run_suite(suite, seed, testcase=None):
     log = build_dir / "build.log"
     build_dir.mkdir(parents=True, exist_ok=True)
 
-    # a file left by an earlier run must never pass for this one
-    coverage_data = build_dir / COVERAGE_FILE
-    coverage_data.unlink(missing_ok=True)
+    # files left by an earlier run must never pass for this one
+    (build_dir / COVERAGE_FILE).unlink(missing_ok=True)
+    for stale in build_dir.glob("coverage_*.yml"):
+        stale.unlink()
 
     build_args = SIM_BUILD_ARGS + (COVERAGE_BUILD_ARGS if COVERAGE else [])
     runner.build(
@@ -149,12 +150,12 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--rtl-root", help="tree whose rtl/ replaces this one's")
     parser.add_argument("--build", help="build folder (default build/sim)")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage and keep coverage.dat per suite")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without line and branch coverage")
     args = parser.parse_args()
 
     global BUILD, RTL_ROOT, COVERAGE
-    COVERAGE = args.coverage
+    COVERAGE = not args.no_coverage
     if args.rtl_root:
         RTL_ROOT = Path(args.rtl_root).resolve()
     if args.build:

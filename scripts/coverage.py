@@ -177,6 +177,14 @@ def apply_exclusions(points, texts, entries):
         for name in files:
             if "region" in entry:
                 ranges = synthesis_regions(texts[name], entry["region"])
+            elif "arms_with" in entry:
+                word = re.compile(rf"\b{entry['arms_with']}\b")
+                for key in points:
+                    if key[0] == name and key[4] != "block" and any(
+                            word.search(texts[name][number - 1].split("//")[0])
+                            for number in key[5]):
+                        matched.add(key)
+                continue
             else:
                 ranges = [(number, number) for number, text in enumerate(texts[name], 1)
                           if text.strip() == entry["line"].strip()]
@@ -188,7 +196,7 @@ def apply_exclusions(points, texts, entries):
                 if any(start <= key[2] <= end for start, end in ranges):
                     matched.add(key)
         if not matched:
-            what = entry.get("region") or entry.get("line")
+            what = entry.get("region") or entry.get("line") or entry.get("arms_with")
             errors.append(f"exclusion matches no point: {entry['file']}: {what}")
         excluded |= matched
     kept = {key: count for key, count in points.items() if key not in excluded}

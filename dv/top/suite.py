@@ -10,6 +10,7 @@ KINDS = (
     ("geometry", ((1, "total_body"),)),
     ("counters", BOTH),
     ("reconfig", BOTH),
+    ("cover_frame", ((0, "clinical"),)),
 )
 
 SUITES = [
