@@ -301,6 +301,10 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
      - 4
+   * - ``top_cover_frame_clinical``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_cover_frame.py``
+     - 1
 
 The suites hold the tests listed in the sections below. Verilator builds
 with ``--assert``, so the concurrent assertions of the RTL units run in all
@@ -1452,8 +1456,10 @@ collect no cover points.
      - as above
      - Gate count and inline gate of each closed frame
 
-Coverage is collected per test, but no coverage closure target is checked. Some tests assert that their stimulus reached the intended
-condition, and these checks fail the test when missed.
+``make coverage`` forms the union of these files over all suites and requires
+every bin to be hit (see `Code coverage`_). Some tests also assert that
+their stimulus reached the intended condition, and these checks fail the test
+when missed.
 
 .. list-table:: Stimulus conditions asserted by tests
    :header-rows: 1
@@ -1512,6 +1518,87 @@ condition, and these checks fail the test when missed.
    * - ``test_reset_mid_traffic`` (divider)
      - Divisions in flight when the reset comes, and four cycles checked
        quiet.
+
+Code coverage
+-------------
+
+Every suite is built with Verilator's ``--coverage-line``, so ``make test``
+leaves one ``coverage.dat`` per suite in ``build/sim/<suite>``, next to the
+cover point files. The runner deletes both kinds of file before it runs a
+suite, so a file left by an earlier run is never counted. ``make coverage``
+runs ``scripts/coverage.py``, which merges the data files with
+``verilator_coverage`` into ``build/sim/coverage/merged.dat`` (and an lcov
+file beside it), applies the exclusions and prints line and branch coverage
+per RTL file, per unit and in total. Uncovered lines and branch arms are
+listed in ``build/sim/coverage/holes.txt``. Only files under ``rtl/`` are
+counted, so the testbench wrappers are not. A point is summed over instances,
+parameter sets and suites before it is judged.
+
+.. list-table:: Coverage measures
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Definition
+   * - Branch
+     - Each arm of an ``if`` (including the implicit ``else``), each
+       ``case`` item and default, and each side of a ``?:`` that Verilator
+       reports as a branch point. An arm is covered when it was taken at
+       least once.
+   * - Line
+     - Each source line that lies in the statements of a line or branch
+       point, so the lines inside an arm count as lines too. A line is
+       covered when at least one point that holds it was taken.
+
+The target fails when line or branch coverage is below 90% (each on its own),
+when a suite has a results file but no data file or a data file older than
+the newest RTL file, when any suite of ``--list`` has not run, when a line
+of the merged data cannot be parsed, when an exclusion matches nothing or
+names a cover bin that was hit, and when a bin of the cover point table is
+not hit. ``--partial`` merges only the suites that ran, for a look at one
+unit, and still applies the targets.
+
+Exclusions are kept in ``dv/coverage_exclusions.yml``, each with its reason.
+An entry names a file pattern and either a region (```ifndef SYNTHESIS``
+blocks), the exact text of a source line, or a word that an excluded arm
+contains, or it names a cover point and a bin.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ```ifndef SYNTHESIS`` blocks of every RTL file
+     - Assertions and their reference copies are checker code, not
+       synthesized logic.
+   * - ``if``, ``else`` and ``case`` arms that leave a function by
+       ``return``
+     - Verilator 5.052 takes the count after the jump, so these arms read 0
+       whatever the stimulus. The function body that holds them is counted.
+
+Coverage tests
+~~~~~~~~~~~~~~
+
+.. list-table:: ``dv/top/test_cover_frame.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_cover_gate_counts``
+     - One scan per gate count from 2 to 16 with thresholds 300 apart, zone
+       0 alone at unit weight and a frozen baseline, one frame in each gate,
+       then a low-count frame with the reject gate enabled (G below 16). A
+       scan with 16 gates holds each gate for six frames, and a last scan
+       runs one biquad section of gain -2.
+     - Every gate and the reject gate appear as retrospective and inline gate
+       in each scan, all 16 gate values reach the events, and frames close
+       with one section.
+     - ``top.frame.retro_gate_by_count``, ``top.frame.inline_gate_by_count``,
+       ``top.stream.event_gate``, ``top.frame.sections``
 
 Formal proofs
 -------------
@@ -2012,11 +2099,7 @@ Not verified
        tagger order assertions compare the output with a reference copy of
        every item taken, in place of the harness's single tracked item.
    * - Line and branch coverage
-     - Verilator builds without ``--coverage``, so the RTL's line and branch
-       coverage is not measured and no exclusion is listed.
-   * - Cover point closure
-     - Cover points are written per test, no union is formed and no closure
-       target is checked.
+     - Toggle and expression coverage are not measured.
    * - Gate-level simulation
      - No synthesized netlist is simulated, and the start from X in Icarus is
        not run.
