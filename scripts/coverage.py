@@ -160,45 +160,62 @@ def load_exclusions(path):
     for index, entry in enumerate(entries):
         if not str(entry.get("reason", "")).strip():
             raise CoverageError(f"{path.name}: entry {index + 1} has no reason")
-        if "cover" not in entry and "file" not in entry:
+        if "cover" in entry:
+            if "bin" not in entry:
+                raise CoverageError(f"{path.name}: entry {index + 1} names no bin")
+        elif "file" not in entry:
             raise CoverageError(f"{path.name}: entry {index + 1} names no file or cover point")
+        elif sum(kind in entry for kind in ("region", "arms_with", "lines")) != 1:
+            raise CoverageError(f"{path.name}: entry {index + 1} needs one of region, "
+                                f"arms_with and lines")
     return entries
 
 
+def entry_matches(entry, name, lines, points):
+    """Points of one file that an RTL exclusion entry takes, per pattern of the entry."""
+    found = defaultdict(set)
+    if "arms_with" in entry:
+        word = re.compile(rf"\b{entry['arms_with']}\b")
+        for key in points:
+            if key[0] == name and key[4] != "block" and any(
+                    word.search(lines[number - 1].split("//")[0]) for number in key[5]):
+                found[entry["arms_with"]].add(key)
+        return found
+    if "region" in entry:
+        ranges = {entry["region"]: synthesis_regions(lines, entry["region"])}
+    else:
+        ranges = {text: [(number, number) for number, line in enumerate(lines, 1)
+                         if line.strip() == text.strip()] for text in entry["lines"]}
+    for pattern, spans in ranges.items():
+        for key in points:
+            if key[0] == name and entry.get("arm") in (None, key[4]) and any(
+                    start <= key[2] <= end for start, end in spans):
+                found[pattern].add(key)
+    return found
+
+
 def apply_exclusions(points, texts, entries):
-    """Removes the excluded points. Every RTL entry must match at least one point."""
+    """Removes the excluded points. Every pattern of an RTL entry must match a point."""
     errors = []
     excluded = set()
     for entry in entries:
         if "file" not in entry:
             continue
-        files = [name for name in texts if fnmatch.fnmatch(name, entry["file"])]
-        matched = set()
-        for name in files:
-            if "region" in entry:
-                ranges = synthesis_regions(texts[name], entry["region"])
-            elif "arms_with" in entry:
-                word = re.compile(rf"\b{entry['arms_with']}\b")
-                for key in points:
-                    if key[0] == name and key[4] != "block" and any(
-                            word.search(texts[name][number - 1].split("//")[0])
-                            for number in key[5]):
-                        matched.add(key)
-                continue
-            else:
-                ranges = [(number, number) for number, text in enumerate(texts[name], 1)
-                          if text.strip() == entry["line"].strip()]
-            for key in points:
-                if key[0] != name or key in excluded:
-                    continue
-                if entry.get("arm") not in (None, key[4]):
-                    continue
-                if any(start <= key[2] <= end for start, end in ranges):
-                    matched.add(key)
-        if not matched:
-            what = entry.get("region") or entry.get("line") or entry.get("arms_with")
-            errors.append(f"exclusion matches no point: {entry['file']}: {what}")
-        excluded |= matched
+        if "region" in entry:
+            wanted = {entry["region"]}
+        elif "arms_with" in entry:
+            wanted = {entry["arms_with"]}
+        else:
+            wanted = set(entry["lines"])
+        found = defaultdict(set)
+        for name in texts:
+            if fnmatch.fnmatch(name, entry["file"]):
+                for pattern, keys in entry_matches(entry, name, texts[name], points).items():
+                    found[pattern] |= keys
+        for pattern in sorted(wanted):
+            if not found[pattern]:
+                errors.append(f"exclusion matches no point: {entry['file']}: {pattern}")
+            excluded |= found[pattern]
     kept = {key: count for key, count in points.items() if key not in excluded}
     return kept, len(excluded), errors
 

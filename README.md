@@ -91,11 +91,12 @@ formal, test and coverage. It leaves out the mutant run for the reason given und
 
 Every test build carries Verilator's line coverage, so `make test` leaves a `coverage.dat` and the
 cover point files in each suite's folder (`python3 dv/run_tests.py --no-coverage` builds without
-it). The coverage build costs about 5% more wall time than a plain build, measured on
-`top_regs_clinical`, almost all of it in compilation. `make coverage` then merges the data with
-`verilator_coverage` and fails below 90% of lines or 90% of branches, on a missing, stale or
-unreadable data file, on a suite that did not run, and on any cover point bin that no test hit.
-It counts only the files under `rtl/`, summed over instances, both variants and all suites.
+it). Measured on `top_regs_clinical`, the coverage build took 7% more wall time and 17% more CPU
+time than a plain build, almost all of it in compilation, and simulated at the same speed.
+`make coverage` then merges the data with `verilator_coverage` and fails below 90% of lines or
+90% of branches, on a missing, stale or unreadable data file, on a suite that did not run, and on
+any cover point bin that no test hit. It counts only the files under `rtl/`, summed over
+instances, both variants and all suites.
 
 | measure | counted as | covered when |
 | --- | --- | --- |
