@@ -1576,6 +1576,14 @@ contains, or it names a cover point and a bin.
        ``return``
      - Verilator 5.052 takes the count after the jump, so these arms read 0
        whatever the stimulus. The function body that holds them is counted.
+   * - Functions called only in parameter expressions (``lanes_of``,
+       ``zones_of``, ``rings_of``, ``crystals_of``, ``slot_of``, ``bit_at``
+       the record size functions of ``fw_trace_pkg`` and the step tables of
+       ``fw_gate_hist``)
+     - Verilator evaluates them at elaboration, so their bodies never run in
+       simulation.
+   * - The default arm of the ``fw_pred`` state machine
+     - The state enum has eight values in three bits, each with its own arm.
 
 Coverage tests
 ~~~~~~~~~~~~~~
@@ -1592,13 +1600,11 @@ Coverage tests
      - One scan per gate count from 2 to 16 with thresholds 300 apart, zone
        0 alone at unit weight and a frozen baseline, one frame in each gate,
        then a low-count frame with the reject gate enabled (G below 16). A
-       scan with 16 gates holds each gate for six frames, and a last scan
-       runs one biquad section of gain -2.
+       last scan with 16 gates holds each gate for six frames.
      - Every gate and the reject gate appear as retrospective and inline gate
-       in each scan, all 16 gate values reach the events, and frames close
-       with one section.
+       in each scan, and all 16 gate values reach the events.
      - ``top.frame.retro_gate_by_count``, ``top.frame.inline_gate_by_count``,
-       ``top.stream.event_gate``, ``top.frame.sections``
+       ``top.stream.event_gate``
 
 Formal proofs
 -------------

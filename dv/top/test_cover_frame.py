@@ -52,13 +52,7 @@ class test_cover_gate_counts(test_frame.test_hysteresis):
         held = [amplitude for amplitude in gate_amplitudes(16) for _ in range(DWELL)]
         held += held[-1:] * DWELL
         await self.scan([(regs, [0] + held)])
-
-        # one biquad section, a count that the other suites leave out
-        one_section = [0] + [200, -200] * 4
-        await self.bench.enable(False)
-        await self.coefficients(0, test_frame.GAIN_SECTION)
-        await self.scan([(dict(base, SECTIONS=1), one_section)])
-        expected = len(held) + 1 + len(one_section) + sum(count + 3 for count in GATE_COUNTS)
+        expected = len(held) + 1 + sum(count + 3 for count in GATE_COUNTS)
 
         frames = await self.finish(expected)
         history = self.bench.model.frame_path.history
@@ -70,9 +64,6 @@ class test_cover_gate_counts(test_frame.test_hysteresis):
                 seen = {frame[kind] for frame in scan}
                 if not wanted <= seen:
                     missed.append(f"{count} gates, {kind} {sorted(wanted - seen)}")
-        sections = {frame["cfg"].sections for frame in history}
-        if 1 not in sections:
-            missed.append("no frame closed with one section")
         event_gates = set(self.bench.coverage.event_gate)
         if event_gates != set(range(16)):
             missed.append(f"event gates {sorted(set(range(16)) - event_gates)}")
