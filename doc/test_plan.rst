@@ -1560,8 +1560,10 @@ unit, and still applies the targets.
 
 Exclusions are kept in ``dv/coverage_exclusions.yml``, each with its reason.
 An entry names a file pattern and either a region (```ifndef SYNTHESIS``
-blocks), the exact text of a source line, or a word that an excluded arm
-contains, or it names a cover point and a bin.
+blocks), the exact text of source lines (a function header stands for the
+whole function), or a word that an excluded arm contains, or it names a cover
+point and a bin. Every pattern must match at least one point, and an excluded
+bin must stay unhit.
 
 .. list-table:: Exclusions
    :header-rows: 1

@@ -155,6 +155,16 @@ def synthesis_regions(lines, opener):
     return regions
 
 
+def statement_end(lines, number):
+    """Last line of what a line opens: a whole function for its header, else the line itself."""
+    if not lines[number - 1].strip().startswith("function"):
+        return number
+    for last in range(number, len(lines) + 1):
+        if lines[last - 1].strip().startswith("endfunction"):
+            return last
+    return number
+
+
 def load_exclusions(path):
     entries = yaml.safe_load(path.read_text()) or []
     for index, entry in enumerate(entries):
@@ -184,8 +194,9 @@ def entry_matches(entry, name, lines, points):
     if "region" in entry:
         ranges = {entry["region"]: synthesis_regions(lines, entry["region"])}
     else:
-        ranges = {text: [(number, number) for number, line in enumerate(lines, 1)
-                         if line.strip() == text.strip()] for text in entry["lines"]}
+        ranges = {text: [(number, statement_end(lines, number))
+                         for number, line in enumerate(lines, 1) if line.strip() == text.strip()]
+                  for text in entry["lines"]}
     for pattern, spans in ranges.items():
         for key in points:
             if key[0] == name and entry.get("arm") in (None, key[4]) and any(
@@ -255,12 +266,12 @@ def report_rtl(lines, branches, output):
         for line, column, arm in sorted(k for k, hit in branches[name].items() if not hit):
             holes.append(f"{name}:{line} branch {arm} (point {column})")
 
-    text = [f"{'file':40} {'lines':>16} {'branches':>16}"]
+    text = [f"{'file':40} {'lines':>17} {'branches':>17}"]
     for name, line_hit, line_total, branch_hit, branch_total in rows:
         text.append(f"{name:40} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}"
                     f" {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}")
     text.append("")
-    text.append(f"{'unit':40} {'lines':>16} {'branches':>16}")
+    text.append(f"{'unit':40} {'lines':>17} {'branches':>17}")
     for unit in sorted(by_unit):
         line_hit, line_total, branch_hit, branch_total = by_unit[unit]
         text.append(f"{unit:40} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}"
@@ -324,6 +335,8 @@ def main():
         points = parse_points(merge(data_files, output))
         points, excluded, exclusion_errors = apply_exclusions(points, sources(points), entries)
         errors += exclusion_errors
+        if not any(key[1] == "branch" for key in points):
+            raise CoverageError("the merged data holds no branch point of the RTL")
         lines, branches = tally(points)
         text, line_rate, branch_rate = report_rtl(lines, branches, output)
         text.append(f"excluded points: {excluded}")
