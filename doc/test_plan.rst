@@ -1586,6 +1586,13 @@ bin must stay unhit.
        simulation.
    * - The default arm of the ``fw_pred`` state machine
      - The state enum has eight values in three bits, each with its own arm.
+   * - The default arm of the host register read mux in ``fw_csr_host``
+     - The read slot has two bits, and all four host slots have their own
+       arm.
+   * - ``fw_ram_1rw.sv`` and ``fw_reg_pkg.sv``
+     - The single-port RAM wrapper is not instantiated, and the register
+       package holds only constants, so neither holds a point. Every other
+       file of ``rtl/fw_ddg.f`` must hold points.
 
 Coverage tests
 ~~~~~~~~~~~~~~

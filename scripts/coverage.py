@@ -175,9 +175,9 @@ def load_exclusions(path):
                 raise CoverageError(f"{path.name}: entry {index + 1} names no bin")
         elif "file" not in entry:
             raise CoverageError(f"{path.name}: entry {index + 1} names no file or cover point")
-        elif sum(kind in entry for kind in ("region", "arms_with", "lines")) != 1:
+        elif sum(kind in entry for kind in ("region", "arms_with", "lines", "no_points")) != 1:
             raise CoverageError(f"{path.name}: entry {index + 1} needs one of region, "
-                                f"arms_with and lines")
+                                f"arms_with, lines and no_points")
     return entries
 
 
@@ -210,7 +210,7 @@ def apply_exclusions(points, texts, entries):
     errors = []
     excluded = set()
     for entry in entries:
-        if "file" not in entry:
+        if "file" not in entry or "no_points" in entry:
             continue
         if "region" in entry:
             wanted = {entry["region"]}
@@ -285,6 +285,17 @@ def report_rtl(lines, branches, output):
     return text, line_rate, branch_rate
 
 
+def check_file_list(points, entries):
+    """Every file of the design list must hold points, or be named as holding none."""
+    listed = {str((RTL / name).relative_to(ROOT)) for name in
+              (RTL / "fw_ddg.f").read_text().split() if name.endswith(".sv")}
+    pointless = {entry["file"] for entry in entries if "no_points" in entry}
+    seen = {key[0] for key in points}
+    errors = [f"no coverage point in {name}" for name in sorted(listed - seen - pointless)]
+    errors += [f"exclusion names a file with points: {name}" for name in sorted(pointless & seen)]
+    return errors
+
+
 def merge_cover_points(yaml_files):
     hits = defaultdict(int)
     for path in yaml_files:
@@ -333,6 +344,7 @@ def main():
             raise CoverageError("nothing to merge")
         entries = load_exclusions(EXCLUSIONS)
         points = parse_points(merge(data_files, output))
+        errors += check_file_list(points, entries)
         points, excluded, exclusion_errors = apply_exclusions(points, sources(points), entries)
         errors += exclusion_errors
         if not any(key[1] == "branch" for key in points):
