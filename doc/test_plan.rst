@@ -1594,6 +1594,60 @@ bin must stay unhit.
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
 
+The last full run merged all 35 suites, in which 216 of 222 tests passed and
+the 6 known failures failed as listed. The figures per unit are below.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Lines
+     - Branches
+     - Uncovered
+   * - ``fw_ingress``, ``fw_geom*``, ``fw_codacc``, ``fw_div``, ``fw_tag``,
+       ``fw_ddg``, ``common``
+     - 100%
+     - 100%
+     -
+   * - ``fw_cond*``
+     - 403 of 404
+     - 117 of 118
+     - the default state arm, and a wait in the finish state
+   * - ``fw_csr*``
+     - 100%
+     - 100%
+     -
+   * - ``fw_qr*``
+     - 824 of 826
+     - 100%
+     - a host push for a context that is not known
+   * - ``fw_pred*``
+     - 100%
+     - 122 of 123
+     - the saturation of the breath interval counter
+   * - ``fw_gate*``
+     - 366 of 368
+     - 110 of 112
+     - the default state arm and the step from a descent to the finish
+       state in ``fw_gate_hist``, and a stall of the ``fw_gate`` input stage
+   * - ``fw_trace*``
+     - 200 of 201
+     - 71 of 72
+     - the release of a staged slot by an abort
+   * - packages
+     - 100%
+     - 16 of 17
+     - the fall-through of ``host_mask``
+   * - Total
+     - 99.8% (3,759 of 3,765)
+     - 99.4% (1,067 of 1,073)
+     -
+
+All 406 bins of the cover point table were hit. The uncovered points were
+left without a test because the total is far above the target. They are
+listed in ``holes.txt`` after each run.
+
 Coverage tests
 ~~~~~~~~~~~~~~
 

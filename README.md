@@ -96,16 +96,18 @@ time than a plain build, almost all of it in compilation, and simulated at the s
 `make coverage` then merges the data with `verilator_coverage` and fails below 90% of lines or
 90% of branches, on a missing, stale or unreadable data file, on a suite that did not run, and on
 any cover point bin that no test hit. It counts only the files under `rtl/`, summed over
-instances, both variants and all suites.
+instances, both variants and all suites, and every file of `rtl/fw_ddg.f` must hold points unless
+the exclusion file says why it holds none.
 
 | measure | counted as | covered when |
 | --- | --- | --- |
 | branch | each `if` arm (with the implicit `else`), `case` item or default and `?:` side that Verilator reports as a branch point | taken at least once |
 | line | each source line inside the statements of a line or branch point, so the lines of an arm count as lines | at least one point holding it was taken |
 
-Exclusions are listed with their reasons in `dv/coverage_exclusions.yml`: the assertion blocks
-inside `` `ifndef SYNTHESIS ``, and the `if` and `case` arms that leave a function by `return`,
-which Verilator 5.052 never counts. The figures per file, per unit and in total are printed and
+Exclusions are listed with their reasons in `dv/coverage_exclusions.yml`. They cover the
+assertion blocks inside `` `ifndef SYNTHESIS ``, the `if` and `case` arms that leave a function by
+`return` (which Verilator 5.052 never counts), functions that run only at elaboration and two
+unreachable default arms. The figures per file, per unit and in total are printed and
 written to `build/sim/coverage/report.txt`, and the uncovered lines and arms to `holes.txt`
 beside it.
 
@@ -115,7 +117,10 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants) | 215 of 221, 6 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
+| tests passed (all suites, both variants) | 216 of 222, 6 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
+| line coverage of the RTL, both variants and all suites merged | 99.8% (3,759 of 3,765 lines) | | at least 90% | `make coverage` |
+| branch coverage of the RTL, merged the same way | 99.4% (1,067 of 1,073 arms) | | at least 90% | `make coverage` |
+| cover point bins hit, all suites merged | 406 of 406 | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
