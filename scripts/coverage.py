@@ -344,7 +344,8 @@ def main():
             raise CoverageError("nothing to merge")
         entries = load_exclusions(EXCLUSIONS)
         points = parse_points(merge(data_files, output))
-        errors += check_file_list(points, entries)
+        if not args.partial:
+            errors += check_file_list(points, entries)
         points, excluded, exclusion_errors = apply_exclusions(points, sources(points), entries)
         errors += exclusion_errors
         if not any(key[1] == "branch" for key in points):
