@@ -1556,7 +1556,7 @@ the newest RTL file, when any suite of ``--list`` has not run, when a line
 of the merged data cannot be parsed, when an exclusion matches nothing or
 names a cover bin that was hit, and when a bin of the cover point table is
 not hit. ``--partial`` merges only the suites that ran, for a look at one
-unit, and still applies the targets.
+unit. It still applies the targets, but not the file and exclusion checks.
 
 Exclusions are kept in ``dv/coverage_exclusions.yml``, each with its reason.
 An entry names a file pattern and either a region (```ifndef SYNTHESIS``

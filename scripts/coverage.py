@@ -347,7 +347,8 @@ def main():
         if not args.partial:
             errors += check_file_list(points, entries)
         points, excluded, exclusion_errors = apply_exclusions(points, sources(points), entries)
-        errors += exclusion_errors
+        if not args.partial:
+            errors += exclusion_errors
         if not any(key[1] == "branch" for key in points):
             raise CoverageError("the merged data holds no branch point of the RTL")
         lines, branches = tally(points)
