@@ -46,7 +46,7 @@ class test_cover_gate_counts(test_frame.test_hysteresis):
             amplitudes = [0] + gate_amplitudes(count) + [None, 0]
             scans[count] = await self.scan([(regs, amplitudes)])
 
-        # Events of the next few frames leave ahead of a marker, so with 16 gates each amplitude
+        # events of the next few frames leave ahead of a marker, so with 16 gates each amplitude
         # is held for several frames, and the last one longer, until the events carry it.
         regs = dict(base, GATE_CTRL=gate_ctrl(16), **threshold_regs(spaced_thresholds(16)))
         held = [amplitude for amplitude in gate_amplitudes(16) for _ in range(DWELL)]
