@@ -1,21 +1,33 @@
-# QR scheduler bound: every job of every context leaves the pipelines within qr_job_bound
-# cycles of becoming ready, so a sequence of K jobs finishes within qr_bound
-# size: two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by a 2-cycle delay
-# bmc task: mode bmc, depth 32 (abc bmc3), every job of both contexts from reset
-# cover task: mode cover, depth 60, a solve reaches its theta return (step 17)
+# QR scheduler bound, including the theta wait of a block end
+# fw_qr_sched is taken whole. Two contexts, orders 1 and 2, block lengths 1 to 4, two pair slots.
+# The harness stands in for the rest of fw_qrarr:
+# - The CORDIC pipelines are a return delay of 2 cycles. The scheduler sees a pipeline only as the
+#   return of a job's last operation a fixed latency after its issue, which it receives here in
+#   the same way. The latency enters the job bound once per job, and the unit's own latency of 34
+#   cycles is checked only in simulation.
+# - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
+#   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
+# - fw_pred answers on the theta channel after any delay that keeps o_wait_theta high for at most
+#   THETA_WAIT = 200 cycles, the budget of the parameter divisions and theta return. Every delay
+#   up to that is open to the solver.
+# - Samples and full resets reach idle contexts at any time. Model window reads never hold the
+#   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
+# prove task: k-induction of depth 16 with smtbmc yices. The harness invariants tie each context's
+# record to its single job token and its cycle counts to the jobs done.
+# cover task: depth 30, a theta return after a wait, a job held behind the other context and the
+# last reset row of a block end.
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 32
+prove: mode prove
+prove: depth 16
 cover: mode cover
-cover: depth 60
+cover: depth 30
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness

@@ -1,28 +1,42 @@
 module fw_qrarr_harness
   import fw_pkg::*;
 #(
-    parameter  int CONTEXTS  = 2,
-    parameter  int ORDER_MAX = 2,
-    parameter  int LATENCY   = 2,
-    localparam int CTX_IDX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    parameter  int CONTEXTS   = 2,
+    parameter  int ORDER_MAX  = 2,
+    parameter  int LATENCY    = 2,
+    parameter  int PAIR_SLOTS = 2,
+    parameter  int BLOCK_MAX  = 4,
+    parameter  int THETA_WAIT = 200,
+    localparam int CTX_IDX_W  = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic [CONTEXTS-1:0][QR_LEVEL_W-1:0]   i_order,
-    input logic [CONTEXTS-1:0][BLOCK_CNT_W-1:0]  i_block_len,
-    input logic                                  i_start_valid,
-    input logic [CTX_IDX_W-1:0]                  i_start_ctx,
-    input logic                                  i_start_reset,
-    input logic                                  i_theta_go,
-    input logic [CTX_IDX_W-1:0]                  i_theta_ctx
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic [CONTEXTS-1:0][QR_LEVEL_W-1:0]  i_order,
+    input logic [CONTEXTS-1:0][BLOCK_CNT_W-1:0] i_block_len,
+    input logic                                 i_start_valid,
+    input logic [CTX_IDX_W-1:0]                 i_start_ctx,
+    input logic                                 i_start_reset,
+    input logic                                 i_theta_go,
+    input logic [CTX_IDX_W-1:0]                 i_theta_ctx
 );
 
-  localparam int SEQ_W = 12;
+  localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, LATENCY);
+  localparam int SEQ_MAX = qr_bound(ORDER_MAX, CONTEXTS, ORDER_MAX, LATENCY) + THETA_WAIT;
+  localparam int SEQ_W = $clog2(SEQ_MAX + 2);
+  localparam int JOBS_W = 6;
+  localparam int SUM_W = SEQ_W + JOBS_W;
+  localparam int PAIR_CREDIT_W = $clog2(PAIR_SLOTS + 1);
+
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_READY = 2'd1;
+  localparam logic [1:0] ST_ISSUED = 2'd2;
+  localparam logic [1:0] ST_THETA = 2'd3;
 
   logic [CONTEXTS-1:0][QR_LEVEL_W-1:0]  order_r;
   logic [CONTEXTS-1:0][BLOCK_CNT_W-1:0] block_len_r;
   logic [CONTEXTS-1:0]                  wait_theta;
   logic [CONTEXTS-1:0]                  busy;
+  logic [CONTEXTS-1:0]                  solving;
   logic [CONTEXTS-1:0][BLOCK_CNT_W-1:0] count;
   logic                                 reset_issued;
   logic [CTX_IDX_W-1:0]                 reset_ctx;
@@ -37,8 +51,6 @@ module fw_qrarr_harness
   logic [LATENCY-1:0]                   ret_valid_r;
   logic [LATENCY-1:0][CTX_IDX_W-1:0]    ret_ctx_r;
   logic [1:0]                           pop_r;
-  logic [CONTEXTS-1:0][SEQ_W-1:0]       job_cycles_r;
-  logic [CONTEXTS-1:0]                  job_end;
 
   // reset in the first cycle, model sizes fixed from then on
   logic started = 1'b0;
@@ -59,7 +71,7 @@ module fw_qrarr_harness
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       assume (i_order[c] >= QR_LEVEL_W'(1) && i_order[c] <= QR_LEVEL_W'(ORDER_MAX));
-      assume (i_block_len[c] >= BLOCK_CNT_W'(1) && i_block_len[c] <= BLOCK_CNT_W'(4));
+      assume (i_block_len[c] >= BLOCK_CNT_W'(1) && i_block_len[c] <= BLOCK_CNT_W'(BLOCK_MAX));
     end
   end
 
@@ -69,7 +81,7 @@ module fw_qrarr_harness
 
   fw_qr_sched #(
       .CONTEXTS   (CONTEXTS),
-      .PAIR_SLOTS (2),
+      .PAIR_SLOTS (PAIR_SLOTS),
       .ORDER_MAX  (ORDER_MAX),
       .RET_LATENCY(LATENCY)
   ) u_dut (
@@ -86,6 +98,7 @@ module fw_qrarr_harness
       .o_reset_issued(reset_issued),
       .o_reset_ctx   (reset_ctx),
       .o_busy        (busy),
+      .o_solving     (solving),
       .o_count       (count),
       .i_hold        (1'b0),
       .i_pair_pop    (pop_r[1]),
@@ -110,42 +123,214 @@ module fw_qrarr_harness
                   CTX_IDX_W'((rot_b_op.valid && rot_b_op.last) ? rot_b_op.ctx : rot_a_op.ctx)};
   end
 
-  // cycles of each job from the moment it may issue until it has left the pipelines
+  // jobs of a sequence ahead of the given one; a reset row other than the last ends at its
+  // issue, because the rows of one reset do not wait for each other
+  function automatic logic [JOBS_W-1:0] job_index(logic [2:0] kind, logic [QR_LEVEL_W-1:0] level,
+                                                  logic [QR_LEVEL_W-1:0] span,
+                                                  logic [QR_LEVEL_W-1:0] order, logic full);
+    logic [JOBS_W-1:0] row;
+    logic [JOBS_W-1:0] rows_before;
+    row = (kind == QR_LOAD) ? JOBS_W'(order - level + 1'b1) : JOBS_W'(span);
+    rows_before = JOBS_W'(order) + ((row - 1'b1) * row >> 1) + row - 1'b1;
+    case (kind)
+      QR_UPDATE: return JOBS_W'(level) - 1'b1;
+      QR_LOAD: return rows_before;
+      QR_SOLVE: return rows_before + JOBS_W'(level);
+      QR_PLACE: return rows_before + row;
+      default: begin
+        if (full) begin
+          return JOBS_W'(level) - 1'b1;
+        end
+        return JOBS_W'(order) * 2'd2 + ((JOBS_W'(order) * JOBS_W'(order + 1'b1)) >> 1)
+            + JOBS_W'(level) - 1'b1;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [SUM_W-1:0] sequence_bound(logic [QR_LEVEL_W-1:0] order);
+    sequence_bound = '0;
+    for (int n = 1; n <= ORDER_MAX; n++) begin
+      if (order == QR_LEVEL_W'(n)) begin
+        sequence_bound = SUM_W'(qr_bound(n, CONTEXTS, ORDER_MAX, LATENCY));
+      end
+    end
+  endfunction
+
+  // cycle counts of the running sequence, with the theta wait counted apart
+  logic [CONTEXTS-1:0]                  job_end;
+  logic [CONTEXTS-1:0]                  full_r;
+  logic [CONTEXTS-1:0][SEQ_W-1:0]       job_cycles_r;
+  logic [CONTEXTS-1:0][SEQ_W-1:0]       seq_cycles_r;
+  logic [CONTEXTS-1:0][SEQ_W-1:0]       total_cycles_r;
+  logic [CONTEXTS-1:0][SEQ_W-1:0]       theta_cycles_r;
+  logic [CONTEXTS-1:0][JOBS_W-1:0]      jobs_done_r;
+
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      job_end[c] = (start_valid && i_start_ctx == CTX_IDX_W'(c))
-          || (theta_take && i_theta_ctx == CTX_IDX_W'(c))
-          || (ret_valid_r[LATENCY-1] && ret_ctx_r[LATENCY-1] == CTX_IDX_W'(c))
-          || (vec_op.valid && vec_op.kind == QR_RESET && CTX_IDX_W'(vec_op.ctx) == CTX_IDX_W'(c));
+      job_end[c] = (ret_valid_r[LATENCY-1] && ret_ctx_r[LATENCY-1] == CTX_IDX_W'(c))
+          || (vec_op.valid && vec_op.kind == QR_RESET && vec_op.level < vec_op.order
+              && CTX_IDX_W'(vec_op.ctx) == CTX_IDX_W'(c));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      full_r <= '0;
       job_cycles_r <= '0;
+      seq_cycles_r <= '0;
+      total_cycles_r <= '0;
+      theta_cycles_r <= '0;
+      jobs_done_r <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (job_end[c] || !busy[c] || wait_theta[c]) begin
+        if (start_valid && i_start_ctx == CTX_IDX_W'(c)) begin
+          full_r[c] <= i_start_reset;
           job_cycles_r[c] <= '0;
-        end else if (job_cycles_r[c] != '1) begin
-          job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
+          seq_cycles_r[c] <= '0;
+          total_cycles_r[c] <= '0;
+          theta_cycles_r[c] <= '0;
+          jobs_done_r[c] <= '0;
+        end else if (busy[c]) begin
+          total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
+          if (wait_theta[c]) begin
+            theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
+          end else begin
+            seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          end
+          if (job_end[c] || wait_theta[c]) begin
+            job_cycles_r[c] <= '0;
+          end else begin
+            job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
+          end
+          if (job_end[c]) begin
+            jobs_done_r[c] <= jobs_done_r[c] + 1'b1;
+          end
         end
       end
     end
   end
 
+  // theta answers within THETA_WAIT cycles of the wait starting
   always_comb begin
-    if (i_rst_n && started) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        assert (32'(job_cycles_r[c]) <= qr_job_bound(CONTEXTS, ORDER_MAX, LATENCY));
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (started) begin
+        assume (!(wait_theta[c] && theta_cycles_r[c] >= SEQ_W'(THETA_WAIT)));
       end
     end
   end
 
-  // a block end reaches its theta return
+  // bounds
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
+    job_within_bound :
+    assert property (@(posedge i_clk) !(started && job_cycles_r[c] > SEQ_W'(JOB_BOUND)));
+
+    sequence_within_bound :
+    assert property (@(posedge i_clk) !(started
+        && SUM_W'(seq_cycles_r[c]) > sequence_bound(order_r[c])));
+
+    block_end_within_bound :
+    assert property (@(posedge i_clk) !(started
+        && SUM_W'(total_cycles_r[c]) > sequence_bound(order_r[c]) + SUM_W'(THETA_WAIT)));
+  end
+
+  // Strengthening invariants for the induction. They tie each context's record to the one
+  // token of its job in the pick register, the issuer or the return delay, and the counters
+  // to the position of the job in its sequence.
+  logic [CONTEXTS-1:0]                  in_pick;
+  logic [CONTEXTS-1:0]                  in_cur;
+  logic [CONTEXTS-1:0]                  cur_more;
+  logic [CONTEXTS-1:0][1:0]             tokens;
+  logic [CONTEXTS-1:0]                  record_ok;
+  logic [CONTEXTS-1:0]                  counters_ok;
+  logic [PAIR_CREDIT_W+1:0]             pair_tokens;
+
+  function automatic logic job_ok(logic [2:0] kind, logic [QR_LEVEL_W-1:0] level,
+                                  logic [QR_LEVEL_W-1:0] span, logic [QR_LEVEL_W-1:0] order);
+    case (kind)
+      QR_UPDATE, QR_LOAD, QR_RESET: return level >= 1 && level <= order;
+      QR_SOLVE: return level >= 1 && level < span && span <= order;
+      QR_PLACE: return level >= 1 && level == span && span <= order;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      in_pick[c] = u_dut.pick_valid_r && u_dut.pick_r.ctx == CTX_W'(c);
+      in_cur[c] = u_dut.cur_valid_r && u_dut.cur_r.ctx == CTX_W'(c);
+      cur_more[c] = in_cur[c] && u_dut.cur_r.kind == QR_RESET
+          && u_dut.cur_r.level < u_dut.cur_r.order;
+      tokens[c] = 2'(in_pick[c]) + 2'(in_cur[c] && !cur_more[c]);
+      for (int i = 0; i < LATENCY; i++) begin
+        tokens[c] = tokens[c] + 2'(ret_valid_r[i] && ret_ctx_r[i] == CTX_IDX_W'(c));
+      end
+
+      case (u_dut.state_r[c])
+        ST_IDLE: record_ok[c] = 32'(u_dut.count_r[c]) < 32'(block_len_r[c]) && !cur_more[c];
+        ST_THETA: record_ok[c] = u_dut.kind_r[c] == QR_PLACE && u_dut.level_r[c] == order_r[c]
+            && u_dut.span_r[c] == order_r[c] && !full_r[c] && !cur_more[c]
+            && u_dut.count_r[c] == block_len_r[c];
+        default: begin
+          record_ok[c] = job_ok(u_dut.kind_r[c], u_dut.level_r[c], u_dut.span_r[c], order_r[c])
+              && (!full_r[c] || u_dut.kind_r[c] == QR_RESET)
+              && (!cur_more[c] || (u_dut.kind_r[c] == QR_RESET
+                  && u_dut.level_r[c] == u_dut.cur_r.level + 1'b1))
+              && (!in_pick[c] || (u_dut.pick_r.kind == u_dut.kind_r[c]
+                  && u_dut.pick_r.level == u_dut.level_r[c] && u_dut.pick_r.span == u_dut.span_r[c]
+                  && u_dut.pick_r.order == order_r[c]))
+              && (!in_cur[c] || cur_more[c] || (u_dut.cur_r.kind == u_dut.kind_r[c]
+                  && u_dut.cur_r.level == u_dut.level_r[c] && u_dut.cur_r.span == u_dut.span_r[c]
+                  && u_dut.cur_r.order == order_r[c]));
+          case (u_dut.kind_r[c])
+            QR_UPDATE: record_ok[c] &= 32'(u_dut.count_r[c]) < 32'(block_len_r[c]);
+            QR_RESET: record_ok[c] &= u_dut.count_r[c] == '0;
+            default: record_ok[c] &= u_dut.count_r[c] == block_len_r[c];
+          endcase
+        end
+      endcase
+
+      counters_ok[c] = (u_dut.state_r[c] == ST_IDLE)
+          || (total_cycles_r[c] == seq_cycles_r[c] + theta_cycles_r[c]
+              && SUM_W'(seq_cycles_r[c])
+                  <= SUM_W'(jobs_done_r[c]) * SUM_W'(JOB_BOUND) + SUM_W'(job_cycles_r[c])
+              && theta_cycles_r[c] <= SEQ_W'(THETA_WAIT)
+              && jobs_done_r[c] == job_index(u_dut.kind_r[c], u_dut.level_r[c], u_dut.span_r[c],
+                  order_r[c], full_r[c]) + JOBS_W'(u_dut.state_r[c] == ST_THETA)
+              && (u_dut.state_r[c] != ST_THETA || job_cycles_r[c] == '0)
+              && (theta_cycles_r[c] == '0 || u_dut.state_r[c] == ST_THETA
+                  || u_dut.kind_r[c] == QR_RESET));
+    end
+
+    pair_tokens = (PAIR_CREDIT_W + 2)'(u_dut.pair_credit_r)
+        + (PAIR_CREDIT_W + 2)'(u_dut.pick_valid_r && u_dut.pick_r.kind == QR_PLACE)
+        + (PAIR_CREDIT_W + 2)'(u_dut.cur_valid_r && u_dut.cur_r.kind == QR_PLACE)
+        + (PAIR_CREDIT_W + 2)'(pop_r[0]) + (PAIR_CREDIT_W + 2)'(pop_r[1]);
+  end
+
+  always_comb begin
+    if (started) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert (tokens[c] == 2'(u_dut.state_r[c] == ST_ISSUED));
+        assert (record_ok[c]);
+        assert (counters_ok[c]);
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert (order_r[c] >= QR_LEVEL_W'(1) && order_r[c] <= QR_LEVEL_W'(ORDER_MAX));
+        assert (block_len_r[c] >= BLOCK_CNT_W'(1) && block_len_r[c] <= BLOCK_CNT_W'(BLOCK_MAX));
+      end
+      assert (!u_dut.pick_valid_r || 32'(u_dut.pick_r.ctx) < CONTEXTS);
+      assert (!u_dut.cur_valid_r || 32'(u_dut.cur_r.ctx) < CONTEXTS);
+      assert (!u_dut.cur_valid_r || u_dut.cur_pair_r + u_dut.cur_pair_r < u_dut.cur_count);
+      assert (32'(pair_tokens) == PAIR_SLOTS);
+    end
+  end
+
+  // a late theta return, a job held behind the other context, a complete block end
   always_comb begin
     if (i_rst_n && started) begin
-      cover (theta_take);
+      cover (theta_take && theta_cycles_r[0] >= SEQ_W'(3));
+      cover (32'(job_cycles_r[0]) >= 5);
+      cover (job_end[0] && !full_r[0] && u_dut.kind_r[0] == QR_RESET);
     end
   end
 

@@ -25,7 +25,7 @@ proofs=(
   "fw_csr prove_total_body"
   "fw_csr cover_clinical"
   "fw_csr cover_total_body"
-  "fw_qrarr bmc"
+  "fw_qrarr prove"
   "fw_qrarr cover"
 )
 

@@ -365,29 +365,47 @@ module fw_qr_sched
   end
 
 `ifndef SYNTHESIS
-  // cycles of the running sequence, the theta round trip and held cycles excluded; the order
-  // of the sequence is the larger of the one it started with and the current one, because a
-  // model commit taken at the block end changes the order of the reset
+  // Theta must come back within THETA_WAIT cycles of the last place, the budget of the
+  // parameter divisions and theta return. The theta wait is counted apart from the cycles of
+  // the sequence, and held cycles are left out of both.
+  localparam int THETA_WAIT = 200;
+
+  // cycles of the running sequence; the order of the sequence is the larger of the one it
+  // started with and the current one, because a model commit taken at the block end changes
+  // the order of the reset
   logic [SEQ_W-1:0] seq_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] theta_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] total_cycles_r[CONTEXTS];
   logic [QR_LEVEL_W-1:0] seq_order_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         seq_cycles_r[c] <= '0;
+        theta_cycles_r[c] <= '0;
+        total_cycles_r[c] <= '0;
         seq_order_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (state_r[c] == ST_IDLE) begin
           seq_cycles_r[c] <= '0;
+          theta_cycles_r[c] <= '0;
+          total_cycles_r[c] <= '0;
           seq_order_r[c] <= i_order[c];
         end else begin
           if (i_order[c] > seq_order_r[c]) begin
             seq_order_r[c] <= i_order[c];
           end
-          if (state_r[c] != ST_THETA && !i_hold && seq_cycles_r[c] != '1) begin
+          if (state_r[c] == ST_THETA) begin
+            if (theta_cycles_r[c] != '1) begin
+              theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
+            end
+          end else if (!i_hold && seq_cycles_r[c] != '1) begin
             seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          end
+          if ((state_r[c] == ST_THETA || !i_hold) && total_cycles_r[c] != '1) begin
+            total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
           end
         end
       end
@@ -429,6 +447,15 @@ module fw_qr_sched
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(seq_cycles_r[c]) <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY));
+
+    theta_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(theta_cycles_r[c]) <= THETA_WAIT);
+
+    block_end_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(total_cycles_r[c])
+          <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY) + THETA_WAIT);
   end
 
   start_only_idle :
