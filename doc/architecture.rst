@@ -936,25 +936,36 @@ finish within
 
    B(n, C) = K(n) * J + T_theta
 
-cycles of its sample reaching the array, where T_theta is the time from the
-last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
-(n ratios behind at most 4 divider credits, about 50 cycles with the divider
-free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
-about 7,600 cycles plus T_theta. The bound is loose because it charges every
+cycles of its sample reaching the array, where T_theta is the time in which
+the context waits for theta after its last place. The theta comes back through
+``fw_pred_solve`` and ``fw_div`` within 200 cycles, the budget of the parameter
+divisions and theta return (n ratios behind at most 4 divider credits take
+about 50 cycles with the divider free). Its take also waits while the block
+reset of each context ahead of it in the theta queue holds the theta register,
+which lasts until that reset's last row has issued. Each row issues within a
+round of the other contexts, so one hold takes at most
+T_hold = n_max (C + 2) (ceil(n_max / 2) + 1) + 5 cycles, and
+
+::
+
+   T_theta = 200 + (C - 1) * T_hold
+
+At order 8 with 16 contexts J = 126, K = 60 and T_theta = 11,075, so B is a
+worst case of about 18,600 cycles. With 4 contexts T_theta is 935 cycles. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
 2,616 cycles from its first zone item to the model frame, and any other frame
 1,202 cycles, which is the time of the operand fetch. Each model window read can
 delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
-``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
-(without T_theta) and J in every simulation, leaving out the cycles in which a
-model window read holds the issue. A sequence whose block end takes a model
-commit is checked against the larger of its old and new order. SymbiYosys checks J on the
-scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
-pipelines replaced by a 2-cycle delay, as a bounded check to a depth of 32
-cycles from reset (``formal/fw_qrarr.sby``). A solve first reaches its theta
-return at step 17, so the depth covers complete sequences of both contexts.
+In every simulation the assertions of ``fw_qr_sched`` check J
+(``job_within_bound``), B without T_theta (``sequence_within_bound``), T_theta
+(``theta_within_bound``) and B with T_theta (``block_end_within_bound``),
+leaving out the cycles in which a model window read holds the issue. A sequence whose block end takes a model commit is
+checked against the larger of its old and new order. SymbiYosys proves the same
+bounds by k-induction on the scheduler alone, with two contexts, orders 1 and
+2, block lengths 1 to 4 and the pipelines replaced by a 2-cycle delay, taking
+T_theta (221 cycles at that size) as an assumption (``formal/fw_qrarr.sby``).
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -15,8 +15,8 @@ design.
 All simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
 watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator and shadow atomicity in the register block, and checks the QR
-scheduler bound to a fixed depth. One-line faults from a
+accumulator, shadow atomicity in the register block and the QR scheduler bound
+with its theta wait, each at a small size. One-line faults from a
 fixed mutant table are applied to copies of the RTL to show that the tests
 catch them.
 
@@ -1586,15 +1586,15 @@ expressions over the ports and a few internal signals.
      - smtbmc yices
      - 16
    * - ``fw_qrarr.sby``
-     - ``bmc``
-     - bmc
-     - abc bmc3
-     - 32
+     - ``prove``
+     - prove (k-induction)
+     - smtbmc yices
+     - 10
    * - ``fw_qrarr.sby``
      - ``cover``
      - cover
      - smtbmc yices
-     - 60
+     - 30
 
 .. list-table:: Properties
    :header-rows: 1
@@ -1638,11 +1638,19 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by
-       a 2-cycle delay
-     - Every job of every context leaves the pipelines within the job bound of
-       becoming ready. This is checked to a depth of 32 cycles from reset and
-       is not proved beyond it.
+     - Two contexts, order 1 to 2, block length 1 to 4, two pair slots,
+       pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
+       after their place, theta taken after any wait of at most T_theta (221
+       cycles at this size)
+     - Every job of every context leaves the pipelines within the job bound J
+       of becoming ready (see Scheduler in the architecture description).
+       Every sequence (a sample, its solve and its reset) takes at most
+       K(n) J cycles outside the theta wait, and at most
+       B(n, C) = K(n) J + T_theta cycles with it. The harness adds invariants
+       that tie each context's record to the single token of its job in the
+       pick register, the issuer or the return delay, keep the pair credits
+       equal to the places in flight, and tie the cycle counts to the number
+       of jobs done.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -1650,8 +1658,16 @@ restart, a tracked beat and a tracked marker, and two items in flight
 (``fw_tag``). A second handover, a drain beside adds, an abort while draining
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
-commit and a changed shadow (``fw_csr``). A solve that reaches its theta
-return (``fw_qrarr``).
+commit and a changed shadow (``fw_csr``). A theta return after a wait of
+three cycles, a job held behind the other context, and the last reset row of a
+block end (``fw_qrarr``).
+
+The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
+simulation, at the unit's own sizes and latency: ``job_within_bound``,
+``sequence_within_bound``, ``theta_within_bound`` and
+``block_end_within_bound``. Cycles in which a model window read holds the
+issue are left out of the counts. The theta wait T_theta, which the proof
+assumes, is asserted there.
 
 Mutants
 -------
@@ -1965,8 +1981,8 @@ for a case was not written, the row says so.
        theta channel, and the scheduler bound includes that round trip.
      - ``test_block_end_theta`` and ``test_breath_hold`` in both variants,
        and ``test_random_sweep`` of the QR array testbench, which delays theta
-       returns. The scheduler bound is checked to a fixed depth in a reduced
-       configuration (see `Formal proofs`_) and is not proved.
+       returns. The scheduler bound with the theta wait is proved in a reduced
+       configuration (see `Formal proofs`_) and asserted in every simulation.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
@@ -2005,11 +2021,13 @@ Not verified
    * - Item
      - Status
    * - Formal proofs
-     - The QR scheduler bound is checked for 32 cycles with two contexts of
-       order 1 to 2 and is not proved. The tagger order, bank ownership and
-       shadow atomicity properties also run as concurrent assertions in
-       ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every top-level test. The
-       tagger order assertions compare the output with a reference copy of
+     - The QR scheduler bound is proved only with two contexts of order 1 to
+       2, a pipeline return delay of 2 cycles and a pair consumer that never
+       holds a pair, and with no model commit. At the unit's sizes it is
+       checked by the concurrent assertions in simulation. The tagger order,
+       bank ownership and shadow atomicity properties also run as concurrent
+       assertions in ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every
+       top-level test. The tagger order assertions compare the output with a reference copy of
        every item taken, in place of the harness's single tracked item.
    * - Line and branch coverage
      - Verilator builds without ``--coverage``, so the RTL's line and branch

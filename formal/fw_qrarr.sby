@@ -7,12 +7,12 @@
 #   cycles is checked only in simulation.
 # - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
 #   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
-# - fw_pred answers on the theta channel after any delay that keeps o_wait_theta high for at most
-#   THETA_WAIT = 200 cycles, the budget of the parameter divisions and theta return. Every delay
-#   up to that is open to the solver.
+# - Theta is taken after any wait of at most THETA_WAIT = 221 cycles of o_wait_theta: the 200-cycle
+#   budget of the parameter divisions and theta return, and the held reset of the other context.
+#   Every wait up to that is open to the solver.
 # - Samples and full resets reach idle contexts at any time. Model window reads never hold the
 #   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
-# prove task: k-induction of depth 16 with smtbmc yices. The harness invariants tie each context's
+# prove task: k-induction of depth 10 with smtbmc yices. The harness invariants tie each context's
 # record to its single job token and its cycle counts to the jobs done.
 # cover task: depth 30, a theta return after a wait, a job held behind the other context and the
 # last reset row of a block end.
@@ -22,7 +22,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 10
 cover: mode cover
 cover: depth 30
 

@@ -1,13 +1,13 @@
 module fw_qrarr_harness
   import fw_pkg::*;
 #(
-    parameter  int CONTEXTS   = 2,
-    parameter  int ORDER_MAX  = 2,
-    parameter  int LATENCY    = 2,
-    parameter  int PAIR_SLOTS = 2,
-    parameter  int BLOCK_MAX  = 4,
-    parameter  int THETA_WAIT = 200,
-    localparam int CTX_IDX_W  = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    parameter  int CONTEXTS     = 2,
+    parameter  int ORDER_MAX    = 2,
+    parameter  int LATENCY      = 2,
+    parameter  int PAIR_SLOTS   = 2,
+    parameter  int BLOCK_MAX    = 4,
+    parameter  int THETA_RETURN = 200,
+    localparam int CTX_IDX_W    = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
     input logic                                 i_clk,
     input logic                                 i_rst_n,
@@ -21,6 +21,8 @@ module fw_qrarr_harness
 );
 
   localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, LATENCY);
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
   localparam int SEQ_MAX = qr_bound(ORDER_MAX, CONTEXTS, ORDER_MAX, LATENCY) + THETA_WAIT;
   localparam int SEQ_W = $clog2(SEQ_MAX + 2);
   localparam int JOBS_W = 6;
@@ -73,6 +75,7 @@ module fw_qrarr_harness
       assume (i_order[c] >= QR_LEVEL_W'(1) && i_order[c] <= QR_LEVEL_W'(ORDER_MAX));
       assume (i_block_len[c] >= BLOCK_CNT_W'(1) && i_block_len[c] <= BLOCK_CNT_W'(BLOCK_MAX));
     end
+    assume (32'(i_start_ctx) < CONTEXTS && 32'(i_theta_ctx) < CONTEXTS);
   end
 
   // samples and full resets only reach an idle context, theta only a waiting one
@@ -123,26 +126,34 @@ module fw_qrarr_harness
                   CTX_IDX_W'((rot_b_op.valid && rot_b_op.last) ? rot_b_op.ctx : rot_a_op.ctx)};
   end
 
+  function automatic logic [JOBS_W-1:0] triangle(logic [QR_LEVEL_W-1:0] row);
+    triangle = '0;
+    for (int m = 1; m <= ORDER_MAX; m++) begin
+      if (row == QR_LEVEL_W'(m)) begin
+        triangle = JOBS_W'(m * (m + 1) / 2);
+      end
+    end
+  endfunction
+
   // jobs of a sequence ahead of the given one; a reset row other than the last ends at its
   // issue, because the rows of one reset do not wait for each other
   function automatic logic [JOBS_W-1:0] job_index(logic [2:0] kind, logic [QR_LEVEL_W-1:0] level,
                                                   logic [QR_LEVEL_W-1:0] span,
                                                   logic [QR_LEVEL_W-1:0] order, logic full);
-    logic [JOBS_W-1:0] row;
+    logic [QR_LEVEL_W-1:0] row;
     logic [JOBS_W-1:0] rows_before;
-    row = (kind == QR_LOAD) ? JOBS_W'(order - level + 1'b1) : JOBS_W'(span);
-    rows_before = JOBS_W'(order) + ((row - 1'b1) * row >> 1) + row - 1'b1;
+    row = (kind == QR_LOAD) ? order - level + 1'b1 : span;
+    rows_before = JOBS_W'(order) + triangle(row) - 1'b1;
     case (kind)
       QR_UPDATE: return JOBS_W'(level) - 1'b1;
       QR_LOAD: return rows_before;
       QR_SOLVE: return rows_before + JOBS_W'(level);
-      QR_PLACE: return rows_before + row;
+      QR_PLACE: return rows_before + JOBS_W'(row);
       default: begin
         if (full) begin
           return JOBS_W'(level) - 1'b1;
         end
-        return JOBS_W'(order) * 2'd2 + ((JOBS_W'(order) * JOBS_W'(order + 1'b1)) >> 1)
-            + JOBS_W'(level) - 1'b1;
+        return JOBS_W'(order) + JOBS_W'(order) + triangle(order) + JOBS_W'(level) - 1'b1;
       end
     endcase
   endfunction
@@ -210,7 +221,7 @@ module fw_qrarr_harness
     end
   end
 
-  // theta answers within THETA_WAIT cycles of the wait starting
+  // theta taken within THETA_WAIT cycles of waiting
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       if (started) begin
@@ -233,9 +244,8 @@ module fw_qrarr_harness
         && SUM_W'(total_cycles_r[c]) > sequence_bound(order_r[c]) + SUM_W'(THETA_WAIT)));
   end
 
-  // Strengthening invariants for the induction. They tie each context's record to the one
-  // token of its job in the pick register, the issuer or the return delay, and the counters
-  // to the position of the job in its sequence.
+  // induction invariants, which tie each context's record to the single token of its job in
+  // the pick register, the issuer or the return delay, and its counts to the jobs done
   logic [CONTEXTS-1:0]                  in_pick;
   logic [CONTEXTS-1:0]                  in_cur;
   logic [CONTEXTS-1:0]                  cur_more;
@@ -313,13 +323,17 @@ module fw_qrarr_harness
         assert (tokens[c] == 2'(u_dut.state_r[c] == ST_ISSUED));
         assert (record_ok[c]);
         assert (counters_ok[c]);
-      end
-      for (int c = 0; c < CONTEXTS; c++) begin
         assert (order_r[c] >= QR_LEVEL_W'(1) && order_r[c] <= QR_LEVEL_W'(ORDER_MAX));
         assert (block_len_r[c] >= BLOCK_CNT_W'(1) && block_len_r[c] <= BLOCK_CNT_W'(BLOCK_MAX));
       end
+      for (int i = 0; i < LATENCY; i++) begin
+        assert (!ret_valid_r[i] || 32'(ret_ctx_r[i]) < CONTEXTS);
+      end
+      assert (32'(u_dut.rr_r) < CONTEXTS);
       assert (!u_dut.pick_valid_r || 32'(u_dut.pick_r.ctx) < CONTEXTS);
       assert (!u_dut.cur_valid_r || 32'(u_dut.cur_r.ctx) < CONTEXTS);
+      assert (!u_dut.cur_valid_r || (u_dut.cur_r.order == order_r[u_dut.cur_r.ctx[CTX_IDX_W-1:0]]
+          && job_ok(u_dut.cur_r.kind, u_dut.cur_r.level, u_dut.cur_r.span, u_dut.cur_r.order)));
       assert (!u_dut.cur_valid_r || u_dut.cur_pair_r + u_dut.cur_pair_r < u_dut.cur_count);
       assert (32'(pair_tokens) == PAIR_SLOTS);
     end

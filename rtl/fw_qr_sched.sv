@@ -365,10 +365,13 @@ module fw_qr_sched
   end
 
 `ifndef SYNTHESIS
-  // Theta must come back within THETA_WAIT cycles of the last place, the budget of the
-  // parameter divisions and theta return. The theta wait is counted apart from the cycles of
-  // the sequence, and held cycles are left out of both.
-  localparam int THETA_WAIT = 200;
+  // theta returns within THETA_RETURN cycles of the last place, but its take also waits for
+  // the block reset of every context ahead of it in the theta queue, because fw_qrarr holds
+  // one reset's theta until its last row has issued, and each row issues within a round of the
+  // other contexts
+  localparam int THETA_RETURN = 200;
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
 
   // cycles of the running sequence; the order of the sequence is the larger of the one it
   // started with and the current one, because a model commit taken at the block end changes
@@ -398,13 +401,13 @@ module fw_qr_sched
             seq_order_r[c] <= i_order[c];
           end
           if (state_r[c] == ST_THETA) begin
-            if (theta_cycles_r[c] != '1) begin
+            if (!i_hold && theta_cycles_r[c] != '1) begin
               theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
             end
           end else if (!i_hold && seq_cycles_r[c] != '1) begin
             seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
           end
-          if ((state_r[c] == ST_THETA || !i_hold) && total_cycles_r[c] != '1) begin
+          if (!i_hold && total_cycles_r[c] != '1) begin
             total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
           end
         end

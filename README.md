@@ -142,11 +142,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   ends blocks takes up to 2,444 cycles against 2,200 and a frame update up to 1,052 cycles against
   600 (`qrarr_total_body::test_frame_all_contexts` and `test_model_commits` fail on it). The
   specification's marker latency of 4,096 cycles is met, as the table above shows.
-- The scheduler bound is checked by SymbiYosys only as a bounded check of depth 32, with two
-  contexts, orders 1 and 2 and the CORDIC pipelines replaced by a 2-cycle delay. Induction
-  failed and PDR did not finish, so it is not proved. The bound that the proof and the concurrent
-  assertions check leaves out the theta round trip through `fw_pred` and `fw_div`, which the
-  architecture gives as a separate term.
+- The scheduler bound, including the theta wait of a block end, is proved by k-induction only at
+  two contexts of order 1 and 2. The proof replaces the CORDIC pipelines by a 2-cycle return
+  delay and assumes that each solve pair is taken two cycles after its place, that theta is taken
+  within the architecture's T_theta (221 cycles at that size), and that no model commit or model
+  window read arrives. At the unit's own sizes the bound and T_theta are checked only by
+  concurrent assertions in simulation.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
   that weight cannot be reached in a top-level simulation.
 - The trace writer's 16-entry close queue and record staging are guarded by assertions only. No
