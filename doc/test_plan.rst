@@ -1660,7 +1660,7 @@ and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
 commit and a changed shadow (``fw_csr``). A theta return after a wait of
 three cycles, a job held behind the other context, and the last reset row of a
-block end (``fw_qrarr``).
+block end, all at order 1 to keep the task short (``fw_qrarr``).
 
 The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
 simulation, at the unit's own sizes and latency: ``job_within_bound``,

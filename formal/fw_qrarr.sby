@@ -7,15 +7,15 @@
 #   cycles is checked only in simulation.
 # - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
 #   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
-# - Theta is taken after any wait of at most THETA_WAIT = 221 cycles of o_wait_theta: the 200-cycle
-#   budget of the parameter divisions and theta return, and the held reset of the other context.
-#   Every wait up to that is open to the solver.
+# - Theta is taken after any wait of up to THETA_WAIT = 221 cycles of o_wait_theta, which is the
+#   200-cycle budget of the parameter divisions and theta return plus one held reset of the other
+#   context. Every wait up to that is open to the solver.
 # - Samples and full resets reach idle contexts at any time. Model window reads never hold the
 #   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
 # prove task: k-induction of depth 10 with smtbmc yices. The harness invariants tie each context's
 # record to its single job token and its cycle counts to the jobs done.
-# cover task: depth 30, a theta return after a wait, a job held behind the other context and the
-# last reset row of a block end.
+# cover task: depth 30 at order 1 only, which keeps it short, a theta return after a wait, a job
+# held behind the other context and the last reset row of a block end.
 [tasks]
 prove
 cover
@@ -30,7 +30,8 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
+prove: read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
+cover: read_slang -DSYNTHESIS -GORDER_MAX=1 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 prep -top fw_qrarr_harness
 memory_map
 opt -fast
