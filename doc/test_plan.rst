@@ -1640,13 +1640,14 @@ expressions over the ports and a few internal signals.
    * - ``fw_qr_sched``
      - Two contexts, order 1 to 2, block length 1 to 4, two pair slots,
        pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
-       after their place, theta taken after any wait of at most T_theta (221
-       cycles at this size)
+       after their place, theta offered at any cycle of the wait up to
+       T_theta (221 cycles at this size)
      - Every job of every context leaves the pipelines within the job bound J
        of becoming ready (see Scheduler in the architecture description).
        Every sequence (a sample, its solve and its reset) takes at most
-       K(n) J cycles outside the theta wait, and at most
-       B(n, C) = K(n) J + T_theta cycles with it. The harness adds invariants
+       K(n) J cycles outside the theta wait, the wait ends within T_theta,
+       and the sequence takes at most B(n, C) = K(n) J + T_theta cycles in
+       all. The harness adds invariants
        that tie each context's record to the single token of its job in the
        pick register, the issuer or the return delay, keep the pair credits
        equal to the places in flight, and tie the cycle counts to the number

@@ -7,9 +7,10 @@
 #   cycles is checked only in simulation.
 # - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
 #   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
-# - Theta is taken after any wait of up to THETA_WAIT = 221 cycles of o_wait_theta, which is the
-#   200-cycle budget of the parameter divisions and theta return plus one held reset of the other
-#   context. Every wait up to that is open to the solver.
+# - Theta is offered at any cycle of the wait, and at the latest in cycle THETA_WAIT = 221 of
+#   o_wait_theta, which is the 200-cycle budget of the parameter divisions and theta return plus
+#   one held reset of the other context. The offer is an assumption on the harness inputs only, so
+#   a scheduler that fails to take it still breaks the bound.
 # - Samples and full resets reach idle contexts at any time. Model window reads never hold the
 #   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
 # prove task: k-induction of depth 10 with smtbmc yices. The harness invariants tie each context's

@@ -221,11 +221,11 @@ module fw_qrarr_harness
     end
   end
 
-  // theta taken within THETA_WAIT cycles of waiting
+  // theta offered by the last cycle of THETA_WAIT cycles of waiting, at any cycle before
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (started) begin
-        assume (!(wait_theta[c] && theta_cycles_r[c] >= SEQ_W'(THETA_WAIT)));
+      if (started && wait_theta[c] && theta_cycles_r[c] >= SEQ_W'(THETA_WAIT - 1)) begin
+        assume (i_theta_go && i_theta_ctx == CTX_IDX_W'(c));
       end
     end
   end
@@ -238,6 +238,9 @@ module fw_qrarr_harness
     sequence_within_bound :
     assert property (@(posedge i_clk) !(started
         && SUM_W'(seq_cycles_r[c]) > sequence_bound(order_r[c])));
+
+    theta_within_bound :
+    assert property (@(posedge i_clk) !(started && theta_cycles_r[c] > SEQ_W'(THETA_WAIT)));
 
     block_end_within_bound :
     assert property (@(posedge i_clk) !(started
