@@ -963,9 +963,10 @@ In every simulation the assertions of ``fw_qr_sched`` check J
 (``theta_within_bound``) and B with T_theta (``block_end_within_bound``),
 leaving out the cycles in which a model window read holds the issue. A sequence whose block end takes a model commit is
 checked against the larger of its old and new order. SymbiYosys proves the same
-bounds by k-induction on the scheduler alone, with two contexts, orders 1 and
-2, block lengths 1 to 4 and the pipelines replaced by a 2-cycle delay, taking
-T_theta (221 cycles at that size) as an assumption (``formal/fw_qrarr.sby``).
+bounds by k-induction on the scheduler alone, with two contexts of order 1 and
+2 and with three contexts of order 1 to 3, block lengths 1 to 4 and the
+pipelines replaced by a 2-cycle delay, taking T_theta (221 and 300 cycles) as
+an assumption (``formal/fw_qrarr.sby``).
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -1516,7 +1516,7 @@ condition, and these checks fail the test when missed.
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the sixteen SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the seventeen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 120 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
@@ -1586,10 +1586,10 @@ expressions over the ports and a few internal signals.
      - smtbmc yices
      - 16
    * - ``fw_qrarr.sby``
-     - ``prove``
+     - ``prove``, ``prove_three``
      - prove (k-induction)
      - smtbmc yices
-     - 10
+     - 10, 13
    * - ``fw_qrarr.sby``
      - ``cover``
      - cover
@@ -1638,10 +1638,11 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts, order 1 to 2, block length 1 to 4, two pair slots,
+     - Two contexts of order 1 to 2 (``prove``) and three contexts of order
+       1 to 3 (``prove_three``), block length 1 to 4, two pair slots,
        pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
        after their place, theta offered at any cycle of the wait up to
-       T_theta (221 cycles at this size)
+       T_theta (221 and 300 cycles)
      - Every job of every context leaves the pipelines within the job bound J
        of becoming ready (see Scheduler in the architecture description).
        Every sequence (a sample, its solve and its reset) takes at most
@@ -2022,8 +2023,8 @@ Not verified
    * - Item
      - Status
    * - Formal proofs
-     - The QR scheduler bound is proved only with two contexts of order 1 to
-       2, a pipeline return delay of 2 cycles and a pair consumer that never
+     - The QR scheduler bound is proved only with up to three contexts of
+       order 1 to 3, a pipeline return delay of 2 cycles and a pair consumer that never
        holds a pair, and with no model commit. At the unit's sizes it is
        checked by the concurrent assertions in simulation. The tagger order,
        bank ownership and shadow atomicity properties also run as concurrent

@@ -26,6 +26,7 @@ proofs=(
   "fw_csr cover_clinical"
   "fw_csr cover_total_body"
   "fw_qrarr prove"
+  "fw_qrarr prove_three"
   "fw_qrarr cover"
 )
 

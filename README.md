@@ -102,7 +102,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 16 of 16 tasks | | all | `make formal` |
+| formal proofs and cover checks | 17 of 17 tasks | | all | `make formal` |
 | mutants killed, proved equivalent or waived | 27 of 30 (rows 27, 28 and 32 open) | | all 30 | `make mutants` (see Known issues) |
 | cells after synthesis, clinical | 486,593 (23 macros) | not measured | | `make synth` (`synth-clinical`) |
 | worst setup slack at the slow corner, 450 MHz, before placement, clinical | -51.1 ps (TNS -119.1 ps) | not measured | 0 ps or more | `make synth` (`synth-clinical`) |
@@ -143,11 +143,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   600 (`qrarr_total_body::test_frame_all_contexts` and `test_model_commits` fail on it). The
   specification's marker latency of 4,096 cycles is met, as the table above shows.
 - The scheduler bound, including the theta wait of a block end, is proved by k-induction only at
-  two contexts of order 1 and 2. The proof replaces the CORDIC pipelines by a 2-cycle return
-  delay and assumes that each solve pair is taken two cycles after its place, that theta is
-  offered within the architecture's T_theta (221 cycles at that size), and that no model commit
-  or model window read arrives. At the unit's own sizes the bound and T_theta are checked only by
-  concurrent assertions in simulation.
+  two contexts of order 1 and 2 and at three contexts of order 1 to 3. The proofs replace the
+  CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles
+  after its place, that theta is offered within the architecture's T_theta (221 and 300 cycles at
+  those sizes), and that no model commit or model window read arrives. At the unit's own sizes
+  the bound and T_theta are checked only by concurrent assertions in simulation.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
   that weight cannot be reached in a top-level simulation.
 - The trace writer's 16-entry close queue and record staging are guarded by assertions only. No
