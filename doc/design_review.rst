@@ -115,9 +115,9 @@ case only where it passes. A case with no passing test is marked not covered.
        it and the bound includes the round trip.
      - ``dv/top/test_model.py`` ``test_block_end_theta`` in both variants,
        and ``dv/unit/qrarr/test_qrarr.py`` ``test_random_sweep`` (theta
-       returns delayed by up to 40 cycles). The scheduler bound has a
-       bounded check in ``formal/fw_qrarr.sby`` for two contexts of order 1
-       to 2 only.
+       returns delayed by up to 40 cycles). The scheduler bound with the
+       theta wait is proved in ``formal/fw_qrarr.sby`` for up to three
+       contexts of order 1 to 3 and asserted in every simulation.
    * - DR-11
      - Eight long-lag taps with a horizon of 8 need 1,024 history reads
        through one port, far over the prediction budget.
