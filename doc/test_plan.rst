@@ -15,8 +15,8 @@ design.
 All simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
 watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator and shadow atomicity in the register block, and checks the QR
-scheduler bound to a fixed depth. One-line faults from a
+accumulator, shadow atomicity in the register block and the QR scheduler bound
+with its theta wait, each at a small size. One-line faults from a
 fixed mutant table are applied to copies of the RTL to show that the tests
 catch them.
 
@@ -1672,7 +1672,7 @@ Coverage tests
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the sixteen SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the seventeen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 120 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
@@ -1742,15 +1742,15 @@ expressions over the ports and a few internal signals.
      - smtbmc yices
      - 16
    * - ``fw_qrarr.sby``
-     - ``bmc``
-     - bmc
-     - abc bmc3
-     - 32
+     - ``prove``, ``prove_three``
+     - prove (k-induction)
+     - smtbmc yices
+     - 10, 13
    * - ``fw_qrarr.sby``
      - ``cover``
      - cover
      - smtbmc yices
-     - 60
+     - 30
 
 .. list-table:: Properties
    :header-rows: 1
@@ -1794,11 +1794,21 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by
-       a 2-cycle delay
-     - Every job of every context leaves the pipelines within the job bound of
-       becoming ready. This is checked to a depth of 32 cycles from reset and
-       is not proved beyond it.
+     - Two contexts of order 1 to 2 (``prove``) and three contexts of order
+       1 to 3 (``prove_three``), block length 1 to 4, two pair slots,
+       pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
+       after their place, theta offered at any cycle of the wait up to
+       T_theta (221 and 300 cycles)
+     - Every job of every context leaves the pipelines within the job bound J
+       of becoming ready (see Scheduler in the architecture description).
+       Every sequence (a sample, its solve and its reset) takes at most
+       K(n) J cycles outside the theta wait, the wait ends within T_theta,
+       and the sequence takes at most B(n, C) = K(n) J + T_theta cycles in
+       all. The harness adds invariants
+       that tie each context's record to the single token of its job in the
+       pick register, the issuer or the return delay, keep the pair credits
+       equal to the places in flight, and tie the cycle counts to the number
+       of jobs done.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -1806,8 +1816,16 @@ restart, a tracked beat and a tracked marker, and two items in flight
 (``fw_tag``). A second handover, a drain beside adds, an abort while draining
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
-commit and a changed shadow (``fw_csr``). A solve that reaches its theta
-return (``fw_qrarr``).
+commit and a changed shadow (``fw_csr``). A theta return after a wait of
+three cycles, a job held behind the other context, and the last reset row of a
+block end, all at order 1 to keep the task short (``fw_qrarr``).
+
+The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
+simulation, at the unit's own sizes and latency: ``job_within_bound``,
+``sequence_within_bound``, ``theta_within_bound`` and
+``block_end_within_bound``. Cycles in which a model window read holds the
+issue are left out of the counts. The theta wait T_theta, which the proof
+assumes, is asserted there.
 
 Mutants
 -------
@@ -2121,8 +2139,8 @@ for a case was not written, the row says so.
        theta channel, and the scheduler bound includes that round trip.
      - ``test_block_end_theta`` and ``test_breath_hold`` in both variants,
        and ``test_random_sweep`` of the QR array testbench, which delays theta
-       returns. The scheduler bound is checked to a fixed depth in a reduced
-       configuration (see `Formal proofs`_) and is not proved.
+       returns. The scheduler bound with the theta wait is proved in a reduced
+       configuration (see `Formal proofs`_) and asserted in every simulation.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
@@ -2161,11 +2179,13 @@ Not verified
    * - Item
      - Status
    * - Formal proofs
-     - The QR scheduler bound is checked for 32 cycles with two contexts of
-       order 1 to 2 and is not proved. The tagger order, bank ownership and
-       shadow atomicity properties also run as concurrent assertions in
-       ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every top-level test. The
-       tagger order assertions compare the output with a reference copy of
+     - The QR scheduler bound is proved only with up to three contexts of
+       order 1 to 3, a pipeline return delay of 2 cycles and a pair consumer that never
+       holds a pair, and with no model commit. At the unit's sizes it is
+       checked by the concurrent assertions in simulation. The tagger order,
+       bank ownership and shadow atomicity properties also run as concurrent
+       assertions in ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every
+       top-level test. The tagger order assertions compare the output with a reference copy of
        every item taken, in place of the harness's single tracked item.
    * - Line and branch coverage
      - Toggle and expression coverage are not measured.

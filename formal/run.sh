@@ -25,7 +25,8 @@ proofs=(
   "fw_csr prove_total_body"
   "fw_csr cover_clinical"
   "fw_csr cover_total_body"
-  "fw_qrarr bmc"
+  "fw_qrarr prove"
+  "fw_qrarr prove_three"
   "fw_qrarr cover"
 )
 

@@ -365,29 +365,50 @@ module fw_qr_sched
   end
 
 `ifndef SYNTHESIS
-  // cycles of the running sequence, the theta round trip and held cycles excluded; the order
-  // of the sequence is the larger of the one it started with and the current one, because a
-  // model commit taken at the block end changes the order of the reset
+  // theta returns within THETA_RETURN cycles of the last place, but its take also waits for
+  // the block reset of every context ahead of it in the theta queue, because fw_qrarr holds
+  // one reset's theta until its last row has issued, and each row issues within a round of the
+  // other contexts
+  localparam int THETA_RETURN = 200;
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
+
+  // cycles of the running sequence; the order of the sequence is the larger of the one it
+  // started with and the current one, because a model commit taken at the block end changes
+  // the order of the reset
   logic [SEQ_W-1:0] seq_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] theta_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] total_cycles_r[CONTEXTS];
   logic [QR_LEVEL_W-1:0] seq_order_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         seq_cycles_r[c] <= '0;
+        theta_cycles_r[c] <= '0;
+        total_cycles_r[c] <= '0;
         seq_order_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (state_r[c] == ST_IDLE) begin
           seq_cycles_r[c] <= '0;
+          theta_cycles_r[c] <= '0;
+          total_cycles_r[c] <= '0;
           seq_order_r[c] <= i_order[c];
         end else begin
           if (i_order[c] > seq_order_r[c]) begin
             seq_order_r[c] <= i_order[c];
           end
-          if (state_r[c] != ST_THETA && !i_hold && seq_cycles_r[c] != '1) begin
+          if (state_r[c] == ST_THETA) begin
+            if (!i_hold && theta_cycles_r[c] != '1) begin
+              theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
+            end
+          end else if (!i_hold && seq_cycles_r[c] != '1) begin
             seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          end
+          if (!i_hold && total_cycles_r[c] != '1) begin
+            total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
           end
         end
       end
@@ -429,6 +450,15 @@ module fw_qr_sched
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(seq_cycles_r[c]) <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY));
+
+    theta_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(theta_cycles_r[c]) <= THETA_WAIT);
+
+    block_end_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(total_cycles_r[c])
+          <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY) + THETA_WAIT);
   end
 
   start_only_idle :
