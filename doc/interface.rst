@@ -1075,6 +1075,20 @@ earlier frame, which can still be on its way through the frame path, ends with
 the old group. A host-sample context takes the group at the first block end
 whose last sample was taken after the commit took effect.
 
+Idleness is judged with the zone enables of the frame that is open when the
+commit takes effect. A frame-path context that is idle then takes the group
+after its samples of every earlier frame and before any sample of a later
+frame, so its reset falls between the same two frames as the commit. Frames
+closed before the commit also keep the old ``HOST_SAMPLE`` bit, so a context
+that leaves host-sample mode takes frame-path samples only from the open frame
+on.
+
+A frame-path context that is running when the commit takes effect and turns
+idle before its block end takes the group there, with a full reset. It turns
+idle at the end of the scan, or at a frame whose change of learned state (see
+`Changes that invalidate learned state`_) resets it while it takes no sample
+of that frame, which is the case for a zone that the frame disables.
+
 Scheduling bound
 ~~~~~~~~~~~~~~~~
 
@@ -2250,6 +2264,11 @@ frame the histogram learning window is cleared, and the model contexts of the
 affected zones are reset with their regressor history, even in the middle of a
 block. Conditioning state is not cleared, except that a zone that becomes
 enabled starts from the no-valid-cod state of `Hold`_.
+
+A commit applied outside a scan, or carried by an abandoned frame, takes effect
+on learned state at the first closed frame after it. A zone is affected when its
+entry differs from the group that was active before the commit, so two commits
+outside a scan that restore the old values still reset it.
 
 Ordering and concurrency
 ------------------------

@@ -73,6 +73,14 @@ module fw_qrarr
   logic        [ZONES-1:0]                      took_r;
   logic        [FRAME_W-1:0]                    stamp_r;
   logic        [ZONES-1:0]                      after_r;
+  logic        [ZONES-1:0]                      idle_take_r;
+  logic        [ZONES-1:0]                      host_before_r;
+  logic                                         snap_r;
+  logic                                         snap_scanning_r;
+  logic                                         reached_r;
+  logic                                         reached;
+  logic                                         end_seen_r;
+  logic                                         between_r;
   logic                                         pending_seen_r;
   logic                                         live_r;
   logic                                         model_live;
@@ -216,7 +224,8 @@ module fw_qrarr
       idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
           : (!i_zone_enable[c] || !i_scanning);
       init_ready[c] = init_r[c] && !engaged[c];
-      take_ready[c] = model_live && !took_r[c] && idle_ctx[c] && !engaged[c];
+      take_ready[c] = model_live && !took_r[c] && !engaged[c]
+          && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached));
     end
   end
 
@@ -248,6 +257,50 @@ module fw_qrarr
         if (theta_take && model_live && !took_r[theta_ctx] && after_r[theta_ctx]) begin
           took_r[theta_ctx] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Idle frame-path contexts take the group only after the frames closed before the commit,
+  // which can still be on their way. The zone enables follow the open frame number a cycle
+  // late, so they are sampled one cycle after the commit. The last frame number starts at -1,
+  // so a commit before the first frame finds the feeder caught up.
+  assign reached = reached_r || (i_zone_valid && !frame_before(i_zone.hdr.frame))
+      || (!i_scanning && end_seen_r && (frame_r == stamp_r))
+      || ((feed_r == FD_IDLE) && between_r && !end_seen_r && !frame_before(frame_r + 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_take_r <= '0;
+      host_before_r <= '0;
+      snap_r <= 1'b0;
+      snap_scanning_r <= 1'b0;
+      reached_r <= 1'b0;
+      end_seen_r <= 1'b0;
+      between_r <= 1'b1;
+    end else begin
+      snap_r <= 1'b0;
+      if (i_model_pending && !pending_seen_r && !live_r) begin
+        idle_take_r <= '0;
+        host_before_r <= active_r.host_sample[ZONES-1:0];
+        snap_r <= 1'b1;
+        snap_scanning_r <= i_scanning;
+        reached_r <= 1'b0;
+      end else begin
+        reached_r <= reached;
+        if (reached) begin
+          host_before_r <= '0;
+        end
+        if (snap_r) begin
+          idle_take_r <= ~i_zone_enable[ZONES-1:0] | {ZONES{!snap_scanning_r}};
+        end
+        if (zone_take && i_zone.hdr.abort && !frame_before(i_zone.hdr.frame)) begin
+          idle_take_r <= '1;
+        end
+      end
+      if (zone_take) begin
+        end_seen_r <= i_zone.hdr.abort;
+        between_r <= i_zone.hdr.last || i_zone.hdr.abort;
       end
     end
   end
@@ -314,13 +367,18 @@ module fw_qrarr
         tap_u = i_host_u;
         tap_after = 1'b1;
       end else if (i_zone_valid) begin
-        if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]) begin
+        // frames closed before the commit keep the old host-sample mode
+        if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx] || (host_before_r[zone_ctx]
+            && frame_before(i_zone.hdr.frame))) begin
           zone_take = 1'b1;
         end else if (!engaged[zone_ctx] && !(i_zone.restart && row_done)) begin
           zone_take = 1'b1;
+          // a context that owes the group and takes no sample at its reset is idle there
           if (i_zone.restart) begin
             full_start = 1'b1;
             full_ctx = zone_ctx;
+            full_take = model_live && !took_r[zone_ctx] && !i_zone.valid_sample
+                && !frame_before(i_zone.hdr.frame);
           end else if (i_zone.valid_sample) begin
             tap_start = 1'b1;
             tap_ctx = zone_ctx;
@@ -353,7 +411,7 @@ module fw_qrarr
       after_r <= '0;
       full_r <= '0;
       mframe_valid_r <= 1'b0;
-      frame_r <= '0;
+      frame_r <= '1;
       abort_r <= 1'b0;
       wait_ctx_r <= '0;
     end else begin
