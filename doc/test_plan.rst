@@ -112,7 +112,9 @@ whichever comes first, and every later read must show 0. A model commit
 reads 1 for certain while a host-sample context that was running when it took
 effect has not reached its block end, and may read either value otherwise,
 because frame-path contexts take it at block ends that the register model does
-not follow.
+not follow. A read that shows such a bit as 0 completes the commit that was
+open in the cycle in which the register was sampled. A commit written while
+the read data is on its way is not completed by it.
 
 The register model runs the breathing model for the host sample port. A push
 is applied when its write completes, and ``HOST_PUSH`` bit 31 may read either
@@ -506,6 +508,16 @@ Register tests
        cycle. COMMIT_DONE is set. The scan uses the committed frame length
        (14 markers over 30 tags).
      - Frame group, Model group, DR-3, SR-1
+   * - ``test_commit_read_overlap``
+     - A model commit while every context is idle, left unread. A scan with
+       zone 0 enabled and no event. A ``COMMIT`` read and a second model
+       commit started in the same cycle, so that the read data arrives in the
+       commit's ``BVALID`` cycle.
+     - The read shows the first commit complete and the register model
+       keeps the second open. ``COMMIT.MODEL`` then reads 1 and a model
+       shadow write gets SLVERR, because context 0 runs and reaches no block
+       end.
+     - Model group, Access
    * - ``test_disable_after_capture``
      - Frame length 4. A commit (frame length 3) captured at a close, then a
        disable inside the captured frame. A new scan of 31 tags. Then a commit
@@ -989,13 +1001,19 @@ model owes a context the group from a model commit until the context's block
 end, and the tests judge every read of ``COMMIT.MODEL`` by it: the bit must
 read 1 while a running context still owes the group, and 0 once no context
 owes it, every closed frame's marker has left and 64 cycles have passed.
-Reads of ``COMMIT`` never overlap a commit write, because the register model
-resolves an uncertain pending bit when the read data arrives. A
-context that owes the group and is then disabled is not judged, because the
-specification does not say when it takes the group. Markers, tags and every
-trace record are compared with the model frame by frame, so a context that
-resets at the wrong frame, or a context that resets without cause, shows in
-Chat, Ahat, the residual or the inline gate.
+Reads of ``COMMIT`` never overlap a commit write, because the owed contexts
+are taken before and after each read. Markers, tags and every trace record are
+compared with the model frame by frame, so a context that resets at the wrong
+frame, or a context that resets without cause, shows in Chat, Ahat, the
+residual or the inline gate. Once the stream is quiet, every test reads
+[R | b], theta and the status word of each context through the model window
+and compares them with the model.
+
+The specification does not say when a running context that owes the model
+group takes it after it becomes idle (its zone disabled by a frame commit, or
+the block disabled). Such a context is left out of the state comparison, and
+the random test keeps the zones of owing contexts enabled. The suite seed
+(``--seed``) other than 1 gives every test new stimulus.
 
 .. list-table:: ``dv/top/test_reconfig.py``
    :header-rows: 1
@@ -1006,42 +1024,58 @@ Chat, Ahat, the residual or the inline gate.
      - Checks
      - Covers
    * - ``test_reconfig_random``
-     - A 70-frame phantom scan with 15% gaps and backpressure. Every 2 to 6
-       frames either a model commit (random order, block length 4 to 12, taps
-       with lags, sources and negation, forgetting, ``EXT_SOURCE`` and at
-       times one host-sample context) or a frame commit (gate count 2 to 8,
-       gate mode, zone enable, zone edges, weights, polarity and, in 40% of
-       commits, a new coefficient table).
-     - Markers, tags, records and ``COMMIT.MODEL`` as above. At least three
-       accepted commits of each group and one frame with a reset context.
+     - A phantom scan with 15% gaps and backpressure, sent a few tag periods
+       ahead of the open frame. Every 2 to 6 frames up to frame 58 either a
+       model commit (random order, block length 4 to 12, taps with lags,
+       sources and negation, forgetting, ``EXT_SOURCE`` and at times one
+       host-sample context) or a frame commit (gate count 2 to 8, gate mode,
+       zone enable, zone edges, weights, polarity and, in 40% of commits, a
+       new coefficient table). Traffic goes on until no running context owes
+       the model group and no frame commit waits for a frame.
+     - Markers, tags, records, context state and ``COMMIT.MODEL`` as above.
+       At least three accepted commits of each group and one frame with a
+       reset context.
      - Use case 4, DR-1
+   * - ``test_commit_unaffected_zones``
+     - A frame commit at frame 8 to 12 that flips the polarity and halves and
+       negates the weight of one zone and changes the gate count.
+     - Only that zone's context resets, at the stamped frame. Every context
+       ends, in the model and in the block, as a replay of its own samples
+       ends, without the commit for the other zones and with a full reset at
+       the stamped frame for the flipped one.
+     - Use case 4, SR-4
    * - ``test_commit_idle_contexts``
      - Half the zones enabled, a model commit at frame 5, a second one as
        soon as the first clears, then a disable and a model commit with the
        block disabled, followed by one more commit.
      - The first commit clears once the running contexts reach their block
        end. The commit while disabled clears within 64 cycles, and the next
-       commit is accepted.
+       commit is accepted. Context state after the scan and after the
+       commits while disabled.
      - DR-3
    * - ``test_commit_last_frame_of_block``
-     - Block length 5, frames sent one by one. The model commit (order 3 to
-       5) is written while the frame that holds the last sample of some
+     - Block length 5, tag periods sent one by one. The model commit (order 3
+       to 5) is written while the frame that holds the last sample of some
        context's block is open.
-     - Those contexts take the group at that block end, the others at
-       theirs, and no context still owes the group at the end.
+     - Once that frame has closed and the stream is quiet, those contexts
+       have taken the group (order 5, reset to ``THETA0``) in the model and
+       in the block, and the others still owe it. No context owes the group
+       at the end.
      - Model group
    * - ``test_commit_with_disable``
      - A frame and a model commit in one write at frame 6, followed at once by
        a disable that keeps the trace writer on.
      - Both commits clear within 6,000 cycles without another frame, and the
-       markers and records of the closed frames equal the model.
+       markers and records of the closed frames equal the model. The model
+       commit clearing rests on the DR-3 fix, since the specification does
+       not say when the contexts that owed it take it.
      - Frame group, Model group, DR-3
    * - ``test_commits_back_to_back``
      - A frame commit, a second frame commit written while it is pending, a
        third as soon as the first clears, then a model commit in the next
        frame and a second one as soon as it clears, block length 4.
      - The commit written while pending gets SLVERR, the others are
-       accepted, and markers and records follow the model.
+       accepted, and markers, records and context state follow the model.
      - Frame group, Model group
 
 Gate testbench
@@ -1811,7 +1845,7 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_reconfig_clinical``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``.
+     - ``test_commits_back_to_back``.
    * - ``top_reconfig_total_body``
      - ``test_commits_back_to_back``, ``test_reconfig_random``.
    * - ``qrarr_total_body``
@@ -1876,8 +1910,10 @@ exist for them.
        and ``test_commit_random_midscan``, and the pending state through
        ``test_commit_pending``. Model group through
        ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and
-       ``test_commit_idle_contexts``. ``test_reconfig_random`` and
-       ``test_commits_back_to_back`` fail in both variants.
+       ``test_commit_idle_contexts``, and unaffected contexts through
+       ``test_commit_unaffected_zones``. ``test_reconfig_random`` passes in
+       the clinical variant and fails in the total-body variant, and
+       ``test_commits_back_to_back`` fails in both.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,

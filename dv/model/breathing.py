@@ -261,6 +261,7 @@ class Context:
         self.updates = []
         self.pivot_events = 0
         self.record_updates = True
+        self.journal = []
         self.full_reset(self.group)
 
     # state
@@ -269,9 +270,15 @@ class Context:
     def order(self):
         return self.group.order
 
-    def full_reset(self, group=None):
+    def note(self, event):
+        """Journal of resets, block ends and commits; Block.tag() adds the frame number."""
+        self.journal.append([None, event])
+        del self.journal[:-64]
+
+    def full_reset(self, group=None, reason="reset"):
         if group is not None:
             self.group = group
+        self.note(f"full reset ({reason}, order {self.group.order})")
         self.theta = list(self.group.theta0)
         self.history_y = [0] * HISTORY
         self.history_u = [0] * HISTORY
@@ -391,6 +398,7 @@ class Context:
                 self.theta[i] = self.quotient(rhs, pivot)
         record.theta = list(self.theta)
         self.blocks.append(record)
+        self.note("block end, pivot low" if record.pivot_low else "block end")
         if self.pending is not None:
             group, self.pending = self.pending, None
             self._take_group(group)
@@ -402,19 +410,21 @@ class Context:
 
     def _take_group(self, group):
         if group.structure(self.index) != self.group.structure(self.index):
-            self.full_reset(group)
+            self.full_reset(group, "group taken at the block end")
         else:
             self.group = group
             self.block_reset()
+            self.note("group taken at the block end")
 
     def commit(self, group, idle):
         """A model commit. An idle context takes it now with a full reset and returns True,
         a running one at its next block end."""
         if idle:
             self.pending = None
-            self.full_reset(group)
+            self.full_reset(group, "idle at the commit")
             return True
         self.pending = group
+        self.note(f"owes the group (order {group.order})")
         return False
 
     @property
@@ -539,6 +549,17 @@ class Block:
         for context in self.contexts:
             context.commit(group, idle(context.index))
         return not self.pending()
+
+    def tag(self, label):
+        """Label the journal entries since the last tag, with a frame number or a commit."""
+        for context in self.contexts:
+            for entry in reversed(context.journal):
+                if entry[0] is not None:
+                    break
+                entry[0] = label
+
+    def timeline(self, context):
+        return ", ".join(f"{label}: {event}" for label, event in self.contexts[context].journal)
 
     def pending(self):
         return any(context.committing for context in self.contexts)

@@ -713,7 +713,7 @@ class BreathingModels:
         return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset()
+        self.contexts[zone].full_reset(reason="learned state invalidated")
 
     def sample(self, zone, y, u):
         context = self.contexts[zone]
@@ -723,7 +723,7 @@ class BreathingModels:
                 self.pivots.append(zone)
 
     def frame_done(self, frame):
-        pass
+        self.block.tag(f"frame {frame}")
 
     def external(self, zone):
         return (self.contexts[zone].group.ext_source >> zone) & 1
@@ -755,6 +755,9 @@ class FloatModels(BreathingModels):
     """Float least-squares contexts of every zone, with the same commits and resets."""
 
     def attach(self, block):
+        pass
+
+    def frame_done(self, frame):
         pass
 
     def __init__(self, zones, group=None):

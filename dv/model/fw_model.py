@@ -263,6 +263,8 @@ class FwModel:
         self.ring_table = [0] * self.variant.rings
         self.xtal_table = [0] * self.variant.xtals
         self.pending = {config.COMMIT_FRAME: IDLE, config.COMMIT_MODEL: IDLE}
+        self.commit_serial = {config.COMMIT_FRAME: 0, config.COMMIT_MODEL: 0}
+        self.done_clears = 0
         self.frame_commit_deadline = None
         self.commit_log = []
         self.counters = {name: 0 for name in config.COUNTERS if name not in TALLY_COUNTERS}
@@ -302,7 +304,6 @@ class FwModel:
         self.last_kinds = []
         self.last_beat_cycle = None
         self.now = 0
-        self.model_clear_cycle = None
         self.model_group = ModelGroup.from_registers(self.reg_by_name)
         self.breathing = Block(self.variant.zones, self.model_group)
         models = getattr(self.frame_path, "models", None)
@@ -514,6 +515,7 @@ class FwModel:
             if (value >> config.IRQ_TRACE_OVERFLOW) & 1:
                 self.trace_clear["overflow_irq"] = self._trace_counts()[0]
             if (value >> config.IRQ_COMMIT_DONE) & 1:
+                self.done_clears += 1
                 if any(s == FLIGHT for s in self.pending.values()):
                     self.irq_unknown |= 1 << config.IRQ_COMMIT_DONE
                 else:
@@ -561,6 +563,9 @@ class FwModel:
             self.counters[key] = 0
 
     def _commit(self, value):
+        for bit in (config.COMMIT_FRAME, config.COMMIT_MODEL):
+            if value & (1 << bit):
+                self.commit_serial[bit] += 1
         if value & (1 << config.COMMIT_FRAME):
             if self.scanning:
                 self.pending[config.COMMIT_FRAME] = WAITING
@@ -574,13 +579,10 @@ class FwModel:
         return config.sext(self.reg("HOST_U"), 24)
 
     def tick(self):
-        """Advance timed state to self.now: the model commit clears one cycle after it takes
-        effect, and a frame commit by its deadline. That is COMMIT_PROCESSING cycles after the
-        first frame that uses it has closed, after it took effect outside a scan, or after a
-        disable that found it pending, whichever comes first."""
-        if self.model_clear_cycle is not None and self.now >= self.model_clear_cycle:
-            self.model_clear_cycle = None
-            self._commit_done(config.COMMIT_MODEL)
+        """Advance timed state to self.now: a frame commit clears by its deadline, which is
+        COMMIT_PROCESSING cycles after the first frame that uses it has closed, after it took
+        effect outside a scan, or after a disable that found it pending, whichever comes
+        first."""
         deadline = self.frame_commit_deadline
         if deadline is not None and self.now > deadline:
             self.frame_commit_deadline = None
@@ -740,10 +742,23 @@ class FwModel:
         return value, care | 0xFFFF_FFFC
 
     def _resolve_pending_read(self, shift):
+        """A bit that may have cleared is decided by the value of the sampling cycle. The data
+        arrives later, so a 0 completes only the commit that was open in that cycle, and a
+        COMMIT_DONE cleared since then stays cleared."""
+        open_commits = {bit: self.commit_serial[bit] for bit, state in self.pending.items()
+                        if state == FLIGHT}
+        clears = self.done_clears
+
         def resolve(data):
-            for bit, state in self.pending.items():
-                if state == FLIGHT and not (data >> (shift + bit)) & 1:
+            for bit, serial in open_commits.items():
+                if (data >> (shift + bit)) & 1 or self.commit_serial[bit] != serial:
+                    continue
+                if clears == self.done_clears:
                     self._commit_done(bit)
+                elif self.pending[bit] == FLIGHT:
+                    self.pending[bit] = IDLE
+                    if bit == config.COMMIT_FRAME:
+                        self.frame_commit_deadline = None
         return resolve
 
     def _expect_flags(self, expect, tallies):
@@ -779,7 +794,9 @@ class FwModel:
     def _commit_model(self):
         group = ModelGroup.from_registers(self.reg_by_name)
         self.model_group = group
+        self.breathing.tag(f"frame {self.frame}" if self.scanning else "host")
         self.breathing.commit(group, self._context_idle)
+        self.breathing.tag(f"commit in frame {self.frame}" if self.scanning else "commit")
         self.model_busy_until = self.now + MODEL_SETTLE
         self.pending[config.COMMIT_MODEL] = WAITING if self._host_commit_pending() else FLIGHT
 

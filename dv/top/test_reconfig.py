@@ -1,16 +1,18 @@
 import dataclasses
+import os
 
 import cocotb
 import pyuvm
 from cocotb.triggers import Lock
 
 from model import config
-from model.breathing import ModelGroup, Tap
+from model.breathing import Context, ModelGroup, Tap
 from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, FramePath
-from model.fw_model import OKAY, SLVERR
+from model.fw_model import CAPTURED, OKAY, SLVERR, WAITING
 from phantom import coefficients
 from test_counters import split_frames
 from test_frame import gate_ctrl
+from test_model import ModelBench
 from test_trace import ENABLE_ALL, TraceTest
 
 TRACE_ONLY = 1 << config.CTRL_TRACE_ENABLE
@@ -20,6 +22,9 @@ POLL = 48
 SETTLE = 64
 IDLE_TAKE = 64
 FORGET_ENABLE = 1 << 16
+FRAME_TAGS = 2
+PRED_EN = 1 << 9
+AHEAD = 6
 
 
 def model_group(rng, zones, order=None, block_len=None):
@@ -42,11 +47,18 @@ class ReconfigTest(TraceTest):
     ready = 0.8
     max_cycles = 900_000
 
+    def build_phase(self):
+        # a suite seed other than 1 draws new stimulus, so seed 1 keeps the listed cases
+        suite_seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        if suite_seed != 1:
+            self.seed = self.seed + 1000 * suite_seed
+        super().build_phase()
+
     # set-up
 
     def base_regs(self, **fields):
-        regs = self.regs(FRAME_LEN=2, SECTIONS=2, BASELINE=4, MIN_COUNT=2, HYSTERESIS=10,
-                         GATE_CTRL=gate_ctrl(4, reject=1, delay=2) | (1 << 9),
+        regs = self.regs(FRAME_LEN=FRAME_TAGS, SECTIONS=2, BASELINE=4, MIN_COUNT=2, HYSTERESIS=10,
+                         GATE_CTRL=gate_ctrl(4, reject=1, delay=2) | PRED_EN,
                          WINDOW_LEN=24, HIST_SHIFT=5, AMP_MIN=0xF000, AMP_MAX=0x0FFF,
                          QUIESCENT=0x4000)
         regs.update(fields)
@@ -54,6 +66,7 @@ class ReconfigTest(TraceTest):
 
     async def prepare(self, group=None):
         bench = self.bench
+        self.log.info(f"stimulus seed {self.seed}")
         self.commits = []
         self.access = Lock()
         await self.load_transaxial()
@@ -73,7 +86,35 @@ class ReconfigTest(TraceTest):
         self.send(phantom.beats(self.lanes, single=0.1))
         return phantom
 
+    async def feed(self, phantom, stop, minimum):
+        """Send the scan one tag period at a time, a few periods ahead of the open frame,
+        until at least minimum frames have been sent and stop() holds."""
+        bench = self.bench
+        self.send_words(phantom.words[:1])
+        periods = split_frames(phantom.words)
+        for sent, words in enumerate(periods):
+            if sent >= FRAME_TAGS * minimum and stop():
+                return sent
+            while sent > FRAME_TAGS * bench.model.frame + AHEAD:
+                await bench.cycles(16)
+            self.send_words(words)
+        self.log.info(f"the scan ran out after {len(periods)} tag periods")
+        return len(periods)
+
+    def commits_due(self):
+        """No running context owes the model group and no frame commit waits for a frame."""
+        frame_state = self.bench.model.pending[config.COMMIT_FRAME]
+        return not self.model_owed(running_only=True) and frame_state not in (WAITING, CAPTURED)
+
     # changes
+
+    @property
+    def keep_enabled(self):
+        """Zones that a frame change keeps on: those whose running context owes the model
+        group, because the specification does not say when such a context takes it once idle."""
+        if not getattr(self, "avoid_open_case", False):
+            return 0
+        return sum(1 << c for c in self.model_owed(running_only=True))
 
     def frame_change(self):
         """A random frame-group change: gate count and mode, zones, zone map, weights,
@@ -82,8 +123,8 @@ class ReconfigTest(TraceTest):
         zones = self.zones
         mode = int(rng.choice([MODE_FIXED, MODE_EQUAL, MODE_QUIESCENT]))
         count = int(rng.integers(2, 9))
-        regs = {"GATE_CTRL": gate_ctrl(count, reject=1, delay=2, mode=mode) | (1 << 9),
-                "ZONE_ENABLE": int(rng.integers(1, 1 << zones)),
+        regs = {"GATE_CTRL": gate_ctrl(count, reject=1, delay=2, mode=mode) | PRED_EN,
+                "ZONE_ENABLE": int(rng.integers(1, 1 << zones)) | self.keep_enabled,
                 "POLARITY": int(rng.integers(0, 1 << zones))}
         for z in range(zones):
             lo, hi = self.bounds[z]
@@ -176,8 +217,8 @@ class ReconfigTest(TraceTest):
                     self.quiet_since = self.bench.cycle
             else:
                 self.quiet_since = None
-            # a COMMIT read answered after a commit write that it overlaps confuses the
-            # pending state of the register model, so reads and commits never overlap
+            # the read is judged by the contexts owed before and after it, so no commit may
+            # land in between
             async with self.access:
                 await self.read_model_pending()
             await self.bench.cycles(POLL)
@@ -204,6 +245,47 @@ class ReconfigTest(TraceTest):
         frames = await self.finish(minimum)
         await self.settle()
         return frames
+
+    # context state against the model
+
+    def open_contexts(self):
+        """Contexts that owe the model group while idle, whose state the specification does
+        not fix."""
+        model = self.bench.model
+        return [c.index for c in model.breathing.contexts
+                if c.committing and model._context_idle(c.index)]
+
+    async def check_contexts(self, label, reference=None):
+        """Read [R | b], theta and the status word of every context and compare them with the
+        model, or with reference[c] (a Context) where given. The frame path must be quiet."""
+        bench = self.bench
+        model = bench.model
+        reader = ModelBench(bench)
+        skipped = self.open_contexts()
+        await bench.cycles(SETTLE)
+        for context in model.breathing.contexts:
+            index = context.index
+            if index in skipped:
+                continue
+            want = reference[index] if reference and index in reference else context
+            order = want.order
+            rb, theta, status = await reader.read_state(index, order)
+            want_rb = want.rb_matrix()
+            want_status = want.count | (int(model._context_idle(index)) << 16)
+            elements = [(i, j, int(rb[i, j]), int(want_rb[i, j])) for i in range(order)
+                        for j in range(i, order + 1) if rb[i, j] != want_rb[i, j]]
+            if theta != want.theta[:order] or status != want_status or elements:
+                bench.error(f"{label}: context {index} (order {order}) theta {theta}, expected "
+                            f"{want.theta[:order]}; status {status:#x}, expected "
+                            f"{want_status:#x}; [R | b] (row, column, seen, expected) "
+                            f"{elements[:4]}; model: {model.breathing.timeline(index)}")
+        self.log.info(f"{label}: contexts checked against the "
+                      f"{'reference' if reference else 'model'}, open cases {skipped} left out")
+
+    def log_timelines(self):
+        breathing = self.bench.model.breathing
+        for context in breathing.contexts:
+            self.log.info(f"context {context.index}: {breathing.timeline(context.index)}")
 
 
 @pyuvm.test()
@@ -233,6 +315,7 @@ class test_commit_idle_contexts(ReconfigTest):
         await self.finish(25)
         done.append(True)
         await watcher
+        await self.check_contexts(f"scan with zones {half:#x} enabled")
 
         # the block disabled: every context idle
         await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
@@ -247,6 +330,8 @@ class test_commit_idle_contexts(ReconfigTest):
         resp = await bench.write("COMMIT", COMMIT_MODEL)
         bench.check(resp == OKAY, "a second model commit while disabled was refused")
         await self.settle()
+        await self.check_contexts("two commits while disabled")
+        self.log_timelines()
 
 
 @pyuvm.test()
@@ -263,14 +348,15 @@ class test_commit_last_frame_of_block(ReconfigTest):
         group = dataclasses.replace(model_group(rng, self.zones, order=3, block_len=5),
                                     host_sample=0)
         await self.prepare(group)
-        phantom = self.phantom(2 * 24, 83, 10.0, 14.0)
-        frames = split_frames(phantom.words)
+        phantom = self.phantom(2 * 24, self.seed, 10.0, 14.0)
+        periods = split_frames(phantom.words)
         await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
         self.send_words(phantom.words[:1], single=0.0)
         done = []
         watcher = cocotb.start_soon(self.watch_commit(lambda: done))
         ending = []
-        for index, words in enumerate(frames):
+        commit_frame = None
+        for index, words in enumerate(periods):
             if index >= 6 and not ending:
                 await bench.wait_sent()
                 enabled = bench.model.frame_cfg.zone_enable
@@ -278,22 +364,38 @@ class test_commit_last_frame_of_block(ReconfigTest):
                           if (enabled >> c.index) & 1 and c.count == c.group.block_len - 1]
                 if ending:
                     await self.change_model_group(dataclasses.replace(group, order=5))
-                    self.log.info(f"commit in frame {bench.model.frame}, the last of the block "
+                    commit_frame = bench.model.frame
+                    self.log.info(f"commit in frame {commit_frame}, the last of the block "
                                   f"of contexts {ending}; contexts owing {self.model_owed()}")
             self.send_words(words, single=0.0)
+
+            # stop once the frame of the commit has closed and look at every context
+            if commit_frame is not None:
+                await bench.wait_sent()
+                if bench.model.frame > commit_frame:
+                    await bench.drain()
+                    owing = [c for c in ending if c in self.model_owed()]
+                    assert not owing, f"contexts {owing} of the model kept owing the group"
+                    await self.check_contexts(f"frame {commit_frame} closed, the block end "
+                                              f"of contexts {ending}")
+                    commit_frame = None
         await self.finish(20)
         done.append(True)
         await watcher
         await self.settle()
         assert ending, "no frame closed a block"
         assert not self.model_owed(), f"contexts {self.model_owed()} never took the group"
+        await self.check_contexts("end of the scan")
+        self.log_timelines()
 
 
 @pyuvm.test()
 class test_commit_with_disable(ReconfigTest):
-    """A model and a frame commit written together with a disable: the abandoned frame carries
-    the frame group, every context turns idle and takes the model group, and both commits
-    complete without another frame."""
+    """A model and a frame commit written together, followed at once by a disable. The
+    abandoned frame carries the frame group, so that commit completes without another frame.
+    The contexts that owed the model group turn idle, and the commit is required to complete
+    as the DR-3 fix intends, although the specification does not say when such a context
+    takes the group, so their state is not compared."""
 
     seed = 84
 
@@ -313,6 +415,8 @@ class test_commit_with_disable(ReconfigTest):
                       f"cycles")
         await bench.drain()
         await self.settle()
+        await self.check_contexts("after the disable")
+        self.log_timelines()
 
 
 @pyuvm.test()
@@ -347,6 +451,8 @@ class test_commits_back_to_back(ReconfigTest):
             f"commits refused: {self.commits}"
         await self.finish(30)
         await self.settle()
+        await self.check_contexts("end of the scan")
+        self.log_timelines()
 
 
 @pyuvm.test()
@@ -356,11 +462,17 @@ class test_reconfig_random(ReconfigTest):
     frame, and COMMIT.MODEL is judged against the contexts that still owe the group."""
 
     seed = 81
+    avoid_open_case = True
 
     async def run(self):
         bench, rng = self.bench, self.rng
         await self.prepare()
-        await self.start(periods=2 * 70)
+        phantom = self.phantom(2 * 160, int(rng.integers(1 << 16)), 10.0, 14.0)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        changing = []
+        feeder = cocotb.start_soon(self.feed(phantom, lambda: not changing and
+                                             self.commits_due(), minimum=64))
+        changing.append(True)
         done = []
         watcher = cocotb.start_soon(self.watch_commit(lambda: done))
         consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
@@ -373,15 +485,72 @@ class test_reconfig_random(ReconfigTest):
             else:
                 await self.change_frame_group(self.frame_change(),
                                               new_table=rng.random() < 0.4)
+
+        # traffic goes on until the last commits are due
+        changing.clear()
+        sent = await feeder
         frames = await self.finish(60)
         done.append(True)
         await watcher
         await consumer
         await self.settle()
         kinds = [kind for kind, _, resp in self.commits if resp == OKAY]
-        self.log.info(f"{len(frames)} frames, commits {self.commits}, {self.pending_reads} "
-                      f"COMMIT reads judged")
+        self.log.info(f"{len(frames)} frames from {sent} tag periods, commits {self.commits}, "
+                      f"{self.pending_reads} COMMIT reads judged")
         assert kinds.count("model") >= 3 and kinds.count("frame") >= 3, \
             f"too few accepted commits: {self.commits}"
         restarts = sum(1 for f in frames if f["restart"])
         assert restarts > 0, "no frame change reset a context"
+        await self.check_contexts("end of the scan")
+        self.log_timelines()
+
+
+@pyuvm.test()
+class test_commit_unaffected_zones(ReconfigTest):
+    """A frame commit that flips the polarity and weight of one zone and changes the gate
+    count. Only that zone's context resets, at the stamped frame, and every context ends
+    where a run of its own samples without the commit (and, for the flipped zone, with a full
+    reset at the stamped frame) ends."""
+
+    seed = 86
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        group = dataclasses.replace(model_group(rng, self.zones, order=3, block_len=5),
+                                    host_sample=0, ext_source=0)
+        await self.prepare(group)
+        await self.start(periods=2 * 36)
+        await self.wait_frame(int(rng.integers(8, 13)))
+        zone = int(rng.integers(self.zones))
+        weight = bench.model.reg(f"WEIGHT{zone}")
+        regs = {"POLARITY": bench.model.reg("POLARITY") ^ (1 << zone),
+                f"WEIGHT{zone}": (-config.sext(weight, 16) // 2) & 0xFFFF,
+                "GATE_CTRL": gate_ctrl(3, reject=1, delay=2) | PRED_EN}
+        await self.change_frame_group(regs)
+        stamped = bench.model.frame + 1
+        frames = await self.finish_scan(30)
+
+        restarts = [(f["closed"], f["restart"]) for f in frames if f["restart"]]
+        assert restarts == [(stamped, [zone])], \
+            f"frames with reset contexts {restarts}, expected zone {zone} at frame {stamped}"
+
+        # each context's own samples, replayed without the commit
+        reference = {}
+        for context in range(self.zones):
+            replay = Context(context, group)
+            replay.record_updates = False
+            valid = False
+            for f in frames:
+                if context == zone and f["closed"] == stamped:
+                    replay.full_reset()
+                valid = valid or f["cod"][context] is not None
+                if valid and (f["zone_enable"] >> context) & 1:
+                    replay.take(f["y"][context], 0)
+            reference[context] = replay
+            model = bench.model.breathing.contexts[context]
+            bench.check(replay.theta == model.theta and replay.count == model.count,
+                        f"context {context}: the model ends with theta {model.theta} after "
+                        f"{model.count} samples, its replay with {replay.theta} after "
+                        f"{replay.count}")
+        await self.check_contexts(f"zone {zone} flipped at frame {stamped}", reference)
+        self.log_timelines()

@@ -10,7 +10,7 @@ from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import Beat, beats_of_words, event_word, reserved_word, time_tag_word
 from model import config
-from model.fw_model import CAPTURED, OKAY, SLVERR, WAITING
+from model.fw_model import CAPTURED, FLIGHT, OKAY, SLVERR, WAITING
 
 ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "include" / "fw_ddg_regs.h"
@@ -505,6 +505,52 @@ class test_disable_after_capture(FwTest):
                     "the commit is not waiting for a close")
         await bench.enable(False)
         await poll_commit(bench, last_bvalid(bench), "disable while waiting")
+        await bench.read_all()
+
+
+@pyuvm.test()
+class test_commit_read_overlap(FwTest):
+    """A COMMIT read sampled while one model commit may have completed, whose data arrives in
+    the BVALID cycle of the next model commit. The 0 it returns completes the first commit
+    only, and the second stays pending while zone 0 scans without a block end."""
+
+    seed = 29
+
+    async def body(self, bench):
+        await bench.load_ring_table(linear_ring_table(bench.variant.rings))
+        model_bit = 1 << config.COMMIT_MODEL
+        await bench.write("ZONE_ENABLE", 1, expect=OKAY)
+        await bench.commit_frame()
+
+        # taken at once by the idle contexts, and left unread so it stays open in the model
+        await bench.write("ORDER", 2, expect=OKAY)
+        await bench.write("COMMIT", model_bit, expect=OKAY)
+        await start_scan(bench)
+        await ClockCycles(bench.clock, 200)
+        bench.check(bench.model.pending[config.COMMIT_MODEL] == FLIGHT,
+                    "the first model commit is no longer open in the register model")
+
+        # read and second commit in the same cycle, so the data arrives with BVALID
+        read = cocotb.start_soon(bench.read_record("COMMIT"))
+        write = cocotb.start_soon(bench.write("COMMIT", model_bit))
+        data, record = await read
+        resp = await write
+        bvalid = last_bvalid(bench)
+        if not bench.check(record is not None and record.rvalid == bvalid,
+                           f"read data at cycle {record and record.rvalid}, BVALID of the "
+                           f"second commit at {bvalid}: the accesses did not overlap"):
+            return
+        bench.check(resp == OKAY and not data & model_bit,
+                    f"first model commit still pending 200 cycles after every context was "
+                    f"idle (COMMIT {data:#x}, second commit answered {resp})")
+        bench.check(bench.model.pending[config.COMMIT_MODEL] == FLIGHT,
+                    "the read of the first commit completed the second one in the model")
+
+        # zone 0 runs and takes no sample, so the second commit cannot complete
+        value = await bench.read("COMMIT")
+        bench.check(value & model_bit, f"COMMIT {value:#x}: the model commit cleared while "
+                                       f"context 0 runs without a block end")
+        await expect_write(bench, "ORDER", 3, SLVERR)
         await bench.read_all()
 
 
