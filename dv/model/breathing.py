@@ -271,14 +271,17 @@ class Context:
         return self.group.order
 
     def note(self, event):
-        """Journal of resets, block ends and commits; Block.tag() adds the frame number."""
+        """Journal of resets, block ends and commits. Block.tag() adds the frame number."""
         self.journal.append([None, event])
         del self.journal[:-64]
 
-    def full_reset(self, group=None, reason="reset"):
+    def full_reset_for(self, reason, group=None):
+        self.full_reset(group)
+        self.note(f"full reset ({reason}, order {self.group.order})")
+
+    def full_reset(self, group=None):
         if group is not None:
             self.group = group
-        self.note(f"full reset ({reason}, order {self.group.order})")
         self.theta = list(self.group.theta0)
         self.history_y = [0] * HISTORY
         self.history_u = [0] * HISTORY
@@ -410,7 +413,7 @@ class Context:
 
     def _take_group(self, group):
         if group.structure(self.index) != self.group.structure(self.index):
-            self.full_reset(group, "group taken at the block end")
+            self.full_reset_for("group taken at the block end", group)
         else:
             self.group = group
             self.block_reset()
@@ -421,7 +424,7 @@ class Context:
         a running one at its next block end."""
         if idle:
             self.pending = None
-            self.full_reset(group, "idle at the commit")
+            self.full_reset_for("idle at the commit", group)
             return True
         self.pending = group
         self.note(f"owes the group (order {group.order})")
@@ -558,8 +561,9 @@ class Block:
                     break
                 entry[0] = label
 
-    def timeline(self, context):
-        return ", ".join(f"{label}: {event}" for label, event in self.contexts[context].journal)
+    def timeline(self, context, entries=24):
+        journal = self.contexts[context].journal[-entries:]
+        return ", ".join(f"{label}: {event}" for label, event in journal)
 
     def pending(self):
         return any(context.committing for context in self.contexts)

@@ -713,7 +713,7 @@ class BreathingModels:
         return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset(reason="learned state invalidated")
+        self.contexts[zone].full_reset_for("learned state invalidated")
 
     def sample(self, zone, y, u):
         context = self.contexts[zone]

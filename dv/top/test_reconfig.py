@@ -46,6 +46,7 @@ class ReconfigTest(TraceTest):
     backpressure = 0.15
     ready = 0.8
     max_cycles = 900_000
+    avoid_open_case = False
 
     def build_phase(self):
         # a suite seed other than 1 draws new stimulus, so seed 1 keeps the listed cases
@@ -112,7 +113,7 @@ class ReconfigTest(TraceTest):
     def keep_enabled(self):
         """Zones that a frame change keeps on: those whose running context owes the model
         group, because the specification does not say when such a context takes it once idle."""
-        if not getattr(self, "avoid_open_case", False):
+        if not self.avoid_open_case:
             return 0
         return sum(1 << c for c in self.model_owed(running_only=True))
 
