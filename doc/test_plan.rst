@@ -1009,11 +1009,13 @@ residual or the inline gate. Once the stream is quiet, every test reads
 [R | b], theta and the status word of each context through the model window
 and compares them with the model.
 
-The specification does not say when a running context that owes the model
-group takes it after it becomes idle (its zone disabled by a frame commit, or
-the block disabled). Such a context is left out of the state comparison, and
-the random test keeps the zones of owing contexts enabled. The suite seed
-(``--seed``) other than 1 gives every test new stimulus.
+A running context that owes the model group and becomes idle takes it with a
+full reset at the first frame in which its zone is off, or at the end of the
+scan, after the samples of the earlier frames. A host-sample context that owes
+the group and is idle after a full reset from a frame commit is left out of
+the state comparison, because the specification does not say when it takes
+the group. A suite seed (``--seed``) other than 1 gives every test new
+stimulus.
 
 .. list-table:: ``dv/top/test_reconfig.py``
    :header-rows: 1
@@ -1065,11 +1067,19 @@ the random test keeps the zones of owing contexts enabled. The suite seed
    * - ``test_commit_with_disable``
      - A frame and a model commit in one write at frame 6, followed at once by
        a disable that keeps the trace writer on.
-     - Both commits clear within 6,000 cycles without another frame, and the
-       markers and records of the closed frames equal the model. The model
-       commit clearing rests on the DR-3 fix, since the specification does
-       not say when the contexts that owed it take it.
+     - Both commits clear within 6,000 cycles without another frame, the
+       contexts that owed the model group take it at the end of the scan, and
+       the markers and records of the closed frames equal the model.
      - Frame group, Model group, DR-3
+   * - ``test_commit_then_zone_off``
+     - Block length 12. A model commit (order 5, block length 4, nonzero
+       ``THETA0``) at frame 4 while every zone runs, then a frame commit that
+       turns one zone off. Later the zone is turned on again.
+     - The context of that zone takes the group at the stamped frame with a
+       full reset, in the model and in the block. ``COMMIT.MODEL`` clears
+       once the other contexts reach their block ends. Records and context
+       state follow the model to the end.
+     - Model group, DR-3
    * - ``test_commits_back_to_back``
      - A frame commit, a second frame commit written while it is pending, a
        third as soon as the first clears, then a model commit in the next
@@ -1845,9 +1855,11 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_reconfig_clinical``
-     - ``test_commits_back_to_back``.
+     - ``test_commits_back_to_back``, ``test_reconfig_random``,
+       ``test_commit_with_disable``, ``test_commit_then_zone_off``.
    * - ``top_reconfig_total_body``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``.
+     - ``test_commits_back_to_back``, ``test_reconfig_random``,
+       ``test_commit_with_disable``, ``test_commit_then_zone_off``.
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
        latency budget of the array at order 8 with 16 contexts (a block end
@@ -1909,11 +1921,11 @@ exist for them.
      - Frame group through ``test_polarity_flip``, ``test_coef_partial_update``
        and ``test_commit_random_midscan``, and the pending state through
        ``test_commit_pending``. Model group through
-       ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and
-       ``test_commit_idle_contexts``, and unaffected contexts through
-       ``test_commit_unaffected_zones``. ``test_reconfig_random`` passes in
-       the clinical variant and fails in the total-body variant, and
-       ``test_commits_back_to_back`` fails in both.
+       ``test_commit_last_frame_of_block`` and ``test_commit_idle_contexts``,
+       and unaffected contexts through
+       ``test_commit_unaffected_zones``. ``test_reconfig_random``,
+       ``test_commits_back_to_back``, ``test_commit_with_disable`` and
+       ``test_commit_then_zone_off`` fail in both variants.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,

@@ -430,6 +430,15 @@ class Context:
         self.note(f"owes the group (order {group.order})")
         return False
 
+    def take_pending(self, reason):
+        """An owing frame-path context that turns idle takes the group now, with a full reset
+        after the samples it has taken."""
+        if self.pending is None or (self.group.host_sample >> self.index) & 1:
+            return False
+        group, self.pending = self.pending, None
+        self.full_reset_for(reason, group)
+        return True
+
     @property
     def committing(self):
         return self.pending is not None
@@ -552,6 +561,10 @@ class Block:
         for context in self.contexts:
             context.commit(group, idle(context.index))
         return not self.pending()
+
+    def scan_ended(self):
+        for context in self.contexts:
+            context.take_pending("idle at the end of the scan")
 
     def tag(self, label):
         """Label the journal entries since the last tag, with a frame number or a commit."""

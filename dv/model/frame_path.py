@@ -474,6 +474,9 @@ class FramePath:
         for z in sorted(restart):
             models.restart(z)
         for z in range(self.zones):
+            if not enabled[z]:
+                models.idle(z)
+        for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
                 external = self.zones == 16 and models.external(z)
                 models.sample(z, y[z], v[z] if external else self.host_u(z))
@@ -715,6 +718,9 @@ class BreathingModels:
     def restart(self, zone):
         self.contexts[zone].full_reset_for("learned state invalidated")
 
+    def idle(self, zone):
+        self.contexts[zone].take_pending("idle, zone off")
+
     def sample(self, zone, y, u):
         context = self.contexts[zone]
         if not (context.group.host_sample >> zone) & 1:
@@ -778,6 +784,13 @@ class FloatModels(BreathingModels):
 
     def restart(self, zone):
         self.float_contexts[zone].full_reset(self.groups[zone])
+
+    def idle(self, zone):
+        new = self.waiting[zone]
+        if new is not None and not (self.groups[zone].host_sample >> zone) & 1:
+            self.waiting[zone] = None
+            self.groups[zone] = new
+            self.float_contexts[zone] = FloatContext(new)
 
     def sample(self, zone, y, u):
         group = self.groups[zone]

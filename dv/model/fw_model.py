@@ -600,6 +600,9 @@ class FwModel:
                 self._count("ABORT", reach=EFFECT_REACH)
                 self.frame_path.abort(self.frame_cfg)
                 self.frame_events = []
+                self.breathing.tag(f"frame {self.frame}")
+                self.breathing.scan_ended()
+                self.breathing.tag(f"disable in frame {self.frame}")
             self.scanning = False
             state = self.pending[config.COMMIT_FRAME]
             if state == WAITING:

@@ -46,7 +46,6 @@ class ReconfigTest(TraceTest):
     backpressure = 0.15
     ready = 0.8
     max_cycles = 900_000
-    avoid_open_case = False
 
     def build_phase(self):
         # a suite seed other than 1 draws new stimulus, so seed 1 keeps the listed cases
@@ -87,18 +86,20 @@ class ReconfigTest(TraceTest):
         self.send(phantom.beats(self.lanes, single=0.1))
         return phantom
 
-    async def feed(self, phantom, stop, minimum):
-        """Send the scan one tag period at a time, a few periods ahead of the open frame,
-        until at least minimum frames have been sent and stop() holds."""
+    async def feed(self, phantom, stop, minimum=0, start=0):
+        """Send the scan from tag period start on, one period at a time and a few periods
+        ahead of the open frame, until at least minimum frames have been sent and stop()
+        holds. Returns the number of periods sent."""
         bench = self.bench
-        self.send_words(phantom.words[:1])
         periods = split_frames(phantom.words)
-        for sent, words in enumerate(periods):
+        if start == 0:
+            self.send_words(phantom.words[:1])
+        for sent in range(start, len(periods)):
             if sent >= FRAME_TAGS * minimum and stop():
                 return sent
             while sent > FRAME_TAGS * bench.model.frame + AHEAD:
                 await bench.cycles(16)
-            self.send_words(words)
+            self.send_words(periods[sent])
         self.log.info(f"the scan ran out after {len(periods)} tag periods")
         return len(periods)
 
@@ -109,14 +110,6 @@ class ReconfigTest(TraceTest):
 
     # changes
 
-    @property
-    def keep_enabled(self):
-        """Zones that a frame change keeps on: those whose running context owes the model
-        group, because the specification does not say when such a context takes it once idle."""
-        if not self.avoid_open_case:
-            return 0
-        return sum(1 << c for c in self.model_owed(running_only=True))
-
     def frame_change(self):
         """A random frame-group change: gate count and mode, zones, zone map, weights,
         polarity and, at times, a new coefficient table."""
@@ -125,7 +118,7 @@ class ReconfigTest(TraceTest):
         mode = int(rng.choice([MODE_FIXED, MODE_EQUAL, MODE_QUIESCENT]))
         count = int(rng.integers(2, 9))
         regs = {"GATE_CTRL": gate_ctrl(count, reject=1, delay=2, mode=mode) | PRED_EN,
-                "ZONE_ENABLE": int(rng.integers(1, 1 << zones)) | self.keep_enabled,
+                "ZONE_ENABLE": int(rng.integers(1, 1 << zones)),
                 "POLARITY": int(rng.integers(0, 1 << zones))}
         for z in range(zones):
             lo, hi = self.bounds[z]
@@ -167,8 +160,8 @@ class ReconfigTest(TraceTest):
 
     def model_owed(self, running_only=False):
         """Contexts of the model that have not taken the last model commit. With running_only,
-        only those that still take samples from the frame path, because the specification does
-        not say when a context that owes the group and then turns idle takes it."""
+        only frame-path contexts whose zone is on in the open frame of a running scan. The
+        others take the group at a frame still on its way, or hold it open for host samples."""
         model = self.bench.model
         cfg = model.frame_cfg
         owed = []
@@ -250,8 +243,8 @@ class ReconfigTest(TraceTest):
     # context state against the model
 
     def open_contexts(self):
-        """Contexts that owe the model group while idle, whose state the specification does
-        not fix."""
+        """Host-sample contexts that owe the model group and are idle after a full reset from
+        a frame commit. The specification does not say when they take it."""
         model = self.bench.model
         return [c.index for c in model.breathing.contexts
                 if c.committing and model._context_idle(c.index)]
@@ -421,6 +414,59 @@ class test_commit_with_disable(ReconfigTest):
 
 
 @pyuvm.test()
+class test_commit_then_zone_off(ReconfigTest):
+    """A model commit while every zone runs, then a frame commit that turns one zone off before
+    its context reaches a block end. That context takes the group at the stamped frame with a
+    full reset, COMMIT.MODEL clears once the other contexts reach their block ends, and the
+    zone, turned on again, starts from the new group."""
+
+    seed = 87
+    backpressure = 0.0
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        group = dataclasses.replace(model_group(rng, self.zones, order=3, block_len=12),
+                                    host_sample=0, ext_source=0)
+        await self.prepare(group)
+        phantom = self.phantom(2 * 80, int(rng.integers(1 << 16)), 10.0, 14.0)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        done = []
+        watcher = cocotb.start_soon(self.watch_commit(lambda: done))
+        sent = await self.feed(phantom, lambda: bench.model.frame >= 4)
+        await self.wait_frame(4)
+
+        # the commit, then the zone off in the next frame
+        theta0 = tuple((i + 1) << 20 for i in range(8))
+        new = dataclasses.replace(group, order=5, block_len=4, theta0=theta0)
+        await self.change_model_group(new)
+        zone = int(rng.integers(self.zones))
+        assert zone in self.model_owed(running_only=True), \
+            f"context {zone} does not owe the group: {self.model_owed()}"
+        enables = ((1 << self.zones) - 1) & ~(1 << zone)
+        await self.change_frame_group({"ZONE_ENABLE": enables})
+        off = bench.model.frame + 1
+        sent = await self.feed(phantom, lambda: bench.model.frame > off, start=sent)
+        await bench.drain()
+        context = bench.model.breathing.contexts[zone]
+        assert not context.committing and context.order == 5 and context.count == 0, \
+            f"context {zone} of the model after frame {off}: " \
+            f"{bench.model.breathing.timeline(zone)}"
+        await self.check_contexts(f"zone {zone} off from frame {off}")
+
+        # the others take the group at their block ends, then the zone comes back
+        sent = await self.feed(phantom, self.commits_due, start=sent)
+        await self.wait_model_taken()
+        await self.change_frame_group({"ZONE_ENABLE": (1 << self.zones) - 1})
+        await self.feed(phantom, lambda: False, start=sent)
+        await self.finish(60)
+        done.append(True)
+        await watcher
+        await self.settle()
+        await self.check_contexts("end of the scan")
+        self.log_timelines()
+
+
+@pyuvm.test()
 class test_commits_back_to_back(ReconfigTest):
     """Frame and model commits as close as the pending rule allows: a frame commit, one
     written while it is pending (SLVERR), one as soon as it clears, a model commit in the next
@@ -463,7 +509,6 @@ class test_reconfig_random(ReconfigTest):
     frame, and COMMIT.MODEL is judged against the contexts that still owe the group."""
 
     seed = 81
-    avoid_open_case = True
 
     async def run(self):
         bench, rng = self.bench, self.rng
