@@ -1084,10 +1084,9 @@ that leaves host-sample mode takes frame-path samples only from the open frame
 on.
 
 A frame-path context that is running when the commit takes effect and turns
-idle before its block end takes the group there, with a full reset. It turns
-idle at the end of the scan, or at a frame whose change of learned state (see
-`Changes that invalidate learned state`_) resets it while it takes no sample
-of that frame, which is the case for a zone that the frame disables.
+idle before its block end takes the group there, with a full reset after its
+samples of the earlier frames. It turns idle at the first frame, from the open
+one on, in which its zone is disabled, or at the end of the scan.
 
 Scheduling bound
 ~~~~~~~~~~~~~~~~

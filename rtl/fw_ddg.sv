@@ -500,6 +500,7 @@ module fw_ddg
     .i_scanning         (scanning),
     .i_open_frame       (open_frame),
     .i_zone_enable      (open_enable_r),
+    .i_frame_enable     (frame_cfg.zone_enable),
     .o_pair_valid       (pair_valid),
     .o_pair             (pair),
     .i_pair_ready       (pair_ready),

@@ -27,6 +27,9 @@ module fw_qrarr
     input  logic                 i_scanning,
     input  logic [FRAME_W-1:0]   i_open_frame,
     input  logic [MAX_ZONES-1:0] i_zone_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [MAX_ZONES-1:0] i_frame_enable,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [PRED_STEP_W-1:0] i_fetch_skip,
 
     // solve pairs and theta
@@ -81,6 +84,10 @@ module fw_qrarr
   logic                                         reached;
   logic                                         end_seen_r;
   logic                                         between_r;
+  logic                                         epoch_r;
+  logic        [ZONES-1:0]                      item_enable_r;
+  logic        [ZONES-1:0]                      item_enable;
+  logic                                         owe_off;
   logic                                         pending_seen_r;
   logic                                         live_r;
   logic                                         model_live;
@@ -305,6 +312,23 @@ module fw_qrarr
     end
   end
 
+  // A running context that owes the group takes it at the first frame that disables its zone.
+  // The frame group is stable while its commit is pending, and that commit cannot complete
+  // before the first item of the stamped frame has passed here.
+  assign item_enable = (i_zone.hdr.epoch != epoch_r) ? i_frame_enable[ZONES-1:0] : item_enable_r;
+  assign owe_off = model_live && !took_r[zone_ctx] && !item_enable[zone_ctx]
+      && !frame_before(i_zone.hdr.frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= 1'b0;
+      item_enable_r <= '1;
+    end else if (zone_take) begin
+      epoch_r <= i_zone.hdr.epoch;
+      item_enable_r <= item_enable;
+    end
+  end
+
   // first waiting context in index order
   always_comb begin
     init_found = 1'b0;
@@ -371,14 +395,12 @@ module fw_qrarr
         if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx] || (host_before_r[zone_ctx]
             && frame_before(i_zone.hdr.frame))) begin
           zone_take = 1'b1;
-        end else if (!engaged[zone_ctx] && !(i_zone.restart && row_done)) begin
+        end else if (!engaged[zone_ctx] && !((i_zone.restart || owe_off) && row_done)) begin
           zone_take = 1'b1;
-          // a context that owes the group and takes no sample at its reset is idle there
-          if (i_zone.restart) begin
+          if (i_zone.restart || owe_off) begin
             full_start = 1'b1;
             full_ctx = zone_ctx;
-            full_take = model_live && !took_r[zone_ctx] && !i_zone.valid_sample
-                && !frame_before(i_zone.hdr.frame);
+            full_take = owe_off;
           end else if (i_zone.valid_sample) begin
             tap_start = 1'b1;
             tap_ctx = zone_ctx;
