@@ -315,7 +315,8 @@ module fw_qrarr
   // A running context that owes the group takes it at the first frame that disables its zone.
   // The frame group is stable while its commit is pending, and that commit cannot complete
   // before the first item of the stamped frame has passed here.
-  assign item_enable = (i_zone.hdr.epoch != epoch_r) ? i_frame_enable[ZONES-1:0] : item_enable_r;
+  assign item_enable = (i_zone.hdr.epoch != epoch_r) ? i_frame_enable[ZONES-1:0]
+      : item_enable_r;
   assign owe_off = model_live && !took_r[zone_ctx] && !item_enable[zone_ctx]
       && !frame_before(i_zone.hdr.frame);
 
@@ -754,6 +755,10 @@ module fw_qrarr
   read_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_pending_r |-> !i_model_rd_valid);
+
+  group_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    full_start && full_take |-> model_live && !took_r[full_ctx]);
 `endif
 
 endmodule
