@@ -261,6 +261,7 @@ class Context:
         self.updates = []
         self.pivot_events = 0
         self.record_updates = True
+        self.journal = []
         self.full_reset(self.group)
 
     # state
@@ -268,6 +269,15 @@ class Context:
     @property
     def order(self):
         return self.group.order
+
+    def note(self, event):
+        """Journal of resets, block ends and commits. Block.tag() adds the frame number."""
+        self.journal.append([None, event])
+        del self.journal[:-64]
+
+    def full_reset_for(self, reason, group=None):
+        self.full_reset(group)
+        self.note(f"full reset ({reason}, order {self.group.order})")
 
     def full_reset(self, group=None):
         if group is not None:
@@ -391,6 +401,7 @@ class Context:
                 self.theta[i] = self.quotient(rhs, pivot)
         record.theta = list(self.theta)
         self.blocks.append(record)
+        self.note("block end, pivot low" if record.pivot_low else "block end")
         if self.pending is not None:
             group, self.pending = self.pending, None
             self._take_group(group)
@@ -402,20 +413,31 @@ class Context:
 
     def _take_group(self, group):
         if group.structure(self.index) != self.group.structure(self.index):
-            self.full_reset(group)
+            self.full_reset_for("group taken at the block end", group)
         else:
             self.group = group
             self.block_reset()
+            self.note("group taken at the block end")
 
     def commit(self, group, idle):
         """A model commit. An idle context takes it now with a full reset and returns True,
         a running one at its next block end."""
         if idle:
             self.pending = None
-            self.full_reset(group)
+            self.full_reset_for("idle at the commit", group)
             return True
         self.pending = group
+        self.note(f"owes the group (order {group.order})")
         return False
+
+    def take_pending(self, reason):
+        """An owing frame-path context that turns idle takes the group now, with a full reset
+        after the samples it has taken."""
+        if self.pending is None or (self.group.host_sample >> self.index) & 1:
+            return False
+        group, self.pending = self.pending, None
+        self.full_reset_for(reason, group)
+        return True
 
     @property
     def committing(self):
@@ -539,6 +561,22 @@ class Block:
         for context in self.contexts:
             context.commit(group, idle(context.index))
         return not self.pending()
+
+    def scan_ended(self):
+        for context in self.contexts:
+            context.take_pending("idle at the end of the scan")
+
+    def tag(self, label):
+        """Label the journal entries since the last tag, with a frame number or a commit."""
+        for context in self.contexts:
+            for entry in reversed(context.journal):
+                if entry[0] is not None:
+                    break
+                entry[0] = label
+
+    def timeline(self, context, entries=24):
+        journal = self.contexts[context].journal[-entries:]
+        return ", ".join(f"{label}: {event}" for label, event in journal)
 
     def pending(self):
         return any(context.committing for context in self.contexts)
