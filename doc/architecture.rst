@@ -831,13 +831,18 @@ rotation CORDIC pipelines, following the reference thesis on systolic QR-RLS
 identification with CORDIC (Chapter III, Sections B and C) folded onto three
 pipelines. The arithmetic is fixed by the interface specification, and this
 section describes how the work is scheduled. The unit is built from
-``fw_qr_vec`` and ``fw_qr_rot`` (pipelines), ``fw_qr_scale`` and
+``fw_qr_cordic`` (the pipelines), ``fw_qr_scale`` and
 ``fw_qr_comp`` (forgetting and gain compensation multipliers), ``fw_qr_ctx``
 (context banks, row buffer and operand stages), ``fw_qr_sched`` (scheduler) and
 ``fw_qr_taps`` (history, rows and prediction operands).
 
 Pipelines
 ~~~~~~~~~
+
+The three pipelines are instances of ``fw_qr_cordic``. With ``VECTORING`` set
+the instance decides each direction from the sign of x and records it, and
+otherwise it takes the directions from the record of the vectoring pipeline and
+also compensates and returns the rotated x. The arithmetic of both is the same.
 
 Every pipeline takes one operation per cycle and returns it 32 cycles later:
 three stages of the forgetting multiply (the stored operand times ``FORGET``

@@ -25,8 +25,7 @@ fw_cond_biquad.sv
 fw_cond.sv
 fw_qr_scale.sv
 fw_qr_comp.sv
-fw_qr_vec.sv
-fw_qr_rot.sv
+fw_qr_cordic.sv
 fw_qr_sched.sv
 fw_qr_taps.sv
 fw_qr_ctx.sv

@@ -112,6 +112,10 @@ module fw_qr_ctx
 
   // pipelines
   logic [1:0][CORDIC_ITER:0]                    dir;
+  // only the vectoring pipeline records directions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0][1:0][CORDIC_ITER:0]               dir_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         out_valid    [3];
   meta_t                                        out_meta     [3];
   logic signed [ARRAY_W-1:0]                    out_value    [3];
@@ -325,35 +329,13 @@ module fw_qr_ctx
     end
   end
 
-  // CORDIC pipelines
-  fw_qr_vec #(
-      .META_W($bits(meta_t)),
-      .SLOTS (2)
-  ) u_vec (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (plan_r[0].valid),
-      .i_meta  (plan_r[0].meta),
-      .i_slot  (plan_r[0].slot),
-      .i_pass  (plan_r[0].pass),
-      .i_value (value[0]),
-      .i_factor(plan_r[0].factor),
-      .i_scale (plan_r[0].scale),
-      .i_wide  (plan_r[0].wide),
-      .i_x     (x_r[0]),
-      .o_valid (out_valid[0]),
-      .o_meta  (out_meta[0]),
-      .o_value (out_value[0]),
-      .o_dir   (dir)
-  );
-
-  assign out_x[0] = '0;
-
-  for (genvar p = 1; p < 3; p++) begin : g_rot
-    fw_qr_rot #(
-        .META_W($bits(meta_t)),
-        .SLOTS (2)
-    ) u_rot (
+  // CORDIC pipelines, the vectoring first
+  for (genvar p = 0; p < 3; p++) begin : g_cordic
+    fw_qr_cordic #(
+        .VECTORING(p == 0),
+        .META_W   ($bits(meta_t)),
+        .SLOTS    (2)
+    ) u_cordic (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_valid (plan_r[p].valid),
@@ -366,12 +348,15 @@ module fw_qr_ctx
         .i_wide  (plan_r[p].wide),
         .i_x     (x_r[p]),
         .i_dir   (dir),
+        .o_dir   (dir_out[p]),
         .o_valid (out_valid[p]),
         .o_meta  (out_meta[p]),
         .o_value (out_value[p]),
         .o_x     (out_x[p])
     );
   end
+
+  assign dir = dir_out[0];
 
   // write back
   always_comb begin

@@ -1,6 +1,7 @@
-module fw_qr_vec
+module fw_qr_cordic
   import fw_pkg::*;
 #(
+    parameter bit VECTORING = 1'b0,
     parameter int META_W = 8,
     parameter int SLOTS = 2,
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
@@ -19,12 +20,17 @@ module fw_qr_vec
     input logic                       i_wide,
     input logic signed [ ARRAY_W-1:0] i_x,
 
+    // direction records, bit CORDIC_ITER holds the pre-rotation
+    // a vectoring pipeline ignores i_dir, and a rotation pipeline drives o_dir low
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [SLOTS-1:0][DIR_W-1:0] i_dir,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [SLOTS-1:0][DIR_W-1:0] o_dir,
+
     output logic                      o_valid,
     output logic       [  META_W-1:0] o_meta,
     output logic signed [ARRAY_W-1:0] o_value,
-
-    // direction records, bit CORDIC_ITER holds the pre-rotation
-    output logic [SLOTS-1:0][DIR_W-1:0] o_dir
+    output logic signed [ARRAY_W-1:0] o_x
 );
 
   localparam int SCALE_STAGES = 3;
@@ -38,19 +44,19 @@ module fw_qr_vec
     logic [META_W-1:0] meta;
   } ctl_t;
 
-  ctl_t                        front_r     [SCALE_STAGES];
-  logic signed [ ARRAY_W-1:0]  x_r         [SCALE_STAGES];
-  logic signed [ ARRAY_W-1:0]  scaled;
+  ctl_t                       front_r [SCALE_STAGES];
+  logic signed [ARRAY_W-1:0]  x_r     [SCALE_STAGES];
+  logic signed [ARRAY_W-1:0]  scaled;
 
-  ctl_t                        ctl_r       [CORDIC_ITER+1];
-  logic signed [       W-1:0]  a_r         [CORDIC_ITER+1];
-  logic signed [       W-1:0]  xs_r        [CORDIC_ITER+1];
-  logic signed [       W-1:0]  a_pre;
-  logic signed [       W-1:0]  x_pre;
-  logic                        pre_negate;
+  ctl_t                       ctl_r   [CORDIC_ITER+1];
+  logic signed [      W-1:0]  a_r     [CORDIC_ITER+1];
+  logic signed [      W-1:0]  xs_r    [CORDIC_ITER+1];
+  logic signed [      W-1:0]  a_pre;
+  logic signed [      W-1:0]  x_pre;
+  logic                       pre_negate;
+  logic        [CORDIC_ITER-1:0] up;
 
-  ctl_t                        back_r      [COMP_STAGES];
-  logic [SLOTS-1:0][DIR_W-1:0] dir_r;
+  ctl_t                       back_r  [COMP_STAGES];
 
   fw_qr_scale u_scale (
       .i_clk   (i_clk),
@@ -88,10 +94,16 @@ module fw_qr_vec
     end
   end
 
-  // pre-rotation keeps the boundary element non-negative
+  // pre-rotation, decided by the vectoring and recorded for the rotations
   assign a_pre = W'(scaled) <<< CORDIC_GUARD;
   assign x_pre = W'(x_r[SCALE_STAGES-1]) <<< CORDIC_GUARD;
-  assign pre_negate = a_pre[W-1] && !front_r[SCALE_STAGES-1].pass;
+
+  if (VECTORING) begin : g_pre_vec
+    assign pre_negate = a_pre[W-1] && !front_r[SCALE_STAGES-1].pass;
+  end else begin : g_pre_rot
+    assign pre_negate = i_dir[front_r[SCALE_STAGES-1].slot][CORDIC_ITER]
+        && !front_r[SCALE_STAGES-1].pass;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,13 +128,17 @@ module fw_qr_vec
 
   // one iteration per stage, a pass operation keeps its value
   for (genvar k = 0; k < CORDIC_ITER; k++) begin : g_iter
-    logic                  up;
     logic signed [W-1:0] a_shift;
     logic signed [W-1:0] x_shift;
     logic signed [W-1:0] a_step;
     logic signed [W-1:0] x_step;
 
-    assign up = !xs_r[k][W-1];
+    if (VECTORING) begin : g_decide
+      assign up[k] = !xs_r[k][W-1];
+    end else begin : g_apply
+      assign up[k] = i_dir[ctl_r[k].slot][k];
+    end
+
     assign a_shift = xs_r[k] >>> k;
     assign x_shift = a_r[k] >>> k;
     assign a_step = ctl_r[k].pass ? '0 : a_shift;
@@ -132,35 +148,52 @@ module fw_qr_vec
       ctl_r[k+1].pass <= ctl_r[k].pass;
       ctl_r[k+1].slot <= ctl_r[k].slot;
       ctl_r[k+1].meta <= ctl_r[k].meta;
-      a_r[k+1] <= up ? a_r[k] + a_step : a_r[k] - a_step;
-      xs_r[k+1] <= up ? xs_r[k] - x_step : xs_r[k] + x_step;
+      a_r[k+1] <= up[k] ? a_r[k] + a_step : a_r[k] - a_step;
+      xs_r[k+1] <= up[k] ? xs_r[k] - x_step : xs_r[k] + x_step;
     end
   end
 
   // direction records, written by the stage that decides each bit
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (front_r[SCALE_STAGES-1].valid && !front_r[SCALE_STAGES-1].pass
-          && (front_r[SCALE_STAGES-1].slot == SLOT_W'(s))) begin
-        dir_r[s][CORDIC_ITER] <= pre_negate;
-      end
-      for (int k = 0; k < CORDIC_ITER; k++) begin
-        if (ctl_r[k].valid && !ctl_r[k].pass && (ctl_r[k].slot == SLOT_W'(s))) begin
-          dir_r[s][k] <= !xs_r[k][W-1];
+  if (VECTORING) begin : g_record
+    logic [SLOTS-1:0][DIR_W-1:0] dir_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (front_r[SCALE_STAGES-1].valid && !front_r[SCALE_STAGES-1].pass
+            && (front_r[SCALE_STAGES-1].slot == SLOT_W'(s))) begin
+          dir_r[s][CORDIC_ITER] <= pre_negate;
+        end
+        for (int k = 0; k < CORDIC_ITER; k++) begin
+          if (ctl_r[k].valid && !ctl_r[k].pass && (ctl_r[k].slot == SLOT_W'(s))) begin
+            dir_r[s][k] <= up[k];
+          end
         end
       end
     end
+
+    assign o_dir = dir_r;
+  end else begin : g_no_record
+    assign o_dir = '0;
   end
 
-  assign o_dir = dir_r;
-
-  // gain compensation
-  fw_qr_comp u_comp (
+  // gain compensation, the zeroed element of a vectoring is dropped
+  fw_qr_comp u_comp_r (
       .i_clk  (i_clk),
       .i_value(a_r[CORDIC_ITER]),
       .i_pass (ctl_r[CORDIC_ITER].pass),
       .o_value(o_value)
   );
+
+  if (VECTORING) begin : g_x_vec
+    assign o_x = '0;
+  end else begin : g_x_rot
+    fw_qr_comp u_comp_v (
+        .i_clk  (i_clk),
+        .i_value(xs_r[CORDIC_ITER]),
+        .i_pass (ctl_r[CORDIC_ITER].pass),
+        .o_value(o_x)
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,9 +223,16 @@ module fw_qr_vec
   assign o_meta  = back_r[COMP_STAGES-1].meta;
 
 `ifndef SYNTHESIS
-  boundary_non_negative :
+  pass_keeps_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctl_r[0].valid && !ctl_r[0].pass |-> !a_r[0][W-1]);
+    ctl_r[CORDIC_ITER].valid && ctl_r[CORDIC_ITER].pass
+        |-> a_r[CORDIC_ITER][CORDIC_GUARD-1:0] == '0);
+
+  if (VECTORING) begin : g_vec_checks
+    boundary_non_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_r[0].valid && !ctl_r[0].pass |-> !a_r[0][W-1]);
+  end
 `endif
 
 endmodule

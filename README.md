@@ -169,6 +169,4 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   are written per test with no closure target.
 - Every test runs a single fixed stimulus seed. `SEED` changes only the random initial state.
 - `fw_cond.sv` (861 lines) is longer than the house limit of about 600 lines of logic per
-  file. `fw_qr_vec` and `fw_qr_rot` are near copies (scale front end, iteration stages and
-  output pipe), differing only in where the direction bits come from and in the outputs they
-  compensate. One CORDIC module with a vectoring parameter should serve both.
+  file.
