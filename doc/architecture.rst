@@ -904,11 +904,20 @@ same cycle), so a job with r rotations takes ceil(r/2) cycles after its first.
      - n - i + 1
 
 A sample takes n update jobs. At a block end the solve takes, for m = 1 to n, a
-load, m - 1 solve levels and a place, and the reset takes n row jobs. Every job
-except a reset row waits until the previous job of its context has left the
-pipelines, because it reads what that job wrote. Reset rows do not depend on
-each other and issue back to back, and the job after the last one waits for it
-to leave.
+load, m - 1 solve levels and a place, and the reset takes n row jobs. A job
+normally waits until the previous job of its context has retired, because it
+reads what that job wrote. Two kinds of job become ready as soon as their
+predecessor has issued instead. Reset rows do not depend on each other. A load
+reads only [R | b], and its first write to the row buffer comes long after the
+place before it has read the buffer. The job after the last reset row, and the
+solve level after a load, wait for the retirement as usual.
+
+A job retires when its last operation is two stages from leaving the
+pipelines, 32 cycles after its issue. Its successor can issue two cycles later
+at the earliest, in the cycle of the last write, and reads the row buffer and
+the banks one cycle after that, so it always sees the written values. The last
+update level writes nothing back to the row buffer, because the residual is
+not used and a new sample's row may already be arriving there.
 
 Scheduler
 ~~~~~~~~~
@@ -916,16 +925,16 @@ Scheduler
 ``fw_qr_sched`` keeps the job of each context and picks ready contexts round
 robin into a one-entry pick register. The issuer starts the picked job when the
 current job is on its last rotation pair, so the vectoring of one job overlaps
-the last rotations of the one before. When the last operation of a job leaves
-the pipelines, the next job of that context is derived from the one that
-finished and becomes ready in the next cycle. A place job is picked only with a
+the last rotations of the one before. When a job retires, the next job of that
+context is derived from the one that finished and becomes ready in the next
+cycle. A place job is picked only with a
 free slot in the four-entry pair FIFO. After the last place the context waits
 for theta from ``fw_pred``. The theta of one block reset at a time is held in
 ``fw_qrarr`` until its last reset row has read it, and a full reset takes
 ``THETA0`` from the configuration instead.
 
 With C contexts, n_max the largest order in use and L the issue-to-retire
-latency of a job (34 cycles), every job leaves the pipelines within
+latency of a job (32 cycles), every job retires within
 
 ::
 
@@ -944,17 +953,29 @@ finish within
 cycles of its sample reaching the array, where T_theta is the time from the
 last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
 (n ratios behind at most 4 divider credits, about 50 cycles with the divider
-free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
-about 7,600 cycles plus T_theta. The bound is loose because it charges every
+free). At order 8 with 16 contexts J = 124 and K = 60, so B is a worst case of
+about 7,500 cycles plus T_theta. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
-2,616 cycles from its first zone item to the model frame, and any other frame
-1,202 cycles, which is the time of the operand fetch. Each model window read can
+2,428 cycles from its first zone item to the model frame, and any other frame
+1,202 cycles, which is the time of the operand fetch.
+
+At a block end the array is limited by rotation pipeline A, which takes b and
+every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
+At order 8 one context needs 20 such cycles for its update, 20 for the row
+loads, 62 for the solve levels, 8 for the places and 20 for the reset, about
+2,100 cycles for 16 contexts. A frame without a block end is limited by the
+operand fetch, which reads the 64 operands of each context one per cycle
+through the history read port and the operand port of ``fw_pred``, 1,024
+cycles for 16 contexts. Each model window read can
 delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 ``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
 (without T_theta) and J in every simulation, leaving out the cycles in which a
-model window read holds the issue. A sequence whose block end takes a model
+model window read holds the issue. ``job_within_bound`` also leaves out the
+cycles in which a place waits for a free pair slot, because ``fw_pred`` frees
+the slots only at the rate of the divider, and at a block end of many contexts
+the places of all of them meet there. A sequence whose block end takes a model
 commit is checked against the larger of its old and new order. SymbiYosys checks J on the
 scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
 pipelines replaced by a 2-cycle delay, as a bounded check to a depth of 32

@@ -116,7 +116,8 @@ module fw_qrarr_harness
       job_end[c] = (start_valid && i_start_ctx == CTX_IDX_W'(c))
           || (theta_take && i_theta_ctx == CTX_IDX_W'(c))
           || (ret_valid_r[LATENCY-1] && ret_ctx_r[LATENCY-1] == CTX_IDX_W'(c))
-          || (vec_op.valid && vec_op.kind == QR_RESET && CTX_IDX_W'(vec_op.ctx) == CTX_IDX_W'(c));
+          || (vec_op.valid && (vec_op.kind inside {QR_RESET, QR_PLACE})
+              && vec_op.level < vec_op.order && CTX_IDX_W'(vec_op.ctx) == CTX_IDX_W'(c));
     end
   end
 

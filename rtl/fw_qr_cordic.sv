@@ -4,6 +4,7 @@ module fw_qr_cordic
     parameter bit VECTORING = 1'b0,
     parameter int META_W = 8,
     parameter int SLOTS = 2,
+    parameter int RETIRE_LEAD = 0,
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int DIR_W = CORDIC_ITER + 1
 ) (
@@ -30,7 +31,11 @@ module fw_qr_cordic
     output logic                      o_valid,
     output logic       [  META_W-1:0] o_meta,
     output logic signed [ARRAY_W-1:0] o_value,
-    output logic signed [ARRAY_W-1:0] o_x
+    output logic signed [ARRAY_W-1:0] o_x,
+
+    // the same operation RETIRE_LEAD cycles before it leaves
+    output logic              o_retire_valid,
+    output logic [META_W-1:0] o_retire_meta
 );
 
   localparam int SCALE_STAGES = 3;
@@ -221,6 +226,8 @@ module fw_qr_cordic
 
   assign o_valid = back_r[COMP_STAGES-1].valid;
   assign o_meta  = back_r[COMP_STAGES-1].meta;
+  assign o_retire_valid = back_r[COMP_STAGES-1-RETIRE_LEAD].valid;
+  assign o_retire_meta  = back_r[COMP_STAGES-1-RETIRE_LEAD].meta;
 
 `ifndef SYNTHESIS
   pass_keeps_value :

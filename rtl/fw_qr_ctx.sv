@@ -49,6 +49,7 @@ module fw_qr_ctx
   localparam int DIAG_AW = $clog2(DIAG_DEPTH);
   localparam int OFF_AW = $clog2(OFF_DEPTH);
   localparam int ROW_WORDS = MAX_ORDER + 1;
+  localparam int RETIRE_LEAD = 2;
 
   // pipeline side data, written back when the operation leaves
   typedef struct packed {
@@ -120,6 +121,8 @@ module fw_qr_ctx
   meta_t                                        out_meta     [3];
   logic signed [ARRAY_W-1:0]                    out_value    [3];
   logic signed [ARRAY_W-1:0]                    out_x        [3];
+  logic                                         retire_valid [3];
+  meta_t                                        retire_meta  [3];
 
   logic signed [ARRAY_W-1:0]                    pivot_r;
   logic        [QR_LEVEL_W-1:0]                 place_span;
@@ -196,7 +199,7 @@ module fw_qr_ctx
         QR_UPDATE: begin
           plan[p].scale = cfg.forget_en;
           plan[p].meta.ram_we = 1'b1;
-          plan[p].meta.row_we = (p != 0);
+          plan[p].meta.row_we = (p != 0) && (level != order);
           plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
         end
         QR_SOLVE: begin
@@ -332,9 +335,10 @@ module fw_qr_ctx
   // CORDIC pipelines, the vectoring first
   for (genvar p = 0; p < 3; p++) begin : g_cordic
     fw_qr_cordic #(
-        .VECTORING(p == 0),
-        .META_W   ($bits(meta_t)),
-        .SLOTS    (2)
+        .VECTORING  (p == 0),
+        .META_W     ($bits(meta_t)),
+        .SLOTS      (2),
+        .RETIRE_LEAD(RETIRE_LEAD)
     ) u_cordic (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
@@ -352,7 +356,10 @@ module fw_qr_ctx
         .o_valid (out_valid[p]),
         .o_meta  (out_meta[p]),
         .o_value (out_value[p]),
-        .o_x     (out_x[p])
+        .o_x     (out_x[p]),
+
+        .o_retire_valid(retire_valid[p]),
+        .o_retire_meta (retire_meta[p])
     );
   end
 
@@ -368,8 +375,13 @@ module fw_qr_ctx
     end
   end
 
-  assign o_ret_valid = (out_valid[1] && out_meta[1].last) || (out_valid[2] && out_meta[2].last);
-  assign o_ret_ctx = (out_valid[2] && out_meta[2].last) ? out_meta[2].ctx : out_meta[1].ctx;
+  // A job retires two cycles before its last result is written. Its successor issues in the
+  // cycle of that write at the earliest and reads the row buffer and banks one cycle later.
+  // The last update level writes no row, so a new sample's row is never overwritten.
+  assign o_ret_valid = (retire_valid[1] && retire_meta[1].last)
+      || (retire_valid[2] && retire_meta[2].last);
+  assign o_ret_ctx = (retire_valid[2] && retire_meta[2].last) ? retire_meta[2].ctx
+                                                               : retire_meta[1].ctx;
 
   // solve pairs leave with the b operand of each place
   always_ff @(posedge i_clk) begin

@@ -91,7 +91,7 @@ module fw_qr_sched
   logic                              cur_last_pair;
   logic       [    QR_LEVEL_W-1:0]   q_a;
   logic       [    QR_LEVEL_W-1:0]   q_b;
-  logic                              reset_more;
+  logic                              chain_next;
 
   // successor of a retired job
   logic       [     CTX_IDX_W-1:0]   ret_ctx;
@@ -105,6 +105,13 @@ module fw_qr_sched
   logic       [    QR_LEVEL_W-1:0]   next_level;
   logic       [    QR_LEVEL_W-1:0]   next_span;
   logic                              next_count_up;
+
+  // The next reset row, and the load after a place, become ready when the job before them
+  // issues. Neither reads what that job writes.
+  function automatic logic chained(input qr_job_e kind, input logic [QR_LEVEL_W-1:0] level,
+                                   input logic [QR_LEVEL_W-1:0] order);
+    return (kind inside {QR_RESET, QR_PLACE}) && (level < order);
+  endfunction
 
   function automatic logic [QR_LEVEL_W-1:0] rotations(
       input qr_job_e kind, input logic [QR_LEVEL_W-1:0] level, input logic [QR_LEVEL_W-1:0] span,
@@ -183,7 +190,7 @@ module fw_qr_sched
   assign cur_count = rotations(cur_r.kind, cur_r.level, cur_r.span, cur_r.order);
   assign cur_last_pair = (cur_pair_r + cur_pair_r + QR_LEVEL_W'(2)) >= cur_count;
   assign start_job = pick_valid_r && !i_hold && (!cur_valid_r || cur_last_pair);
-  assign reset_more = (pick_r.kind == QR_RESET) && (pick_r.level < pick_r.order);
+  assign chain_next = chained(pick_r.kind, pick_r.level, pick_r.order);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,17 +242,17 @@ module fw_qr_sched
     o_rot_a_op.q = QR_Q_W'(q_a);
     o_rot_a_op.slot = cur_slot_r;
     o_rot_a_op.last = cur_valid_r && (q_b >= cur_count)
-        && ((cur_r.kind != QR_RESET) || (cur_r.level == cur_r.order));
+        && !chained(cur_r.kind, cur_r.level, cur_r.order);
 
     o_rot_b_op = o_rot_a_op;
     o_rot_b_op.valid = cur_valid_r && (q_b < cur_count);
     o_rot_b_op.q = QR_Q_W'(q_b);
     o_rot_b_op.last = o_rot_b_op.valid && (q_b + QR_LEVEL_W'(1) >= cur_count)
-        && ((cur_r.kind != QR_RESET) || (cur_r.level == cur_r.order));
+        && !chained(cur_r.kind, cur_r.level, cur_r.order);
   end
 
   assign o_quiet = !start_job && !cur_valid_r;
-  assign o_reset_issued = start_job && (pick_r.kind == QR_RESET) && !reset_more;
+  assign o_reset_issued = start_job && (pick_r.kind == QR_RESET) && !chain_next;
   assign o_reset_ctx = CTX_IDX_W'(pick_r.ctx);
 
   // successor of the job whose last operation retired
@@ -295,12 +302,7 @@ module fw_qr_sched
         end
       end
       QR_PLACE: begin
-        if (ret_level < ret_order) begin
-          next_kind = QR_LOAD;
-          next_level = ret_order - ret_level;
-        end else begin
-          next_state = ST_THETA;
-        end
+        next_state = ST_THETA;
       end
       default: begin
         next_state = ST_IDLE;
@@ -322,9 +324,14 @@ module fw_qr_sched
       if (pick_load) begin
         state_r[pick_ctx] <= ST_ISSUED;
       end
-      if (start_job && reset_more) begin
+      if (start_job && chain_next) begin
         state_r[CTX_IDX_W'(pick_r.ctx)] <= ST_READY;
-        level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.level + 1'b1;
+        if (pick_r.kind == QR_PLACE) begin
+          kind_r[CTX_IDX_W'(pick_r.ctx)]  <= QR_LOAD;
+          level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.order - pick_r.level;
+        end else begin
+          level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.level + 1'b1;
+        end
       end
       if (i_ret_valid) begin
         state_r[ret_ctx] <= next_state;
@@ -394,7 +401,8 @@ module fw_qr_sched
     end
   end
 
-  // cycles of the current job since it may issue
+  // cycles of the current job since it may issue, leaving out a place that waits for a free
+  // pair slot, because fw_pred drains the slots at the divider's rate
   logic [SEQ_W-1:0] job_cycles_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
@@ -407,10 +415,10 @@ module fw_qr_sched
         if ((i_start_valid && i_start_ctx == CTX_IDX_W'(c))
             || (i_theta_take && i_theta_ctx == CTX_IDX_W'(c))
             || (i_ret_valid && i_ret_ctx == CTX_IDX_W'(c))
-            || (start_job && pick_r.kind == QR_RESET && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
+            || (start_job && chain_next && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
             || state_r[c] == ST_IDLE || state_r[c] == ST_THETA) begin
           job_cycles_r[c] <= '0;
-        end else if (!i_hold && job_cycles_r[c] != '1) begin
+        end else if (!i_hold && !(ready[c] && !eligible[c]) && job_cycles_r[c] != '1) begin
           job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
         end
       end

@@ -58,7 +58,7 @@ module fw_qrarr
   localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int PAIR_SLOTS = 4;
   localparam int PIPE_LATENCY = 32;
-  localparam int RET_LATENCY = PIPE_LATENCY + 2;
+  localparam int RET_LATENCY = PIPE_LATENCY;
 
   typedef enum logic [1:0] {
     FD_IDLE,
