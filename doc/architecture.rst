@@ -873,6 +873,12 @@ hold ZONES x 8 words and the others ZONES x 32, all 40 bits wide. The row in
 flight of each context (x_1 .. x_8 and x_b, 9 x 40 bits) is kept in flops, read
 at issue and written by the pipeline outputs.
 
+A blank bit per row and context stands for the zeros of a reset. The reset row
+sets it, and the update and load operations of a blank row, as well as the
+model window, read its R_ij (j > i) as 0 instead of the bank word. The bit is
+cleared when the last result of the next update of that row is written, and
+every bit is set by the hardware reset.
+
 Jobs
 ~~~~
 
@@ -900,8 +906,8 @@ same cycle), so a job with r rotations takes ceil(r/2) cycles after its first.
      - S_mm = x_m and S_mb = x_b written, solve pair sent
      - 1
    * - reset row i
-     - R_ii = sigma0, b_i = sigma0 theta_i, R_ij = 0
-     - n - i + 1
+     - R_ii = sigma0 and b_i = sigma0 theta_i written, row i blanked
+     - 1
 
 A sample takes n update jobs. At a block end the solve takes, for m = 1 to n, a
 load, m - 1 solve levels and a place, and the reset takes n row jobs. A job
@@ -957,14 +963,14 @@ free). At order 8 with 16 contexts J = 124 and K = 60, so B is a worst case of
 about 7,500 cycles plus T_theta. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
-2,428 cycles from its first zone item to the model frame, and any other frame
+2,329 cycles from its first zone item to the model frame, and any other frame
 1,202 cycles, which is the time of the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
 At order 8 one context needs 20 such cycles for its update, 20 for the row
-loads, 62 for the solve levels, 8 for the places and 20 for the reset, about
-2,100 cycles for 16 contexts. A frame without a block end is limited by the
+loads, 62 for the solve levels, 8 for the places and 8 for the reset, about
+1,900 cycles for 16 contexts. A frame without a block end is limited by the
 operand fetch, which reads the 64 operands of each context one per cycle
 through the history read port and the operand port of ``fw_pred``, 1,024
 cycles for 16 contexts. Each model window read can

@@ -60,6 +60,7 @@ module fw_qr_ctx
     logic                  row_we;
     logic [QR_LEVEL_W-1:0] row_index;
     logic                  row_from_value;
+    logic                  fill;
     logic                  last;
   } meta_t;
 
@@ -124,6 +125,11 @@ module fw_qr_ctx
   logic                                         retire_valid [3];
   meta_t                                        retire_meta  [3];
 
+  // rows whose off-diagonal R elements read as zero, from a reset until the next update fills
+  // them, so a reset row writes only R_ii and b_i
+  logic [ZONES-1:0][MAX_ORDER-1:0]              blank_r;
+  logic [2:0]                                   rd_blank_r;
+
   logic signed [ARRAY_W-1:0]                    pivot_r;
   logic        [QR_LEVEL_W-1:0]                 place_span;
 
@@ -140,6 +146,22 @@ module fw_qr_ctx
       if (out_valid[p] && out_meta[p].row_we) begin
         row_r[out_meta[p].ctx][out_meta[p].row_index] <=
             out_meta[p].row_from_value ? out_value[p] : out_x[p];
+      end
+    end
+  end
+
+  // blank rows, set by a reset row and cleared when the last result of an update row is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blank_r <= '1;
+    end else begin
+      for (int p = 1; p < 3; p++) begin
+        if (out_valid[p] && out_meta[p].fill && out_meta[p].last) begin
+          blank_r[out_meta[p].ctx][out_meta[p].addr[4:2]] <= 1'b0;
+        end
+      end
+      if (op_r[0].valid && op_r[0].kind == QR_RESET) begin
+        blank_r[CTX_IDX_W'(op_r[0].ctx)][3'(op_r[0].level - 1'b1)] <= 1'b1;
       end
     end
   end
@@ -171,11 +193,13 @@ module fw_qr_ctx
     logic [QR_LEVEL_W-1:0] q;
     logic [QR_LEVEL_W-1:0] column;
     logic [CTX_IDX_W-1:0]  ctx;
+    logic [2:0]            row;
     /* verilator lint_off UNUSEDSIGNAL */
     model_cfg_t            cfg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign level = op_r[p].level;
+    assign row = 3'(level - 1'b1);
     assign order = op_r[p].order;
     assign span = op_r[p].span;
     assign q = (p == 0) ? '0 : QR_LEVEL_W'(op_r[p].q);
@@ -197,8 +221,10 @@ module fw_qr_ctx
       x_index[p] = (p != 0 && q == '0) ? 4'(MAX_ORDER) : 4'(column - 1'b1);
       case (op_r[p].kind)
         QR_UPDATE: begin
+          plan[p].zero = (p != 0) && (q != '0) && blank_r[ctx][row];
           plan[p].scale = cfg.forget_en;
           plan[p].meta.ram_we = 1'b1;
+          plan[p].meta.fill = 1'b1;
           plan[p].meta.row_we = (p != 0) && (level != order);
           plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
         end
@@ -211,6 +237,7 @@ module fw_qr_ctx
           plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
         end
         QR_LOAD: begin
+          plan[p].zero = (p != 0) && (q != '0) && blank_r[ctx][row];
           plan[p].pass = 1'b1;
           plan[p].meta.row_we = 1'b1;
           plan[p].meta.row_from_value = 1'b1;
@@ -232,7 +259,7 @@ module fw_qr_ctx
           plan[p].meta.ram_we = 1'b1;
           if (p == 0) begin
             plan[p].constant = ARRAY_W'(cfg.sigma0);
-          end else if (q == '0) begin
+          end else begin
             plan[p].scale = 1'b1;
             plan[p].wide = 1'b1;
             plan[p].factor = SIGMA0_W'(cfg.sigma0);
@@ -405,9 +432,16 @@ module fw_qr_ctx
   assign place_span = QR_LEVEL_W'(plan_r[1].meta.addr[4:2]) + QR_LEVEL_W'(1);
 
 
+  // model window, b is word 0 of rotation bank A
+  always_ff @(posedge i_clk) begin
+    rd_blank_r[0] <= 1'b0;
+    rd_blank_r[1] <= blank_r[i_rd_ctx][i_rd_addr[4:2]] && (i_rd_addr[1:0] != '0);
+    rd_blank_r[2] <= blank_r[i_rd_ctx][i_rd_addr[4:2]];
+  end
+
   always_comb begin
     for (int p = 0; p < 3; p++) begin
-      o_rd_data[p] = rb_rd_data[p];
+      o_rd_data[p] = rd_blank_r[p] ? '0 : rb_rd_data[p];
     end
   end
 

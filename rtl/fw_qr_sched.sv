@@ -117,7 +117,7 @@ module fw_qr_sched
       input qr_job_e kind, input logic [QR_LEVEL_W-1:0] level, input logic [QR_LEVEL_W-1:0] span,
       input logic [QR_LEVEL_W-1:0] order);
     case (kind)
-      QR_UPDATE, QR_LOAD, QR_RESET: return order - level + QR_LEVEL_W'(1);
+      QR_UPDATE, QR_LOAD: return order - level + QR_LEVEL_W'(1);
       QR_SOLVE: return span - level + QR_LEVEL_W'(1);
       default: return QR_LEVEL_W'(1);
     endcase

@@ -96,7 +96,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
-| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends | 1,998 cycles (4 zones) | 2,786 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends | 1,980 cycles (4 zones) | 2,687 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
 | model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
@@ -138,12 +138,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The register model decides a commit bit whose outcome is still open when the read data arrives,
   not when the register was sampled, so the reconfiguration tests keep `COMMIT` reads apart from
   commit writes.
-- At order 8 with 16 contexts the array misses the architecture's latency budget: a frame that
-  ends blocks takes up to 2,205 cycles against 2,200 and a frame update up to 1,052 cycles against
-  600 (`qrarr_total_body::test_frame_all_contexts` and `test_model_commits` fail on it). The
-  frame update is the operand fetch, one operand per cycle for 16 contexts of 64 operands, and the
-  block end is bound by rotation pipeline A, which carries b and every even column. The
-  specification's marker latency of 4,096 cycles is met, as the table above shows.
+- At order 8 with 16 contexts the array misses the architecture's latency budget for a frame
+  update, which takes up to 1,052 cycles against 600 (`qrarr_total_body::test_frame_all_contexts`
+  and `test_model_commits` fail on it). That time is the operand fetch, one operand per cycle for
+  16 contexts of 64 operands. A frame that ends blocks takes up to 2,106 cycles and meets its
+  budget of 2,200. The specification's marker latency of 4,096 cycles is met, as the table above
+  shows.
 - The scheduler bound is checked by SymbiYosys only as a bounded check of depth 32, with two
   contexts, orders 1 and 2 and the CORDIC pipelines replaced by a 2-cycle delay. Induction
   failed and PDR did not finish, so it is not proved. The bound that the proof and the concurrent
