@@ -915,8 +915,8 @@ normally waits until the previous job of its context has retired, because it
 reads what that job wrote. Two kinds of job become ready as soon as their
 predecessor has issued instead. Reset rows do not depend on each other. A load
 reads only [R | b], and its first write to the row buffer comes long after the
-place before it has read the buffer. The job after the last reset row, and the
-solve level after a load, wait for the retirement as usual.
+place before it has read the buffer. The job after the last reset row and the
+job after a load wait for the retirement as usual.
 
 A job retires when its last operation is two stages from leaving the
 pipelines, 32 cycles after its issue. Its successor can issue two cycles later
@@ -933,8 +933,7 @@ robin into a one-entry pick register. The issuer starts the picked job when the
 current job is on its last rotation pair, so the vectoring of one job overlaps
 the last rotations of the one before. When a job retires, the next job of that
 context is derived from the one that finished and becomes ready in the next
-cycle. A place job is picked only with a
-free slot in the four-entry pair FIFO. After the last place the context waits
+cycle. A place job is picked only with a free slot in the four-entry pair FIFO. After the last place the context waits
 for theta from ``fw_pred``. The theta of one block reset at a time is held in
 ``fw_qrarr`` until its last reset row has read it, and a full reset takes
 ``THETA0`` from the configuration instead.
@@ -964,7 +963,8 @@ about 7,500 cycles plus T_theta. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
 2,329 cycles from its first zone item to the model frame, and any other frame
-1,202 cycles, which is the time of the operand fetch.
+1,202 cycles, which is the time of the operand fetch. Each model window read can
+delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -973,8 +973,7 @@ loads, 62 for the solve levels, 8 for the places and 8 for the reset, about
 1,900 cycles for 16 contexts. A frame without a block end is limited by the
 operand fetch, which reads the 64 operands of each context one per cycle
 through the history read port and the operand port of ``fw_pred``, 1,024
-cycles for 16 contexts. Each model window read can
-delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
+cycles for 16 contexts.
 
 ``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
 (without T_theta) and J in every simulation, leaving out the cycles in which a
