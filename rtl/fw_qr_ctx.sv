@@ -49,6 +49,7 @@ module fw_qr_ctx
   localparam int DIAG_AW = $clog2(DIAG_DEPTH);
   localparam int OFF_AW = $clog2(OFF_DEPTH);
   localparam int ROW_WORDS = MAX_ORDER + 1;
+  localparam int RETIRE_LEAD = 2;
 
   // pipeline side data, written back when the operation leaves
   typedef struct packed {
@@ -59,6 +60,7 @@ module fw_qr_ctx
     logic                  row_we;
     logic [QR_LEVEL_W-1:0] row_index;
     logic                  row_from_value;
+    logic                  fill;
     logic                  last;
   } meta_t;
 
@@ -112,10 +114,21 @@ module fw_qr_ctx
 
   // pipelines
   logic [1:0][CORDIC_ITER:0]                    dir;
+  // only the vectoring pipeline records directions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0][1:0][CORDIC_ITER:0]               dir_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         out_valid    [3];
   meta_t                                        out_meta     [3];
   logic signed [ARRAY_W-1:0]                    out_value    [3];
   logic signed [ARRAY_W-1:0]                    out_x        [3];
+  logic                                         retire_valid [3];
+  meta_t                                        retire_meta  [3];
+
+  // rows whose off-diagonal R elements read as zero, from a reset until the next update fills
+  // them, so a reset row writes only R_ii and b_i
+  logic [ZONES-1:0][MAX_ORDER-1:0]              blank_r;
+  logic [2:0]                                   rd_blank_r;
 
   logic signed [ARRAY_W-1:0]                    pivot_r;
   logic        [QR_LEVEL_W-1:0]                 place_span;
@@ -133,6 +146,22 @@ module fw_qr_ctx
       if (out_valid[p] && out_meta[p].row_we) begin
         row_r[out_meta[p].ctx][out_meta[p].row_index] <=
             out_meta[p].row_from_value ? out_value[p] : out_x[p];
+      end
+    end
+  end
+
+  // blank rows, set by a reset row and cleared when the last result of an update row is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blank_r <= '1;
+    end else begin
+      for (int p = 1; p < 3; p++) begin
+        if (out_valid[p] && out_meta[p].fill && out_meta[p].last) begin
+          blank_r[out_meta[p].ctx][out_meta[p].addr[4:2]] <= 1'b0;
+        end
+      end
+      if (op_r[0].valid && op_r[0].kind == QR_RESET) begin
+        blank_r[CTX_IDX_W'(op_r[0].ctx)][3'(op_r[0].level - 1'b1)] <= 1'b1;
       end
     end
   end
@@ -164,11 +193,13 @@ module fw_qr_ctx
     logic [QR_LEVEL_W-1:0] q;
     logic [QR_LEVEL_W-1:0] column;
     logic [CTX_IDX_W-1:0]  ctx;
+    logic [2:0]            row;
     /* verilator lint_off UNUSEDSIGNAL */
     model_cfg_t            cfg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign level = op_r[p].level;
+    assign row = 3'(level - 1'b1);
     assign order = op_r[p].order;
     assign span = op_r[p].span;
     assign q = (p == 0) ? '0 : QR_LEVEL_W'(op_r[p].q);
@@ -190,9 +221,11 @@ module fw_qr_ctx
       x_index[p] = (p != 0 && q == '0) ? 4'(MAX_ORDER) : 4'(column - 1'b1);
       case (op_r[p].kind)
         QR_UPDATE: begin
+          plan[p].zero = (p != 0) && (q != '0) && blank_r[ctx][row];
           plan[p].scale = cfg.forget_en;
           plan[p].meta.ram_we = 1'b1;
-          plan[p].meta.row_we = (p != 0);
+          plan[p].meta.fill = 1'b1;
+          plan[p].meta.row_we = (p != 0) && (level != order);
           plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
         end
         QR_SOLVE: begin
@@ -204,6 +237,7 @@ module fw_qr_ctx
           plan[p].meta.row_index = QR_LEVEL_W'(x_index[p]);
         end
         QR_LOAD: begin
+          plan[p].zero = (p != 0) && (q != '0) && blank_r[ctx][row];
           plan[p].pass = 1'b1;
           plan[p].meta.row_we = 1'b1;
           plan[p].meta.row_from_value = 1'b1;
@@ -225,7 +259,7 @@ module fw_qr_ctx
           plan[p].meta.ram_we = 1'b1;
           if (p == 0) begin
             plan[p].constant = ARRAY_W'(cfg.sigma0);
-          end else if (q == '0) begin
+          end else begin
             plan[p].scale = 1'b1;
             plan[p].wide = 1'b1;
             plan[p].factor = SIGMA0_W'(cfg.sigma0);
@@ -325,35 +359,14 @@ module fw_qr_ctx
     end
   end
 
-  // CORDIC pipelines
-  fw_qr_vec #(
-      .META_W($bits(meta_t)),
-      .SLOTS (2)
-  ) u_vec (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (plan_r[0].valid),
-      .i_meta  (plan_r[0].meta),
-      .i_slot  (plan_r[0].slot),
-      .i_pass  (plan_r[0].pass),
-      .i_value (value[0]),
-      .i_factor(plan_r[0].factor),
-      .i_scale (plan_r[0].scale),
-      .i_wide  (plan_r[0].wide),
-      .i_x     (x_r[0]),
-      .o_valid (out_valid[0]),
-      .o_meta  (out_meta[0]),
-      .o_value (out_value[0]),
-      .o_dir   (dir)
-  );
-
-  assign out_x[0] = '0;
-
-  for (genvar p = 1; p < 3; p++) begin : g_rot
-    fw_qr_rot #(
-        .META_W($bits(meta_t)),
-        .SLOTS (2)
-    ) u_rot (
+  // CORDIC pipelines, the vectoring first
+  for (genvar p = 0; p < 3; p++) begin : g_cordic
+    fw_qr_cordic #(
+        .VECTORING  (p == 0),
+        .META_W     ($bits(meta_t)),
+        .SLOTS      (2),
+        .RETIRE_LEAD(RETIRE_LEAD)
+    ) u_cordic (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_valid (plan_r[p].valid),
@@ -366,12 +379,18 @@ module fw_qr_ctx
         .i_wide  (plan_r[p].wide),
         .i_x     (x_r[p]),
         .i_dir   (dir),
+        .o_dir   (dir_out[p]),
         .o_valid (out_valid[p]),
         .o_meta  (out_meta[p]),
         .o_value (out_value[p]),
-        .o_x     (out_x[p])
+        .o_x     (out_x[p]),
+
+        .o_retire_valid(retire_valid[p]),
+        .o_retire_meta (retire_meta[p])
     );
   end
+
+  assign dir = dir_out[0];
 
   // write back
   always_comb begin
@@ -383,8 +402,13 @@ module fw_qr_ctx
     end
   end
 
-  assign o_ret_valid = (out_valid[1] && out_meta[1].last) || (out_valid[2] && out_meta[2].last);
-  assign o_ret_ctx = (out_valid[2] && out_meta[2].last) ? out_meta[2].ctx : out_meta[1].ctx;
+  // A job retires two cycles before its last result is written. Its successor issues in the
+  // cycle of that write at the earliest and reads the row buffer and banks one cycle later.
+  // The last update level writes no row, so a new sample's row is never overwritten.
+  assign o_ret_valid = (retire_valid[1] && retire_meta[1].last)
+      || (retire_valid[2] && retire_meta[2].last);
+  assign o_ret_ctx = (retire_valid[2] && retire_meta[2].last) ? retire_meta[2].ctx
+                                                               : retire_meta[1].ctx;
 
   // solve pairs leave with the b operand of each place
   always_ff @(posedge i_clk) begin
@@ -408,9 +432,16 @@ module fw_qr_ctx
   assign place_span = QR_LEVEL_W'(plan_r[1].meta.addr[4:2]) + QR_LEVEL_W'(1);
 
 
+  // model window, b is word 0 of rotation bank A
+  always_ff @(posedge i_clk) begin
+    rd_blank_r[0] <= 1'b0;
+    rd_blank_r[1] <= blank_r[i_rd_ctx][i_rd_addr[4:2]] && (i_rd_addr[1:0] != '0);
+    rd_blank_r[2] <= blank_r[i_rd_ctx][i_rd_addr[4:2]];
+  end
+
   always_comb begin
     for (int p = 0; p < 3; p++) begin
-      o_rd_data[p] = rb_rd_data[p];
+      o_rd_data[p] = rd_blank_r[p] ? '0 : rb_rd_data[p];
     end
   end
 
