@@ -969,8 +969,8 @@ T_hold = n_max (C + 2) (ceil(n_max / 2) + 1) + 5 cycles, and
 
    T_theta = 200 + (C - 1) * T_hold
 
-At order 8 with 16 contexts J = 126, K = 60 and T_theta = 11,075, so B is a
-worst case of about 18,600 cycles. With 4 contexts T_theta is 935 cycles. The bound is loose because it charges every
+At order 8 with 16 contexts J = 124, K = 60 and T_theta = 11,075, so B is a
+worst case of about 18,500 cycles. With 4 contexts T_theta is 935 cycles. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
 2,329 cycles from its first zone item to the model frame, and any other frame
@@ -997,7 +997,9 @@ there. A sequence whose block end takes a model commit is checked against the la
 bounds by k-induction on the scheduler alone, with two contexts of order 1 and
 2 and with three contexts of order 1 to 3, block lengths 1 to 4 and the
 pipelines replaced by a 2-cycle delay, taking T_theta (221 and 300 cycles) as
-an assumption (``formal/fw_qrarr.sby``).
+an assumption (``formal/fw_qrarr.sby``). There the solve pairs are taken two
+cycles after their place, and the proved J includes any cycles in which a place
+waits for a pair slot.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

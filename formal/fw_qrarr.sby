@@ -4,7 +4,7 @@
 # The harness stands in for the rest of fw_qrarr:
 # - The CORDIC pipelines are a return delay of 2 cycles. The scheduler sees a pipeline only as the
 #   return of a job's last operation a fixed latency after its issue, which it receives here in
-#   the same way. The latency enters the job bound once per job, and the unit's own latency of 34
+#   the same way. The latency enters the job bound once per job, and the unit's own latency of 32
 #   cycles is checked only in simulation.
 # - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
 #   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
@@ -17,9 +17,11 @@
 #   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
 # prove tasks: k-induction of depth 10 (13 in prove_three) with smtbmc yices. The harness
 # invariants tie each context's record to its single job token and its cycle counts to the jobs
-# done.
-# cover task: depth 30 at order 1 only, which keeps it short, a theta return after a wait, a job
-# held behind the other context and the last reset row of a block end.
+# done. A place that is not the last of its solve and a reset row that is not the last of its
+# reset end at their issue, because the next job of the context is ready from then on. The job
+# bound counts the cycles in which a place waits for a pair slot.
+# cover task: depth 30, a theta return after a wait, a job held behind the other context, the last
+# reset row of a block end and a load made ready by the issue of its place.
 [tasks]
 prove
 prove_three
@@ -39,7 +41,7 @@ smtbmc yices
 [script]
 prove: read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 prove_three: read_slang -DSYNTHESIS -GCONTEXTS=3 -GORDER_MAX=3 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
-cover: read_slang -DSYNTHESIS -GORDER_MAX=1 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
+cover: read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 prep -top fw_qrarr_harness
 memory_map
 opt -fast

@@ -135,8 +135,8 @@ module fw_qrarr_harness
     end
   endfunction
 
-  // jobs of a sequence ahead of the given one; a reset row other than the last ends at its
-  // issue, because the rows of one reset do not wait for each other
+  // jobs of a sequence ahead of the given one; a reset row other than the last, and a place
+  // other than the last, end at their issue, because the job after them becomes ready then
   function automatic logic [JOBS_W-1:0] job_index(logic [2:0] kind, logic [QR_LEVEL_W-1:0] level,
                                                   logic [QR_LEVEL_W-1:0] span,
                                                   logic [QR_LEVEL_W-1:0] order, logic full);
@@ -156,6 +156,11 @@ module fw_qrarr_harness
         return JOBS_W'(order) + JOBS_W'(order) + triangle(order) + JOBS_W'(level) - 1'b1;
       end
     endcase
+  endfunction
+
+  function automatic logic chained(logic [2:0] kind, logic [QR_LEVEL_W-1:0] level,
+                                   logic [QR_LEVEL_W-1:0] order);
+    return (kind == QR_RESET || kind == QR_PLACE) && level < order;
   endfunction
 
   function automatic logic [SUM_W-1:0] sequence_bound(logic [QR_LEVEL_W-1:0] order);
@@ -179,7 +184,7 @@ module fw_qrarr_harness
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       job_end[c] = (ret_valid_r[LATENCY-1] && ret_ctx_r[LATENCY-1] == CTX_IDX_W'(c))
-          || (vec_op.valid && vec_op.kind == QR_RESET && vec_op.level < vec_op.order
+          || (vec_op.valid && chained(vec_op.kind, vec_op.level, vec_op.order)
               && CTX_IDX_W'(vec_op.ctx) == CTX_IDX_W'(c));
     end
   end
@@ -271,8 +276,7 @@ module fw_qrarr_harness
     for (int c = 0; c < CONTEXTS; c++) begin
       in_pick[c] = u_dut.pick_valid_r && u_dut.pick_r.ctx == CTX_W'(c);
       in_cur[c] = u_dut.cur_valid_r && u_dut.cur_r.ctx == CTX_W'(c);
-      cur_more[c] = in_cur[c] && u_dut.cur_r.kind == QR_RESET
-          && u_dut.cur_r.level < u_dut.cur_r.order;
+      cur_more[c] = in_cur[c] && chained(u_dut.cur_r.kind, u_dut.cur_r.level, u_dut.cur_r.order);
       tokens[c] = 2'(in_pick[c]) + 2'(in_cur[c] && !cur_more[c]);
       for (int i = 0; i < LATENCY; i++) begin
         tokens[c] = tokens[c] + 2'(ret_valid_r[i] && ret_ctx_r[i] == CTX_IDX_W'(c));
@@ -286,8 +290,10 @@ module fw_qrarr_harness
         default: begin
           record_ok[c] = job_ok(u_dut.kind_r[c], u_dut.level_r[c], u_dut.span_r[c], order_r[c])
               && (!full_r[c] || u_dut.kind_r[c] == QR_RESET)
-              && (!cur_more[c] || (u_dut.kind_r[c] == QR_RESET
-                  && u_dut.level_r[c] == u_dut.cur_r.level + 1'b1))
+              && (!cur_more[c] || (u_dut.cur_r.kind == QR_RESET && u_dut.kind_r[c] == QR_RESET
+                  && u_dut.level_r[c] == u_dut.cur_r.level + 1'b1)
+                  || (u_dut.cur_r.kind == QR_PLACE && u_dut.kind_r[c] == QR_LOAD
+                  && u_dut.level_r[c] == u_dut.cur_r.order - u_dut.cur_r.level))
               && (!in_pick[c] || (u_dut.pick_r.kind == u_dut.kind_r[c]
                   && u_dut.pick_r.level == u_dut.level_r[c] && u_dut.pick_r.span == u_dut.span_r[c]
                   && u_dut.pick_r.order == order_r[c]))
@@ -342,12 +348,14 @@ module fw_qrarr_harness
     end
   end
 
-  // a late theta return, a job held behind the other context, a complete block end
+  // a late theta return, a job held behind the other context, a complete block end, a load
+  // made ready by the issue of its place
   always_comb begin
     if (i_rst_n && started) begin
       cover (theta_take && theta_cycles_r[0] >= SEQ_W'(3));
       cover (32'(job_cycles_r[0]) >= 5);
       cover (job_end[0] && !full_r[0] && u_dut.kind_r[0] == QR_RESET);
+      cover (vec_op.valid && vec_op.kind == QR_PLACE && vec_op.level < vec_op.order);
     end
   end
 

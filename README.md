@@ -177,7 +177,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles
   after its place, that theta is offered within the architecture's T_theta (221 and 300 cycles at
   those sizes), and that no model commit or model window read arrives. At the unit's own sizes
-  the bound and T_theta are checked only by concurrent assertions in simulation.
+  the bound and T_theta are checked only by concurrent assertions in simulation, where
+  `job_within_bound` leaves out the cycles in which a place waits for a free pair slot.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
   that weight cannot be reached in a top-level simulation.
 - The trace writer's 16-entry close queue and record staging are guarded by assertions only. No
