@@ -1009,9 +1009,11 @@ residual or the inline gate. Once the stream is quiet, every test reads
 [R | b], theta and the status word of each context through the model window
 and compares them with the model.
 
-A running context that owes the model group and becomes idle takes it with a
-full reset at the first frame in which its zone is off, or at the end of the
-scan, after the samples of the earlier frames. A host-sample context that owes
+A running context that owes the model group and turns idle takes it with a
+full reset after the samples of the earlier frames, at the end of the scan or
+at a frame that resets it for a change of learned state without a sample of
+that frame (its zone disabled there). Changes of learned state made outside a
+scan reach the first closed frame after them, one commit at a time. A host-sample context that owes
 the group and is idle after a full reset from a frame commit is left out of
 the state comparison, because the specification does not say when it takes
 the group. A suite seed (``--seed``) other than 1 gives every test new
@@ -1080,6 +1082,13 @@ stimulus.
        once the other contexts reach their block ends. Records and context
        state follow the model to the end.
      - Model group, DR-3
+   * - ``test_commit_outside_scan``
+     - A 16-frame scan, a disable, a frame commit that flips the polarity of
+       one zone and a second that restores it and flips another, then a new
+       scan of 16 frames.
+     - Both contexts reset at the first frame of the new scan and no other
+       frame resets a context. Context state between the scans and at the end.
+     - Changes that invalidate learned state
    * - ``test_commits_back_to_back``
      - A frame commit, a second frame commit written while it is pending, a
        third as soon as the first clears, then a model commit in the next
@@ -1854,12 +1863,6 @@ in ``dv`` is expected to pass.
 
    * - Suites
      - Failing tests
-   * - ``top_reconfig_clinical``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``,
-       ``test_commit_with_disable``, ``test_commit_then_zone_off``.
-   * - ``top_reconfig_total_body``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``,
-       ``test_commit_with_disable``, ``test_commit_then_zone_off``.
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
        latency budget of the array at order 8 with 16 contexts (a block end
@@ -1923,9 +1926,8 @@ exist for them.
        ``test_commit_pending``. Model group through
        ``test_commit_last_frame_of_block`` and ``test_commit_idle_contexts``,
        and unaffected contexts through
-       ``test_commit_unaffected_zones``. ``test_reconfig_random``,
-       ``test_commits_back_to_back``, ``test_commit_with_disable`` and
-       ``test_commit_then_zone_off`` fail in both variants.
+       ``test_commit_unaffected_zones``, and the rest of
+       ``dv/top/test_reconfig.py`` in both variants.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,

@@ -361,6 +361,7 @@ class FramePath:
         self.rejected_frames = 0
         self.history = []
         self.previous_cfg = None
+        self.pending_restart = set()
         self.gate = GateStage()
         self.rate = RateEstimate()
         self.abort()
@@ -379,9 +380,10 @@ class FramePath:
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
 
         # learned state invalidated at the stamped frame
-        restart = set()
+        restart = set(self.pending_restart)
+        self.pending_restart = set()
         if self.previous_cfg is not None:
-            restart = learned_state_zones(self.previous_cfg, cfg, zones)
+            restart |= learned_state_zones(self.previous_cfg, cfg, zones)
         self.previous_cfg = cfg
 
         # newly enabled zones start over
@@ -450,6 +452,11 @@ class FramePath:
         self.history.append(self.last)
         return result
 
+    def note_commit(self, old, new):
+        """A frame group made active. Its changes of learned state reach the next closed
+        frame, even where a later commit outside a scan restores the old values."""
+        self.pending_restart |= learned_state_zones(old, new, self.zones)
+
     # steps
 
     def _zone_state(self):
@@ -473,13 +480,16 @@ class FramePath:
         models.pivots = []
         for z in sorted(restart):
             models.restart(z)
-        for z in range(self.zones):
-            if not enabled[z]:
-                models.idle(z)
+        sampled = set()
         for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
                 external = self.zones == 16 and models.external(z)
                 models.sample(z, y[z], v[z] if external else self.host_u(z))
+                sampled.add(z)
+
+        # a context reset here without a sample of this frame turns idle
+        for z in sorted(restart - sampled):
+            models.idle(z)
         models.frame_done(frame)
         horizon = 1 + cfg.delay
         final = [0] * self.zones
@@ -719,7 +729,7 @@ class BreathingModels:
         self.contexts[zone].full_reset_for("learned state invalidated")
 
     def idle(self, zone):
-        self.contexts[zone].take_pending("idle, zone off")
+        self.contexts[zone].take_pending("idle after a reset without a sample")
 
     def sample(self, zone, y, u):
         context = self.contexts[zone]

@@ -350,10 +350,14 @@ class FwModel:
                                    zones=self.variant.zones, xtal_table=xtals)
 
     def _apply_frame_group(self, captured=False):
+        before = self.frame_config()
         self.active = {a: self.regs[a] for a in self.frame_addresses}
         if self.coef_written:
             self.coef_active = [list(row) for row in self.coef_shadow]
             self.coef_written = False
+        note = getattr(self.frame_path, "note_commit", None)
+        if note is not None:
+            note(before, self.frame_config())
         self.pending[config.COMMIT_FRAME] = CAPTURED if captured else FLIGHT
         self.frame_commit_deadline = None
         if not captured:

@@ -467,6 +467,50 @@ class test_commit_then_zone_off(ReconfigTest):
 
 
 @pyuvm.test()
+class test_commit_outside_scan(ReconfigTest):
+    """Two frame commits between scans: the first flips the polarity of one zone, the second
+    restores it and flips another. Both contexts reset at the first frame of the next scan,
+    and the others carry their state into it."""
+
+    seed = 88
+    backpressure = 0.0
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        group = dataclasses.replace(model_group(rng, self.zones, order=2, block_len=4),
+                                    host_sample=0, ext_source=0)
+        await self.prepare(group)
+        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        await self.feed(phantom, lambda: False)
+        await self.finish(15)
+        await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
+
+        # the two commits while disabled
+        first, second = (int(z) for z in rng.choice(self.zones, 2, replace=False))
+        polarity = bench.model.reg("POLARITY")
+        await self.change_frame_group({"POLARITY": polarity ^ (1 << first)})
+        await self.change_frame_group({"POLARITY": polarity ^ (1 << second)})
+        await bench.wait_commit(COMMIT_FRAME)
+        await self.check_contexts("between the scans")
+
+        # the next scan
+        opened = len(bench.model.frame_path.history)
+        tags = len(split_frames(phantom.words)) + 1
+        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0, start_tag=tags)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        await self.feed(phantom, lambda: False)
+        frames = await self.finish_scan(30)
+        restart = frames[opened]["restart"]
+        assert restart == sorted((first, second)), \
+            f"first frame of the second scan resets contexts {restart}, expected " \
+            f"{sorted((first, second))}"
+        assert not any(f["restart"] for f in frames[opened + 1:]), "a later frame reset a context"
+        await self.check_contexts("end of the second scan")
+        self.log_timelines()
+
+
+@pyuvm.test()
 class test_commits_back_to_back(ReconfigTest):
     """Frame and model commits as close as the pending rule allows: a frame commit, one
     written while it is pending (SLVERR), one as soon as it clears, a model commit in the next
@@ -576,7 +620,8 @@ class test_commit_unaffected_zones(ReconfigTest):
         stamped = bench.model.frame + 1
         frames = await self.finish_scan(30)
 
-        restarts = [(f["closed"], f["restart"]) for f in frames if f["restart"]]
+        # frame 0 carries the changes of the set-up commits
+        restarts = [(f["closed"], f["restart"]) for f in frames[1:] if f["restart"]]
         assert restarts == [(stamped, [zone])], \
             f"frames with reset contexts {restarts}, expected zone {zone} at frame {stamped}"
 
