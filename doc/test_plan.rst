@@ -1013,11 +1013,11 @@ A running context that owes the model group and turns idle takes it with a
 full reset after the samples of the earlier frames, at the end of the scan or
 at a frame that resets it for a change of learned state without a sample of
 that frame (its zone disabled there). Changes of learned state made outside a
-scan reach the first closed frame after them, one commit at a time. A host-sample context that owes
-the group and is idle after a full reset from a frame commit is left out of
-the state comparison, because the specification does not say when it takes
-the group. A suite seed (``--seed``) other than 1 gives every test new
-stimulus.
+scan reach the first closed frame after them, one commit at a time. A
+host-sample context that owes the group and is idle after a full reset from a
+frame commit is left out of the state comparison, because the specification
+does not say when it takes the group. A suite seed (``--seed``) other than 1
+gives every test new stimulus.
 
 .. list-table:: ``dv/top/test_reconfig.py``
    :header-rows: 1
