@@ -246,7 +246,8 @@ class test_polarity_flip_learned(GatingTest):
             await self.program(dict(POLARITY=regs["POLARITY"]))
         frames = await self.finish(110)
         self.require_prediction(frames)
-        flips = [i for i, f in enumerate(frames) if f["restart"]]
+        # frame 0 also resets the zones that the set-up commits changed
+        flips = [i for i, f in enumerate(frames) if f["restart"] and i > 0]
         assert len(flips) == 2, f"{len(flips)} of 2 flips reached a frame"
         for i in flips:
             assert frames[i]["window"] <= 1, f"frame {i} after a flip kept its window"
