@@ -480,16 +480,13 @@ class FramePath:
         models.pivots = []
         for z in sorted(restart):
             models.restart(z)
-        sampled = set()
+        for z in range(self.zones):
+            if not enabled[z]:
+                models.idle(z)
         for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
                 external = self.zones == 16 and models.external(z)
                 models.sample(z, y[z], v[z] if external else self.host_u(z))
-                sampled.add(z)
-
-        # a context reset here without a sample of this frame turns idle
-        for z in sorted(restart - sampled):
-            models.idle(z)
         models.frame_done(frame)
         horizon = 1 + cfg.delay
         final = [0] * self.zones
@@ -729,7 +726,7 @@ class BreathingModels:
         self.contexts[zone].full_reset_for("learned state invalidated")
 
     def idle(self, zone):
-        self.contexts[zone].take_pending("idle after a reset without a sample")
+        self.contexts[zone].take_pending("idle, zone off")
 
     def sample(self, zone, y, u):
         context = self.contexts[zone]
