@@ -2228,7 +2228,8 @@ every step has taken the group and the coefficient copy below is done. It then
 clears and ``IRQ_STATUS.COMMIT_DONE`` is set. During a scan the later steps take
 the group when the first frame that uses it has closed and reaches them, so the
 commit can stay pending for up to two frame lengths plus 4,096 cycles of
-processing. While it reads 1, shadow and
+processing. Like the marker latency, the 4,096 cycles count only cycles in
+which ``i_m_axis_tready`` is high. While it reads 1, shadow and
 coefficient writes are refused, so the shadow cannot change while it is loaded.
 
 Coefficient table

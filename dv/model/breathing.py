@@ -430,10 +430,10 @@ class Context:
         self.note(f"owes the group (order {group.order})")
         return False
 
-    def take_pending(self, reason):
-        """An owing frame-path context that turns idle takes the group now, with a full reset
-        after the samples it has taken."""
-        if self.pending is None or (self.group.host_sample >> self.index) & 1:
+    def take_pending(self, reason, host=False):
+        """An owing context that turns idle takes the group now, with a full reset after the
+        samples it has taken. Only host-sample contexts take it with host set."""
+        if self.pending is None or bool((self.group.host_sample >> self.index) & 1) != host:
             return False
         group, self.pending = self.pending, None
         self.full_reset_for(reason, group)

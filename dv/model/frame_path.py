@@ -723,7 +723,9 @@ class BreathingModels:
         return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset_for("learned state invalidated")
+        context = self.contexts[zone]
+        context.full_reset_for("learned state invalidated")
+        context.take_pending("idle host-sample context", host=True)
 
     def idle(self, zone):
         self.contexts[zone].take_pending("idle, zone off")

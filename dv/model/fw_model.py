@@ -250,6 +250,7 @@ class FwModel:
         self.regmap = build_register_map(self.variant)
         self.frame_addresses = [a for a, r in self.regmap.items() if r.access == config.FRAME_GROUP]
         self.model_addresses = [a for a, r in self.regmap.items() if r.access == config.MODEL_GROUP]
+        self.output_stalls = None
         self.reset()
 
     # reset
@@ -266,6 +267,7 @@ class FwModel:
         self.commit_serial = {config.COMMIT_FRAME: 0, config.COMMIT_MODEL: 0}
         self.done_clears = 0
         self.frame_commit_deadline = None
+        self.frame_commit_since = None
         self.commit_log = []
         self.counters = {name: 0 for name in config.COUNTERS if name not in TALLY_COUNTERS}
         self.tallies = {name: Tally() for name in TALLY_COUNTERS}
@@ -369,6 +371,7 @@ class FwModel:
         deadline = since + COMMIT_PROCESSING - 1
         if self.frame_commit_deadline is None or deadline < self.frame_commit_deadline:
             self.frame_commit_deadline = deadline
+            self.frame_commit_since = since
 
     def _low_zone(self):
         return (self.low_zone_base + self.frame_path.low_zone) & 0xFFFF_FFFF
@@ -586,8 +589,11 @@ class FwModel:
         """Advance timed state to self.now: a frame commit clears by its deadline, which is
         COMMIT_PROCESSING cycles after the first frame that uses it has closed, after it took
         effect outside a scan, or after a disable that found it pending, whichever comes
-        first."""
+        first. Where output_stalls(since, now) is given, the cycles in which m_axis.tready was
+        low do not count."""
         deadline = self.frame_commit_deadline
+        if deadline is not None and self.output_stalls is not None:
+            deadline += self.output_stalls(self.frame_commit_since, self.now)
         if deadline is not None and self.now > deadline:
             self.frame_commit_deadline = None
             self._commit_done(config.COMMIT_FRAME)
@@ -980,8 +986,11 @@ class FwModel:
         if self.pending[config.COMMIT_FRAME] == CAPTURED:
             self.pending[config.COMMIT_FRAME] = FLIGHT
             self.frame_commit_deadline = self.now + COMMIT_PROCESSING
+            self.frame_commit_since = self.now
             self.commit_log[-1]["closed"] = self.now
         result = self.frame_path.close_frame(self.frame, self.frame_events, self.frame_cfg)
+        if self.pending[config.COMMIT_MODEL] == WAITING and not self._host_commit_pending():
+            self.pending[config.COMMIT_MODEL] = FLIGHT
         time = (self.time_hi << 32) | self.time_lo
         self.frame_path.last["time"] = time
         for zone in self.frame_path.last.get("pivots", []):

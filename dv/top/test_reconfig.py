@@ -5,6 +5,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Lock
 
+from env.bench import FLAG_M_READY
 from model import config
 from model.breathing import Context, ModelGroup, Tap
 from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, FramePath
@@ -64,9 +65,23 @@ class ReconfigTest(TraceTest):
         regs.update(fields)
         return regs
 
+    def output_stalls(self, since, now):
+        """Cycles after since, up to now, in which m_axis.tready was low. The count is kept
+        from one call to the next, because the model asks at every beat."""
+        trace = self.bench.flag_trace
+        start, upto, count = getattr(self, "stall_count", (None, 0, 0))
+        if start != since or upto > now:
+            upto, count = since, 0
+        for cycle in range(upto + 1, min(now, len(trace)) + 1):
+            if not trace[cycle - 1] & FLAG_M_READY:
+                count += 1
+        self.stall_count = (since, max(upto, min(now, len(trace))), count)
+        return count
+
     async def prepare(self, group=None):
         bench = self.bench
         self.log.info(f"stimulus seed {self.seed}")
+        bench.model.output_stalls = self.output_stalls
         self.commits = []
         self.access = Lock()
         await self.load_transaxial()

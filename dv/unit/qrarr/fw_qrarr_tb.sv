@@ -153,6 +153,7 @@ module fw_qrarr_tb
       .i_scanning        (scanning),
       .i_open_frame      ('0),
       .i_zone_enable     (zone_enable),
+      .i_frame_enable    (zone_enable),
       .o_pair_valid      (pair_valid),
       .o_pair            (pair),
       .i_pair_ready      (pair_ready),

@@ -74,6 +74,7 @@ module qrarr_smoke_top
       .i_scanning        (i_scanning),
       .i_open_frame      ('0),
       .i_zone_enable     (i_zone_enable),
+      .i_frame_enable    (i_zone_enable),
       .i_fetch_skip      (i_fetch_skip),
       .o_pair_valid      (o_pair_valid),
       .o_pair            (pair),
