@@ -1013,9 +1013,9 @@ A running context that owes the model group and turns idle takes it with a
 full reset after the samples of the earlier frames, at the first frame in
 which its zone is disabled or at the end of the scan. Changes of learned state
 made outside a scan reach the first closed frame after them, one commit at a
-time. A host-sample context that owes the group and is idle after a full reset
-from a frame commit is left out of the state comparison, because the
-specification does not say when it takes the group. A suite seed (``--seed``)
+time. A host-sample context that owes the group and is made idle by a full
+reset from a frame commit takes it at once. The frame commit deadline counts
+only cycles in which ``m_axis.tready`` is high. A suite seed (``--seed``)
 other than 1 gives every test new stimulus.
 
 .. list-table:: ``dv/top/test_reconfig.py``

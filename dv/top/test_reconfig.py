@@ -258,8 +258,8 @@ class ReconfigTest(TraceTest):
     # context state against the model
 
     def open_contexts(self):
-        """Host-sample contexts that owe the model group and are idle after a full reset from
-        a frame commit. The specification does not say when they take it."""
+        """Contexts that owe the model group while idle. The rules leave none, so any that
+        shows up is logged and left out of the state comparison."""
         model = self.bench.model
         return [c.index for c in model.breathing.contexts
                 if c.committing and model._context_idle(c.index)]
