@@ -361,6 +361,7 @@ class FramePath:
         self.rejected_frames = 0
         self.history = []
         self.previous_cfg = None
+        self.pending_restart = set()
         self.gate = GateStage()
         self.rate = RateEstimate()
         self.abort()
@@ -379,9 +380,10 @@ class FramePath:
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
 
         # learned state invalidated at the stamped frame
-        restart = set()
+        restart = set(self.pending_restart)
+        self.pending_restart = set()
         if self.previous_cfg is not None:
-            restart = learned_state_zones(self.previous_cfg, cfg, zones)
+            restart |= learned_state_zones(self.previous_cfg, cfg, zones)
         self.previous_cfg = cfg
 
         # newly enabled zones start over
@@ -449,6 +451,11 @@ class FramePath:
                          pivots=list(getattr(self.models, "pivots", [])))
         self.history.append(self.last)
         return result
+
+    def note_commit(self, old, new):
+        """A frame group made active. Its changes of learned state reach the next closed
+        frame, even where a later commit outside a scan restores the old values."""
+        self.pending_restart |= learned_state_zones(old, new, self.zones)
 
     # steps
 
@@ -716,7 +723,9 @@ class BreathingModels:
         return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset_for("learned state invalidated")
+        context = self.contexts[zone]
+        context.full_reset_for("learned state invalidated")
+        context.take_pending("idle host-sample context", host=True)
 
     def idle(self, zone):
         self.contexts[zone].take_pending("idle, zone off")

@@ -5,6 +5,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Lock
 
+from env.bench import FLAG_M_READY
 from model import config
 from model.breathing import Context, ModelGroup, Tap
 from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, FramePath
@@ -64,9 +65,23 @@ class ReconfigTest(TraceTest):
         regs.update(fields)
         return regs
 
+    def output_stalls(self, since, now):
+        """Cycles after since, up to now, in which m_axis.tready was low. The count is kept
+        from one call to the next, because the model asks at every beat."""
+        trace = self.bench.flag_trace
+        start, upto, count = getattr(self, "stall_count", (None, 0, 0))
+        if start != since or upto > now:
+            upto, count = since, 0
+        for cycle in range(upto + 1, min(now, len(trace)) + 1):
+            if not trace[cycle - 1] & FLAG_M_READY:
+                count += 1
+        self.stall_count = (since, max(upto, min(now, len(trace))), count)
+        return count
+
     async def prepare(self, group=None):
         bench = self.bench
         self.log.info(f"stimulus seed {self.seed}")
+        bench.model.output_stalls = self.output_stalls
         self.commits = []
         self.access = Lock()
         await self.load_transaxial()
@@ -243,8 +258,8 @@ class ReconfigTest(TraceTest):
     # context state against the model
 
     def open_contexts(self):
-        """Host-sample contexts that owe the model group and are idle after a full reset from
-        a frame commit. The specification does not say when they take it."""
+        """Contexts that owe the model group while idle. The rules leave none, so any that
+        shows up is logged and left out of the state comparison."""
         model = self.bench.model
         return [c.index for c in model.breathing.contexts
                 if c.committing and model._context_idle(c.index)]
@@ -467,6 +482,50 @@ class test_commit_then_zone_off(ReconfigTest):
 
 
 @pyuvm.test()
+class test_commit_outside_scan(ReconfigTest):
+    """Two frame commits between scans: the first flips the polarity of one zone, the second
+    restores it and flips another. Both contexts reset at the first frame of the next scan,
+    and the others carry their state into it."""
+
+    seed = 88
+    backpressure = 0.0
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        group = dataclasses.replace(model_group(rng, self.zones, order=2, block_len=4),
+                                    host_sample=0, ext_source=0)
+        await self.prepare(group)
+        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        await self.feed(phantom, lambda: False)
+        await self.finish(15)
+        await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
+
+        # the two commits while disabled
+        first, second = (int(z) for z in rng.choice(self.zones, 2, replace=False))
+        polarity = bench.model.reg("POLARITY")
+        await self.change_frame_group({"POLARITY": polarity ^ (1 << first)})
+        await self.change_frame_group({"POLARITY": polarity ^ (1 << second)})
+        await bench.wait_commit(COMMIT_FRAME)
+        await self.check_contexts("between the scans")
+
+        # the next scan
+        opened = len(bench.model.frame_path.history)
+        tags = len(split_frames(phantom.words)) + 1
+        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0, start_tag=tags)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        await self.feed(phantom, lambda: False)
+        frames = await self.finish_scan(30)
+        restart = frames[opened]["restart"]
+        assert restart == sorted((first, second)), \
+            f"first frame of the second scan resets contexts {restart}, expected " \
+            f"{sorted((first, second))}"
+        assert not any(f["restart"] for f in frames[opened + 1:]), "a later frame reset a context"
+        await self.check_contexts("end of the second scan")
+        self.log_timelines()
+
+
+@pyuvm.test()
 class test_commits_back_to_back(ReconfigTest):
     """Frame and model commits as close as the pending rule allows: a frame commit, one
     written while it is pending (SLVERR), one as soon as it clears, a model commit in the next
@@ -576,7 +635,8 @@ class test_commit_unaffected_zones(ReconfigTest):
         stamped = bench.model.frame + 1
         frames = await self.finish_scan(30)
 
-        restarts = [(f["closed"], f["restart"]) for f in frames if f["restart"]]
+        # frame 0 carries the changes of the set-up commits
+        restarts = [(f["closed"], f["restart"]) for f in frames[1:] if f["restart"]]
         assert restarts == [(stamped, [zone])], \
             f"frames with reset contexts {restarts}, expected zone {zone} at frame {stamped}"
 
