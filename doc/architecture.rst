@@ -831,13 +831,18 @@ rotation CORDIC pipelines, following the reference thesis on systolic QR-RLS
 identification with CORDIC (Chapter III, Sections B and C) folded onto three
 pipelines. The arithmetic is fixed by the interface specification, and this
 section describes how the work is scheduled. The unit is built from
-``fw_qr_vec`` and ``fw_qr_rot`` (pipelines), ``fw_qr_scale`` and
+``fw_qr_cordic`` (the pipelines), ``fw_qr_scale`` and
 ``fw_qr_comp`` (forgetting and gain compensation multipliers), ``fw_qr_ctx``
 (context banks, row buffer and operand stages), ``fw_qr_sched`` (scheduler) and
 ``fw_qr_taps`` (history, rows and prediction operands).
 
 Pipelines
 ~~~~~~~~~
+
+The three pipelines are instances of ``fw_qr_cordic``. With ``VECTORING`` set
+the instance decides each direction from the sign of x and records it, and
+otherwise it takes the directions from the record of the vectoring pipeline and
+also compensates and returns the rotated x. The arithmetic of both is the same.
 
 Every pipeline takes one operation per cycle and returns it 32 cycles later:
 three stages of the forgetting multiply (the stored operand times ``FORGET``
@@ -868,6 +873,12 @@ hold ZONES x 8 words and the others ZONES x 32, all 40 bits wide. The row in
 flight of each context (x_1 .. x_8 and x_b, 9 x 40 bits) is kept in flops, read
 at issue and written by the pipeline outputs.
 
+A blank bit per row and context stands for the zeros of a reset. The reset row
+sets it, and the update and load operations of a blank row, as well as the
+model window, read its R_ij (j > i) as 0 instead of the bank word. The bit is
+cleared when the last result of the next update of that row is written, and
+every bit is set by the hardware reset.
+
 Jobs
 ~~~~
 
@@ -895,15 +906,24 @@ same cycle), so a job with r rotations takes ceil(r/2) cycles after its first.
      - S_mm = x_m and S_mb = x_b written, solve pair sent
      - 1
    * - reset row i
-     - R_ii = sigma0, b_i = sigma0 theta_i, R_ij = 0
-     - n - i + 1
+     - R_ii = sigma0 and b_i = sigma0 theta_i written, row i blanked
+     - 1
 
 A sample takes n update jobs. At a block end the solve takes, for m = 1 to n, a
-load, m - 1 solve levels and a place, and the reset takes n row jobs. Every job
-except a reset row waits until the previous job of its context has left the
-pipelines, because it reads what that job wrote. Reset rows do not depend on
-each other and issue back to back, and the job after the last one waits for it
-to leave.
+load, m - 1 solve levels and a place, and the reset takes n row jobs. A job
+normally waits until the previous job of its context has retired, because it
+reads what that job wrote. Two kinds of job become ready as soon as their
+predecessor has issued instead. Reset rows do not depend on each other. A load
+reads only [R | b], and its first write to the row buffer comes long after the
+place before it has read the buffer. The job after the last reset row and the
+job after a load wait for the retirement as usual.
+
+A job retires when its last operation is two stages from leaving the
+pipelines, 32 cycles after its issue. Its successor can issue two cycles later
+at the earliest, in the cycle of the last write, and reads the row buffer and
+the banks one cycle after that, so it always sees the written values. The last
+update level writes nothing back to the row buffer, because the residual is
+not used and a new sample's row may already be arriving there.
 
 Scheduler
 ~~~~~~~~~
@@ -911,16 +931,15 @@ Scheduler
 ``fw_qr_sched`` keeps the job of each context and picks ready contexts round
 robin into a one-entry pick register. The issuer starts the picked job when the
 current job is on its last rotation pair, so the vectoring of one job overlaps
-the last rotations of the one before. When the last operation of a job leaves
-the pipelines, the next job of that context is derived from the one that
-finished and becomes ready in the next cycle. A place job is picked only with a
-free slot in the four-entry pair FIFO. After the last place the context waits
+the last rotations of the one before. When a job retires, the next job of that
+context is derived from the one that finished and becomes ready in the next
+cycle. A place job is picked only with a free slot in the four-entry pair FIFO. After the last place the context waits
 for theta from ``fw_pred``. The theta of one block reset at a time is held in
 ``fw_qrarr`` until its last reset row has read it, and a full reset takes
 ``THETA0`` from the configuration instead.
 
 With C contexts, n_max the largest order in use and L the issue-to-retire
-latency of a job (34 cycles), every job leaves the pipelines within
+latency of a job (32 cycles), every job retires within
 
 ::
 
@@ -936,25 +955,51 @@ finish within
 
    B(n, C) = K(n) * J + T_theta
 
-cycles of its sample reaching the array, where T_theta is the time from the
-last solve pair to the theta return through ``fw_pred_solve`` and ``fw_div``
-(n ratios behind at most 4 divider credits, about 50 cycles with the divider
-free). At order 8 with 16 contexts J = 126 and K = 60, so B is a worst case of
-about 7,600 cycles plus T_theta. The bound is loose because it charges every
+cycles of its sample reaching the array, where T_theta is the time in which
+the context waits for theta after its last place. The theta comes back through
+``fw_pred_solve`` and ``fw_div`` within 200 cycles, the budget of the parameter
+divisions and theta return (n ratios behind at most 4 divider credits take
+about 50 cycles with the divider free). Its take also waits while the block
+reset of each context ahead of it in the theta queue holds the theta register,
+which lasts until that reset's last row has issued. Each row issues within a
+round of the other contexts, so one hold takes at most
+T_hold = n_max (C + 2) (ceil(n_max / 2) + 1) + 5 cycles, and
+
+::
+
+   T_theta = 200 + (C - 1) * T_hold
+
+At order 8 with 16 contexts J = 124, K = 60 and T_theta = 11,075, so B is a
+worst case of about 18,500 cycles. With 4 contexts T_theta is 935 cycles. The bound is loose because it charges every
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
-2,616 cycles from its first zone item to the model frame, and any other frame
+2,329 cycles from its first zone item to the model frame, and any other frame
 1,202 cycles, which is the time of the operand fetch. Each model window read can
 delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
-``sequence_within_bound`` and ``job_within_bound`` in ``fw_qr_sched`` check B
-(without T_theta) and J in every simulation, leaving out the cycles in which a
-model window read holds the issue. A sequence whose block end takes a model
-commit is checked against the larger of its old and new order. SymbiYosys checks J on the
-scheduler alone with two contexts, orders 1 and 2, block lengths 1 to 4 and the
-pipelines replaced by a 2-cycle delay, as a bounded check to a depth of 32
-cycles from reset (``formal/fw_qrarr.sby``). A solve first reaches its theta
-return at step 17, so the depth covers complete sequences of both contexts.
+At a block end the array is limited by rotation pipeline A, which takes b and
+every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
+At order 8 one context needs 20 such cycles for its update, 20 for the row
+loads, 62 for the solve levels, 8 for the places and 8 for the reset, about
+1,900 cycles for 16 contexts. A frame without a block end is limited by the
+operand fetch, which reads the 64 operands of each context one per cycle
+through the history read port and the operand port of ``fw_pred``, 1,024
+cycles for 16 contexts.
+
+In every simulation the assertions of ``fw_qr_sched`` check J
+(``job_within_bound``), B without T_theta (``sequence_within_bound``), T_theta
+(``theta_within_bound``) and B with T_theta (``block_end_within_bound``),
+leaving out the cycles in which a model window read holds the issue.
+``job_within_bound`` also leaves out the cycles in which a place waits for a
+free pair slot, because ``fw_pred`` frees the slots only at the rate of the
+divider, and at a block end of many contexts the places of all of them meet
+there. A sequence whose block end takes a model commit is checked against the larger of its old and new order. SymbiYosys proves the same
+bounds by k-induction on the scheduler alone, with two contexts of order 1 and
+2 and with three contexts of order 1 to 3, block lengths 1 to 4 and the
+pipelines replaced by a 2-cycle delay, taking T_theta (221 and 300 cycles) as
+an assumption (``formal/fw_qrarr.sby``). There the solve pairs are taken two
+cycles after their place, and the proved J includes any cycles in which a place
+waits for a pair slot.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -15,8 +15,8 @@ design.
 All simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
 watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator and shadow atomicity in the register block, and checks the QR
-scheduler bound to a fixed depth. One-line faults from a
+accumulator, shadow atomicity in the register block and the QR scheduler bound
+with its theta wait, each at a small size. One-line faults from a
 fixed mutant table are applied to copies of the RTL to show that the tests
 catch them.
 
@@ -112,7 +112,9 @@ whichever comes first, and every later read must show 0. A model commit
 reads 1 for certain while a host-sample context that was running when it took
 effect has not reached its block end, and may read either value otherwise,
 because frame-path contexts take it at block ends that the register model does
-not follow.
+not follow. A read that shows such a bit as 0 completes the commit that was
+open in the cycle in which the register was sampled. A commit written while
+the read data is on its way is not completed by it.
 
 The register model runs the breathing model for the host sample port. A push
 is applied when its write completes, and ``HOST_PUSH`` bit 31 may read either
@@ -301,6 +303,10 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
      - 4
+   * - ``top_cover_frame_clinical``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_cover_frame.py``
+     - 1
 
 The suites hold the tests listed in the sections below. Verilator builds
 with ``--assert``, so the concurrent assertions of the RTL units run in all
@@ -506,6 +512,16 @@ Register tests
        cycle. COMMIT_DONE is set. The scan uses the committed frame length
        (14 markers over 30 tags).
      - Frame group, Model group, DR-3, SR-1
+   * - ``test_commit_read_overlap``
+     - A model commit while every context is idle, left unread. A scan with
+       zone 0 enabled and no event. A ``COMMIT`` read and a second model
+       commit started in the same cycle, so that the read data arrives in the
+       commit's ``BVALID`` cycle.
+     - The read shows the first commit complete and the register model
+       keeps the second open. ``COMMIT.MODEL`` then reads 1 and a model
+       shadow write gets SLVERR, because context 0 runs and reaches no block
+       end.
+     - Model group, Access
    * - ``test_disable_after_capture``
      - Frame length 4. A commit (frame length 3) captured at a close, then a
        disable inside the captured frame. A new scan of 31 tags. Then a commit
@@ -989,13 +1005,22 @@ model owes a context the group from a model commit until the context's block
 end, and the tests judge every read of ``COMMIT.MODEL`` by it: the bit must
 read 1 while a running context still owes the group, and 0 once no context
 owes it, every closed frame's marker has left and 64 cycles have passed.
-Reads of ``COMMIT`` never overlap a commit write, because the register model
-resolves an uncertain pending bit when the read data arrives. A
-context that owes the group and is then disabled is not judged, because the
-specification does not say when it takes the group. Markers, tags and every
-trace record are compared with the model frame by frame, so a context that
-resets at the wrong frame, or a context that resets without cause, shows in
-Chat, Ahat, the residual or the inline gate.
+Reads of ``COMMIT`` never overlap a commit write, because the owed contexts
+are taken before and after each read. Markers, tags and every trace record are
+compared with the model frame by frame, so a context that resets at the wrong
+frame, or a context that resets without cause, shows in Chat, Ahat, the
+residual or the inline gate. Once the stream is quiet, every test reads
+[R | b], theta and the status word of each context through the model window
+and compares them with the model.
+
+A running context that owes the model group and turns idle takes it with a
+full reset after the samples of the earlier frames, at the first frame in
+which its zone is disabled or at the end of the scan. Changes of learned state
+made outside a scan reach the first closed frame after them, one commit at a
+time. A host-sample context that owes the group and is made idle by a full
+reset from a frame commit takes it at once. The frame commit deadline counts
+only cycles in which ``m_axis.tready`` is high. A suite seed (``--seed``)
+other than 1 gives every test new stimulus.
 
 .. list-table:: ``dv/top/test_reconfig.py``
    :header-rows: 1
@@ -1006,42 +1031,73 @@ Chat, Ahat, the residual or the inline gate.
      - Checks
      - Covers
    * - ``test_reconfig_random``
-     - A 70-frame phantom scan with 15% gaps and backpressure. Every 2 to 6
-       frames either a model commit (random order, block length 4 to 12, taps
-       with lags, sources and negation, forgetting, ``EXT_SOURCE`` and at
-       times one host-sample context) or a frame commit (gate count 2 to 8,
-       gate mode, zone enable, zone edges, weights, polarity and, in 40% of
-       commits, a new coefficient table).
-     - Markers, tags, records and ``COMMIT.MODEL`` as above. At least three
-       accepted commits of each group and one frame with a reset context.
+     - A phantom scan with 15% gaps and backpressure, sent a few tag periods
+       ahead of the open frame. Every 2 to 6 frames up to frame 58 either a
+       model commit (random order, block length 4 to 12, taps with lags,
+       sources and negation, forgetting, ``EXT_SOURCE`` and at times one
+       host-sample context) or a frame commit (gate count 2 to 8, gate mode,
+       zone enable, zone edges, weights, polarity and, in 40% of commits, a
+       new coefficient table). Traffic goes on until no running context owes
+       the model group and no frame commit waits for a frame.
+     - Markers, tags, records, context state and ``COMMIT.MODEL`` as above.
+       At least three accepted commits of each group and one frame with a
+       reset context.
      - Use case 4, DR-1
+   * - ``test_commit_unaffected_zones``
+     - A frame commit at frame 8 to 12 that flips the polarity and halves and
+       negates the weight of one zone and changes the gate count.
+     - Only that zone's context resets, at the stamped frame. Every context
+       ends, in the model and in the block, as a replay of its own samples
+       ends, without the commit for the other zones and with a full reset at
+       the stamped frame for the flipped one.
+     - Use case 4, SR-4
    * - ``test_commit_idle_contexts``
      - Half the zones enabled, a model commit at frame 5, a second one as
        soon as the first clears, then a disable and a model commit with the
        block disabled, followed by one more commit.
      - The first commit clears once the running contexts reach their block
        end. The commit while disabled clears within 64 cycles, and the next
-       commit is accepted.
+       commit is accepted. Context state after the scan and after the
+       commits while disabled.
      - DR-3
    * - ``test_commit_last_frame_of_block``
-     - Block length 5, frames sent one by one. The model commit (order 3 to
-       5) is written while the frame that holds the last sample of some
+     - Block length 5, tag periods sent one by one. The model commit (order 3
+       to 5) is written while the frame that holds the last sample of some
        context's block is open.
-     - Those contexts take the group at that block end, the others at
-       theirs, and no context still owes the group at the end.
+     - Once that frame has closed and the stream is quiet, those contexts
+       have taken the group (order 5, reset to ``THETA0``) in the model and
+       in the block, and the others still owe it. No context owes the group
+       at the end.
      - Model group
    * - ``test_commit_with_disable``
      - A frame and a model commit in one write at frame 6, followed at once by
        a disable that keeps the trace writer on.
-     - Both commits clear within 6,000 cycles without another frame, and the
-       markers and records of the closed frames equal the model.
+     - Both commits clear within 6,000 cycles without another frame, the
+       contexts that owed the model group take it at the end of the scan, and
+       the markers and records of the closed frames equal the model.
      - Frame group, Model group, DR-3
+   * - ``test_commit_then_zone_off``
+     - Block length 12. A model commit (order 5, block length 4, nonzero
+       ``THETA0``) at frame 4 while every zone runs, then a frame commit that
+       turns one zone off. Later the zone is turned on again.
+     - The context of that zone takes the group at the stamped frame with a
+       full reset, in the model and in the block. ``COMMIT.MODEL`` clears
+       once the other contexts reach their block ends. Records and context
+       state follow the model to the end.
+     - Model group, DR-3
+   * - ``test_commit_outside_scan``
+     - A 16-frame scan, a disable, a frame commit that flips the polarity of
+       one zone and a second that restores it and flips another, then a new
+       scan of 16 frames.
+     - Both contexts reset at the first frame of the new scan and no other
+       frame resets a context. Context state between the scans and at the end.
+     - Changes that invalidate learned state
    * - ``test_commits_back_to_back``
      - A frame commit, a second frame commit written while it is pending, a
        third as soon as the first clears, then a model commit in the next
        frame and a second one as soon as it clears, block length 4.
      - The commit written while pending gets SLVERR, the others are
-       accepted, and markers and records follow the model.
+       accepted, and markers, records and context state follow the model.
      - Frame group, Model group
 
 Gate testbench
@@ -1452,8 +1508,10 @@ collect no cover points.
      - as above
      - Gate count and inline gate of each closed frame
 
-Coverage is collected per test, but no coverage closure target is checked. Some tests assert that their stimulus reached the intended
-condition, and these checks fail the test when missed.
+``make coverage`` forms the union of these files over all suites and requires
+every bin to be hit (see `Code coverage`_). Some tests also assert that
+their stimulus reached the intended condition, and these checks fail the test
+when missed.
 
 .. list-table:: Stimulus conditions asserted by tests
    :header-rows: 1
@@ -1513,10 +1571,160 @@ condition, and these checks fail the test when missed.
      - Divisions in flight when the reset comes, and four cycles checked
        quiet.
 
+Code coverage
+-------------
+
+Every suite is built with Verilator's ``--coverage-line``, so ``make test``
+leaves one ``coverage.dat`` per suite in ``build/sim/<suite>``, next to the
+cover point files. The runner deletes both kinds of file before it runs a
+suite, so a file left by an earlier run is never counted. ``make coverage``
+runs ``scripts/coverage.py``, which merges the data files with
+``verilator_coverage`` into ``build/sim/coverage/merged.dat`` (and an lcov
+file beside it), applies the exclusions and prints line and branch coverage
+per RTL file, per unit and in total. Uncovered lines and branch arms are
+listed in ``build/sim/coverage/holes.txt``. Only files under ``rtl/`` are
+counted, so the testbench wrappers are not. A point is summed over instances,
+parameter sets and suites before it is judged.
+
+.. list-table:: Coverage measures
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Definition
+   * - Branch
+     - Each arm of an ``if`` (including the implicit ``else``), each
+       ``case`` item and default, and each side of a ``?:`` that Verilator
+       reports as a branch point. An arm is covered when it was taken at
+       least once.
+   * - Line
+     - Each source line that lies in the statements of a line or branch
+       point, so the lines inside an arm count as lines too. A line is
+       covered when at least one point that holds it was taken.
+
+The target fails when line or branch coverage is below 90% (each on its own),
+when a suite has a results file but no data file or a data file older than
+the newest RTL file, when any suite of ``--list`` has not run, when a line
+of the merged data cannot be parsed, when an exclusion matches nothing or
+names a cover bin that was hit, and when a bin of the cover point table is
+not hit. ``--partial`` merges only the suites that ran, for a look at one
+unit. It still applies the targets, but not the file and exclusion checks.
+
+Exclusions are kept in ``dv/coverage_exclusions.yml``, each with its reason.
+An entry names a file pattern and either a region (```ifndef SYNTHESIS``
+blocks), the exact text of source lines (a function header stands for the
+whole function), or a word that an excluded arm contains, or it names a cover
+point and a bin. Every pattern must match at least one point, and an excluded
+bin must stay unhit.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ```ifndef SYNTHESIS`` blocks of every RTL file
+     - Assertions and their reference copies are checker code, not
+       synthesized logic.
+   * - ``if``, ``else`` and ``case`` arms that leave a function by
+       ``return``
+     - Verilator 5.052 takes the count after the jump, so these arms read 0
+       whatever the stimulus. The function body that holds them is counted.
+   * - Functions called only in parameter expressions (``lanes_of``,
+       ``zones_of``, ``rings_of``, ``crystals_of``, ``slot_of``, ``bit_at``
+       the record size functions of ``fw_trace_pkg`` and the step tables of
+       ``fw_gate_hist``)
+     - Verilator evaluates them at elaboration, so their bodies never run in
+       simulation.
+   * - The default arm of the ``fw_pred`` state machine
+     - The state enum has eight values in three bits, each with its own arm.
+   * - The default arm of the host register read mux in ``fw_csr_host``
+     - The read slot has two bits, and all four host slots have their own
+       arm.
+   * - ``fw_ram_1rw.sv`` and ``fw_reg_pkg.sv``
+     - The single-port RAM wrapper is not instantiated, and the register
+       package holds only constants, so neither holds a point. Every other
+       file of ``rtl/fw_ddg.f`` must hold points.
+
+The last full run merged all 35 suites, in which 216 of 222 tests passed and
+the 6 known failures failed as listed. The figures per unit are below.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Lines
+     - Branches
+     - Uncovered
+   * - ``fw_ingress``, ``fw_geom*``, ``fw_codacc``, ``fw_div``, ``fw_tag``,
+       ``fw_ddg``, ``common``
+     - 100%
+     - 100%
+     -
+   * - ``fw_cond*``
+     - 403 of 404
+     - 117 of 118
+     - the default state arm, and a wait in the finish state
+   * - ``fw_csr*``
+     - 100%
+     - 100%
+     -
+   * - ``fw_qr*``
+     - 824 of 826
+     - 100%
+     - a host push for a context that is not known
+   * - ``fw_pred*``
+     - 100%
+     - 122 of 123
+     - the saturation of the breath interval counter
+   * - ``fw_gate*``
+     - 366 of 368
+     - 110 of 112
+     - the default state arm and the step from a descent to the finish
+       state in ``fw_gate_hist``, and a stall of the ``fw_gate`` input stage
+   * - ``fw_trace*``
+     - 200 of 201
+     - 71 of 72
+     - the release of a staged slot by an abort
+   * - packages
+     - 100%
+     - 16 of 17
+     - the fall-through of ``host_mask``
+   * - Total
+     - 99.8% (3,759 of 3,765)
+     - 99.4% (1,067 of 1,073)
+     -
+
+All 406 bins of the cover point table were hit. The uncovered points were
+left without a test because the total is far above the target. They are
+listed in ``holes.txt`` after each run.
+
+Coverage tests
+~~~~~~~~~~~~~~
+
+.. list-table:: ``dv/top/test_cover_frame.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_cover_gate_counts``
+     - One scan per gate count from 2 to 16 with thresholds 300 apart, zone
+       0 alone at unit weight and a frozen baseline, one frame in each gate,
+       then a low-count frame with the reject gate enabled (G below 16). A
+       last scan with 16 gates holds each gate for six frames.
+     - Every gate and the reject gate appear as retrospective and inline gate
+       in each scan, and all 16 gate values reach the events.
+     - ``top.frame.retro_gate_by_count``, ``top.frame.inline_gate_by_count``,
+       ``top.stream.event_gate``
+
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the sixteen SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the seventeen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 120 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
@@ -1586,15 +1794,15 @@ expressions over the ports and a few internal signals.
      - smtbmc yices
      - 16
    * - ``fw_qrarr.sby``
-     - ``bmc``
-     - bmc
-     - abc bmc3
-     - 32
+     - ``prove``, ``prove_three``
+     - prove (k-induction)
+     - smtbmc yices
+     - 10, 13
    * - ``fw_qrarr.sby``
      - ``cover``
      - cover
      - smtbmc yices
-     - 60
+     - 30
 
 .. list-table:: Properties
    :header-rows: 1
@@ -1638,11 +1846,21 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts, order 1 to 2, block length 1 to 4, pipelines replaced by
-       a 2-cycle delay
-     - Every job of every context leaves the pipelines within the job bound of
-       becoming ready. This is checked to a depth of 32 cycles from reset and
-       is not proved beyond it.
+     - Two contexts of order 1 to 2 (``prove``) and three contexts of order
+       1 to 3 (``prove_three``), block length 1 to 4, two pair slots,
+       pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
+       after their place, theta offered at any cycle of the wait up to
+       T_theta (221 and 300 cycles)
+     - Every job of every context leaves the pipelines within the job bound J
+       of becoming ready (see Scheduler in the architecture description).
+       Every sequence (a sample, its solve and its reset) takes at most
+       K(n) J cycles outside the theta wait, the wait ends within T_theta,
+       and the sequence takes at most B(n, C) = K(n) J + T_theta cycles in
+       all. The harness adds invariants
+       that tie each context's record to the single token of its job in the
+       pick register, the issuer or the return delay, keep the pair credits
+       equal to the places in flight, and tie the cycle counts to the number
+       of jobs done.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -1650,8 +1868,16 @@ restart, a tracked beat and a tracked marker, and two items in flight
 (``fw_tag``). A second handover, a drain beside adds, an abort while draining
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
-commit and a changed shadow (``fw_csr``). A solve that reaches its theta
-return (``fw_qrarr``).
+commit and a changed shadow (``fw_csr``). A theta return after a wait of
+three cycles, a job held behind the other context, and the last reset row of a
+block end, all at order 1 to keep the task short (``fw_qrarr``).
+
+The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
+simulation, at the unit's own sizes and latency: ``job_within_bound``,
+``sequence_within_bound``, ``theta_within_bound`` and
+``block_end_within_bound``. Cycles in which a model window read holds the
+issue are left out of the counts. The theta wait T_theta, which the proof
+assumes, is asserted there.
 
 Mutants
 -------
@@ -1838,10 +2064,6 @@ in ``dv`` is expected to pass.
 
    * - Suites
      - Failing tests
-   * - ``top_reconfig_clinical``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``.
-   * - ``top_reconfig_total_body``
-     - ``test_commits_back_to_back``, ``test_reconfig_random``.
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
        latency budget of the array at order 8 with 16 contexts (a block end
@@ -1903,9 +2125,10 @@ exist for them.
      - Frame group through ``test_polarity_flip``, ``test_coef_partial_update``
        and ``test_commit_random_midscan``, and the pending state through
        ``test_commit_pending``. Model group through
-       ``test_commit_last_frame_of_block``, ``test_commit_with_disable`` and
-       ``test_commit_idle_contexts``. ``test_reconfig_random`` and
-       ``test_commits_back_to_back`` fail in both variants.
+       ``test_commit_last_frame_of_block`` and ``test_commit_idle_contexts``,
+       and unaffected contexts through
+       ``test_commit_unaffected_zones``, and the rest of
+       ``dv/top/test_reconfig.py`` in both variants.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,
@@ -1993,8 +2216,8 @@ for a case was not written, the row says so.
        theta channel, and the scheduler bound includes that round trip.
      - ``test_block_end_theta`` and ``test_breath_hold`` in both variants,
        and ``test_random_sweep`` of the QR array testbench, which delays theta
-       returns. The scheduler bound is checked to a fixed depth in a reduced
-       configuration (see `Formal proofs`_) and is not proved.
+       returns. The scheduler bound with the theta wait is proved in a reduced
+       configuration (see `Formal proofs`_) and asserted in every simulation.
    * - DR-11
      - The tap unit prefetches prediction operands into per-tap banks while
        the array runs.
@@ -2033,18 +2256,16 @@ Not verified
    * - Item
      - Status
    * - Formal proofs
-     - The QR scheduler bound is checked for 32 cycles with two contexts of
-       order 1 to 2 and is not proved. The tagger order, bank ownership and
-       shadow atomicity properties also run as concurrent assertions in
-       ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every top-level test. The
-       tagger order assertions compare the output with a reference copy of
+     - The QR scheduler bound is proved only with up to three contexts of
+       order 1 to 3, a pipeline return delay of 2 cycles and a pair consumer that never
+       holds a pair, and with no model commit. At the unit's sizes it is
+       checked by the concurrent assertions in simulation. The tagger order,
+       bank ownership and shadow atomicity properties also run as concurrent
+       assertions in ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every
+       top-level test. The tagger order assertions compare the output with a reference copy of
        every item taken, in place of the harness's single tracked item.
    * - Line and branch coverage
-     - Verilator builds without ``--coverage``, so the RTL's line and branch
-       coverage is not measured and no exclusion is listed.
-   * - Cover point closure
-     - Cover points are written per test, no union is formed and no closure
-       target is checked.
+     - Toggle and expression coverage are not measured.
    * - Gate-level simulation
      - No synthesized netlist is simulated, and the start from X in Icarus is
        not run.

@@ -361,6 +361,7 @@ class FramePath:
         self.rejected_frames = 0
         self.history = []
         self.previous_cfg = None
+        self.pending_restart = set()
         self.gate = GateStage()
         self.rate = RateEstimate()
         self.abort()
@@ -379,9 +380,10 @@ class FramePath:
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
 
         # learned state invalidated at the stamped frame
-        restart = set()
+        restart = set(self.pending_restart)
+        self.pending_restart = set()
         if self.previous_cfg is not None:
-            restart = learned_state_zones(self.previous_cfg, cfg, zones)
+            restart |= learned_state_zones(self.previous_cfg, cfg, zones)
         self.previous_cfg = cfg
 
         # newly enabled zones start over
@@ -450,6 +452,11 @@ class FramePath:
         self.history.append(self.last)
         return result
 
+    def note_commit(self, old, new):
+        """A frame group made active. Its changes of learned state reach the next closed
+        frame, even where a later commit outside a scan restores the old values."""
+        self.pending_restart |= learned_state_zones(old, new, self.zones)
+
     # steps
 
     def _zone_state(self):
@@ -473,6 +480,9 @@ class FramePath:
         models.pivots = []
         for z in sorted(restart):
             models.restart(z)
+        for z in range(self.zones):
+            if not enabled[z]:
+                models.idle(z)
         for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
                 external = self.zones == 16 and models.external(z)
@@ -713,7 +723,12 @@ class BreathingModels:
         return self.block.commit(group, idle)
 
     def restart(self, zone):
-        self.contexts[zone].full_reset()
+        context = self.contexts[zone]
+        context.full_reset_for("learned state invalidated")
+        context.take_pending("idle host-sample context", host=True)
+
+    def idle(self, zone):
+        self.contexts[zone].take_pending("idle, zone off")
 
     def sample(self, zone, y, u):
         context = self.contexts[zone]
@@ -723,7 +738,7 @@ class BreathingModels:
                 self.pivots.append(zone)
 
     def frame_done(self, frame):
-        pass
+        self.block.tag(f"frame {frame}")
 
     def external(self, zone):
         return (self.contexts[zone].group.ext_source >> zone) & 1
@@ -757,6 +772,9 @@ class FloatModels(BreathingModels):
     def attach(self, block):
         pass
 
+    def frame_done(self, frame):
+        pass
+
     def __init__(self, zones, group=None):
         self.pivots = []
         self.group = group or ModelGroup()
@@ -775,6 +793,13 @@ class FloatModels(BreathingModels):
 
     def restart(self, zone):
         self.float_contexts[zone].full_reset(self.groups[zone])
+
+    def idle(self, zone):
+        new = self.waiting[zone]
+        if new is not None and not (self.groups[zone].host_sample >> zone) & 1:
+            self.waiting[zone] = None
+            self.groups[zone] = new
+            self.float_contexts[zone] = FloatContext(new)
 
     def sample(self, zone, y, u):
         group = self.groups[zone]
