@@ -2049,7 +2049,8 @@ Rows 9 and 10 name ``csr_ports_clinical::test_host_push``, which kills both in
 under half a minute on the register block alone. In that run they still named
 ``top_regs_clinical::test_commit_pending``, which also kills them but took 7
 minutes each, and 32 minutes each on a more heavily loaded machine. Both rows
-were then run again on their new test and killed.
+were then run again on their new test and killed. The rows of ``fw_qrarr``
+(23, 24 and 33) were run again on the reworked QR array and killed.
 
 Known failures
 --------------
