@@ -3,10 +3,14 @@ export TMPDIR := /tmp
 
 BUILD := $(abspath $(CURDIR)/../build/syn)
 VARIANTS := clinical total_body
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-  WORK_HOME=$(BUILD)/$* VARIANT=$(VARIANT)
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 
-.PHONY: synth clean $(addprefix synth-,$(VARIANTS))
+# one module of the block, timed alone from the same config and constraints
+UNIT ?= fw_gate_hist
+VARIANT ?= 0
+UNIT_DIR = $(BUILD)/unit/$(UNIT)-$(VARIANT)
+
+.PHONY: synth synth-unit clean $(addprefix synth-,$(VARIANTS))
 .NOTPARALLEL:
 
 synth: $(addprefix synth-,$(VARIANTS))
@@ -15,18 +19,30 @@ synth-clinical: VARIANT := 0
 synth-total_body: VARIANT := 1
 
 # the summary is checked field by field, so a missing or unparsed report section fails the target
+define check_summary
+@awk '$$1 ~ /^(cells|macros|area|wns|tns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
+  $$1 == "path" && NF == 4 { paths++ } \
+  END { \
+    for (key in value) found++; \
+    if (found != 5 || paths != 10) { print "$(1): summary incomplete"; exit 1 } \
+    printf "$(1): %d cells (%d macros), area %.1f um2, WC setup WNS %.1f ps, TNS %.1f ps\n", \
+      value["cells"], value["macros"], value["area"], value["wns"], value["tns"] \
+  }' $(2)/summary.txt
+endef
+
 $(addprefix synth-,$(VARIANTS)): synth-%:
 	rm -f $(BUILD)/$*/summary.txt
-	$(ORFS) synth
-	SYN_OUT=$(BUILD)/$* $(ORFS) RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
-	@awk '$$1 ~ /^(cells|macros|area|wns|tns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
-	  $$1 == "path" && NF == 4 { paths++ } \
-	  END { \
-	    for (key in value) found++; \
-	    if (found != 5 || paths != 10) { print "$*: summary incomplete"; exit 1 } \
-	    printf "$*: %d cells (%d macros), area %.1f um2, WC setup WNS %.1f ps, TNS %.1f ps\n", \
-	      value["cells"], value["macros"], value["area"], value["wns"], value["tns"] \
-	  }' $(BUILD)/$*/summary.txt
+	$(ORFS) WORK_HOME=$(BUILD)/$* VARIANT=$(VARIANT) synth
+	SYN_OUT=$(BUILD)/$* $(ORFS) WORK_HOME=$(BUILD)/$* VARIANT=$(VARIANT) \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
+	$(call check_summary,$*,$(BUILD)/$*)
+
+synth-unit:
+	rm -f $(UNIT_DIR)/summary.txt
+	$(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) synth
+	SYN_OUT=$(UNIT_DIR) $(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
+	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
 
 clean:
 	rm -rf $(BUILD)

@@ -1,4 +1,4 @@
-current_design fw_ddg
+current_design $::env(DESIGN_NAME)
 
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports i_clk]
@@ -8,33 +8,43 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
-# every port is timed against the one clock. The minimum input delay is the clock-to-output time
-# of a neighbouring flop at the fast corner, and the minimum output delay of -20 ps is the hold
-# time of a neighbouring flop reached with no logic in between.
+if {$::env(DESIGN_NAME) eq "fw_ddg"} {
+  # every port is timed against the one clock. The minimum input delay is the clock-to-output time
+  # of a neighbouring flop at the fast corner, and the minimum output delay of -20 ps is the hold
+  # time of a neighbouring flop reached with no logic in between.
 
-# list-mode stream, registered at both ends by the coincidence processor and the downstream stage
-# beside the block. o_s_axis_tready is driven by flops, by i_rst_n and by i_m_axis_tready through
-# the full register slices, so i_m_axis_tready to o_s_axis_tready is the only stream path that
-# crosses the block without a flop.
-set stream_in [get_ports {i_s_axis_* i_m_axis_tready}]
-set stream_out [get_ports {o_m_axis_* o_s_axis_tready}]
-set_input_delay -max 600 -clock clk $stream_in
-set_input_delay -min 20 -clock clk $stream_in
-set_output_delay -max 600 -clock clk $stream_out
-set_output_delay -min -20 -clock clk $stream_out
+  # list-mode stream, registered at both ends by the coincidence processor and the downstream stage
+  # beside the block. o_s_axis_tready is driven by flops, by i_rst_n and by i_m_axis_tready through
+  # the full register slices, so i_m_axis_tready to o_s_axis_tready is the only stream path that
+  # crosses the block without a flop.
+  set stream_in [get_ports {i_s_axis_* i_m_axis_tready}]
+  set stream_out [get_ports {o_m_axis_* o_s_axis_tready}]
+  set_input_delay -max 600 -clock clk $stream_in
+  set_input_delay -min 20 -clock clk $stream_in
+  set_output_delay -max 600 -clock clk $stream_out
+  set_output_delay -min -20 -clock clk $stream_out
 
-# register and host memory buses cross the chip interconnect, so they keep less of the period
-set bus_in [get_ports {i_s_axil_* i_m_axi_*}]
-set bus_out [get_ports {o_s_axil_* o_m_axi_*}]
-set_input_delay -max 800 -clock clk $bus_in
-set_input_delay -min 20 -clock clk $bus_in
-set_output_delay -max 800 -clock clk $bus_out
-set_output_delay -min -20 -clock clk $bus_out
+  # register and host memory buses cross the chip interconnect, so they keep less of the period
+  set bus_in [get_ports {i_s_axil_* i_m_axi_*}]
+  set bus_out [get_ports {o_s_axil_* o_m_axi_*}]
+  set_input_delay -max 800 -clock clk $bus_in
+  set_input_delay -min 20 -clock clk $bus_in
+  set_output_delay -max 800 -clock clk $bus_out
+  set_output_delay -min -20 -clock clk $bus_out
 
-# reset comes from a synchronizer flop and leaves most of the period for the reset buffer tree
-set_input_delay -max 400 -clock clk [get_ports i_rst_n]
-set_input_delay -min 20 -clock clk [get_ports i_rst_n]
+  # reset comes from a synchronizer flop and leaves most of the period for the reset buffer tree
+  set_input_delay -max 400 -clock clk [get_ports i_rst_n]
+  set_input_delay -min 20 -clock clk [get_ports i_rst_n]
 
-# the interrupt is synchronized by its receiver, so only a short wire budget is given
-set_output_delay -max 400 -clock clk [get_ports o_irq]
-set_output_delay -min -20 -clock clk [get_ports o_irq]
+  # the interrupt is synchronized by its receiver, so only a short wire budget is given
+  set_output_delay -max 400 -clock clk [get_ports o_irq]
+  set_output_delay -min -20 -clock clk [get_ports o_irq]
+} else {
+  # A unit synthesized alone is timed as if every neighbour registered its side of each port, with
+  # 200 ps left for that flop and the wire. The result checks the unit's own paths only, not those
+  # that continue through logic in the next unit.
+  set_input_delay -max 200 -clock clk $data_inputs
+  set_input_delay -min 20 -clock clk $data_inputs
+  set_output_delay -max 200 -clock clk [all_outputs]
+  set_output_delay -min -20 -clock clk [all_outputs]
+}
