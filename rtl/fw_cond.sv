@@ -36,22 +36,15 @@ module fw_cond
   localparam int ZONE_SLOTS = 8;
   localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1);
   localparam int FLIGHT_W = $clog2(ZONES + 1);
-  localparam int VALUE_W = 32;
-  localparam int BASE_W = ACC_W;
-  localparam int BASE_FRAC = 16;
-  localparam int DIFF_W = COD_W + 1;
-  localparam int GUARD_BITS = 8;
   localparam int SPLIT_W = SAMPLE_W / 2;
   localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
   localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
   localparam int SUM_W = COMBINE_SUM_W;
   localparam int SCALED_W = COMBINE_SCALED_W;
-  localparam int HOLD_W = 2 * (COD_W + BASE_W);
   localparam int PAD_W = 3;
   localparam int PAD_DEPTH = 7;
   localparam int NET_SUM_W = ACC_W + 5;
   localparam logic [ACC_W-1:0] WEIGHT_LIMIT = '1;
-  localparam int ENTRY_W = ZONE_IDX_W + VALUE_W + 2;
 
   typedef logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] coef_set_t;
   typedef logic [PAD_DEPTH-1:0][SAMPLE_W-1:0] line_t;
@@ -72,33 +65,6 @@ module fw_cond
     logic signed [COD_W-1:0] cod;
     logic signed [COD_W-1:0] cod_y;
   } res_item_t;
-
-  typedef struct packed {
-    logic [ZONE_IDX_W-1:0]     zone;
-    logic signed [VALUE_W-1:0] u;
-    logic                      bypass;
-    logic                      seen;
-  } entry_t;
-
-  // saturation helpers
-  function automatic logic signed [SAMPLE_W-1:0] sat_diff(input logic signed [DIFF_W-1:0] value);
-    if (value > DIFF_W'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < DIFF_W'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
-  function automatic logic signed [SAMPLE_W-1:0] sat_output(
-      input logic signed [VALUE_W-GUARD_BITS:0] value);
-    if (value > (VALUE_W - GUARD_BITS + 1)'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < (VALUE_W - GUARD_BITS + 1)'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return SAMPLE_W'(value);
-  endfunction
 
 
   // frame control
@@ -152,51 +118,12 @@ module fw_cond
   logic          [           FLIGHT_W-1:0]               in_flight_r;
   logic                                                  flight_done;
 
-  // baseline stage 1
-  logic                                                  load_valid_r;
-  logic          [         ZONE_IDX_W-1:0]               load_zone_r;
-  logic                                                  load_enabled_r;
-  logic                                                  load_below_r;
-  logic signed   [              COD_W-1:0]               load_cod_r;
-  logic signed   [              COD_W-1:0]               load_cod_y_r;
-  logic signed   [              COD_W-1:0]               held_y;
-  logic signed   [             BASE_W-1:0]               base_y;
-  logic signed   [              COD_W-1:0]               load_x_y;
-  logic signed   [             DIFF_W-1:0]               load_diff_y;
-  logic          [              ZONES-1:0]               seen_r;
-  logic signed   [              COD_W-1:0]               held;
-  logic signed   [             BASE_W-1:0]               base;
-  logic                                                  load_seen;
-  logic                                                  load_first;
-  logic                                                  load_keep;
-  logic signed   [              COD_W-1:0]               load_x;
-  logic signed   [             DIFF_W-1:0]               load_diff;
-  logic          [             HOLD_W-1:0]               hold_rd_data;
-
-  // baseline stage 2
-  logic                                                  step_valid_r;
-  logic                                                  step_enabled_r;
-  logic signed   [              COD_W-1:0]               step_x_y_r;
-  logic signed   [             BASE_W-1:0]               step_base_y_r;
-  logic signed   [             DIFF_W-1:0]               step_diff_y_r;
-  logic signed   [               BASE_W:0]               base_step_y;
-  logic signed   [             BASE_W-1:0]               base_next_y;
-  logic          [              ZONES-1:0][SAMPLE_W-1:0] transaxial_r;
-  logic          [         ZONE_IDX_W-1:0]               step_zone_r;
-  logic                                                  step_first_r;
-  logic                                                  step_keep_r;
-  logic signed   [              COD_W-1:0]               step_x_r;
-  logic signed   [             BASE_W-1:0]               step_base_r;
-  logic signed   [             DIFF_W-1:0]               step_diff_r;
-  logic signed   [               BASE_W:0]               base_step;
-  logic signed   [             BASE_W-1:0]               base_next;
-  logic signed   [           SAMPLE_W-1:0]               diff_sat;
-  entry_t                                                entry_in;
-  logic                                                  entry_push;
-  logic                                                  entry_ready;
-  logic                                                  entry_valid;
-  entry_t                                                entry_out;
-  logic                                                  entry_pop;
+  // zone front end
+  logic                                                  zone_busy;
+  logic                                                  first_valid;
+  logic          [         ZONE_IDX_W-1:0]               first_zone;
+  logic          [              ZONES-1:0][SAMPLE_W-1:0] transaxial;
+  logic                                                  filter_busy;
   logic          [           CREDIT_W-1:0]               entry_count;
 
   // filter
@@ -207,17 +134,11 @@ module fw_cond
   logic                                                  clear_all;
   logic                                                  filter_valid;
   logic          [         ZONE_IDX_W-1:0]               filter_zone;
-  logic signed   [            VALUE_W-1:0]               filter_v;
   logic                                                  filter_seen;
-  logic                                                  filter_busy;
+  logic signed   [           SAMPLE_W-1:0]               filter_y;
   logic          [              PAD_W-1:0]               pad;
 
   // output, polarity and weight
-  logic                                                  scale_valid_r;
-  logic          [         ZONE_IDX_W-1:0]               scale_zone_r;
-  logic                                                  scale_seen_r;
-  logic signed   [           SAMPLE_W-1:0]               scale_y_r;
-  logic signed   [   VALUE_W-GUARD_BITS:0]               y_scaled;
   line_t         [              ZONES-1:0]               line_r;
   logic signed   [           SAMPLE_W-1:0]               padded;
   logic                                                  pad_valid_r;
@@ -307,7 +228,7 @@ module fw_cond
   assign frame_free = !frame_valid_r || i_frame_ready;
   assign abort_load = (state_r == ST_ABORT) && frame_free && (zone_credit_r != '0);
   assign finish_load = (state_r == ST_FINISH) && frame_free;
-  assign frame_done = !load_valid_r && !step_valid_r && (in_flight_r == '0);
+  assign frame_done = !zone_busy && (in_flight_r == '0);
   assign clear_all = abort_load;
 
   always_ff @(posedge i_clk) begin
@@ -447,122 +368,33 @@ module fw_cond
     end
   end
 
-  // baseline stage 0: read the held value and baseline
-  fw_ram_1r1w #(
-      .WIDTH(HOLD_W),
-      .DEPTH(ZONES)
-  ) u_hold (
-      .i_clk    (i_clk),
-      .i_wr_en  (step_valid_r && step_enabled_r && step_keep_r),
-      .i_wr_addr(step_zone_r),
-      .i_wr_data({step_x_r, base_next, step_x_y_r, base_next_y}),
-      .i_rd_en  (pop_zone),
-      .i_rd_addr(head_zone),
-      .o_rd_data(hold_rd_data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_valid_r <= 1'b0;
-    end else begin
-      load_valid_r <= pop_zone;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pop_zone) begin
-      load_zone_r    <= head_zone;
-      load_enabled_r <= head_enabled;
-      load_below_r   <= head.below;
-      load_cod_r     <= head.cod;
-      load_cod_y_r   <= head.cod_y;
-    end
-  end
-
-  // baseline stage 1: hold, first valid value, difference
-  assign {held, base, held_y, base_y} = hold_rd_data;
-  assign load_seen = seen_r[load_zone_r];
-  assign load_first = !load_below_r && !load_seen;
-  assign load_keep = load_seen || !load_below_r;
-  assign load_x = load_below_r ? held : load_cod_r;
-  assign load_diff = load_first ? DIFF_W'(0) : DIFF_W'(load_x) - DIFF_W'(base >>> BASE_FRAC);
-  assign load_x_y = load_below_r ? held_y : load_cod_y_r;
-  assign load_diff_y = load_first ? DIFF_W'(0)
-      : DIFF_W'(load_x_y) - DIFF_W'(base_y >>> BASE_FRAC);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_r <= '0;
-    end else if (clear_all) begin
-      seen_r <= '0;
-    end else if (load_valid_r) begin
-      seen_r[load_zone_r] <= load_enabled_r && load_keep;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_valid_r <= 1'b0;
-    end else begin
-      step_valid_r <= load_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    step_enabled_r <= load_enabled_r;
-    step_x_y_r     <= load_x_y;
-    step_base_y_r  <= base_y;
-    step_diff_y_r  <= load_diff_y;
-    step_zone_r  <= load_zone_r;
-    step_first_r <= load_first;
-    step_keep_r  <= load_keep;
-    step_x_r     <= load_x;
-    step_base_r  <= base;
-    step_diff_r  <= load_diff;
-  end
-
-  // baseline stage 2: move the baseline and queue the zone for the filter
-  assign base_step = ((BASE_W + 1)'(step_diff_r) <<< BASE_FRAC) >>> shift_r;
-  assign base_next = step_first_r ? (BASE_W'(step_x_r) <<< BASE_FRAC)
-      : BASE_W'((BASE_W + 1)'(step_base_r) + base_step);
-  assign diff_sat = sat_diff(step_diff_r);
-
-  // transaxial signal, same hold and baseline, no filter
-  assign base_step_y = ((BASE_W + 1)'(step_diff_y_r) <<< BASE_FRAC) >>> shift_r;
-  assign base_next_y = step_first_r ? (BASE_W'(step_x_y_r) <<< BASE_FRAC)
-      : BASE_W'((BASE_W + 1)'(step_base_y_r) + base_step_y);
-
-  always_ff @(posedge i_clk) begin
-    if (step_valid_r) begin
-      transaxial_r[step_zone_r] <= (step_enabled_r && step_keep_r) ? sat_diff(step_diff_y_r) : '0;
-    end
-  end
-
-  // disabled zones pass the filter as bypass entries to keep zone order
-  assign entry_push = step_valid_r;
-  always_comb begin
-    entry_in.zone = step_zone_r;
-    entry_in.u = '0;
-    entry_in.bypass = !step_enabled_r || !step_keep_r || (sections_r == '0);
-    entry_in.seen = step_enabled_r && step_keep_r;
-    if (step_enabled_r && step_keep_r) begin
-      entry_in.u = VALUE_W'(diff_sat) <<< GUARD_BITS;
-    end
-  end
-
-  fw_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ZONE_SLOTS)
-  ) u_entry_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(entry_push),
-      .i_data (entry_in),
-      .o_ready(entry_ready),
-      .o_valid(entry_valid),
-      .o_data (entry_out),
-      .i_ready(entry_pop),
-      .o_count(entry_count)
+  // hold, baseline and filter per zone
+  fw_cond_zone #(
+      .ZONES     (ZONES),
+      .ZONE_SLOTS(ZONE_SLOTS)
+  ) u_zone (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (pop_zone),
+      .i_zone       (head_zone),
+      .i_enabled    (head_enabled),
+      .i_below      (head.below),
+      .i_cod        (head.cod),
+      .i_cod_y      (head.cod_y),
+      .i_shift      (shift_r),
+      .i_sections   (sections_r),
+      .i_coef       (coef),
+      .i_clear      (clear_all),
+      .o_busy       (zone_busy),
+      .o_first_valid(first_valid),
+      .o_first_zone (first_zone),
+      .o_transaxial (transaxial),
+      .o_valid      (filter_valid),
+      .o_zone       (filter_zone),
+      .o_seen       (filter_seen),
+      .o_y          (filter_y),
+      .o_filter_busy(filter_busy),
+      .o_entry_count(entry_count)
   );
 
   // coefficient banks and cache
@@ -581,71 +413,34 @@ module fw_cond
       .o_pad        (pad)
   );
 
-  // biquad cascade
-  fw_cond_biquad #(
-      .ZONES(ZONES)
-  ) u_biquad (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (entry_valid),
-      .i_zone       (entry_out.zone),
-      .i_u          (entry_out.u),
-      .i_bypass     (entry_out.bypass),
-      .i_seen       (entry_out.seen),
-      .o_ready      (entry_pop),
-      .i_sections   (sections_r),
-      .i_coef       (coef),
-      .i_clear_all  (clear_all),
-      .i_clear_zone (load_valid_r && load_enabled_r && load_first),
-      .i_clear_index(load_zone_r),
-      .o_valid      (filter_valid),
-      .o_zone       (filter_zone),
-      .o_v          (filter_v),
-      .o_seen       (filter_seen),
-      .o_busy       (filter_busy)
-  );
-
-  // output scaling
-  assign y_scaled = (VALUE_W - GUARD_BITS + 1)'(((VALUE_W + 1)'(filter_v) + (1 << (GUARD_BITS - 1)))
-      >>> GUARD_BITS);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_valid_r <= 1'b0;
       pad_valid_r <= 1'b0;
       sign_valid_r <= 1'b0;
       product_valid_r <= 1'b0;
     end else begin
-      scale_valid_r <= filter_valid;
-      pad_valid_r <= scale_valid_r;
+      pad_valid_r <= filter_valid;
       sign_valid_r <= pad_valid_r;
       product_valid_r <= sign_valid_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    scale_zone_r <= filter_zone;
-    scale_seen_r <= filter_seen;
-    scale_y_r    <= sat_output(y_scaled);
-  end
-
   // padding delay line, cleared at the first valid cod of the zone
-  assign padded = (pad == '0) ? scale_y_r : line_r[scale_zone_r][pad-1'b1];
+  assign padded = (pad == '0) ? filter_y : line_r[filter_zone][pad-1'b1];
 
   always_ff @(posedge i_clk) begin
     for (int z = 0; z < ZONES; z++) begin
-      if (clear_all || (load_valid_r && load_enabled_r && load_first
-                        && (load_zone_r == z[ZONE_IDX_W-1:0]))) begin
+      if (clear_all || (first_valid && (first_zone == z[ZONE_IDX_W-1:0]))) begin
         line_r[z] <= '0;
-      end else if (scale_valid_r && zone_enable_r[z] && (scale_zone_r == z[ZONE_IDX_W-1:0])) begin
-        line_r[z] <= line_t'({line_r[z][PAD_DEPTH-2:0], scale_y_r});
+      end else if (filter_valid && zone_enable_r[z] && (filter_zone == z[ZONE_IDX_W-1:0])) begin
+        line_r[z] <= line_t'({line_r[z][PAD_DEPTH-2:0], filter_y});
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pad_zone_r <= scale_zone_r;
-    pad_seen_r <= scale_seen_r;
+    pad_zone_r <= filter_zone;
+    pad_seen_r <= filter_seen;
     pad_y_r    <= padded;
   end
 
@@ -707,7 +502,7 @@ module fw_cond
           valid_sample: sign_seen_r,
           restart: restart_r[sign_zone_r],
           y: sign_y_r,
-          u: transaxial_r[sign_zone_r]
+          u: transaxial[sign_zone_r]
       };
     end
   end
@@ -807,9 +602,6 @@ module fw_cond
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop_zone |-> (head.hdr.last == (int'(head.hdr.zone) == ZONES - 1)));
 
-  entry_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_push |-> entry_ready);
-
   zone_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zone_push |-> zone_fifo_ready);
 
@@ -830,7 +622,7 @@ module fw_cond
 
   filter_idle_between_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_IDLE, ST_ABORT, ST_FETCH}) |-> !filter_busy && !entry_valid);
+    (state_r inside {ST_IDLE, ST_ABORT, ST_FETCH}) |-> !filter_busy);
 
   frame_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
