@@ -413,6 +413,7 @@ module fw_cond
       .o_pad        (pad)
   );
 
+  // combination stage valids
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pad_valid_r <= 1'b0;
