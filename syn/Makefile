@@ -20,13 +20,14 @@ synth-total_body: VARIANT := 1
 
 # the summary is checked field by field, so a missing or unparsed report section fails the target
 define check_summary
-@awk '$$1 ~ /^(cells|macros|area|wns|tns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
+@awk '$$1 ~ /^(cells|macros|area|wns|tns|hold_wns|hold_violations)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
   $$1 == "path" && NF == 4 { paths++ } \
   END { \
     for (key in value) found++; \
-    if (found != 5 || paths != 10) { print "$(1): summary incomplete"; exit 1 } \
-    printf "$(1): %d cells (%d macros), area %.1f um2, WC setup WNS %.1f ps, TNS %.1f ps\n", \
-      value["cells"], value["macros"], value["area"], value["wns"], value["tns"] \
+    if (found != 7 || paths != 10) { print "$(1): summary incomplete"; exit 1 } \
+    printf "$(1): %d cells (%d macros), area %.1f um2, WC setup WNS %.1f ps, TNS %.1f ps, " \
+      "BC hold WNS %.1f ps, %d hold violations\n", value["cells"], value["macros"], value["area"], \
+      value["wns"], value["tns"], value["hold_wns"], value["hold_violations"] \
   }' $(2)/summary.txt
 endef
 

@@ -25,12 +25,26 @@ foreach path [find_timing_paths -path_delay max -scenes WC -group_path_count 10 
 }
 set worst [lrange $worst 0 9]
 
+# hold at the fast corner, every violating endpoint counted
+set hold_worst [lindex [find_timing_paths -path_delay min -scenes BC -group_path_count 1 \
+  -endpoint_path_count 1 -sort_by_slack] 0]
+set hold_wns [get_property $hold_worst slack]
+set hold_failing {}
+foreach path [find_timing_paths -path_delay min -scenes BC -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0.0] {
+  lappend hold_failing [format "%.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+set hold_violations [llength $hold_failing]
+
 set summary [open $out/summary.txt w]
 puts $summary "cells [llength $cells]"
 puts $summary "macros [llength $macros]"
 puts $summary [format "area %.2f" $area]
 puts $summary "wns [lindex [lindex $worst 0] 1]"
 puts $summary [format "tns %.1f" $tns]
+puts $summary [format "hold_wns %.1f" $hold_wns]
+puts $summary "hold_violations $hold_violations"
 puts $summary [join $worst "\n"]
 close $summary
 
@@ -39,6 +53,9 @@ report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_cou
   -fields {slew cap fanout} -digits 1 > $out/setup_wc.rpt
 report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 \
   -digits 1 > $out/hold_bc.rpt
+set hold_list [open $out/hold_bc_violations.rpt w]
+puts $hold_list [join $hold_failing "\n"]
+close $hold_list
 check_setup -verbose > $out/check_setup.rpt
 sta::redirect_file_begin $out/cells.rpt
 report_cell_usage
