@@ -176,7 +176,11 @@ stages. A port without a free result credit steps aside, so a waiting port is
 served within two cycles and results leave each port in request order.
 
 ``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
-one section per cycle. It sends one frame sample to ``fw_gate`` per closed
+one section per cycle. The per-zone front end (hold RAM, baseline stages,
+transaxial signal, entry FIFO, biquad cascade and output rounding) is the
+submodule ``fw_cond_zone``, which hands each filtered zone value to ``fw_cond``
+under a credit. ``fw_cond`` keeps the coefficient cache, padding delay,
+polarity, weight and the combined sum. It sends one frame sample to ``fw_gate`` per closed
 frame and, for the QR array, one zone sample per zone, which ``fw_qrarr``
 takes as described under Breathing model. ``fw_gate`` updates the learning
 window, finds the frame's thresholds, computes the amplitude gates, the
