@@ -151,6 +151,7 @@ module fw_qrarr
   logic                                         taps_quiet;
   logic        [CTX_IDX_W-1:0]                  fetch_ctx;
   logic                                         zone_take;
+  logic                                         zone_skip;
   logic                                         host_take;
   logic                                         mframe_valid_r;
   logic                                         mframe_last_r;
@@ -392,9 +393,7 @@ module fw_qrarr
         tap_u = i_host_u;
         tap_after = 1'b1;
       end else if (i_zone_valid) begin
-        // frames closed before the commit keep the old host-sample mode
-        if (i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx] || (host_before_r[zone_ctx]
-            && frame_before(i_zone.hdr.frame))) begin
+        if (zone_skip) begin
           zone_take = 1'b1;
         end else if (!engaged[zone_ctx] && !((i_zone.restart || owe_off) && row_done)) begin
           zone_take = 1'b1;
@@ -420,6 +419,10 @@ module fw_qrarr
     end
   end
 
+  // frames closed before the commit keep the old host-sample mode
+  assign zone_skip = i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]
+      || (host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame));
+
   assign o_zone_ready = zone_take;
   assign o_host_taken = host_take;
   assign sched_start = row_done || full_start;
@@ -441,8 +444,8 @@ module fw_qrarr
       case (feed_r)
         FD_IDLE: begin
           if (zone_take) begin
-            if (i_zone.restart && i_zone.valid_sample && !i_zone.hdr.abort && zone_known
-                && !ctx_host[zone_ctx]) begin
+            // a skipped restart leaves its sample behind as well
+            if (i_zone.restart && i_zone.valid_sample && !zone_skip) begin
               feed_r <= FD_WAIT;
               wait_ctx_r <= zone_ctx;
             end else if (i_zone.hdr.last || i_zone.hdr.abort) begin
