@@ -89,6 +89,7 @@ module fw_qrarr
   logic        [ZONES-1:0]                      item_enable;
   logic                                         owe_off;
   logic                                         pending_seen_r;
+  logic                                         cfg_known_r;
   logic                                         live_r;
   logic                                         model_live;
   logic                                         all_took;
@@ -231,7 +232,7 @@ module fw_qrarr
           || (pend_r.ext_source[c] != active_r.ext_source[c]);
       idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
           : (!i_zone_enable[c] || !i_scanning);
-      init_ready[c] = init_r[c] && !engaged[c];
+      init_ready[c] = init_r[c] && !engaged[c] && cfg_known_r;
       take_ready[c] = model_live && !took_r[c] && !engaged[c]
           && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached));
     end
@@ -239,13 +240,17 @@ module fw_qrarr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= i_model_cfg;
-      pend_r <= i_model_cfg;
+      cfg_known_r <= 1'b0;
       stamp_r <= '0;
       took_r <= '0;
       pending_seen_r <= 1'b0;
       live_r <= 1'b0;
       o_model_taken <= 1'b0;
+    end else if (!cfg_known_r) begin
+      // the group is copied one cycle after reset, because fw_csr leaves reset on the same edge
+      active_r <= i_model_cfg;
+      pend_r <= i_model_cfg;
+      cfg_known_r <= 1'b1;
     end else begin
       o_model_taken <= 1'b0;
       pending_seen_r <= i_model_pending;
