@@ -6,7 +6,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab formal mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants synth gls clean
 
 all: lint test elab
 
@@ -56,6 +56,21 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
+
+# gate-level runs of the synthesized netlists, outside CI
+GLS_NETLIST = $(BUILD)/syn/$*/results/asap7/fw_ddg/base/1_2_yosys.v
+GLS_LIMIT ?= 4h
+
+ifneq ($(and $(NETLIST),$(filter gls,$(MAKECMDGOALS))),)
+$(error NETLIST names one netlist, so give it to gls-clinical or gls-total_body)
+endif
+
+gls: $(addprefix gls-,$(VARIANTS))
+
+# timeout stops the whole process group, simulator included, if a run hangs
+gls-%:
+	timeout $(GLS_LIMIT) $(PYTHON) dv/gls/run_gls.py --variant $* \
+	  --netlist $(or $(NETLIST),$(GLS_NETLIST)) --build $(BUILD)/gls/$* --seed $(SEED)
 
 clean:
 	rm -rf $(BUILD)
