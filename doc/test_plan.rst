@@ -1797,6 +1797,125 @@ left after that run, and row 33 is killed by its named test in a run of its
 own. Rows 27, 28 and 32 remain without a kill, a completed proof or a waiver,
 so ``make mutants`` fails and is not part of ``.ci/run`` in this build.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the synthesized netlist of each variant in Icarus
+Verilog. The netlist is read from the synthesis build folder
+(``build/syn/<variant>/results/asap7/fw_ddg/base/1_2_yosys.v``, written by
+``make synth-<variant>``), and ``make gls-clinical NETLIST=<path>`` or
+``make gls-total_body NETLIST=<path>`` runs one variant on another netlist.
+The cells are simulated with the ASAP7 RVT standard-cell models and
+``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The
+``fakeregfile_128x64`` macros that ``fw_ram_1r1w`` places behind the larger
+RAMs use the behavioural model in ``dv/gls``. It writes the bits selected by
+``wmask_in`` and returns the addressed word after an edge with ``ren_in``
+high. After an edge with ``ren_in`` low its output is unknown, and a write
+with an unknown enable or address makes the whole array unknown.
+
+The run is a release check and is not part of ``.ci/run``. A variant fails
+when its netlist is missing, when the netlist instantiates a cell that has no
+model, when the stream width of the netlist does not match the variant, when
+either of the two steps below fails, and when the variant takes longer than
+``GLS_LIMIT`` (4 hours by default).
+
+Start from X
+~~~~~~~~~~~~
+
+``dv/gls/fw_ddg_xstart_tb.sv`` starts the netlist with every flop and every
+macro word unknown, since the library's flop models and the macro model are
+never initialized, and with ``i_rst_n`` unknown. ``i_rst_n`` falls a quarter
+cycle before the first rising edge and is held low for one edge, the
+shortest reset that the specification allows because it sets no minimum
+(``+reset_cycles=N`` gives a longer one). The other inputs stay idle: valid
+inputs low, ready inputs high and data inputs 0. The outputs are sampled half
+a period before each rising edge, in the cycles of reset, in the first cycle
+in which ``i_rst_n`` is sampled high and in the 200 cycles that follow.
+
+.. list-table:: Outputs checked after a start from X
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Output
+     - In reset and the first cycle sampled high
+     - 200 cycles after
+   * - ``o_s_axis_tready``, ``o_m_axis_tvalid``
+     - 0
+     - 0 or 1
+   * - ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``
+     - 0
+     - 0 or 1
+   * - ``o_s_axil_bvalid``, ``o_s_axil_rvalid``
+     - 0 or 1
+     - 0 or 1
+   * - ``o_m_axi_awvalid``, ``o_m_axi_wvalid``
+     - 0
+     - 0 or 1
+   * - ``o_m_axi_bready``
+     - 0 or 1
+     - 0 or 1
+   * - ``o_irq``
+     - 0
+     - 0 or 1
+
+An X or Z on any of these eleven outputs in any sampled cycle fails the
+check. The check also fails if all eleven are known before reset, because the
+start was then not from X. The payload outputs (``tdata``, ``tkeep``,
+``tlast``, ``rdata``, ``bresp``, ``rresp``, the AW fields, ``wdata``,
+``wstrb`` and ``wlast``) are only counted, since their valid is low.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gls/test_gls.py`` runs ``test_event_and_tag_same_beat`` of the stream
+tests, unchanged and with the reference model's expected values, on
+``fw_ddg_gls_tb``, the top-level wrapper with the netlist in place of the RTL.
+It is the shortest top-level test that takes events and closing time tags
+through the frame path to gate markers. It loads the ring table, commits a
+frame group of one time tag per frame, and sends an event into each of six
+frames. In the total-body variant the event and the closing time tag share a
+beat, in either order. The low-count flag of every marker is checked against
+the frame that holds the event, and every output word, marker and final
+register value is compared with the model. The test takes 3,777 cycles on the
+RTL of the clinical variant.
+
+Before the bench starts, the wrapper is clocked for two edges with
+``i_rst_n`` low, because the bench samples the port flags from the first edge
+and the netlist's flops start unknown. The bench then applies its own
+reset of 8 cycles. cocotb stops the test after 80 us of simulated time
+(40,000 cycles). The run also fails if the test ends within 1,000 cycles,
+because loading the ring table alone takes longer.
+
+Results
+~~~~~~~
+
+So far only the clinical netlist of commit 2d1b03e has been simulated. Its
+results are below, with the run times in Icarus on one core of a shared
+machine.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+   :widths: 20 22 14 22 22
+
+   * - Netlist
+     - Start from X, reset of one cycle
+     - Start from X, reset of two cycles
+     - ``test_event_and_tag_same_beat``
+     - Icarus build and run
+   * - Clinical, commit 2d1b03e, 486,593 cells
+     - Fails. ``o_m_axis_tvalid`` is unknown from cycle 63 after reset.
+     - Passes.
+     - Passes with 3,777 cycles and 7 markers, as on the RTL.
+     - Start from X 71 s and 89 s, test 66 s and 666 s.
+   * - Total-body
+     - Not run
+     - Not run
+     - Not run
+     -
+
+The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
+and reaches the output through a marker. The README lists it as a known issue.
+
 Known failures
 --------------
 
@@ -2018,8 +2137,9 @@ Not verified
      - Cover points are written per test, no union is formed and no closure
        target is checked.
    * - Gate-level simulation
-     - No synthesized netlist is simulated, and the start from X in Icarus is
-       not run.
+     - The synthesized netlists are simulated without timing, and no routed
+       netlist exists. The total-body netlist has not been simulated, and the
+       clinical one only from the sources of commit 2d1b03e.
    * - Place and route
      - Not part of this plan.
    * - Filter outputs

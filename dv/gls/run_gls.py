@@ -18,6 +18,8 @@ VARIANTS = {"clinical": 0, "total_body": 1}
 MACRO_MODELS = [GLS / "fakeregfile_128x64.v"]
 TEST_MODULE = "test_gls"
 TEST_NAME = "test_event_and_tag_same_beat_netlist"
+MINIMUM_CYCLES = 1000
+CLOCK_NS = 2
 INSTANCE = re.compile(r"^  ([A-Za-z_]\w*) (?:\\\S+|[A-Za-z_]\w*) \($", re.MULTILINE)
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.MULTILINE)
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "module"}
@@ -76,9 +78,9 @@ def xstart_check(netlist, variant, models, build, args):
     lines = log.read_text().splitlines()
     for line in lines:
         print(f"  {line}")
+    print(f"X-start run {seconds:.0f} s")
     if code or not any(line.startswith("PASS") for line in lines):
         raise GlsError(f"X-start reset check failed, see {log}")
-    print(f"X-start run {seconds:.0f} s")
 
 
 def netlist_test(netlist, variant, models, build, args):
@@ -114,8 +116,12 @@ def netlist_test(netlist, variant, models, build, args):
     bad = [child.tag for child in case if child.tag in ("failure", "error", "skipped")]
     if bad:
         raise GlsError(f"{TEST_NAME}: {bad[0]}, see {build / 'cocotb.log'}")
-    print(f"{TEST_NAME} passed, {float(case.get('sim_time_ns', 0)) / 2:.0f} cycles, "
-          f"run {seconds:.0f} s")
+    # loading the ring table alone takes over a thousand cycles, so a shorter run ended early
+    properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+    cycles = float(properties.get("sim_time_duration", 0)) / CLOCK_NS
+    if cycles < MINIMUM_CYCLES:
+        raise GlsError(f"{TEST_NAME} ended after {cycles:.0f} cycles, see {build / 'cocotb.log'}")
+    print(f"{TEST_NAME} passed, {cycles:.0f} cycles, run {seconds:.0f} s")
 
 
 def main():
@@ -127,7 +133,7 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=1)
     parser.add_argument("--idle-cycles", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--skip-test", action="store_true", help="X-start check only")
+    parser.add_argument("--step", choices=("xstart", "test", "both"), default="both")
     args = parser.parse_args()
 
     variant = VARIANTS[args.variant]
@@ -143,7 +149,8 @@ def main():
     print(f"{args.variant} netlist {netlist}, {cells} cell types, all modelled")
 
     # both steps run even when the first fails
-    steps = [xstart_check] + ([] if args.skip_test else [netlist_test])
+    steps = {"xstart": [xstart_check], "test": [netlist_test],
+             "both": [xstart_check, netlist_test]}[args.step]
     failed = 0
     for step in steps:
         try:

@@ -16,7 +16,9 @@ class NetlistStart:
     """Clocks the netlist in reset before the bench starts. Its flops start unknown, and the
     bench sampler reads the port flags from the first edge on."""
 
+    # the objection must be raised before the first await, or pyuvm ends the run phase at once
     async def run_phase(self):
+        self.raise_objection()
         dut = cocotb.top
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
@@ -29,6 +31,7 @@ class NetlistStart:
         dut.clk.value = 0
         await Timer(1, "ns")
         await super().run_phase()
+        self.drop_objection()
 
 
 # about ten times the 3,777 cycles that the test takes on the RTL
