@@ -1828,9 +1828,11 @@ never initialized, and with ``i_rst_n`` unknown. ``i_rst_n`` falls a quarter
 cycle before the first rising edge and is held low for one edge, the
 shortest reset that the specification allows because it sets no minimum
 (``+reset_cycles=N`` gives a longer one). The other inputs stay idle: valid
-inputs low, ready inputs high and data inputs 0. The outputs are sampled half
-a period before each rising edge, in the cycles of reset, in the first cycle
-in which ``i_rst_n`` is sampled high and in the 200 cycles that follow.
+inputs low, ready inputs high and data inputs 0. The outputs are sampled a
+quarter period before each rising edge, in the cycles of reset, in the first
+cycle in which ``i_rst_n`` is sampled high and in the 200 cycles that follow.
+``+dump=<file>`` writes a VCD of the netlist, from which an unknown output
+can be traced back to the flop where it starts.
 
 .. list-table:: Outputs checked after a start from X
    :header-rows: 1
@@ -1868,8 +1870,9 @@ Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/gls/test_gls.py`` runs ``test_event_and_tag_same_beat`` of the stream
-tests, unchanged and with the reference model's expected values, on
-``fw_ddg_gls_tb``, the top-level wrapper with the netlist in place of the RTL.
+tests, unchanged and with the reference model's expected values, on the
+netlist. The wrapper is ``dv/tb/fw_ddg_tb.sv``, copied into the build folder
+without its ``VARIANT`` override because the netlist has no parameters.
 It is the shortest top-level test that takes events and closing time tags
 through the frame path to gate markers. It loads the ring table, commits a
 frame group of one time tag per frame, and sends an event into each of six

@@ -14,7 +14,7 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem[0:127];
 
-  // an unknown enable or address spoils the whole array, as a real macro would
+  // a write with an unknown enable or address makes the whole array unknown
   always @(posedge wclk) begin
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -25,7 +25,7 @@ module fakeregfile_128x64 (
     end
   end
 
-  // the liberty view gives no output after a cycle without a read, so none is modelled
+  // the liberty view leaves the output undefined after an edge without a read
   always @(posedge rclk) begin
     if (ren_in === 1'b1) begin
       rdata_out <= mem[raddr_in];

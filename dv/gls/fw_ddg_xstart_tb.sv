@@ -177,7 +177,7 @@ module fw_ddg_xstart_tb;
     end
   endtask
 
-  // outputs are sampled half a period after each falling edge, away from the rising edge
+  // outputs are sampled a quarter period before each rising edge
   initial begin
     int unknown_at_start;
     int payload_unknown;

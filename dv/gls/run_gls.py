@@ -23,6 +23,7 @@ CLOCK_NS = 2
 INSTANCE = re.compile(r"^  ([A-Za-z_]\w*) (?:\\\S+|[A-Za-z_]\w*) \($", re.MULTILINE)
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.MULTILINE)
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "module"}
+VARIANT_OVERRIDE = re.compile(r"\bfw_ddg\s*#\(\s*\.VARIANT\(VARIANT\)\s*\)\s*dut\b")
 
 
 class GlsError(Exception):
@@ -83,11 +84,23 @@ def xstart_check(netlist, variant, models, build, args):
         raise GlsError(f"X-start reset check failed, see {log}")
 
 
+def netlist_wrapper(build):
+    """The top-level wrapper of dv/tb with the VARIANT override removed, since the netlist has
+    no parameters."""
+    text = (ROOT / "dv" / "tb" / "fw_ddg_tb.sv").read_text()
+    text, count = VARIANT_OVERRIDE.subn("fw_ddg dut", text)
+    if count != 1:
+        raise GlsError("the fw_ddg instance of dv/tb/fw_ddg_tb.sv is not in the expected form")
+    path = build / "fw_ddg_tb.sv"
+    path.write_text(text)
+    return path
+
+
 def netlist_test(netlist, variant, models, build, args):
     runner = get_runner("icarus")
-    sources = [GLS / "fw_ddg_gls_tb.sv", *models, netlist]
+    sources = [netlist_wrapper(build), *models, netlist]
     start = time.time()
-    runner.build(sources=sources, hdl_toplevel="fw_ddg_gls_tb", parameters={"VARIANT": variant},
+    runner.build(sources=sources, hdl_toplevel="fw_ddg_tb", parameters={"VARIANT": variant},
                  build_dir=build / "cocotb", timescale=("1ns", "1ps"), always=True,
                  log_file=build / "cocotb_build.log")
     print(f"test build {time.time() - start:.0f} s")
@@ -101,7 +114,7 @@ def netlist_test(netlist, variant, models, build, args):
             sys.path.insert(0, str(path))
     start = time.time()
     try:
-        runner.test(test_module=TEST_MODULE, hdl_toplevel="fw_ddg_gls_tb",
+        runner.test(test_module=TEST_MODULE, hdl_toplevel="fw_ddg_tb",
                     build_dir=build / "cocotb", test_dir=build / "cocotb",
                     results_xml=str(results), seed=args.seed, log_file=build / "cocotb.log")
     except Exception as error:  # the simulator stopped early
