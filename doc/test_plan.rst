@@ -1880,7 +1880,7 @@ frames. In the total-body variant the event and the closing time tag share a
 beat, in either order. The low-count flag of every marker is checked against
 the frame that holds the event, and every output word, marker and final
 register value is compared with the model. The test takes 3,777 cycles on the
-RTL of the clinical variant.
+clinical RTL and 6,981 on the total-body RTL.
 
 Before the bench starts, the wrapper is clocked for two edges with
 ``i_rst_n`` low, because the bench samples the port flags from the first edge

@@ -34,7 +34,7 @@ class NetlistStart:
         self.drop_objection()
 
 
-# about ten times the 3,777 cycles that the test takes on the RTL
+# the test takes 3,777 cycles on the clinical RTL and 6,981 on the total-body RTL
 @pyuvm.test(timeout_time=80, timeout_unit="us")
 class test_event_and_tag_same_beat_netlist(NetlistStart, test_event_and_tag_same_beat):
     pass
