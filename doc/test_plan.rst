@@ -12,9 +12,10 @@ path. Expected values come from the model, from
 arithmetic written out in the test, or from NumPy and SciPy, and never from the
 design.
 
-All simulations run on Verilator with the concurrent assertions of the RTL
+All RTL simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
-watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
+watchdog. The synthesized netlist runs in Icarus Verilog from an unknown
+initial state. SymbiYosys proves ordering in the tagger, bank ownership in the frame
 accumulator and shadow atomicity in the register block, and checks the QR
 scheduler bound to a fixed depth. One-line faults from a
 fixed mutant table are applied to copies of the RTL to show that the tests
