@@ -1874,8 +1874,8 @@ Top-level test on the netlist
 tests, unchanged and with the reference model's expected values, on the
 netlist. The wrapper is ``dv/tb/fw_ddg_tb.sv``, copied into the build folder
 without its ``VARIANT`` override because the netlist has no parameters.
-It is the shortest top-level test that takes events and closing time tags
-through the frame path to gate markers. It loads the ring table, commits a
+It is one of the shortest top-level tests that take events and closing time
+tags through the frame path to gate markers. It loads the ring table, commits a
 frame group of one time tag per frame, and sends an event into each of six
 frames. In the total-body variant the event and the closing time tag share a
 beat, in either order. The low-count flag of every marker is checked against
