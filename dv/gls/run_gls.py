@@ -20,7 +20,7 @@ TEST_MODULE = "test_gls"
 TEST_NAME = "test_event_and_tag_same_beat_netlist"
 MINIMUM_CYCLES = 1000
 CLOCK_NS = 2
-INSTANCE = re.compile(r"^  ([A-Za-z_]\w*) (?:\\\S+|[A-Za-z_]\w*) \($", re.MULTILINE)
+INSTANCE = re.compile(r"^  ([A-Za-z_]\w*) (?:\\\S+|[A-Za-z_]\w*)\s+\($", re.MULTILINE)
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.MULTILINE)
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "module"}
 VARIANT_OVERRIDE = re.compile(r"\bfw_ddg\s*#\(\s*\.VARIANT\(VARIANT\)\s*\)\s*dut\b")
@@ -45,7 +45,8 @@ def check_netlist(netlist, variant, models):
     defined = set()
     for model in models:
         defined |= set(MODULE.findall(model.read_text(errors="replace")))
-    used = set(INSTANCE.findall(text)) - KEYWORDS - {"fw_ddg"}
+    instances = [cell for cell in INSTANCE.findall(text) if cell not in KEYWORDS]
+    used = set(instances) - {"fw_ddg"}
     missing = sorted(used - defined)
     if missing:
         raise GlsError(f"no simulation model for {len(missing)} cells: {' '.join(missing[:10])}")
@@ -55,7 +56,7 @@ def check_netlist(netlist, variant, models):
     width = int(match.group(1)) + 1 if match else None
     if width != 64 * (variant + 1):
         raise GlsError(f"netlist stream width {width} does not match the variant")
-    return len(used)
+    return len(instances), len(used)
 
 
 def run(command, log):
@@ -155,11 +156,11 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     try:
         models = cell_models(args.flow_home)
-        cells = check_netlist(netlist, variant, models)
+        cells, types = check_netlist(netlist, variant, models)
     except GlsError as error:
         print(f"gls {args.variant}: FAIL {error}")
         return 1
-    print(f"{args.variant} netlist {netlist}, {cells} cell types, all modelled")
+    print(f"{args.variant} netlist {netlist}, {cells} cells of {types} types, all modelled")
 
     # both steps run even when the first fails
     steps = {"xstart": [xstart_check], "test": [netlist_test],
