@@ -1893,9 +1893,9 @@ because loading the ring table alone takes longer.
 Results
 ~~~~~~~
 
-So far only the clinical netlist of commit 2d1b03e has been simulated. Its
-results are below, with the run times in Icarus on one core of a shared
-machine.
+The clinical netlists of commits 8e71536 and 2d1b03e have been simulated.
+The results are below, with the run times in Icarus on one core of a shared
+machine. The total-body netlist has not been simulated.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1906,6 +1906,11 @@ machine.
      - Start from X, reset of two cycles
      - ``test_event_and_tag_same_beat``
      - Icarus build and run
+   * - Clinical, commit 8e71536, 489,000 cells
+     - Fails. ``o_m_axis_tvalid`` is unknown from cycle 98 after reset.
+     - Passes.
+     - Passes with 3,777 cycles and 7 markers, as on the RTL.
+     - Start from X 69 s and 82 s, test 57 s and 639 s.
    * - Clinical, commit 2d1b03e, 486,593 cells
      - Fails. ``o_m_axis_tvalid`` is unknown from cycle 63 after reset.
      - Passes.
@@ -2142,8 +2147,7 @@ Not verified
        target is checked.
    * - Gate-level simulation
      - The synthesized netlists are simulated without timing, and no routed
-       netlist exists. The total-body netlist has not been simulated, and the
-       clinical one only from the sources of commit 2d1b03e.
+       netlist exists. The total-body netlist has not been simulated.
    * - Place and route
      - Not part of this plan.
    * - Filter outputs

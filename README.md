@@ -112,13 +112,14 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | mutants killed, proved equivalent or waived | 27 of 30 (rows 27, 28 and 32 open) | | all 30 | `make mutants` (see Known issues) |
 | cells after synthesis, clinical | 486,593 (23 macros) | not measured | | `make synth` (`synth-clinical`) |
 | worst setup slack at the slow corner, 450 MHz, before placement, clinical | -51.1 ps (TNS -119.1 ps) | not measured | 0 ps or more | `make synth` (`synth-clinical`) |
-| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 63 (passes with a reset of two cycles) | not run | all known | `make gls` (`gls-clinical`) |
+| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 98 (passes with a reset of two cycles) | not run | all known | `make gls` (`gls-clinical`) |
 | synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
 The model tests run in both variants and print the same figures to the precision shown. The
-synthesis and gate-level figures come from the sources of commit 2d1b03e, before the last fixes
-of the trace writer, the model commit stamp and the histogram total (see Known issues).
+synthesis figures come from the sources of commit 2d1b03e, before the last fixes of the trace
+writer, the model commit stamp and the histogram total (see Known issues). The gate-level
+figures come from the clinical netlist of commit 8e71536.
 
 ## Known issues
 
@@ -175,7 +176,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   unit or at reduced sizes. The gate-level simulation therefore runs on the synthesized netlist,
   without timing, and not on a routed one.
 - Started from X with a reset of one cycle, the synthesized clinical netlist leaves
-  `o_m_axis_tvalid` unknown from the 63rd cycle after reset, so `make gls` fails. The scheduler
+  `o_m_axis_tvalid` unknown from the 98th cycle after reset (63rd at commit 2d1b03e), so
+  `make gls` fails. The scheduler
   of `fw_qrarr` starts on context 0 at once (`u_qrarr.u_sched.state_r[0]` is 1 and then 2 at the
   first two edges after reset), and at the third edge its state and `level_r[0]` take an unknown
   value from `u_qrarr.pend_r`, which is still unknown then. The unknown frame then passes through
