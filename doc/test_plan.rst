@@ -15,11 +15,10 @@ design.
 All RTL simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
 watchdog. The synthesized netlist runs in Icarus Verilog from an unknown
-initial state. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator and shadow atomicity in the register block, and checks the QR
-scheduler bound to a fixed depth. One-line faults from a
-fixed mutant table are applied to copies of the RTL to show that the tests
-catch them.
+initial state. SymbiYosys proves ordering in the tagger, bank ownership in the
+frame accumulator and shadow atomicity in the register block, and checks the QR
+scheduler bound to a fixed depth. One-line faults from a fixed mutant table are
+applied to copies of the RTL to show that the tests catch them.
 
 Reference model
 ---------------

@@ -177,12 +177,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   without timing, and not on a routed one.
 - Started from X with a reset of one cycle, the synthesized clinical netlist leaves
   `o_m_axis_tvalid` unknown from the 98th cycle after reset (63rd at commit 2d1b03e), so
-  `make gls` fails. The scheduler
-  of `fw_qrarr` starts on context 0 at once (`u_qrarr.u_sched.state_r[0]` is 1 and then 2 at the
-  first two edges after reset), and at the third edge its state and `level_r[0]` take an unknown
-  value from `u_qrarr.pend_r`, which is still unknown then. The unknown frame then passes through
-  `fw_pred` and `fw_gate` into a marker. A reset of two cycles or more passes. The specification sets no minimum reset length, so either it
-  states one or the design must reach a known state after a single reset edge.
+  `make gls` fails. The scheduler of `fw_qrarr` starts on context 0 at once
+  (`u_qrarr.u_sched.state_r[0]` is 1 and then 2 at the first two edges after reset), and at the
+  third edge its state and `level_r[0]` take an unknown value from `u_qrarr.pend_r`, which is
+  still unknown then. The unknown frame then passes through `fw_pred` and `fw_gate` into a marker.
+  A reset of two cycles or more passes. The specification sets no minimum reset length, so either
+  it states one or the design must reach a known state after a single reset edge.
 - Line and branch coverage is not measured, and no `make coverage` target exists. Cover points
   are written per test with no closure target.
 - Every test runs a single fixed stimulus seed. `SEED` changes only the random initial state.
