@@ -91,7 +91,7 @@ module fw_qr_sched
   logic                              cur_last_pair;
   logic       [    QR_LEVEL_W-1:0]   q_a;
   logic       [    QR_LEVEL_W-1:0]   q_b;
-  logic                              reset_more;
+  logic                              chain_next;
 
   // successor of a retired job
   logic       [     CTX_IDX_W-1:0]   ret_ctx;
@@ -106,11 +106,18 @@ module fw_qr_sched
   logic       [    QR_LEVEL_W-1:0]   next_span;
   logic                              next_count_up;
 
+  // The next reset row, and the load after a place, become ready when the job before them
+  // issues. Neither reads what that job writes.
+  function automatic logic chained(input qr_job_e kind, input logic [QR_LEVEL_W-1:0] level,
+                                   input logic [QR_LEVEL_W-1:0] order);
+    return (kind inside {QR_RESET, QR_PLACE}) && (level < order);
+  endfunction
+
   function automatic logic [QR_LEVEL_W-1:0] rotations(
       input qr_job_e kind, input logic [QR_LEVEL_W-1:0] level, input logic [QR_LEVEL_W-1:0] span,
       input logic [QR_LEVEL_W-1:0] order);
     case (kind)
-      QR_UPDATE, QR_LOAD, QR_RESET: return order - level + QR_LEVEL_W'(1);
+      QR_UPDATE, QR_LOAD: return order - level + QR_LEVEL_W'(1);
       QR_SOLVE: return span - level + QR_LEVEL_W'(1);
       default: return QR_LEVEL_W'(1);
     endcase
@@ -183,7 +190,7 @@ module fw_qr_sched
   assign cur_count = rotations(cur_r.kind, cur_r.level, cur_r.span, cur_r.order);
   assign cur_last_pair = (cur_pair_r + cur_pair_r + QR_LEVEL_W'(2)) >= cur_count;
   assign start_job = pick_valid_r && !i_hold && (!cur_valid_r || cur_last_pair);
-  assign reset_more = (pick_r.kind == QR_RESET) && (pick_r.level < pick_r.order);
+  assign chain_next = chained(pick_r.kind, pick_r.level, pick_r.order);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,17 +242,17 @@ module fw_qr_sched
     o_rot_a_op.q = QR_Q_W'(q_a);
     o_rot_a_op.slot = cur_slot_r;
     o_rot_a_op.last = cur_valid_r && (q_b >= cur_count)
-        && ((cur_r.kind != QR_RESET) || (cur_r.level == cur_r.order));
+        && !chained(cur_r.kind, cur_r.level, cur_r.order);
 
     o_rot_b_op = o_rot_a_op;
     o_rot_b_op.valid = cur_valid_r && (q_b < cur_count);
     o_rot_b_op.q = QR_Q_W'(q_b);
     o_rot_b_op.last = o_rot_b_op.valid && (q_b + QR_LEVEL_W'(1) >= cur_count)
-        && ((cur_r.kind != QR_RESET) || (cur_r.level == cur_r.order));
+        && !chained(cur_r.kind, cur_r.level, cur_r.order);
   end
 
   assign o_quiet = !start_job && !cur_valid_r;
-  assign o_reset_issued = start_job && (pick_r.kind == QR_RESET) && !reset_more;
+  assign o_reset_issued = start_job && (pick_r.kind == QR_RESET) && !chain_next;
   assign o_reset_ctx = CTX_IDX_W'(pick_r.ctx);
 
   // successor of the job whose last operation retired
@@ -295,12 +302,7 @@ module fw_qr_sched
         end
       end
       QR_PLACE: begin
-        if (ret_level < ret_order) begin
-          next_kind = QR_LOAD;
-          next_level = ret_order - ret_level;
-        end else begin
-          next_state = ST_THETA;
-        end
+        next_state = ST_THETA;
       end
       default: begin
         next_state = ST_IDLE;
@@ -322,9 +324,14 @@ module fw_qr_sched
       if (pick_load) begin
         state_r[pick_ctx] <= ST_ISSUED;
       end
-      if (start_job && reset_more) begin
+      if (start_job && chain_next) begin
         state_r[CTX_IDX_W'(pick_r.ctx)] <= ST_READY;
-        level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.level + 1'b1;
+        if (pick_r.kind == QR_PLACE) begin
+          kind_r[CTX_IDX_W'(pick_r.ctx)]  <= QR_LOAD;
+          level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.order - pick_r.level;
+        end else begin
+          level_r[CTX_IDX_W'(pick_r.ctx)] <= pick_r.level + 1'b1;
+        end
       end
       if (i_ret_valid) begin
         state_r[ret_ctx] <= next_state;
@@ -365,36 +372,58 @@ module fw_qr_sched
   end
 
 `ifndef SYNTHESIS
-  // cycles of the running sequence, the theta round trip and held cycles excluded; the order
-  // of the sequence is the larger of the one it started with and the current one, because a
-  // model commit taken at the block end changes the order of the reset
+  // theta returns within THETA_RETURN cycles of the last place, but its take also waits for
+  // the block reset of every context ahead of it in the theta queue, because fw_qrarr holds
+  // one reset's theta until its last row has issued, and each row issues within a round of the
+  // other contexts
+  localparam int THETA_RETURN = 200;
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
+
+  // cycles of the running sequence; the order of the sequence is the larger of the one it
+  // started with and the current one, because a model commit taken at the block end changes
+  // the order of the reset
   logic [SEQ_W-1:0] seq_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] theta_cycles_r[CONTEXTS];
+  logic [SEQ_W-1:0] total_cycles_r[CONTEXTS];
   logic [QR_LEVEL_W-1:0] seq_order_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         seq_cycles_r[c] <= '0;
+        theta_cycles_r[c] <= '0;
+        total_cycles_r[c] <= '0;
         seq_order_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (state_r[c] == ST_IDLE) begin
           seq_cycles_r[c] <= '0;
+          theta_cycles_r[c] <= '0;
+          total_cycles_r[c] <= '0;
           seq_order_r[c] <= i_order[c];
         end else begin
           if (i_order[c] > seq_order_r[c]) begin
             seq_order_r[c] <= i_order[c];
           end
-          if (state_r[c] != ST_THETA && !i_hold && seq_cycles_r[c] != '1) begin
+          if (state_r[c] == ST_THETA) begin
+            if (!i_hold && theta_cycles_r[c] != '1) begin
+              theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
+            end
+          end else if (!i_hold && seq_cycles_r[c] != '1) begin
             seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
+          end
+          if (!i_hold && total_cycles_r[c] != '1) begin
+            total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
           end
         end
       end
     end
   end
 
-  // cycles of the current job since it may issue
+  // cycles of the current job since it may issue, leaving out a place that waits for a free
+  // pair slot, because fw_pred drains the slots at the divider's rate
   logic [SEQ_W-1:0] job_cycles_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
@@ -407,10 +436,10 @@ module fw_qr_sched
         if ((i_start_valid && i_start_ctx == CTX_IDX_W'(c))
             || (i_theta_take && i_theta_ctx == CTX_IDX_W'(c))
             || (i_ret_valid && i_ret_ctx == CTX_IDX_W'(c))
-            || (start_job && pick_r.kind == QR_RESET && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
+            || (start_job && chain_next && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
             || state_r[c] == ST_IDLE || state_r[c] == ST_THETA) begin
           job_cycles_r[c] <= '0;
-        end else if (!i_hold && job_cycles_r[c] != '1) begin
+        end else if (!i_hold && !(ready[c] && !eligible[c]) && job_cycles_r[c] != '1) begin
           job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
         end
       end
@@ -429,6 +458,15 @@ module fw_qr_sched
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(seq_cycles_r[c]) <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY));
+
+    theta_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(theta_cycles_r[c]) <= THETA_WAIT);
+
+    block_end_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(total_cycles_r[c])
+          <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY) + THETA_WAIT);
   end
 
   start_only_idle :
