@@ -2168,6 +2168,10 @@ in ``dv`` is expected to pass.
        takes up to 2,444 cycles against 2,200, and a frame update up to 1,052
        against 600). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
+   * - ``make gls-clinical``
+     - The start from X with a reset of one cycle (``gls_clinical::xstart``),
+       described under Gate-level simulation. ``make gls`` does not read the
+       file and fails on it.
 
 Acceptance targets
 ------------------
