@@ -2111,9 +2111,11 @@ because loading the ring table alone takes longer.
 Results
 ~~~~~~~
 
-The clinical netlists of commits 8e71536 and 2d1b03e have been simulated.
-The results are below, with the run times in Icarus on one core of a shared
-machine. The total-body netlist has not been simulated.
+The clinical netlists of commits 8e71536 and 2d1b03e and the total-body
+netlist of commit 8e71536 have been simulated. The results are below, with the
+run times in Icarus on one core of a shared machine. The total-body netlist
+came too late for its top-level test and for a start from X with a reset of two
+cycles.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -2134,11 +2136,11 @@ machine. The total-body netlist has not been simulated.
      - Passes.
      - Passes with 3,777 cycles and 7 markers, as on the RTL.
      - Start from X 71 s and 89 s, test 66 s and 666 s.
-   * - Total-body
+   * - Total-body, commit 8e71536, 1,003,018 cells
+     - Passes.
      - Not run
      - Not run
-     - Not run
-     -
+     - Start from X 105 s and 150 s.
 
 The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
 and reaches the output through a marker. The README lists it as a known issue.
@@ -2371,7 +2373,8 @@ Not verified
      - Toggle and expression coverage are not measured.
    * - Gate-level simulation
      - The synthesized netlists are simulated without timing, and no routed
-       netlist exists. The total-body netlist has not been simulated.
+       netlist exists. The top-level test has not been run on the total-body
+       netlist.
    * - Place and route
      - Not part of this plan.
    * - Filter outputs

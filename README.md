@@ -140,14 +140,14 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | mutants killed, proved equivalent or waived | 27 of 30 (rows 27, 28 and 32 open) | | all 30 | `make mutants` (see Known issues) |
 | cells after synthesis, clinical | 486,593 (23 macros) | not measured | | `make synth` (`synth-clinical`) |
 | worst setup slack at the slow corner, 450 MHz, before placement, clinical | -51.1 ps (TNS -119.1 ps) | not measured | 0 ps or more | `make synth` (`synth-clinical`) |
-| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 98 (passes with a reset of two cycles) | not run | all known | `make gls` (`gls-clinical`) |
+| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 98 (passes with a reset of two cycles) | passes | all known | `make gls` |
 | synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
 The model tests run in both variants and print the same figures to the precision shown. The
 synthesis figures come from the sources of commit 2d1b03e, before the last fixes of the trace
 writer, the model commit stamp and the histogram total (see Known issues). The gate-level
-figures come from the clinical netlist of commit 8e71536.
+figures come from the netlists of commit 8e71536 (1,003,018 cells in the total-body variant).
 
 ## Known issues
 
