@@ -2137,7 +2137,7 @@ cycles.
      - Passes with 3,777 cycles and 7 markers, as on the RTL.
      - Start from X 71 s and 89 s, test 66 s and 666 s.
    * - Total-body, commit 8e71536, 1,003,018 cells
-     - Passes.
+     - Passes, and a run of 1,000 cycles after reset passes too.
      - Not run
      - Not run
      - Start from X 105 s and 150 s.
