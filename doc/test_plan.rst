@@ -12,13 +12,14 @@ path. Expected values come from the model, from
 arithmetic written out in the test, or from NumPy and SciPy, and never from the
 design.
 
-All simulations run on Verilator with the concurrent assertions of the RTL
+All RTL simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
-watchdog. SymbiYosys proves ordering in the tagger, bank ownership in the frame
-accumulator, shadow atomicity in the register block and the QR scheduler bound
-with its theta wait, each at a small size. One-line faults from a
-fixed mutant table are applied to copies of the RTL to show that the tests
-catch them.
+watchdog. The synthesized netlist runs in Icarus Verilog from an unknown
+initial state. SymbiYosys proves ordering in the tagger, bank ownership in the
+frame accumulator, shadow atomicity in the register block and the QR scheduler
+bound with its theta wait, each at a small size. One-line faults from a fixed
+mutant table are applied to copies of the RTL to show that the tests catch
+them.
 
 Reference model
 ---------------
@@ -2052,6 +2053,135 @@ minutes each, and 32 minutes each on a more heavily loaded machine. Both rows
 were then run again on their new test and killed. The rows of ``fw_qrarr``
 (23, 24 and 33) were run again on the reworked QR array and killed.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the synthesized netlist of each variant in Icarus
+Verilog. The netlist is read from the synthesis build folder
+(``build/syn/<variant>/results/asap7/fw_ddg/base/1_2_yosys.v``, written by
+``make synth-<variant>``), and ``make gls-clinical NETLIST=<path>`` or
+``make gls-total_body NETLIST=<path>`` runs one variant on another netlist.
+The cells are simulated with the ASAP7 RVT standard-cell models and
+``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The
+``fakeregfile_128x64`` macros that ``fw_ram_1r1w`` places behind the larger
+RAMs use the behavioural model in ``dv/gls``. It writes the bits selected by
+``wmask_in`` and returns the addressed word after an edge with ``ren_in``
+high. After an edge with ``ren_in`` low its output is unknown, and a write
+with an unknown enable or address makes the whole array unknown.
+
+The run is a release check and is not part of ``.ci/run``. A variant fails
+when its netlist is missing, when the netlist instantiates a cell that has no
+model, when the stream width of the netlist does not match the variant, when
+either of the two steps below fails, and when the variant takes longer than
+``GLS_LIMIT`` (4 hours by default).
+
+Start from X
+~~~~~~~~~~~~
+
+``dv/gls/fw_ddg_xstart_tb.sv`` starts the netlist with every flop and every
+macro word unknown, since the library's flop models and the macro model are
+never initialized, and with ``i_rst_n`` unknown. ``i_rst_n`` falls a quarter
+cycle before the first rising edge and is held low for one edge, the
+shortest reset that the specification allows because it sets no minimum
+(``+reset_cycles=N`` gives a longer one). The other inputs stay idle: valid
+inputs low, ready inputs high and data inputs 0. The outputs are sampled a
+quarter period before each rising edge, in the cycles of reset, in the first
+cycle in which ``i_rst_n`` is sampled high and in the 200 cycles that follow.
+``+dump=<file>`` writes a VCD of the netlist, from which an unknown output
+can be traced back to the flop where it starts.
+
+.. list-table:: Outputs checked after a start from X
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Output
+     - In reset and the first cycle sampled high
+     - 200 cycles after
+   * - ``o_s_axis_tready``, ``o_m_axis_tvalid``
+     - 0
+     - 0 or 1
+   * - ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``
+     - 0
+     - 0 or 1
+   * - ``o_s_axil_bvalid``, ``o_s_axil_rvalid``
+     - 0 or 1
+     - 0 or 1
+   * - ``o_m_axi_awvalid``, ``o_m_axi_wvalid``
+     - 0
+     - 0 or 1
+   * - ``o_m_axi_bready``
+     - 0 or 1
+     - 0 or 1
+   * - ``o_irq``
+     - 0
+     - 0 or 1
+
+An X or Z on any of these eleven outputs in any sampled cycle fails the
+check. The check also fails if all eleven are known before reset, because the
+start was then not from X. The payload outputs (``tdata``, ``tkeep``,
+``tlast``, ``rdata``, ``bresp``, ``rresp``, the AW fields, ``wdata``,
+``wstrb`` and ``wlast``) are only counted, since their valid is low.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gls/test_gls.py`` runs ``test_event_and_tag_same_beat`` of the stream
+tests, unchanged and with the reference model's expected values, on the
+netlist. The wrapper is ``dv/tb/fw_ddg_tb.sv``, copied into the build folder
+without its ``VARIANT`` override because the netlist has no parameters.
+It is one of the shortest top-level tests that take events and closing time
+tags through the frame path to gate markers. It loads the ring table, commits a
+frame group of one time tag per frame, and sends an event into each of six
+frames. In the total-body variant the event and the closing time tag share a
+beat, in either order. The low-count flag of every marker is checked against
+the frame that holds the event, and every output word, marker and final
+register value is compared with the model. The test takes 3,777 cycles on the
+clinical RTL and 6,981 on the total-body RTL.
+
+Before the bench starts, the wrapper is clocked for two edges with
+``i_rst_n`` low, because the bench samples the port flags from the first edge
+and the netlist's flops start unknown. The bench then applies its own
+reset of 8 cycles. cocotb stops the test after 80 us of simulated time
+(40,000 cycles). The run also fails if the test ends within 1,000 cycles,
+because loading the ring table alone takes longer.
+
+Results
+~~~~~~~
+
+The clinical netlists of commits 8e71536 and 2d1b03e and the total-body
+netlist of commit 8e71536 have been simulated. The results are below, with the
+run times in Icarus on one core of a shared machine. The total-body netlist
+came too late for its top-level test and for a start from X with a reset of two
+cycles.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+   :widths: 20 22 14 22 22
+
+   * - Netlist
+     - Start from X, reset of one cycle
+     - Start from X, reset of two cycles
+     - ``test_event_and_tag_same_beat``
+     - Icarus build and run
+   * - Clinical, commit 8e71536, 489,000 cells
+     - Fails. ``o_m_axis_tvalid`` is unknown from cycle 98 after reset.
+     - Passes.
+     - Passes with 3,777 cycles and 7 markers, as on the RTL.
+     - Start from X 69 s and 82 s, test 57 s and 639 s.
+   * - Clinical, commit 2d1b03e, 486,593 cells
+     - Fails. ``o_m_axis_tvalid`` is unknown from cycle 63 after reset.
+     - Passes.
+     - Passes with 3,777 cycles and 7 markers, as on the RTL.
+     - Start from X 71 s and 89 s, test 66 s and 666 s.
+   * - Total-body, commit 8e71536, 1,003,018 cells
+     - Passes, and a run of 1,000 cycles after reset passes too.
+     - Not run
+     - Not run
+     - Start from X 105 s and 150 s.
+
+The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
+and reaches the output through a marker. The README lists it as a known issue.
+
 Known failures
 --------------
 
@@ -2071,6 +2201,10 @@ in ``dv`` is expected to pass.
        takes up to 2,444 cycles against 2,200, and a frame update up to 1,052
        against 600). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
+   * - ``make gls-clinical``
+     - The start from X with a reset of one cycle (``gls_clinical::xstart``),
+       described under Gate-level simulation. ``make gls`` does not read the
+       file and fails on it.
 
 Acceptance targets
 ------------------
@@ -2268,8 +2402,9 @@ Not verified
    * - Line and branch coverage
      - Toggle and expression coverage are not measured.
    * - Gate-level simulation
-     - No synthesized netlist is simulated, and the start from X in Icarus is
-       not run.
+     - The synthesized netlists are simulated without timing, and no routed
+       netlist exists. The top-level test has not been run on the total-body
+       netlist.
    * - Place and route
      - Not part of this plan.
    * - Filter outputs
