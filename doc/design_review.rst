@@ -27,9 +27,9 @@ case only where it passes. A case with no passing test is marked not covered.
      - Only ingress captures a commit, at the next frame start, and stamps a
        one-bit epoch in band. Each unit swaps when the stamped frame reaches
        it, and pending clears when every owner has swapped.
-     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` in both
-       variants. Failing: ``dv/top/test_reconfig.py`` ``test_reconfig_random``,
-       which also changes the model group, in both variants.
+     - ``dv/top/test_frame.py`` ``test_commit_random_midscan`` and
+       ``dv/top/test_reconfig.py`` ``test_reconfig_random``, which also changes
+       the model group, in both variants.
    * - DR-2
      - Total-body, frame length 1. One beat carries two closing tags while
        only one bank is free, so a third bank would be needed.

@@ -2180,7 +2180,10 @@ cycles.
      - Start from X 105 s and 150 s.
 
 The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
-and reaches the output through a marker. The README lists it as a known issue.
+and reaches the output through a marker. The array copied its model group
+from ``fw_csr`` in reset, while ``fw_csr`` was still unknown on that edge.
+It now copies the group in the first cycle after reset. The README lists the
+case as a known issue until a netlist with the change has passed.
 
 Known failures
 --------------
@@ -2197,14 +2200,16 @@ in ``dv`` is expected to pass.
      - Failing tests
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
-       latency budget of the array at order 8 with 16 contexts (a block end
-       takes up to 2,444 cycles against 2,200, and a frame update up to 1,052
-       against 600). The marker latency of 4,096 cycles is checked apart, by
+       latency budget of the array at order 8 with 16 contexts (a frame update
+       takes up to 1,052 cycles against 600, the time of the operand fetch;
+       a block end takes up to 2,106 cycles and meets its 2,200). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
    * - ``make gls-clinical``
      - The start from X with a reset of one cycle (``gls_clinical::xstart``),
-       described under Gate-level simulation. ``make gls`` does not read the
-       file and fails on it.
+       described under Gate-level simulation, on the netlist of commit 8e71536.
+       The QR array now copies its model group after reset, but no netlist
+       with that change has been simulated. ``make gls`` does not read the
+       file and fails on the old netlist.
 
 Acceptance targets
 ------------------

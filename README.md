@@ -138,46 +138,40 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 17 of 17 tasks | | all | `make formal` |
 | mutants killed, proved equivalent or waived | 29 of 30 (row 28 open) | | all 30 | `make mutants` (see Known issues) |
-| cells after synthesis, clinical | 486,593 (23 macros) | not measured | | `make synth` (`synth-clinical`) |
-| worst setup slack at the slow corner, 450 MHz, before placement, clinical | -51.1 ps (TNS -119.1 ps) | not measured | 0 ps or more | `make synth` (`synth-clinical`) |
+| cells after synthesis | 489,000 (23 macros) | 1,003,018 (72 macros) | | `make synth` (`synth-clinical`, `synth-total_body`) |
+| worst setup slack at the slow corner, 450 MHz, before placement | +99.5 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
+| worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (144 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
 | synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 98 (passes with a reset of two cycles) | passes | all known | `make gls` |
 | synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
 The model tests run in both variants and print the same figures to the precision shown. The
-synthesis figures come from the sources of commit 2d1b03e, before the last fixes of the trace
-writer, the model commit stamp and the histogram total (see Known issues). The gate-level
-figures come from the netlists of commit 8e71536 (1,003,018 cells in the total-body variant).
+synthesis and gate-level figures come from the sources of commit 8e71536, before the single
+CORDIC module, the faster array scheduler, the frame-order model commit, the conditioning split
+and the reset fix of the QR array (see Known issues). Every hold violation there is a flop that
+drives a register-file macro pin directly (48 ps clock to output against a 50 ps hold time). They
+are left to the hold repair of the layout flow after clock tree synthesis, which has not been run.
+No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and the macro counts match the RAM
+plan of the architecture description.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
 their failing case in `dv/known_failures.txt`, so `make test` reports them as known.
 
-- Reconfiguration: `test_reconfig_random` and `test_commits_back_to_back` of
-  `dv/top/test_reconfig.py` fail in both variants. In the first block after a frame commit resets
-  the affected contexts, the combined prediction differs from the model, and later markers carry
-  a different inline gate. The cause has not been found. In the clinical random test the traffic
-  also ends right after a model commit, so two contexts may never reach the block end that would
-  take it while the test waits for `COMMIT.MODEL` to clear. Whether the test or the design is at
-  fault there has not been settled.
 - Mutants: `make mutants` fails and is left out of `.ci/run`, because row 28 survives its test.
-  The fault updates the learning flag of `fw_gate_hist` in more states, with the same value
-  wherever `fw_gate` reads it, so it changes nothing at the ports of `fw_gate`. No eqy proof of
-  that has completed, and the two waivers allowed are taken by rows 13 and 21. The last full run
-  took 22 minutes with 3 jobs on a shared 8-core machine and has not been timed with 8 jobs on
-  an idle one.
-- The specification does not say when a running context that owes a model commit and then
-  becomes idle takes the group. The array gives it the group at once, while the model keeps it
-  owing until a block end. The two differ only if the zone is enabled again before the commit
-  completes.
-- The register model decides a commit bit whose outcome is still open when the read data arrives,
-  not when the register was sampled, so the reconfiguration tests keep `COMMIT` reads apart from
-  commit writes.
+  The fault updates the learning flag of `fw_gate_hist` in more states. `fw_gate` reads the flag
+  only with a finished histogram result, where it has the same value, so the fault changes
+  nothing at the ports of `fw_gate`. Two attempts at a proof did not complete: eqy on `fw_gate`
+  with the flag unmatched, and abc pdr on the partition that reads it, which returned
+  counterexamples from sequencer states the design cannot reach. The two waivers allowed are
+  taken by rows 13 and 21. The last full run took 22 minutes with 3 jobs on a shared 8-core
+  machine.
 - At order 8 with 16 contexts the array misses the architecture's latency budget for a frame
   update, which takes up to 1,052 cycles against 600 (`qrarr_total_body::test_frame_all_contexts`
   and `test_model_commits` fail on it). That time is the operand fetch, one operand per cycle for
-  16 contexts of 64 operands. A frame that ends blocks takes up to 2,106 cycles and meets its
+  16 contexts of 64 operands. Meeting 600 needs two operands per cycle through the tap unit and
+  the operand port of `fw_pred`. A frame that ends blocks takes up to 2,106 cycles and meets its
   budget of 2,200. The specification's marker latency of 4,096 cycles is met, as the table above
   shows.
 - The scheduler bound, including the theta wait of a block end, is proved by k-induction only at
@@ -186,7 +180,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   after its place, that theta is offered within the architecture's T_theta (221 and 300 cycles at
   those sizes), and that no model commit or model window read arrives. At the unit's own sizes
   the bound and T_theta are checked only by concurrent assertions in simulation, where
-  `job_within_bound` leaves out the cycles in which a place waits for a free pair slot.
+  `job_within_bound` leaves out the cycles in which a place waits for a free pair slot. T_theta
+  at 16 contexts (11,075 cycles) is far looser than the 200 cycles the theta return takes alone.
+- The specification does not say whether a model commit written in the cycle of a closing tag
+  counts the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
   that weight cannot be reached in a top-level simulation.
 - The trace writer's 16-entry close queue and record staging are guarded by assertions only. No
@@ -197,24 +194,19 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register
   slices. A closing beat with no free bank is taken into the ingress output register and the
   input waits behind it. These paths are constrained in `syn/constraint.sdc`.
-- Timing is not closed. `make synth-clinical` on the sources of commit 2d1b03e gave a worst setup
-  slack of -51.1 ps at the slow corner, on the paths from the frame weight into the 58-bit
-  window total of `fw_gate_hist`. That total is now kept in two halves with a registered carry,
-  but the design has not been synthesized again since, because clinical synthesis of the complete
-  block takes about 50 minutes here. The total-body variant of the complete block has not been
-  synthesized.
+- The complete design was synthesized on the sources of commit 8e71536 in both variants, and
+  setup is met there. The later RTL changes listed under the table above have not been
+  synthesized in the total-body variant, because its synthesis takes more than two hours here.
 - `make pnr` has not been run. Both variants are past 40,000 cells, so layout must go unit by
-  unit or at reduced sizes. The gate-level simulation therefore runs on the synthesized netlist,
-  without timing, and not on a routed one.
-- Started from X with a reset of one cycle, the synthesized clinical netlist leaves
-  `o_m_axis_tvalid` unknown from the 98th cycle after reset (63rd at commit 2d1b03e), so
-  `make gls` fails. The scheduler of `fw_qrarr` starts on context 0 at once
-  (`u_qrarr.u_sched.state_r[0]` is 1 and then 2 at the first two edges after reset), and at the
-  third edge its state and `level_r[0]` take an unknown value from `u_qrarr.pend_r`, which is
-  still unknown then. The unknown frame then passes through `fw_pred` and `fw_gate` into a marker.
-  A reset of two cycles or more passes. The specification sets no minimum reset length, so either
-  it states one or the design must reach a known state after a single reset edge.
+  unit or at reduced sizes. Hold at the fast corner is therefore not closed, and the gate-level
+  simulation runs on the synthesized netlist, without timing, and not on a routed one.
+- Started from X with a reset of one cycle, the synthesized clinical netlist of commit 8e71536
+  left `o_m_axis_tvalid` unknown from the 98th cycle after reset, because `fw_qrarr` copied its
+  model group from `fw_csr` in reset, while `fw_csr` itself was still unknown on that edge, and
+  its scheduler started context 0 from that copy. The array now copies the group in the first
+  cycle after reset and starts its context resets then. The RTL tests pass with the change, but
+  no netlist with it has been simulated, so `gls_clinical::xstart` stays in
+  `dv/known_failures.txt` and `make gls` is not known to pass.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
-- Every test runs a single fixed stimulus seed. `SEED` changes only the random initial state.
-- `fw_cond.sv` (861 lines) is longer than the house limit of about 600 lines of logic per
-  file.
+- The reconfiguration tests derive their stimulus from `SEED`. Every other test runs one fixed
+  stimulus seed, and `SEED` changes only its random initial state.
