@@ -1647,8 +1647,8 @@ bin must stay unhit.
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
 
-The last full run merged all 35 suites, in which 216 of 222 tests passed and
-the 6 known failures failed as listed. The figures per unit are below.
+The last full run merged all 35 suites, in which 228 of 230 tests passed and
+the 2 known failures failed as listed. The figures per unit are below.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -1664,7 +1664,7 @@ the 6 known failures failed as listed. The figures per unit are below.
      - 100%
      -
    * - ``fw_cond*``
-     - 403 of 404
+     - 401 of 402
      - 117 of 118
      - the default state arm, and a wait in the finish state
    * - ``fw_csr*``
@@ -1672,7 +1672,7 @@ the 6 known failures failed as listed. The figures per unit are below.
      - 100%
      -
    * - ``fw_qr*``
-     - 824 of 826
+     - 827 of 829
      - 100%
      - a host push for a context that is not known
    * - ``fw_pred*``
@@ -1693,8 +1693,8 @@ the 6 known failures failed as listed. The figures per unit are below.
      - 16 of 17
      - the fall-through of ``host_mask``
    * - Total
-     - 99.8% (3,759 of 3,765)
-     - 99.4% (1,067 of 1,073)
+     - 99.8% (3,760 of 3,766)
+     - 99.4% (1,071 of 1,077)
      -
 
 All 406 bins of the cover point table were hit. The uncovered points were

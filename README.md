@@ -123,9 +123,9 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants) | 216 of 222, 6 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
-| line coverage of the RTL, both variants and all suites merged | 99.8% (3,759 of 3,765 lines) | | at least 90% | `make coverage` |
-| branch coverage of the RTL, merged the same way | 99.4% (1,067 of 1,073 arms) | | at least 90% | `make coverage` |
+| tests passed (all suites, both variants) | 228 of 230, 2 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
+| line coverage of the RTL, both variants and all suites merged | 99.8% (3,760 of 3,766 lines) | | at least 90% | `make coverage` |
+| branch coverage of the RTL, merged the same way | 99.4% (1,071 of 1,077 arms) | | at least 90% | `make coverage` |
 | cover point bins hit, all suites merged | 406 of 406 | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
