@@ -165,8 +165,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   nothing at the ports of `fw_gate`. Two attempts at a proof did not complete: eqy on `fw_gate`
   with the flag unmatched, and abc pdr on the partition that reads it, which returned
   counterexamples from sequencer states the design cannot reach. The two waivers allowed are
-  taken by rows 13 and 21. The last full run took 22 minutes with 3 jobs on a shared 8-core
-  machine.
+  taken by rows 13 and 21. A full run on the final sources took 11 minutes with 6 jobs on an
+  8-core machine: 24 rows killed, 3 proved, 2 waived and row 28 survived.
 - At order 8 with 16 contexts the array misses the architecture's latency budget for a frame
   update, which takes up to 1,052 cycles against 600 (`qrarr_total_body::test_frame_all_contexts`
   and `test_model_commits` fail on it). That time is the operand fetch, one operand per cycle for
