@@ -2148,8 +2148,8 @@ because loading the ring table alone takes longer.
 Results
 ~~~~~~~
 
-The clinical netlists of commits 8e71536 and 2d1b03e and the total-body
-netlist of commit 8e71536 have been simulated. The results are below, with the
+The clinical netlists of the final sources and of commits 8e71536 and 2d1b03e,
+and the total-body netlist of commit 8e71536, have been simulated. The results are below, with the
 run times in Icarus on one core of a shared machine. The total-body netlist
 came too late for its top-level test and for a start from X with a reset of two
 cycles.
@@ -2163,6 +2163,11 @@ cycles.
      - Start from X, reset of two cycles
      - ``test_event_and_tag_same_beat``
      - Icarus build and run
+   * - Clinical, final sources, 490,300 cells
+     - Passes.
+     - Not run
+     - Not run
+     - Start from X 50 s and 58 s.
    * - Clinical, commit 8e71536, 489,000 cells
      - Fails. ``o_m_axis_tvalid`` is unknown from cycle 98 after reset.
      - Passes.
@@ -2182,8 +2187,9 @@ cycles.
 The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
 and reaches the output through a marker. The array copied its model group
 from ``fw_csr`` in reset, while ``fw_csr`` was still unknown on that edge.
-It now copies the group in the first cycle after reset. The README lists the
-case as a known issue until a netlist with the change has passed.
+It now copies the group in the first cycle after reset, and the clinical
+netlist of the final sources (490,300 cells) passes the start from X with a
+reset of one cycle (build 50 s, run 58 s).
 
 Known failures
 --------------
@@ -2204,12 +2210,6 @@ in ``dv`` is expected to pass.
        takes up to 1,052 cycles against 600, the time of the operand fetch;
        a block end takes up to 2,106 cycles and meets its 2,200). The marker latency of 4,096 cycles is checked apart, by
        ``test_latency_order8``.
-   * - ``make gls-clinical``
-     - The start from X with a reset of one cycle (``gls_clinical::xstart``),
-       described under Gate-level simulation, on the netlist of commit 8e71536.
-       The QR array now copies its model group after reset, but no netlist
-       with that change has been simulated. ``make gls`` does not read the
-       file and fails on the old netlist.
 
 Acceptance targets
 ------------------

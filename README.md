@@ -138,19 +138,20 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 17 of 17 tasks | | all | `make formal` |
 | mutants killed, proved equivalent or waived | 29 of 30 (row 28 open) | | all 30 | `make mutants` (see Known issues) |
-| cells after synthesis | 489,000 (23 macros) | 1,003,018 (72 macros) | | `make synth` (`synth-clinical`, `synth-total_body`) |
-| worst setup slack at the slow corner, 450 MHz, before placement | +99.5 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
-| worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (144 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
-| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | fails, `o_m_axis_tvalid` unknown from cycle 98 (passes with a reset of two cycles) | passes | all known | `make gls` |
-| synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
+| cells after synthesis | 490,300 (23 macros) | 1,003,018 (72 macros) | | `make synth` (`synth-clinical`, `synth-total_body`) |
+| worst setup slack at the slow corner, 450 MHz, before placement | +28.3 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
+| worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (145 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
+| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | passes | passes | all known | `make gls` |
+| synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes on the netlist of commit 8e71536, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
 The model tests run in both variants and print the same figures to the precision shown. The
-synthesis and gate-level figures come from the sources of commit 8e71536, before the single
-CORDIC module, the faster array scheduler, the frame-order model commit, the conditioning split
-and the reset fix of the QR array (see Known issues). Every hold violation there is a flop that
-drives a register-file macro pin directly (48 ps clock to output against a 50 ps hold time). They
-are left to the hold repair of the layout flow after clock tree synthesis, which has not been run.
+clinical synthesis and gate-level figures come from the final sources. The total-body ones come
+from commit 8e71536, before the single CORDIC module, the faster array scheduler, the frame-order
+model commit, the conditioning split and the reset fix of the QR array. On that commit the
+clinical variant gave 489,000 cells and +99.5 ps. Every hold violation is a flop that drives a
+register-file macro pin directly (48 ps clock to output against a 50 ps hold time). They are
+left to the hold repair of the layout flow after clock tree synthesis, which has not been run.
 No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and the macro counts match the RAM
 plan of the architecture description.
 
@@ -194,19 +195,18 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register
   slices. A closing beat with no free bank is taken into the ingress output register and the
   input waits behind it. These paths are constrained in `syn/constraint.sdc`.
-- The complete design was synthesized on the sources of commit 8e71536 in both variants, and
-  setup is met there. The later RTL changes listed under the table above have not been
-  synthesized in the total-body variant, because its synthesis takes more than two hours here.
+- The total-body variant was synthesized on the sources of commit 8e71536, where setup is met.
+  The later RTL changes listed under the table above have been synthesized only in the clinical
+  variant, because total-body synthesis takes more than two hours here.
 - `make pnr` has not been run. Both variants are past 40,000 cells, so layout must go unit by
   unit or at reduced sizes. Hold at the fast corner is therefore not closed, and the gate-level
   simulation runs on the synthesized netlist, without timing, and not on a routed one.
-- Started from X with a reset of one cycle, the synthesized clinical netlist of commit 8e71536
-  left `o_m_axis_tvalid` unknown from the 98th cycle after reset, because `fw_qrarr` copied its
-  model group from `fw_csr` in reset, while `fw_csr` itself was still unknown on that edge, and
-  its scheduler started context 0 from that copy. The array now copies the group in the first
-  cycle after reset and starts its context resets then. The RTL tests pass with the change, but
-  no netlist with it has been simulated, so `gls_clinical::xstart` stays in
-  `dv/known_failures.txt` and `make gls` is not known to pass.
+- The total-body netlist in `make gls` is that of commit 8e71536, and the top-level test has not
+  been run on it (it would take about an hour in Icarus). On that commit the clinical netlist,
+  started from X with a reset of one cycle, left `o_m_axis_tvalid` unknown, because `fw_qrarr`
+  copied its model group from `fw_csr` in reset while `fw_csr` was still unknown on that edge.
+  The array now copies the group in the first cycle after reset, and the final clinical netlist
+  passes.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
 - The reconfiguration tests derive their stimulus from `SEED`. Every other test runs one fixed
   stimulus seed, and `SEED` changes only its random initial state.
