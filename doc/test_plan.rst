@@ -2166,8 +2166,8 @@ cycles.
    * - Clinical, final sources, 490,300 cells
      - Passes.
      - Not run
-     - Not run
-     - Start from X 50 s and 58 s.
+     - Passes with 3,731 cycles.
+     - Start from X 50 s and 58 s, test 50 s and 537 s.
    * - Clinical, commit 8e71536, 489,000 cells
      - Fails. ``o_m_axis_tvalid`` is unknown from cycle 98 after reset.
      - Passes.

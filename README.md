@@ -142,7 +142,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | worst setup slack at the slow corner, 450 MHz, before placement | +28.3 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
 | worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (145 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
 | synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | passes | passes | all known | `make gls` |
-| synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes on the netlist of commit 8e71536, 3,777 cycles and 7 markers in 11 minutes | not run | passes | `make gls` (`gls-clinical`) |
+| synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,731 cycles in 9 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
 The model tests run in both variants and print the same figures to the precision shown. The
