@@ -150,8 +150,8 @@ module fw_ddg
   logic                          mframe_valid;
   model_frame_t                  mframe;
   logic                          mframe_ready;
-  logic                          operand_valid;
-  pred_operand_t                 operand;
+  logic          [PRED_LANES-1:0] operand_valid;
+  pred_operand_t [PRED_LANES-1:0] operand;
   logic                          pair_valid;
   solve_pair_t                   pair;
   logic                          theta_load_valid;

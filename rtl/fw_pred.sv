@@ -24,19 +24,19 @@ module fw_pred
     input  logic          i_frame_ready,
 
     // model array
-    input  logic          i_mframe_valid,
-    input  model_frame_t  i_mframe,
-    output logic          o_mframe_ready,
-    input  logic          i_operand_valid,
-    input  pred_operand_t i_operand,
-    input  logic          i_pair_valid,
-    input  solve_pair_t   i_pair,
-    output logic          o_pair_ready,
-    output logic          o_theta_valid,
-    output theta_ret_t    o_theta,
-    input  logic          i_theta_ready,
-    input  logic          i_theta_load_valid,
-    input  theta_ret_t    i_theta_load,
+    input  logic                           i_mframe_valid,
+    input  model_frame_t                   i_mframe,
+    output logic                           o_mframe_ready,
+    input  logic          [PRED_LANES-1:0] i_operand_valid,
+    input  pred_operand_t [PRED_LANES-1:0] i_operand,
+    input  logic                           i_pair_valid,
+    input  solve_pair_t                    i_pair,
+    output logic                           o_pair_ready,
+    output logic                           o_theta_valid,
+    output theta_ret_t                     o_theta,
+    input  logic                           i_theta_ready,
+    input  logic                           i_theta_load_valid,
+    input  theta_ret_t                     i_theta_load,
 
     // divider solve port
     output logic     o_div_valid,
@@ -479,7 +479,7 @@ module fw_pred
 
   no_operand_during_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_ISSUE) |-> !i_operand_valid);
+    (state_r == ST_ISSUE) |-> (i_operand_valid == '0));
 
   rate_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

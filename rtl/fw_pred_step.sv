@@ -7,10 +7,10 @@ module fw_pred_step
     input logic i_clk,
     input logic i_rst_n,
 
-    // operand bank writes, always accepted
-    input logic          i_operand_valid,
-    input pred_operand_t i_operand,
-    input logic          i_clear,
+    // operand bank writes, always accepted, lane l with the steps whose lowest bit is l
+    input logic          [PRED_LANES-1:0] i_operand_valid,
+    input pred_operand_t [PRED_LANES-1:0] i_operand,
+    input logic                           i_clear,
 
     // one step of one context per cycle
     input logic                   i_issue_valid,
@@ -62,7 +62,8 @@ module fw_pred_step
   // inferring a memory, which the flow refuses past 4,096 bits.
   entry_t      [ZONES-1:0][MAX_ORDER-1:0][MAX_HORIZON-1:0] bank_r;
   logic        [ZONES-1:0][MAX_ORDER-1:0][MAX_HORIZON-1:0] written_r;
-  logic        [  CTX_IDX_W-1:0]                wr_ctx;
+  logic        [  CTX_IDX_W-1:0]                wr_ctx    [PRED_LANES];
+  logic        [PRED_STEP_W-1:0]                wr_step   [PRED_LANES];
   logic        [  CTX_IDX_W-1:0]                rd_ctx;
 
   // stage valid and tags
@@ -91,8 +92,15 @@ module fw_pred_step
   logic        [MAX_HORIZON-1:0][SAMPLE_W-1:0]  yhat_r    [ZONES];
   logic signed [   SAMPLE_W-1:0]                result_r;
 
-  assign wr_ctx = i_operand.ctx[CTX_IDX_W-1:0];
   assign rd_ctx = i_issue_ctx[CTX_IDX_W-1:0];
+
+  // Each lane writes only the entries of its step parity, so no bank entry has two sources.
+  always_comb begin
+    for (int l = 0; l < PRED_LANES; l++) begin
+      wr_ctx[l]  = i_operand[l].ctx[CTX_IDX_W-1:0];
+      wr_step[l] = {i_operand[l].step[PRED_STEP_W-1:1], 1'(l)};
+    end
+  end
 
   // bank write, a clear empties every bank for the next frame
   always_ff @(posedge i_clk) begin
@@ -106,20 +114,24 @@ module fw_pred_step
           written_r[c] <= '0;
         end
       end
-      if (i_operand_valid) begin
-        written_r[wr_ctx][i_operand.tap][i_operand.step] <= 1'b1;
+      for (int l = 0; l < PRED_LANES; l++) begin
+        if (i_operand_valid[l]) begin
+          written_r[wr_ctx[l]][i_operand[l].tap][wr_step[l]] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_operand_valid) begin
-      bank_r[wr_ctx][i_operand.tap][i_operand.step] <= '{
-          use_pred: i_operand.use_pred,
-          src_step: i_operand.src_step,
-          negate: i_operand.negate,
-          value: i_operand.value
-      };
+    for (int l = 0; l < PRED_LANES; l++) begin
+      if (i_operand_valid[l]) begin
+        bank_r[wr_ctx[l]][i_operand[l].tap][wr_step[l]] <= '{
+            use_pred: i_operand[l].use_pred,
+            src_step: i_operand[l].src_step,
+            negate: i_operand[l].negate,
+            value: i_operand[l].value
+        };
+      end
     end
   end
 
@@ -224,16 +236,23 @@ module fw_pred_step
   assign o_result = result_r;
 
 `ifndef SYNTHESIS
-  operand_ctx_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_operand_valid |-> (int'(i_operand.ctx) < ZONES));
+  for (genvar l = 0; l < PRED_LANES; l++) begin : g_lane_check
+    operand_ctx_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_operand_valid[l] |-> (int'(i_operand[l].ctx) < ZONES));
+
+    operand_on_step_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_operand_valid[l] |-> (i_operand[l].step[0] == 1'(l)));
+  end
 
   issue_ctx_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_valid |-> (int'(i_issue_ctx) < ZONES));
 
   no_write_while_predicting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_operand_valid |-> !i_issue_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_operand_valid != '0) |-> !i_issue_valid);
 `endif
 
 endmodule

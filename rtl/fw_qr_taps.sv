@@ -35,16 +35,20 @@ module fw_qr_taps
     output logic signed [  ARRAY_W-1:0] o_row_value,
     output logic                        o_row_done,
 
-    // prediction operands
-    output logic          o_operand_valid,
-    output pred_operand_t o_operand
+    // prediction operands, two steps of one tap per cycle
+    output logic          [PRED_LANES-1:0] o_operand_valid,
+    output pred_operand_t [PRED_LANES-1:0] o_operand
 );
 
   localparam int HIST_DEPTH = 32;
   localparam int SLOT_W = $clog2(HIST_DEPTH);
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = HIST_DEPTH / BANKS;
+  localparam int BANK_SLOT_W = SLOT_W - 1;
   localparam int HIST_W = 2 * SAMPLE_W;
   localparam int FILL_W = SLOT_W + 1;
   localparam int PHI_W = SAMPLE_W + 1;
+  localparam int PAIR_W = PRED_STEP_W - 1;
 
   typedef enum logic [1:0] {
     PH_IDLE,
@@ -65,8 +69,9 @@ module fw_qr_taps
   logic        [QR_LEVEL_W-1:0]              order_r;
   tap_t        [MAX_ORDER-1:0]               taps_r;
   logic        [TAP_IDX_W-1:0]               tap_r;
-  logic        [PRED_STEP_W-1:0]             step_r;
+  logic        [   PAIR_W-1:0]               pair_r;
   logic        [PRED_STEP_W-1:0]             last_step_r;
+  logic                                      last_pair;
   logic        [   SLOT_W-1:0]               head;
   logic        [   FILL_W-1:0]               fill;
   tap_t                                      tap;
@@ -76,36 +81,44 @@ module fw_qr_taps
   logic        [CTX_IDX_W-1:0]               fetch_ctx;
   logic                                      fetch_go;
 
-  // history reads
+  // history reads, lane 0 also reads the row taps
   logic                                      rd_en;
-  logic        [   SLOT_W-1:0]               rd_slot;
   logic        [TAP_LAG_W-1:0]               lag;
-  logic        [TAP_LAG_W-1:0]               pred_back;
-  logic                                      lag_ok;
-  logic                                      use_pred;
-  logic        [   HIST_W-1:0]               rd_data;
+  logic        [PRED_STEP_W-1:0]             step          [PRED_LANES];
+  logic        [   SLOT_W-1:0]               rd_slot       [PRED_LANES];
+  logic        [TAP_LAG_W-1:0]               pred_back     [PRED_LANES];
+  logic        [PRED_LANES-1:0]              lag_ok;
+  logic        [PRED_LANES-1:0]              use_pred;
+  logic        [PRED_LANES-1:0]              lane_on;
+  logic        [    BANKS-1:0]               bank_rd_en;
+  logic        [BANK_SLOT_W-1:0]             bank_rd_slot  [BANKS];
+  logic        [   HIST_W-1:0]               bank_rd_data  [BANKS];
   logic                                      wr_en;
   logic        [   HIST_W-1:0]               wr_data;
-  logic        [CTX_IDX_W+SLOT_W-1:0]        wr_addr;
+  logic        [   SLOT_W-1:0]               wr_slot;
 
   // read result stage
   logic                                      back_row_r;
   logic                                      back_pred_r;
-  logic                                      back_ok_r;
-  logic                                      back_use_pred_r;
+  logic        [PRED_LANES-1:0]              back_ok_r;
+  logic        [PRED_LANES-1:0]              back_use_pred_r;
+  logic        [PRED_LANES-1:0]              back_lane_on_r;
+  logic        [PRED_LANES-1:0]              back_bank_r;
   logic                                      back_src_u_r;
   logic                                      back_negate_r;
   logic        [TAP_IDX_W-1:0]               back_index_r;
-  logic        [PRED_STEP_W-1:0]             back_step_r;
-  logic        [PRED_STEP_W-1:0]             back_src_step_r;
+  logic        [   PAIR_W-1:0]               back_pair_r;
+  logic        [PRED_STEP_W-1:0]             back_src_step_r [PRED_LANES];
   logic                                      back_last_r;
-  logic signed [ SAMPLE_W-1:0]               back_value;
-  logic signed [    PHI_W-1:0]               back_phi;
+  logic        [   HIST_W-1:0]               back_data     [PRED_LANES];
+  logic signed [ SAMPLE_W-1:0]               back_value    [PRED_LANES];
+  logic signed [    PHI_W-1:0]               back_phi      [PRED_LANES];
 
   assign head = head_r[ctx_r];
   assign fill = fill_r[ctx_r];
   assign tap = taps_r[tap_r];
   assign last_tap = (QR_LEVEL_W'(tap_r) + QR_LEVEL_W'(1)) >= order_r;
+  assign last_pair = (pair_r == last_step_r[PRED_STEP_W-1:1]);
   assign o_idle = (phase_r == PH_IDLE) && !back_row_r;
   assign o_quiet = o_idle && !back_pred_r && !fetch_any;
 
@@ -124,28 +137,43 @@ module fw_qr_taps
   assign o_fetch_ctx = fetch_ctx;
   assign fetch_go = fetch_any && !(i_clear && i_clear_ctx == fetch_ctx);
 
-  // row taps read before the insert, so lag 32 still finds its sample
+  // Row taps are read before the insert, so lag 32 still finds its sample. A fetch reads one tap
+  // at steps 2p and 2p + 1, whose slots are neighbours or the same slot, so the two lanes never
+  // need different words of one bank.
   always_comb begin
     lag = tap.lag;
-    pred_back = '0;
-    use_pred = 1'b0;
-    rd_en = 1'b0;
-    rd_slot = '0;
-    lag_ok = 1'b0;
-    if (phase_r == PH_ROW) begin
-      rd_en = 1'b1;
-      rd_slot = head - SLOT_W'(lag - 1'b1);
-      lag_ok = (FILL_W'(lag) <= fill) && (lag != '0);
-    end else if (phase_r == PH_PRED) begin
-      rd_en = 1'b1;
-      if (lag > TAP_LAG_W'(step_r)) begin
-        pred_back = lag - TAP_LAG_W'(step_r) - 1'b1;
-        rd_slot = head - SLOT_W'(pred_back);
-        lag_ok = FILL_W'(pred_back) < fill;
+    rd_en = (phase_r == PH_ROW) || (phase_r == PH_PRED);
+    for (int l = 0; l < PRED_LANES; l++) begin
+      step[l] = {pair_r, 1'(l)};
+      pred_back[l] = '0;
+      use_pred[l] = 1'b0;
+      rd_slot[l] = head;
+      lag_ok[l] = 1'b0;
+      lane_on[l] = (l == 0) || ((phase_r == PH_PRED) && (step[l] <= last_step_r));
+      if (phase_r == PH_ROW) begin
+        rd_slot[l] = head - SLOT_W'(lag - 1'b1);
+        lag_ok[l] = (FILL_W'(lag) <= fill) && (lag != '0);
+      end else if (lag > TAP_LAG_W'(step[l])) begin
+        pred_back[l] = lag - TAP_LAG_W'(step[l]) - 1'b1;
+        rd_slot[l] = head - SLOT_W'(pred_back[l]);
+        lag_ok[l] = FILL_W'(pred_back[l]) < fill;
       end else begin
-        use_pred = !tap.src_u;
-        rd_slot = head;
-        lag_ok = 1'b1;
+        use_pred[l] = !tap.src_u;
+        lag_ok[l] = 1'b1;
+      end
+    end
+  end
+
+  // history banks by slot parity
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_rd_en[b] = 1'b0;
+      bank_rd_slot[b] = rd_slot[0][SLOT_W-1:1];
+      for (int l = PRED_LANES - 1; l >= 0; l--) begin
+        if (rd_en && lane_on[l] && (rd_slot[l][0] == 1'(b))) begin
+          bank_rd_en[b] = 1'b1;
+          bank_rd_slot[b] = rd_slot[l][SLOT_W-1:1];
+        end
       end
     end
   end
@@ -155,7 +183,7 @@ module fw_qr_taps
     if (!i_rst_n) begin
       phase_r <= PH_IDLE;
       tap_r <= '0;
-      step_r <= '0;
+      pair_r <= '0;
       fetch_r <= '0;
       for (int c = 0; c < CONTEXTS; c++) begin
         head_r[c] <= '0;
@@ -165,7 +193,7 @@ module fw_qr_taps
       case (phase_r)
         PH_IDLE: begin
           tap_r <= '0;
-          step_r <= '0;
+          pair_r <= '0;
           if (i_start) begin
             phase_r <= PH_ROW;
           end else if (fetch_go) begin
@@ -192,10 +220,10 @@ module fw_qr_taps
         default: begin
           if (last_tap) begin
             tap_r <= '0;
-            if (step_r == last_step_r) begin
+            if (last_pair) begin
               phase_r <= PH_IDLE;
             end else begin
-              step_r <= step_r + 1'b1;
+              pair_r <= pair_r + 1'b1;
             end
           end else begin
             tap_r <= tap_r + 1'b1;
@@ -224,23 +252,25 @@ module fw_qr_taps
     end
   end
 
-  // history RAM, y in the upper half
+  // history RAMs, y in the upper half
   assign wr_en = (phase_r == PH_INSERT);
   assign wr_data = {y_r, u_r};
-  assign wr_addr = {ctx_r, head + 1'b1};
+  assign wr_slot = head + 1'b1;
 
-  fw_ram_1r1w #(
-      .WIDTH(HIST_W),
-      .DEPTH(CONTEXTS * HIST_DEPTH)
-  ) u_history (
-      .i_clk    (i_clk),
-      .i_wr_en  (wr_en),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_data),
-      .i_rd_en  (rd_en),
-      .i_rd_addr({ctx_r, rd_slot}),
-      .o_rd_data(rd_data)
-  );
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    fw_ram_1r1w #(
+        .WIDTH(HIST_W),
+        .DEPTH(CONTEXTS * BANK_DEPTH)
+    ) u_history (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_en && (wr_slot[0] == 1'(b))),
+        .i_wr_addr({ctx_r, wr_slot[SLOT_W-1:1]}),
+        .i_wr_data(wr_data),
+        .i_rd_en  (bank_rd_en[b]),
+        .i_rd_addr({ctx_r, bank_rd_slot[b]}),
+        .o_rd_data(bank_rd_data[b])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,29 +285,39 @@ module fw_qr_taps
   always_ff @(posedge i_clk) begin
     back_ok_r <= lag_ok;
     back_use_pred_r <= use_pred;
+    back_lane_on_r <= lane_on;
     back_src_u_r <= tap.src_u;
     back_negate_r <= tap.negate;
     back_index_r <= tap_r;
-    back_step_r <= step_r;
-    back_src_step_r <= PRED_STEP_W'(TAP_LAG_W'(step_r) - lag);
+    back_pair_r <= pair_r;
     back_last_r <= last_tap;
+    for (int l = 0; l < PRED_LANES; l++) begin
+      back_bank_r[l] <= rd_slot[l][0];
+      back_src_step_r[l] <= PRED_STEP_W'(TAP_LAG_W'(step[l]) - lag);
+    end
   end
 
-  // signed tap value
-  assign back_value = !back_ok_r ? '0
-      : back_src_u_r ? signed'(rd_data[SAMPLE_W-1:0]) : signed'(rd_data[HIST_W-1:SAMPLE_W]);
-  assign back_phi = back_negate_r ? -PHI_W'(back_value) : PHI_W'(back_value);
+  // signed tap values
+  always_comb begin
+    for (int l = 0; l < PRED_LANES; l++) begin
+      back_data[l] = bank_rd_data[back_bank_r[l]];
+      back_value[l] = !back_ok_r[l] ? '0
+          : back_src_u_r ? signed'(back_data[l][SAMPLE_W-1:0])
+          : signed'(back_data[l][HIST_W-1:SAMPLE_W]);
+      back_phi[l] = back_negate_r ? -PHI_W'(back_value[l]) : PHI_W'(back_value[l]);
+    end
+  end
 
   // row out, the b column goes first at the start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_row_valid <= 1'b0;
       o_row_done <= 1'b0;
-      o_operand_valid <= 1'b0;
+      o_operand_valid <= '0;
     end else begin
       o_row_valid <= (phase_r == PH_IDLE && i_start) || back_row_r;
       o_row_done <= back_row_r && back_last_r;
-      o_operand_valid <= back_pred_r;
+      o_operand_valid <= {PRED_LANES{back_pred_r}} & back_lane_on_r;
     end
   end
 
@@ -289,18 +329,20 @@ module fw_qr_taps
     end else begin
       o_row_ctx <= ctx_r;
       o_row_index <= QR_LEVEL_W'(back_index_r);
-      o_row_value <= ARRAY_W'(back_phi) <<< ARRAY_FRAC;
+      o_row_value <= ARRAY_W'(back_phi[0]) <<< ARRAY_FRAC;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_operand.ctx <= CTX_W'(ctx_r);
-    o_operand.tap <= back_index_r;
-    o_operand.step <= back_step_r;
-    o_operand.use_pred <= back_use_pred_r;
-    o_operand.src_step <= back_src_step_r;
-    o_operand.negate <= back_negate_r;
-    o_operand.value <= back_use_pred_r ? '0 : back_phi;
+    for (int l = 0; l < PRED_LANES; l++) begin
+      o_operand[l].ctx <= CTX_W'(ctx_r);
+      o_operand[l].tap <= back_index_r;
+      o_operand[l].step <= {back_pair_r, 1'(l)};
+      o_operand[l].use_pred <= back_use_pred_r[l];
+      o_operand[l].src_step <= back_src_step_r[l];
+      o_operand[l].negate <= back_negate_r;
+      o_operand[l].value <= back_use_pred_r[l] ? '0 : back_phi[l];
+    end
   end
 
 `ifndef SYNTHESIS
@@ -314,6 +356,17 @@ module fw_qr_taps
   order_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r != PH_IDLE |-> order_r >= QR_LEVEL_W'(1) && order_r <= QR_LEVEL_W'(MAX_ORDER));
+
+  fetch_lanes_share_no_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r == PH_PRED && lane_on[1]
+        |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
+
+  operand_lanes_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_operand_valid[1] |-> o_operand_valid[0] && (o_operand[1].ctx == o_operand[0].ctx)
+        && (o_operand[1].tap == o_operand[0].tap)
+        && (o_operand[1].step == o_operand[0].step + 1'b1));
 `endif
 
 endmodule

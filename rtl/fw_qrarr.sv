@@ -45,11 +45,11 @@ module fw_qrarr
     output theta_ret_t  o_theta_load,
 
     // prediction operands and frame completion
-    output logic          o_operand_valid,
-    output pred_operand_t o_operand,
-    output logic          o_mframe_valid,
-    output model_frame_t  o_mframe,
-    input  logic          i_mframe_ready,
+    output logic          [PRED_LANES-1:0] o_operand_valid,
+    output pred_operand_t [PRED_LANES-1:0] o_operand,
+    output logic                           o_mframe_valid,
+    output model_frame_t                   o_mframe,
+    input  logic                           i_mframe_ready,
 
     // model window read
     input  logic                    i_model_rd_valid,

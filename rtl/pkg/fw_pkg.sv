@@ -293,6 +293,7 @@ package fw_pkg;
   localparam int LAG_W = 6;
   localparam int MAX_HORIZON = 8;
   localparam int PRED_STEP_W = 3;
+  localparam int PRED_LANES = 2;
   localparam int ARRAY_W = 40;
   localparam int ARRAY_FRAC = 8;
   localparam int THETA_W = 32;
@@ -340,7 +341,8 @@ package fw_pkg;
     logic [MAX_ORDER-1:0][THETA_W-1:0]          theta;
   } theta_ret_t;
 
-  // prediction operand written by the tap unit, one tap of one step
+  // prediction operand written by the tap unit, one tap of one step, on the lane of the step's
+  // lowest bit
   typedef struct packed {
     logic [CTX_W-1:0]           ctx;
     logic [TAP_IDX_W-1:0]       tap;

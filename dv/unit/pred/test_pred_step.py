@@ -14,6 +14,8 @@ WATCHDOG_CYCLES = 5000
 
 OPERAND_FIELDS = [("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3),
                   ("negate", 1), ("value", 25)]
+OPERAND_W = sum(width for _, width in OPERAND_FIELDS)
+OPERAND_LANES = 2
 
 SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1
 SAMPLE_MIN = -(1 << (SAMPLE_W - 1))
@@ -120,10 +122,20 @@ class StepBench:
                                      signed(int(dut.o_result.value), SAMPLE_W)))
 
     async def write_operands(self, writes):
+        """Each operand goes on the lane of its step's lowest bit, one write per lane and
+        cycle, so the even and odd steps of a frame are written side by side."""
         dut = self.dut
-        for entry in writes:
-            dut.i_operand_valid.value = 1
-            dut.i_operand.value = pack(OPERAND_FIELDS, entry)
+        lanes = [[e for e in writes if e["step"] % OPERAND_LANES == lane]
+                 for lane in range(OPERAND_LANES)]
+        for cycle in range(max(len(queue) for queue in lanes)):
+            valid = 0
+            word = 0
+            for lane, queue in enumerate(lanes):
+                if cycle < len(queue):
+                    valid |= 1 << lane
+                    word |= pack(OPERAND_FIELDS, queue[cycle]) << (lane * OPERAND_W)
+            dut.i_operand_valid.value = valid
+            dut.i_operand.value = word
             await RisingEdge(dut.i_clk)
         dut.i_operand_valid.value = 0
 

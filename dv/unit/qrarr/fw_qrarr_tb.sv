@@ -62,14 +62,15 @@ module fw_qrarr_tb
     output logic [       CTX_W-1:0] theta_load_ctx,
     output logic [32*MAX_ORDER-1:0] theta_load_values,
 
-    output logic                    operand_valid,
-    output logic [       CTX_W-1:0] operand_ctx,
-    output logic [   TAP_IDX_W-1:0] operand_tap,
-    output logic [ PRED_STEP_W-1:0] operand_step,
-    output logic                    operand_use_pred,
-    output logic [ PRED_STEP_W-1:0] operand_src_step,
-    output logic                    operand_negate,
-    output logic [      SAMPLE_W:0] operand_value,
+    // one field per operand lane, lane 0 in the low bits
+    output logic [  PRED_LANES-1:0]                  operand_valid,
+    output logic [  PRED_LANES-1:0][      CTX_W-1:0] operand_ctx,
+    output logic [  PRED_LANES-1:0][  TAP_IDX_W-1:0] operand_tap,
+    output logic [  PRED_LANES-1:0][PRED_STEP_W-1:0] operand_step,
+    output logic [  PRED_LANES-1:0]                  operand_use_pred,
+    output logic [  PRED_LANES-1:0][PRED_STEP_W-1:0] operand_src_step,
+    output logic [  PRED_LANES-1:0]                  operand_negate,
+    output logic [  PRED_LANES-1:0][     SAMPLE_W:0] operand_value,
 
     output logic                    mframe_valid,
     output logic [     FRAME_W-1:0] mframe_frame,
@@ -88,7 +89,7 @@ module fw_qrarr_tb
   solve_pair_t   pair;
   theta_ret_t    theta;
   theta_ret_t    theta_load;
-  pred_operand_t operand;
+  pred_operand_t [PRED_LANES-1:0] operand;
   model_frame_t  mframe;
 
   // zone item
@@ -181,13 +182,6 @@ module fw_qrarr_tb
   assign pair_pivot       = pair.pivot;
   assign pair_floor       = pair.floor;
   assign theta_load_ctx   = theta_load.ctx;
-  assign operand_ctx      = operand.ctx;
-  assign operand_tap      = operand.tap;
-  assign operand_step     = operand.step;
-  assign operand_use_pred = operand.use_pred;
-  assign operand_src_step = operand.src_step;
-  assign operand_negate   = operand.negate;
-  assign operand_value    = operand.value;
   assign mframe_frame     = mframe.frame;
   assign mframe_abort     = mframe.abort;
   assign mframe_fresh     = mframe.fresh;
@@ -195,6 +189,18 @@ module fw_qrarr_tb
   always_comb begin
     for (int i = 0; i < MAX_ORDER; i++) begin
       theta_load_values[32*i+:32] = theta_load.theta[i];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < PRED_LANES; l++) begin
+      operand_ctx[l]      = operand[l].ctx;
+      operand_tap[l]      = operand[l].tap;
+      operand_step[l]     = operand[l].step;
+      operand_use_pred[l] = operand[l].use_pred;
+      operand_src_step[l] = operand[l].src_step;
+      operand_negate[l]   = operand[l].negate;
+      operand_value[l]    = operand[l].value;
     end
   end
 

@@ -17,6 +17,7 @@ from model.breathing import (MAX_ORDER, WINDOW_STATUS, Block, Context, ModelGrou
 VARIANT = int(os.environ.get("FW_DDG_VARIANT", "0"))
 ZONES = 16 if VARIANT else 4
 STEPS = 8
+OPERAND_LANES = 2
 READ_LIMIT = 64
 PUSH_LIMIT = 4_000
 WATCHDOG = 40_000
@@ -271,8 +272,10 @@ class QrarrBench:
             self.theta_current = None
         if int(dut.theta_load_valid.value):
             self.take_theta_load()
-        if int(dut.operand_valid.value):
-            self.take_operand()
+        valid = int(dut.operand_valid.value)
+        for lane in range(OPERAND_LANES):
+            if (valid >> lane) & 1:
+                self.take_operand(lane)
         if int(dut.mframe_valid.value) and int(dut.mframe_ready.value):
             self.take_mframe()
             self.progress = self.cycle
@@ -377,19 +380,22 @@ class QrarrBench:
             cycles = self.cycle - expected["closed"]
             self.latency["block_end" if expected["block_end"] else "update"].append(cycles)
 
-    def take_operand(self):
+    def take_operand(self, lane):
         """Operands of one context arrive as a set of every tap and step after each of its
         frame samples, and each set is compared with the model's operands after that sample.
         A set ends when a key repeats, which starts the next one, or at the end of the test.
         Only the value of a plain operand and the step of a prediction reference carry
-        meaning, so the other field is not compared."""
+        meaning, so the other field is not compared. Lane 0 is taken before lane 1."""
         dut = self.dut
-        context = int(dut.operand_ctx.value)
-        key = (int(dut.operand_tap.value), int(dut.operand_step.value))
-        got = dict(use_pred=bool(int(dut.operand_use_pred.value)),
-                   src_step=int(dut.operand_src_step.value),
-                   negate=bool(int(dut.operand_negate.value)),
-                   value=signed(dut.operand_value.value, 25))
+
+        def field(name, width):
+            value = int(getattr(dut, f"operand_{name}").value)
+            return (value >> (lane * width)) & ((1 << width) - 1)
+
+        context = field("ctx", 4)
+        key = (field("tap", 3), field("step", 3))
+        got = dict(use_pred=bool(field("use_pred", 1)), src_step=field("src_step", 3),
+                   negate=bool(field("negate", 1)), value=signed(field("value", 25), 25))
         collected = self.operands.get(context)
         if collected is not None and key in collected:
             self.close_operands(context)

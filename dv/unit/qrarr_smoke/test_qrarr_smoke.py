@@ -202,6 +202,8 @@ OPERAND_FIELDS = [
     ("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3), ("negate", 1),
     ("value", 25),
 ]
+OPERAND_W = sum(width for _, width in OPERAND_FIELDS)
+OPERAND_LANES = 2
 
 
 class Context:
@@ -263,8 +265,11 @@ async def frame_mode(dut, seed, order, forget=None):
         while True:
             await RisingEdge(dut.i_clk)
             await ReadOnly()
-            if dut.o_operand_valid.value:
-                operands.append(unpack(OPERAND_FIELDS, int(dut.o_operand.value)))
+            valid = int(dut.o_operand_valid.value)
+            for lane in range(OPERAND_LANES):
+                if (valid >> lane) & 1:
+                    word = int(dut.o_operand.value) >> (lane * OPERAND_W)
+                    operands.append(unpack(OPERAND_FIELDS, word & ((1 << OPERAND_W) - 1)))
             if dut.o_mframe_valid.value and dut.i_mframe_ready.value:
                 mframes.append(unpack(MFRAME_FIELDS, int(dut.o_mframe.value)))
 
