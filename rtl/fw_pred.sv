@@ -47,7 +47,7 @@ module fw_pred
     output logic     o_div_res_credit,
 
     // registers
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // shared frame group, some fields read
     input  frame_cfg_t                    i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          o_frame_taken,
@@ -116,15 +116,13 @@ module fw_pred
   logic          [ PRED_STEP_W-1:0]                     round_r;
   logic          [        SLOT_W-1:0]                   slot_r;
   logic                                                 issue_valid;
-  logic          [         CTX_W-1:0]                   issue_ctx;
+  logic          [     CTX_IDX_W-1:0]                   issue_ctx;
   logic                                                 issue_done;
   logic                                                 mframe_take;
   logic          [ OUTSTANDING_W-1:0]                   outstanding_r;
   logic          [     MAX_ORDER-1:0][     THETA_W-1:0] theta_rd;
   logic                                                 result_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [         CTX_W-1:0]                   result_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [     CTX_IDX_W-1:0]                   result_ctx;
   logic          [   PRED_STEP_W-1:0]                   result_step;
   logic signed   [      SAMPLE_W-1:0]                   result;
   logic          [         ZONES-1:0][    SAMPLE_W-1:0] first_r;
@@ -278,9 +276,8 @@ module fw_pred
   assign o_rate_bin = rate_bin;
 
   // step issue, round by round so a step sees the step before written back
-  assign issue_ctx = CTX_W'(slot_r);
-  assign issue_valid = (state_r == ST_ISSUE) && (int'(slot_r) < ZONES)
-      && predict_r[slot_r[CTX_IDX_W-1:0]];
+  assign issue_ctx = slot_r[CTX_IDX_W-1:0];
+  assign issue_valid = (state_r == ST_ISSUE) && (int'(slot_r) < ZONES) && predict_r[issue_ctx];
   assign issue_done = (state_r == ST_ISSUE) && (int'(slot_r) == ROUND_LEN - 1)
       && (round_r == last_step_r);
   assign mframe_take = ((state_r == ST_MODEL) && i_mframe_valid && frame_r.abort) || issue_done;
@@ -334,10 +331,10 @@ module fw_pred
       last_r  <= '0;
     end else if (result_valid) begin
       if (result_step == '0) begin
-        first_r[result_ctx[CTX_IDX_W-1:0]] <= result;
+        first_r[result_ctx] <= result;
       end
       if (result_step == last_step_r) begin
-        last_r[result_ctx[CTX_IDX_W-1:0]] <= result;
+        last_r[result_ctx] <= result;
       end
     end
   end

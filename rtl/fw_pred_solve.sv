@@ -2,7 +2,8 @@ module fw_pred_solve
   import fw_pkg::*;
 #(
     parameter int VARIANT = VARIANT_CLINICAL,
-    localparam int ZONES = zones_of(VARIANT)
+    localparam int ZONES = zones_of(VARIANT),
+    localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,7 +20,7 @@ module fw_pred_solve
 
     // theta of a full reset
     input logic       i_theta_load_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // kept is always clear on a load
     input theta_ret_t i_theta_load,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -28,9 +29,7 @@ module fw_pred_solve
     output div_req_t o_div,
     input  logic     i_div_ready,
     input  logic     i_div_res_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  div_res_t i_div_res,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     o_div_res_credit,
 
     // pivot below the floor
@@ -38,9 +37,7 @@ module fw_pred_solve
     output logic [CTX_W-1:0] o_pivot_ctx,
 
     // prediction datapath read, data one cycle after the context
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [      CTX_W-1:0]              i_theta_rd_ctx,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [  CTX_IDX_W-1:0]              i_theta_rd_ctx,
     output logic [  MAX_ORDER-1:0][THETA_W-1:0] o_theta_rd,
 
     // model window read, theta offsets only
@@ -50,7 +47,6 @@ module fw_pred_solve
     output logic [            31:0] o_host_rd_data
 );
 
-  localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int RET_W = CTX_W + 1;
   localparam logic [MODEL_OFFSET_W-1:0] THETA_OFFSET = MODEL_OFFSET_W'('h180);
   localparam logic signed [DIV_NUM_W-1:0] NUM_ZERO = '0;
@@ -104,10 +100,9 @@ module fw_pred_solve
   theta_vec_t                           rd_theta_r;
   logic                                 host_valid_r;
   logic        [                31:0]   host_data_r;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // byte bits below the 32-bit word
   logic        [  MODEL_OFFSET_W-1:0]   host_offset;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       CTX_IDX_W-1:0]   rd_ctx;
   logic        [       CTX_IDX_W-1:0]   host_ctx;
 
   // ratio request, the denominator made non-negative first
@@ -238,11 +233,10 @@ module fw_pred_solve
 
   // read ports
   assign host_offset = i_host_rd_addr[MODEL_OFFSET_W-1:0];
-  assign rd_ctx = CTX_IDX_W'(i_theta_rd_ctx);
   assign host_ctx = CTX_IDX_W'(i_host_rd_addr[MODEL_ADDR_W-1:MODEL_OFFSET_W]);
 
   always_ff @(posedge i_clk) begin
-    rd_theta_r  <= store_r[rd_ctx];
+    rd_theta_r  <= store_r[i_theta_rd_ctx];
     host_data_r <= store_r[host_ctx][host_offset[4:2]];
   end
 

@@ -2,6 +2,7 @@ module fw_pred_step
   import fw_pkg::*;
 #(
     parameter int ZONES = 4,
+    localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1,
     localparam int LATENCY = 9
 ) (
     input logic i_clk,
@@ -14,19 +15,18 @@ module fw_pred_step
 
     // one step of one context per cycle
     input logic                   i_issue_valid,
-    input logic [      CTX_W-1:0] i_issue_ctx,
+    input logic [  CTX_IDX_W-1:0] i_issue_ctx,
     input logic [PRED_STEP_W-1:0] i_issue_step,
 
     // theta of the issued context, one cycle after the issue
     input logic [MAX_ORDER-1:0][THETA_W-1:0] i_theta,
 
     output logic                       o_result_valid,
-    output logic [          CTX_W-1:0] o_result_ctx,
+    output logic [      CTX_IDX_W-1:0] o_result_ctx,
     output logic [    PRED_STEP_W-1:0] o_result_step,
     output logic signed [SAMPLE_W-1:0] o_result
 );
 
-  localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int PHI_W = SAMPLE_W + 1;
   localparam int THETA_HALF_W = THETA_W / 2;
   localparam int PHI_LO_W = 12;
@@ -64,11 +64,10 @@ module fw_pred_step
   logic        [ZONES-1:0][MAX_ORDER-1:0][MAX_HORIZON-1:0] written_r;
   logic        [  CTX_IDX_W-1:0]                wr_ctx    [PRED_LANES];
   logic        [PRED_STEP_W-1:0]                wr_step   [PRED_LANES];
-  logic        [  CTX_IDX_W-1:0]                rd_ctx;
 
   // stage valid and tags
   logic        [    LATENCY-1:0]                valid_r;
-  logic        [      CTX_W-1:0]                ctx_r     [LATENCY];
+  logic        [  CTX_IDX_W-1:0]                ctx_r     [LATENCY];
   logic        [PRED_STEP_W-1:0]                step_r    [LATENCY];
 
   // operands, products and sums
@@ -91,8 +90,6 @@ module fw_pred_step
   // predictions of the current frame, read by later steps
   logic        [MAX_HORIZON-1:0][SAMPLE_W-1:0]  yhat_r    [ZONES];
   logic signed [   SAMPLE_W-1:0]                result_r;
-
-  assign rd_ctx = i_issue_ctx[CTX_IDX_W-1:0];
 
   // Each lane writes only the entries of its step parity, so no bank entry has two sources.
   always_comb begin
@@ -156,14 +153,15 @@ module fw_pred_step
   // stage a: every tap of the step in one read, unwritten operands are zero
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < MAX_ORDER; t++) begin
-      a_op_r[t] <= written_r[rd_ctx][t][i_issue_step] ? bank_r[rd_ctx][t][i_issue_step] : '0;
+      a_op_r[t] <= written_r[i_issue_ctx][t][i_issue_step]
+          ? bank_r[i_issue_ctx][t][i_issue_step] : '0;
     end
   end
 
   // stage b: operands that take an earlier step's prediction
   always_comb begin
     for (int t = 0; t < MAX_ORDER; t++) begin
-      yhat_sel[t] = $signed(yhat_r[ctx_r[0][CTX_IDX_W-1:0]][a_op_r[t].src_step]);
+      yhat_sel[t] = $signed(yhat_r[ctx_r[0]][a_op_r[t].src_step]);
     end
   end
 
@@ -226,7 +224,7 @@ module fw_pred_step
   always_ff @(posedge i_clk) begin
     result_r <= sat_sample(shifted);
     if (valid_r[LATENCY-2]) begin
-      yhat_r[ctx_r[LATENCY-2][CTX_IDX_W-1:0]][step_r[LATENCY-2]] <= sat_sample(shifted);
+      yhat_r[ctx_r[LATENCY-2]][step_r[LATENCY-2]] <= sat_sample(shifted);
     end
   end
 
@@ -245,10 +243,6 @@ module fw_pred_step
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_operand_valid[l] |-> (i_operand[l].step[0] == 1'(l)));
   end
-
-  issue_ctx_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_issue_valid |-> (int'(i_issue_ctx) < ZONES));
 
   no_write_while_predicting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,7 +27,7 @@ module fw_qrarr
     input  logic                 i_scanning,
     input  logic [FRAME_W-1:0]   i_open_frame,
     input  logic [MAX_ZONES-1:0] i_zone_enable,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // clinical reads its 4 zone bits only
     input  logic [MAX_ZONES-1:0] i_frame_enable,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [PRED_STEP_W-1:0] i_fetch_skip,
@@ -37,7 +37,7 @@ module fw_qrarr
     output solve_pair_t o_pair,
     input  logic        i_pair_ready,
     input  logic        i_theta_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // kept or replaced, the reset takes theta
     input  theta_ret_t  i_theta,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_theta_ready,

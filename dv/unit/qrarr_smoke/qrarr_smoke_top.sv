@@ -37,6 +37,8 @@ module qrarr_smoke_top
     output logic                       o_theta_valid
 );
 
+  localparam int CTX_IDX_W = $clog2(zones_of(VARIANT));
+
   solve_pair_t pair;
   logic        pair_ready;
   theta_ret_t  theta;
@@ -116,7 +118,7 @@ module qrarr_smoke_top
       .o_div_res_credit  (div_credit),
       .o_pivot_valid     (o_pivot_valid),
       .o_pivot_ctx       (o_pivot_ctx),
-      .i_theta_rd_ctx    (i_theta_rd_ctx),
+      .i_theta_rd_ctx    (i_theta_rd_ctx[CTX_IDX_W-1:0]),
       .o_theta_rd        (o_theta_rd),
       .i_host_rd_valid   (i_model_rd_valid),
       .i_host_rd_addr    (i_model_rd_addr),
