@@ -329,10 +329,13 @@ valid and ready both high, and valid is held with its data until then.
        accepted.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``operand``
-     - ``pred_operand_t``
+     - ``pred_operand_t``, two lanes
      - Prediction operands of each context and step, written while the array
        runs, for steps 1 to H (``step`` = h - 1, H set by ``i_fetch_skip``)
-       and taps 0 to n-1 of every context that took a sample. Always accepted. An operand that needs the
+       and taps 0 to n-1 of every context that took a sample. Always accepted.
+       Lane 0 carries the even values of ``step`` and lane 1 the odd ones.
+       Lane 1 is valid only beside lane 0, with the same context and tap and
+       the next step. An operand that needs the
        prediction of step h - L_i has ``use_pred`` set, that step minus one in
        ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
        other operand is the signed value itself, negation applied.
@@ -429,7 +432,7 @@ of every context.
      - ``THETA0`` at every full reset. Always accepted.
    * - ``o_operand_valid``, ``o_operand``
      - out
-     - Prediction operands (``pred_operand_t``). Always accepted.
+     - Prediction operands, two lanes of ``pred_operand_t``. Always accepted.
    * - ``o_mframe_valid``, ``o_mframe``, ``i_mframe_ready``
      - out
      - Frame completion (``model_frame_t``).
@@ -799,10 +802,11 @@ RAMs
      - six 1R1W banks of 40 bits, two of ZONES x 8 and four of ZONES x 32
    * - regressor history
      - ``fw_qrarr``
-     - ZONES x 32 lags x (y, u) x 24, 1R1W
+     - ZONES x 32 lags x (y, u) x 24 in two 1R1W banks, even and odd slots
    * - prediction operand banks
      - ``fw_pred``
-     - 8 banks x ZONES x 8 steps x 30, flops
+     - 8 banks x ZONES x 8 steps x 30, flops, even steps written from operand
+       lane 0 and odd steps from lane 1
    * - histogram (Fenwick tree)
      - ``fw_gate``
      - 256 nodes x 58, 1R1W, a valid bit per node in flops
@@ -978,7 +982,7 @@ worst case of about 18,500 cycles. With 4 contexts T_theta is 935 cycles. The bo
 job with a full round of other contexts. In the unit smoke test at order 8
 with 16 contexts and H = 8, a frame in which every context ends its block takes
 2,329 cycles from its first zone item to the model frame, and any other frame
-1,202 cycles, which is the time of the operand fetch. Each model window read can
+690 cycles, most of it the operand fetch. Each model window read can
 delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
@@ -986,9 +990,28 @@ every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
 At order 8 one context needs 20 such cycles for its update, 20 for the row
 loads, 62 for the solve levels, 8 for the places and 8 for the reset, about
 1,900 cycles for 16 contexts. A frame without a block end is limited by the
-operand fetch, which reads the 64 operands of each context one per cycle
-through the history read port and the operand port of ``fw_pred``, 1,024
+operand fetch, which reads the 64 operands of each context two per cycle
+through the two history banks and the two operand lanes of ``fw_pred``, 512
 cycles for 16 contexts.
+
+The figures below are measured by ``test_frame_all_contexts`` of the
+``qrarr_total_body`` suite (``make test``), at order 8 with 16 contexts, H = 8
+and eight taps with random lags up to 32, from the cycle in which the last
+zone item of a frame is taken to the cycle in which ``mframe`` is taken. The
+budgets are those of the latency budget above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Measured, cycles
+     - Budget, cycles
+   * - without a block end (QR update)
+     - 540
+     - 600
+   * - with a block end in every context (update, solve, theta return)
+     - 2,106
+     - 2,200
 
 In every simulation the assertions of ``fw_qr_sched`` check J
 (``job_within_bound``), B without T_theta (``sequence_within_bound``), T_theta
@@ -1009,12 +1032,28 @@ Taps and samples
 ~~~~~~~~~~~~~~~~
 
 One sample at a time passes through ``fw_qr_taps``. It reads the n tap values
-from the history RAM (ZONES x 32 x (y, u), one read per cycle) before the new
-sample is stored, so a lag of 32 still finds its sample, writes the row into
-the row buffer, and starts the update. It then stores the sample and reads the
-H x n prediction operands while the update runs, H being 1 plus
+from the history, one per cycle, before the new sample is stored, so a lag of
+32 still finds its sample, writes the row into the row buffer, and starts the
+update. It then stores the sample and marks the context for an operand fetch.
+A fetch starts only when no sample is waiting, lowest context first, and runs
+to its end. The fetches of a frame therefore mostly follow its rows and
+overlap the updates in the array.
+
+A fetch reads the H x n prediction operands of one context, H being 1 plus
 ``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is
-covered). A feeder in front of it takes,
+covered). Each cycle it reads one tap at the two steps 2p and 2p + 1 and sends
+them to ``fw_pred`` on operand lanes 0 and 1, so a context of order n takes
+n ceil(H / 2) cycles, 32 at order 8 and H = 8. At step s a tap of lag L needs
+the sample L - s - 1 places behind the newest, or the newest sample once L is
+within the horizon, so the two steps of one cycle read neighbouring slots of
+the ring or the same slot. The history (ZONES x 32 x (y, u)) is therefore held
+in two 1R1W RAMs, one for the even slots and one for the odd slots, and the two
+reads of a cycle never need different words of one RAM. A row read uses the
+RAM of its slot. ``fw_pred_step`` writes lane 0 into the operand entries of
+even steps and lane 1 into those of odd steps, so every entry has one write
+source and a prediction step still reads all its operands in one cycle.
+
+A feeder in front of ``fw_qr_taps`` takes,
 in order of priority, the full resets pending after reset, idle contexts that
 take a model commit, host samples and zone items. A zone item waits while its
 context is busy. After the last item of a frame the feeder waits until every
