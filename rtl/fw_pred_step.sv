@@ -2,31 +2,31 @@ module fw_pred_step
   import fw_pkg::*;
 #(
     parameter int ZONES = 4,
+    localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1,
     localparam int LATENCY = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // operand bank writes, always accepted
-    input logic          i_operand_valid,
-    input pred_operand_t i_operand,
-    input logic          i_clear,
+    // operand bank writes, always accepted, lane l with the steps whose lowest bit is l
+    input logic          [PRED_LANES-1:0] i_operand_valid,
+    input pred_operand_t [PRED_LANES-1:0] i_operand,
+    input logic                           i_clear,
 
     // one step of one context per cycle
     input logic                   i_issue_valid,
-    input logic [      CTX_W-1:0] i_issue_ctx,
+    input logic [  CTX_IDX_W-1:0] i_issue_ctx,
     input logic [PRED_STEP_W-1:0] i_issue_step,
 
     // theta of the issued context, one cycle after the issue
     input logic [MAX_ORDER-1:0][THETA_W-1:0] i_theta,
 
     output logic                       o_result_valid,
-    output logic [          CTX_W-1:0] o_result_ctx,
+    output logic [      CTX_IDX_W-1:0] o_result_ctx,
     output logic [    PRED_STEP_W-1:0] o_result_step,
     output logic signed [SAMPLE_W-1:0] o_result
 );
 
-  localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int PHI_W = SAMPLE_W + 1;
   localparam int THETA_HALF_W = THETA_W / 2;
   localparam int PHI_LO_W = 12;
@@ -62,12 +62,12 @@ module fw_pred_step
   // inferring a memory, which the flow refuses past 4,096 bits.
   entry_t      [ZONES-1:0][MAX_ORDER-1:0][MAX_HORIZON-1:0] bank_r;
   logic        [ZONES-1:0][MAX_ORDER-1:0][MAX_HORIZON-1:0] written_r;
-  logic        [  CTX_IDX_W-1:0]                wr_ctx;
-  logic        [  CTX_IDX_W-1:0]                rd_ctx;
+  logic        [  CTX_IDX_W-1:0]                wr_ctx    [PRED_LANES];
+  logic        [PRED_STEP_W-1:0]                wr_step   [PRED_LANES];
 
   // stage valid and tags
   logic        [    LATENCY-1:0]                valid_r;
-  logic        [      CTX_W-1:0]                ctx_r     [LATENCY];
+  logic        [  CTX_IDX_W-1:0]                ctx_r     [LATENCY];
   logic        [PRED_STEP_W-1:0]                step_r    [LATENCY];
 
   // operands, products and sums
@@ -91,8 +91,13 @@ module fw_pred_step
   logic        [MAX_HORIZON-1:0][SAMPLE_W-1:0]  yhat_r    [ZONES];
   logic signed [   SAMPLE_W-1:0]                result_r;
 
-  assign wr_ctx = i_operand.ctx[CTX_IDX_W-1:0];
-  assign rd_ctx = i_issue_ctx[CTX_IDX_W-1:0];
+  // Each lane writes only the entries of its step parity, so no bank entry has two sources.
+  always_comb begin
+    for (int l = 0; l < PRED_LANES; l++) begin
+      wr_ctx[l]  = i_operand[l].ctx[CTX_IDX_W-1:0];
+      wr_step[l] = {i_operand[l].step[PRED_STEP_W-1:1], 1'(l)};
+    end
+  end
 
   // bank write, a clear empties every bank for the next frame
   always_ff @(posedge i_clk) begin
@@ -106,20 +111,24 @@ module fw_pred_step
           written_r[c] <= '0;
         end
       end
-      if (i_operand_valid) begin
-        written_r[wr_ctx][i_operand.tap][i_operand.step] <= 1'b1;
+      for (int l = 0; l < PRED_LANES; l++) begin
+        if (i_operand_valid[l]) begin
+          written_r[wr_ctx[l]][i_operand[l].tap][wr_step[l]] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_operand_valid) begin
-      bank_r[wr_ctx][i_operand.tap][i_operand.step] <= '{
-          use_pred: i_operand.use_pred,
-          src_step: i_operand.src_step,
-          negate: i_operand.negate,
-          value: i_operand.value
-      };
+    for (int l = 0; l < PRED_LANES; l++) begin
+      if (i_operand_valid[l]) begin
+        bank_r[wr_ctx[l]][i_operand[l].tap][wr_step[l]] <= '{
+            use_pred: i_operand[l].use_pred,
+            src_step: i_operand[l].src_step,
+            negate: i_operand[l].negate,
+            value: i_operand[l].value
+        };
+      end
     end
   end
 
@@ -144,14 +153,15 @@ module fw_pred_step
   // stage a: every tap of the step in one read, unwritten operands are zero
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < MAX_ORDER; t++) begin
-      a_op_r[t] <= written_r[rd_ctx][t][i_issue_step] ? bank_r[rd_ctx][t][i_issue_step] : '0;
+      a_op_r[t] <= written_r[i_issue_ctx][t][i_issue_step]
+          ? bank_r[i_issue_ctx][t][i_issue_step] : '0;
     end
   end
 
   // stage b: operands that take an earlier step's prediction
   always_comb begin
     for (int t = 0; t < MAX_ORDER; t++) begin
-      yhat_sel[t] = $signed(yhat_r[ctx_r[0][CTX_IDX_W-1:0]][a_op_r[t].src_step]);
+      yhat_sel[t] = $signed(yhat_r[ctx_r[0]][a_op_r[t].src_step]);
     end
   end
 
@@ -214,7 +224,7 @@ module fw_pred_step
   always_ff @(posedge i_clk) begin
     result_r <= sat_sample(shifted);
     if (valid_r[LATENCY-2]) begin
-      yhat_r[ctx_r[LATENCY-2][CTX_IDX_W-1:0]][step_r[LATENCY-2]] <= sat_sample(shifted);
+      yhat_r[ctx_r[LATENCY-2]][step_r[LATENCY-2]] <= sat_sample(shifted);
     end
   end
 
@@ -224,16 +234,19 @@ module fw_pred_step
   assign o_result = result_r;
 
 `ifndef SYNTHESIS
-  operand_ctx_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_operand_valid |-> (int'(i_operand.ctx) < ZONES));
+  for (genvar l = 0; l < PRED_LANES; l++) begin : g_lane_check
+    operand_ctx_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_operand_valid[l] |-> (int'(i_operand[l].ctx) < ZONES));
 
-  issue_ctx_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_issue_valid |-> (int'(i_issue_ctx) < ZONES));
+    operand_on_step_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_operand_valid[l] |-> (i_operand[l].step[0] == 1'(l)));
+  end
 
   no_write_while_predicting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_operand_valid |-> !i_issue_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_operand_valid != '0) |-> !i_issue_valid);
 `endif
 
 endmodule

@@ -20,8 +20,8 @@ module qrarr_smoke_top
     input  logic                       i_scanning,
     input  logic [MAX_ZONES-1:0]       i_zone_enable,
     input  logic [PRED_STEP_W-1:0]     i_fetch_skip,
-    output logic                       o_operand_valid,
-    output pred_operand_t              o_operand,
+    output logic [PRED_LANES-1:0]      o_operand_valid,
+    output pred_operand_t [PRED_LANES-1:0] o_operand,
     output logic                       o_mframe_valid,
     output model_frame_t               o_mframe,
     input  logic                       i_mframe_ready,
@@ -36,6 +36,8 @@ module qrarr_smoke_top
     output logic                       o_pair_valid,
     output logic                       o_theta_valid
 );
+
+  localparam int CTX_IDX_W = $clog2(zones_of(VARIANT));
 
   solve_pair_t pair;
   logic        pair_ready;
@@ -116,7 +118,7 @@ module qrarr_smoke_top
       .o_div_res_credit  (div_credit),
       .o_pivot_valid     (o_pivot_valid),
       .o_pivot_ctx       (o_pivot_ctx),
-      .i_theta_rd_ctx    (i_theta_rd_ctx),
+      .i_theta_rd_ctx    (i_theta_rd_ctx[CTX_IDX_W-1:0]),
       .o_theta_rd        (o_theta_rd),
       .i_host_rd_valid   (i_model_rd_valid),
       .i_host_rd_addr    (i_model_rd_addr),
