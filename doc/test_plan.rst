@@ -2194,22 +2194,9 @@ reset of one cycle (build 50 s, run 58 s).
 Known failures
 --------------
 
-The tests below are listed with their reasons in ``dv/known_failures.txt``.
+Tests that fail are listed with their reasons in ``dv/known_failures.txt``.
 They stay in their suites and cover nothing until they pass. Every other test
-in ``dv`` is expected to pass.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Suites
-     - Failing tests
-   * - ``qrarr_total_body``
-     - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
-       latency budget of the array at order 8 with 16 contexts (a frame update
-       takes up to 1,052 cycles against 600, the time of the operand fetch;
-       a block end takes up to 2,106 cycles and meets its 2,200). The marker latency of 4,096 cycles is checked apart, by
-       ``test_latency_order8``.
+in ``dv`` is expected to pass. The list is empty at present.
 
 Acceptance targets
 ------------------

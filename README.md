@@ -131,6 +131,8 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
 | largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends | 1,980 cycles (4 zones) | 2,687 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 540 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
+| array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
@@ -168,13 +170,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   counterexamples from sequencer states the design cannot reach. The two waivers allowed are
   taken by rows 13 and 21. A full run on the final sources took 11 minutes with 6 jobs on an
   8-core machine: 24 rows killed, 3 proved, 2 waived and row 28 survived.
-- At order 8 with 16 contexts the array misses the architecture's latency budget for a frame
-  update, which takes up to 1,052 cycles against 600 (`qrarr_total_body::test_frame_all_contexts`
-  and `test_model_commits` fail on it). That time is the operand fetch, one operand per cycle for
-  16 contexts of 64 operands. Meeting 600 needs two operands per cycle through the tap unit and
-  the operand port of `fw_pred`. A frame that ends blocks takes up to 2,106 cycles and meets its
-  budget of 2,200. The specification's marker latency of 4,096 cycles is met, as the table above
-  shows.
 - The scheduler bound, including the theta wait of a block end, is proved by k-induction only at
   two contexts of order 1 and 2 and at three contexts of order 1 to 3. The proofs replace the
   CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles
