@@ -45,7 +45,6 @@ module fw_qr_sched
 );
 
   localparam int PAIR_CREDIT_W = $clog2(PAIR_SLOTS + 1);
-  localparam int SEQ_W = 16;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -377,8 +376,16 @@ module fw_qr_sched
   // one reset's theta until its last row has issued, and each row issues within a round of the
   // other contexts
   localparam int THETA_RETURN = 200;
-  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 2) + 5;
   localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
+  localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY);
+  localparam int SEQ_W = 20;
+
+  // fw_pred frees a pair slot once the divider has taken the pair, and the divider returns a
+  // solve credit within 40 cycles of taking a request
+  localparam int SOLVE_ROUND_TRIP = 40;
+  localparam int PAIR_WAIT = qr_pair_wait(CONTEXTS, ORDER_MAX, RET_LATENCY, PAIR_SLOTS,
+                                          SOLVE_ROUND_TRIP);
 
   // cycles of the running sequence; the order of the sequence is the larger of the one it
   // started with and the current one, because a model commit taken at the block end changes
@@ -408,13 +415,13 @@ module fw_qr_sched
             seq_order_r[c] <= i_order[c];
           end
           if (state_r[c] == ST_THETA) begin
-            if (!i_hold && theta_cycles_r[c] != '1) begin
+            if (theta_cycles_r[c] != '1) begin
               theta_cycles_r[c] <= theta_cycles_r[c] + 1'b1;
             end
-          end else if (!i_hold && seq_cycles_r[c] != '1) begin
+          end else if (seq_cycles_r[c] != '1) begin
             seq_cycles_r[c] <= seq_cycles_r[c] + 1'b1;
           end
-          if (!i_hold && total_cycles_r[c] != '1) begin
+          if (total_cycles_r[c] != '1) begin
             total_cycles_r[c] <= total_cycles_r[c] + 1'b1;
           end
         end
@@ -422,8 +429,7 @@ module fw_qr_sched
     end
   end
 
-  // cycles of the current job since it may issue, leaving out a place that waits for a free
-  // pair slot, because fw_pred drains the slots at the divider's rate
+  // cycles of the current job since it may issue
   logic [SEQ_W-1:0] job_cycles_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
@@ -439,7 +445,7 @@ module fw_qr_sched
             || (start_job && chain_next && CTX_IDX_W'(pick_r.ctx) == CTX_IDX_W'(c))
             || state_r[c] == ST_IDLE || state_r[c] == ST_THETA) begin
           job_cycles_r[c] <= '0;
-        end else if (!i_hold && !(ready[c] && !eligible[c]) && job_cycles_r[c] != '1) begin
+        end else if (job_cycles_r[c] != '1) begin
           job_cycles_r[c] <= job_cycles_r[c] + 1'b1;
         end
       end
@@ -448,16 +454,19 @@ module fw_qr_sched
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
     logic [QR_LEVEL_W-1:0] seq_order;
+    int sequence_bound;
 
     assign seq_order = (i_order[c] > seq_order_r[c]) ? i_order[c] : seq_order_r[c];
+    assign sequence_bound = qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY)
+        + int'(seq_order) * PAIR_WAIT;
 
     job_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(job_cycles_r[c]) <= qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY));
+      32'(job_cycles_r[c]) <= JOB_BOUND + ((kind_r[c] == QR_PLACE) ? PAIR_WAIT : 0));
 
     sequence_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(seq_cycles_r[c]) <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY));
+      32'(seq_cycles_r[c]) <= sequence_bound);
 
     theta_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -465,8 +474,7 @@ module fw_qr_sched
 
     block_end_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(total_cycles_r[c])
-          <= qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY) + THETA_WAIT);
+      32'(total_cycles_r[c]) <= sequence_bound + THETA_WAIT);
   end
 
   start_only_idle :

@@ -383,17 +383,28 @@ package fw_pkg;
     logic                  slot;
   } qr_op_t;
 
-  // cycles from the moment a job may issue until it has left the pipelines
+  // cycles from the moment a job may issue until it has left the pipelines, with model window
+  // reads at any rate
   function automatic int qr_job_bound(int contexts, int order_max, int latency);
-    return (contexts + 2) * ((order_max + 1) / 2 + 1) + latency + 2;
+    return (contexts + 2) * ((order_max + 1) / 2 + 2) + latency + 2;
+  endfunction
+
+  // cycles a place may wait for a free pair slot on top of the job bound, while the pairs in
+  // the slots and the places of every other context's solve go first and the slots turn over
+  // once per job bound and consumer round trip
+  function automatic int qr_pair_wait(int contexts, int order_max, int latency, int slots,
+                                      int round_trip);
+    return ((contexts - 1) * order_max + 2 * slots - 1) / slots
+        * (qr_job_bound(contexts, order_max, latency) + round_trip);
   endfunction
 
   // cycles a context may spend in the scheduler for one sample, its solve and its reset,
-  // with the theta round trip excluded
+  // with the theta round trip and the pair slot waits excluded; the successor of a job
+  // becomes ready in the cycle after its retirement
   function automatic int qr_bound(int order, int contexts, int order_max, int latency);
     int jobs;
     jobs = order + order * (order + 1) / 2 + order + order;
-    return jobs * qr_job_bound(contexts, order_max, latency);
+    return jobs * (qr_job_bound(contexts, order_max, latency) + 1);
   endfunction
 
   // fw_pred to fw_gate, the frame sample with its prediction
