@@ -1,27 +1,33 @@
 # QR scheduler bound, including the theta wait of a block end
 # fw_qr_sched is taken whole. Two contexts of order 1 and 2 (three of order 1 to 3 in prove_three),
-# block lengths 1 to 4, two pair slots.
+# block lengths 1 to 4, the four pair slots of the design.
 # The harness stands in for the rest of fw_qrarr:
 # - The CORDIC pipelines are a return delay of 2 cycles. The scheduler sees a pipeline only as the
 #   return of a job's last operation a fixed latency after its issue, which it receives here in
 #   the same way. The latency enters the job bound once per job, and the unit's own latency of 32
 #   cycles is checked only in simulation.
 # - The pair FIFO is popped 2 cycles after each place, as by a consumer that never holds a pair.
-#   A slower consumer would hold place jobs on their credit, so this is an assumption of the proof.
+#   Each context then has at most one pair in flight, and with no more contexts than slots no
+#   place waits for a slot. The slot wait that a slower consumer causes is checked only in
+#   simulation.
 # - Theta is offered at any cycle of the wait, and at the latest in cycle THETA_WAIT of
-#   o_wait_theta (221, or 300 with three contexts), which is the 200-cycle budget of the parameter
-#   divisions and theta return plus one held reset of every other context. The offer is an
-#   assumption on the harness inputs only, so a scheduler that fails to take it still breaks the
-#   bound.
-# - Samples and full resets reach idle contexts at any time. Model window reads never hold the
-#   issue, and the order and block length stay fixed after reset, so a model commit is not covered.
+#   o_wait_theta (229, or 330 with three contexts), which is the 200-cycle budget of the
+#   parameter divisions and theta return plus one held reset of every other context. The offer
+#   is an assumption on the harness inputs only, so a scheduler that fails to take it still
+#   breaks the bound.
+# - Samples and full resets reach idle contexts at any time. A model window read can arrive in
+#   any cycle in which none is pending, and holds the issue as in fw_qrarr until no job runs. A
+#   model commit can change the order and block length of a context in any cycle in which the
+#   context starts a full reset or takes theta, which is where fw_qrarr applies it.
 # prove tasks: k-induction of depth 10 (13 in prove_three) with smtbmc yices. The harness
 # invariants tie each context's record to its single job token and its cycle counts to the jobs
-# done. A place that is not the last of its solve and a reset row that is not the last of its
-# reset end at their issue, because the next job of the context is ready from then on. The job
-# bound counts the cycles in which a place waits for a pair slot.
+# done, tie each pair on its way to the consumer to the job after its place, and bound the wait
+# of a ready job by the round-robin picks ahead of it. A place that is not the last of its solve
+# and a reset row that is not the last of its reset end at their issue, because the next job of
+# the context is ready from then on. The job bound counts every cycle.
 # cover task: depth 30, a theta return after a wait, a job held behind the other context, the last
-# reset row of a block end and a load made ready by the issue of its place.
+# reset row of a block end, a load made ready by the issue of its place, a picked job held by a
+# window read and a block end that takes a new order.
 [tasks]
 prove
 prove_three

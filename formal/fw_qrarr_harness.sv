@@ -4,7 +4,7 @@ module fw_qrarr_harness
     parameter  int CONTEXTS     = 2,
     parameter  int ORDER_MAX    = 2,
     parameter  int LATENCY      = 2,
-    parameter  int PAIR_SLOTS   = 2,
+    parameter  int PAIR_SLOTS   = 4,
     parameter  int BLOCK_MAX    = 4,
     parameter  int THETA_RETURN = 200,
     localparam int CTX_IDX_W    = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
@@ -17,17 +17,19 @@ module fw_qrarr_harness
     input logic [CTX_IDX_W-1:0]                 i_start_ctx,
     input logic                                 i_start_reset,
     input logic                                 i_theta_go,
-    input logic [CTX_IDX_W-1:0]                 i_theta_ctx
+    input logic [CTX_IDX_W-1:0]                 i_theta_ctx,
+    input logic                                 i_read
 );
 
   localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, LATENCY);
-  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 1) + 5;
+  localparam int RESET_HOLD = ORDER_MAX * (CONTEXTS + 2) * ((ORDER_MAX + 1) / 2 + 2) + 5;
   localparam int THETA_WAIT = THETA_RETURN + (CONTEXTS - 1) * RESET_HOLD;
   localparam int SEQ_MAX = qr_bound(ORDER_MAX, CONTEXTS, ORDER_MAX, LATENCY) + THETA_WAIT;
   localparam int SEQ_W = $clog2(SEQ_MAX + 2);
   localparam int JOBS_W = 6;
   localparam int SUM_W = SEQ_W + JOBS_W;
   localparam int PAIR_CREDIT_W = $clog2(PAIR_SLOTS + 1);
+  localparam int SLOT = (ORDER_MAX + 1) / 2 + 2;
 
   localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_READY = 2'd1;
@@ -48,13 +50,15 @@ module fw_qrarr_harness
   qr_op_t                               rot_b_op;
   logic                                 start_valid;
   logic                                 theta_take;
+  logic                                 read_pending_r;
 
   // pipelines and the pair consumer as fixed delays
   logic [LATENCY-1:0]                   ret_valid_r;
   logic [LATENCY-1:0][CTX_IDX_W-1:0]    ret_ctx_r;
   logic [1:0]                           pop_r;
+  logic [1:0][CTX_IDX_W-1:0]            pop_ctx_r;
 
-  // reset in the first cycle, model sizes fixed from then on
+  // reset in the first cycle
   logic started = 1'b0;
 
   always_ff @(posedge i_clk) started <= 1'b1;
@@ -63,10 +67,27 @@ module fw_qrarr_harness
     if (!started) assume (!i_rst_n);
   end
 
+  // a model commit changes the order and block length of a context only where it takes a full
+  // reset from idle or theta at its block end
   always_ff @(posedge i_clk) begin
-    if (!started) begin
-      order_r <= i_order;
-      block_len_r <= i_block_len;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!started || (start_valid && i_start_reset && i_start_ctx == CTX_IDX_W'(c))
+          || (theta_take && i_theta_ctx == CTX_IDX_W'(c))) begin
+        order_r[c] <= i_order[c];
+        block_len_r[c] <= i_block_len[c];
+      end
+    end
+  end
+
+  // model window reads as in fw_qrarr, one at a time, each holding the issue until no job
+  // runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+    end else if (i_read && !read_pending_r) begin
+      read_pending_r <= 1'b1;
+    end else if (read_pending_r && quiet) begin
+      read_pending_r <= 1'b0;
     end
   end
 
@@ -103,7 +124,7 @@ module fw_qrarr_harness
       .o_busy        (busy),
       .o_solving     (solving),
       .o_count       (count),
-      .i_hold        (1'b0),
+      .i_hold        (read_pending_r),
       .i_pair_pop    (pop_r[1]),
       .o_quiet       (quiet),
       .o_vec_op      (vec_op),
@@ -122,6 +143,7 @@ module fw_qrarr_harness
                       (rot_a_op.valid && rot_a_op.last) || (rot_b_op.valid && rot_b_op.last)};
       pop_r <= {pop_r[0], rot_a_op.valid && (rot_a_op.kind == QR_PLACE)};
     end
+    pop_ctx_r <= {pop_ctx_r[0], CTX_IDX_W'(rot_a_op.ctx)};
     ret_ctx_r <= {ret_ctx_r[LATENCY-2:0],
                   CTX_IDX_W'((rot_b_op.valid && rot_b_op.last) ? rot_b_op.ctx : rot_a_op.ctx)};
   end
@@ -172,9 +194,12 @@ module fw_qrarr_harness
     end
   endfunction
 
-  // cycle counts of the running sequence, with the theta wait counted apart
+  // cycle counts of the running sequence, with the theta wait counted apart; the sequence
+  // keeps the order it started with, because its reset may take a new one
   logic [CONTEXTS-1:0]                  job_end;
   logic [CONTEXTS-1:0]                  full_r;
+  logic [CONTEXTS-1:0][QR_LEVEL_W-1:0]  seq_order_r;
+  logic [CONTEXTS-1:0][QR_LEVEL_W-1:0]  bound_order;
   logic [CONTEXTS-1:0][SEQ_W-1:0]       job_cycles_r;
   logic [CONTEXTS-1:0][SEQ_W-1:0]       seq_cycles_r;
   logic [CONTEXTS-1:0][SEQ_W-1:0]       total_cycles_r;
@@ -192,6 +217,7 @@ module fw_qrarr_harness
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       full_r <= '0;
+      seq_order_r <= order_r;
       job_cycles_r <= '0;
       seq_cycles_r <= '0;
       total_cycles_r <= '0;
@@ -201,6 +227,7 @@ module fw_qrarr_harness
       for (int c = 0; c < CONTEXTS; c++) begin
         if (start_valid && i_start_ctx == CTX_IDX_W'(c)) begin
           full_r[c] <= i_start_reset;
+          seq_order_r[c] <= i_start_reset ? i_order[c] : order_r[c];
           job_cycles_r[c] <= '0;
           seq_cycles_r[c] <= '0;
           total_cycles_r[c] <= '0;
@@ -226,12 +253,53 @@ module fw_qrarr_harness
     end
   end
 
+  // round-robin progress for the induction; each pick of another context moves the pointer
+  // closer to a waiting job, and the picks follow each other within SLOT cycles
+  logic [SEQ_W-1:0]                     since_pick_r;
+  logic [CONTEXTS-1:0][JOBS_W-1:0]      passed_r;
+  logic [CONTEXTS-1:0][CTX_IDX_W:0]     distance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_pick_r <= '0;
+      passed_r <= '0;
+    end else begin
+      if (u_dut.pick_load) begin
+        since_pick_r <= '0;
+      end else if (since_pick_r != '1) begin
+        since_pick_r <= since_pick_r + 1'b1;
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if ((start_valid && i_start_ctx == CTX_IDX_W'(c)) || !busy[c] || job_end[c]
+            || wait_theta[c]) begin
+          passed_r[c] <= '0;
+        end else if (u_dut.pick_load && u_dut.pick_ctx != CTX_IDX_W'(c)
+            && passed_r[c] != '1) begin
+          passed_r[c] <= passed_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      distance[c] = (CTX_IDX_W + 1)'(c) + ((CTX_IDX_W'(c) >= u_dut.rr_r) ? '0
+          : (CTX_IDX_W + 1)'(CONTEXTS)) - (CTX_IDX_W + 1)'(u_dut.rr_r);
+    end
+  end
+
   // theta offered by the last cycle of THETA_WAIT cycles of waiting, at any cycle before
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       if (started && wait_theta[c] && theta_cycles_r[c] >= SEQ_W'(THETA_WAIT - 1)) begin
         assume (i_theta_go && i_theta_ctx == CTX_IDX_W'(c));
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      bound_order[c] = (order_r[c] > seq_order_r[c]) ? order_r[c] : seq_order_r[c];
     end
   end
 
@@ -242,14 +310,14 @@ module fw_qrarr_harness
 
     sequence_within_bound :
     assert property (@(posedge i_clk) !(started
-        && SUM_W'(seq_cycles_r[c]) > sequence_bound(order_r[c])));
+        && SUM_W'(seq_cycles_r[c]) > sequence_bound(bound_order[c])));
 
     theta_within_bound :
     assert property (@(posedge i_clk) !(started && theta_cycles_r[c] > SEQ_W'(THETA_WAIT)));
 
     block_end_within_bound :
     assert property (@(posedge i_clk) !(started
-        && SUM_W'(total_cycles_r[c]) > sequence_bound(order_r[c]) + SUM_W'(THETA_WAIT)));
+        && SUM_W'(total_cycles_r[c]) > sequence_bound(bound_order[c]) + SUM_W'(THETA_WAIT)));
   end
 
   // induction invariants, which tie each context's record to the single token of its job in
@@ -258,6 +326,7 @@ module fw_qrarr_harness
   logic [CONTEXTS-1:0]                  in_cur;
   logic [CONTEXTS-1:0]                  cur_more;
   logic [CONTEXTS-1:0][1:0]             tokens;
+  logic [CONTEXTS-1:0][1:0]             place_tokens;
   logic [CONTEXTS-1:0]                  record_ok;
   logic [CONTEXTS-1:0]                  counters_ok;
   logic [PAIR_CREDIT_W+1:0]             pair_tokens;
@@ -278,6 +347,10 @@ module fw_qrarr_harness
       in_cur[c] = u_dut.cur_valid_r && u_dut.cur_r.ctx == CTX_W'(c);
       cur_more[c] = in_cur[c] && chained(u_dut.cur_r.kind, u_dut.cur_r.level, u_dut.cur_r.order);
       tokens[c] = 2'(in_pick[c]) + 2'(in_cur[c] && !cur_more[c]);
+      place_tokens[c] = 2'(in_pick[c] && u_dut.pick_r.kind == QR_PLACE)
+          + 2'(in_cur[c] && u_dut.cur_r.kind == QR_PLACE)
+          + 2'(pop_r[0] && pop_ctx_r[0] == CTX_IDX_W'(c))
+          + 2'(pop_r[1] && pop_ctx_r[1] == CTX_IDX_W'(c));
       for (int i = 0; i < LATENCY; i++) begin
         tokens[c] = tokens[c] + 2'(ret_valid_r[i] && ret_ctx_r[i] == CTX_IDX_W'(c));
       end
@@ -311,10 +384,13 @@ module fw_qrarr_harness
       counters_ok[c] = (u_dut.state_r[c] == ST_IDLE)
           || (total_cycles_r[c] == seq_cycles_r[c] + theta_cycles_r[c]
               && SUM_W'(seq_cycles_r[c])
-                  <= SUM_W'(jobs_done_r[c]) * SUM_W'(JOB_BOUND) + SUM_W'(job_cycles_r[c])
+                  <= SUM_W'(jobs_done_r[c]) * SUM_W'(JOB_BOUND + 1) + SUM_W'(job_cycles_r[c])
               && theta_cycles_r[c] <= SEQ_W'(THETA_WAIT)
               && jobs_done_r[c] == job_index(u_dut.kind_r[c], u_dut.level_r[c], u_dut.span_r[c],
-                  order_r[c], full_r[c]) + JOBS_W'(u_dut.state_r[c] == ST_THETA)
+                  seq_order_r[c], full_r[c]) + JOBS_W'(u_dut.state_r[c] == ST_THETA)
+              && (seq_order_r[c] == order_r[c]
+                  || (u_dut.kind_r[c] == QR_RESET && !full_r[c] && u_dut.state_r[c] != ST_THETA))
+              && seq_order_r[c] >= QR_LEVEL_W'(1) && seq_order_r[c] <= QR_LEVEL_W'(ORDER_MAX)
               && (u_dut.state_r[c] != ST_THETA || job_cycles_r[c] == '0)
               && (theta_cycles_r[c] == '0 || u_dut.state_r[c] == ST_THETA
                   || u_dut.kind_r[c] == QR_RESET));
@@ -325,6 +401,16 @@ module fw_qrarr_harness
         + (PAIR_CREDIT_W + 2)'(u_dut.cur_valid_r && u_dut.cur_r.kind == QR_PLACE)
         + (PAIR_CREDIT_W + 2)'(pop_r[0]) + (PAIR_CREDIT_W + 2)'(pop_r[1]);
   end
+
+  // the context of a pair on its way to the consumer is still in the job after its place
+  function automatic logic pop_fresh(logic [CTX_IDX_W-1:0] ctx, int age);
+    logic [2:0] kind;
+    kind = u_dut.kind_r[ctx];
+    return (kind == QR_PLACE && u_dut.state_r[ctx] == ST_ISSUED && ret_valid_r[age]
+            && ret_ctx_r[age] == ctx)
+        || (kind == QR_LOAD && u_dut.state_r[ctx] != ST_IDLE && u_dut.state_r[ctx] != ST_THETA
+            && 32'(job_cycles_r[ctx]) <= age + 1);
+  endfunction
 
   always_comb begin
     if (started) begin
@@ -338,7 +424,25 @@ module fw_qrarr_harness
       for (int i = 0; i < LATENCY; i++) begin
         assert (!ret_valid_r[i] || 32'(ret_ctx_r[i]) < CONTEXTS);
       end
+      for (int i = 0; i < 2; i++) begin
+        assert (!pop_r[i] || (32'(pop_ctx_r[i]) < CONTEXTS && pop_fresh(pop_ctx_r[i], i)));
+      end
       assert (32'(u_dut.rr_r) < CONTEXTS);
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert (place_tokens[c] <= 2'd1);
+        assert (!(u_dut.ready[c] && u_dut.kind_r[c] == QR_PLACE) || place_tokens[c] == '0);
+        assert (u_dut.pick_valid_r || !u_dut.ready[c] || job_cycles_r[c] == '0);
+        if (u_dut.ready[c]) begin
+          assert (32'(passed_r[c]) + 32'(distance[c]) <= CONTEXTS - 1);
+          assert (32'(job_cycles_r[c]) <= 32'(passed_r[c]) * SLOT + 32'(since_pick_r));
+        end
+        if (in_pick[c]) begin
+          assert (32'(job_cycles_r[c]) <= (32'(passed_r[c]) + 1) * SLOT + 32'(since_pick_r));
+        end
+      end
+      assert (!u_dut.pick_valid_r || !u_dut.cur_valid_r
+          || 32'(since_pick_r) <= 32'(u_dut.cur_pair_r));
+      assert (!u_dut.pick_valid_r || u_dut.cur_valid_r || 32'(since_pick_r) <= SLOT - 1);
       assert (!u_dut.pick_valid_r || 32'(u_dut.pick_r.ctx) < CONTEXTS);
       assert (!u_dut.cur_valid_r || 32'(u_dut.cur_r.ctx) < CONTEXTS);
       assert (!u_dut.cur_valid_r || (u_dut.cur_r.order == order_r[u_dut.cur_r.ctx[CTX_IDX_W-1:0]]
@@ -349,13 +453,16 @@ module fw_qrarr_harness
   end
 
   // a late theta return, a job held behind the other context, a complete block end, a load
-  // made ready by the issue of its place
+  // made ready by the issue of its place, a picked job held by a window read, and a block end
+  // that takes a new order
   always_comb begin
     if (i_rst_n && started) begin
       cover (theta_take && theta_cycles_r[0] >= SEQ_W'(3));
       cover (32'(job_cycles_r[0]) >= 5);
       cover (job_end[0] && !full_r[0] && u_dut.kind_r[0] == QR_RESET);
       cover (vec_op.valid && vec_op.kind == QR_PLACE && vec_op.level < vec_op.order);
+      cover (read_pending_r && u_dut.pick_valid_r && !u_dut.cur_valid_r);
+      cover (theta_take && i_theta_ctx == '0 && i_order[0] != order_r[0]);
     end
   end
 
