@@ -942,44 +942,26 @@ for theta from ``fw_pred``. The theta of one block reset at a time is held in
 ``fw_qrarr`` until its last reset row has read it, and a full reset takes
 ``THETA0`` from the configuration instead.
 
-With C contexts, n_max the largest order in use and L the issue-to-retire
-latency of a job (32 cycles), every job retires within
+The specification gives the bound of the scheduler under Scheduling bound:
+every job retires within J cycles of becoming ready, a place can wait W more
+cycles for a pair slot, and a sample with a block end finishes within B(n, C).
+J charges a job with the C + 1 jobs of other contexts that can be picked or
+issuing before it, each holding the issuer for ceil(n_max / 2) + 1 cycles, and
+one cycle more for a model window read, which stops new jobs until the running
+one has issued its last operation. The round-robin pick passes over a place
+while no pair slot is free, so W counts the pairs that can take a slot first:
+those already in the slots and the places of the other contexts' solves. The
+theta wait T_theta allows 200 cycles for the parameter divisions and theta
+return (n ratios behind at most 4 divider credits take about 50 cycles with the
+divider free). The take also waits while the block reset of each context ahead
+of it in the theta queue holds the theta register, which lasts until that
+reset's last row has issued, each row within a round of the other contexts.
 
-::
-
-   J = (C + 2) * (ceil(n_max / 2) + 1) + L + 2
-
-cycles of becoming ready: at most C + 1 jobs of other contexts are picked or
-issuing before it, each holding the issuer for at most ceil(n_max / 2) + 1
-cycles. A context of order n runs K(n) = n + n(n + 1)/2 + 2n jobs for a sample
-with a block end (n for a sample without), so its update, solve and reset
-finish within
-
-::
-
-   B(n, C) = K(n) * J + T_theta
-
-cycles of its sample reaching the array, where T_theta is the time in which
-the context waits for theta after its last place. The theta comes back through
-``fw_pred_solve`` and ``fw_div`` within 200 cycles, the budget of the parameter
-divisions and theta return (n ratios behind at most 4 divider credits take
-about 50 cycles with the divider free). Its take also waits while the block
-reset of each context ahead of it in the theta queue holds the theta register,
-which lasts until that reset's last row has issued. Each row issues within a
-round of the other contexts, so one hold takes at most
-T_hold = n_max (C + 2) (ceil(n_max / 2) + 1) + 5 cycles, and
-
-::
-
-   T_theta = 200 + (C - 1) * T_hold
-
-At order 8 with 16 contexts J = 124, K = 60 and T_theta = 11,075, so B is a
-worst case of about 18,500 cycles. With 4 contexts T_theta is 935 cycles. The bound is loose because it charges every
-job with a full round of other contexts. In the unit smoke test at order 8
-with 16 contexts and H = 8, a frame in which every context ends its block takes
-2,329 cycles from its first zone item to the model frame, and any other frame
-1,202 cycles, which is the time of the operand fetch. Each model window read can
-delay the issue of new jobs by up to ceil(n_max / 2) + 2 cycles.
+The bound is loose because it charges every job with a full round of other
+contexts and every place with the longest slot wait. In the unit smoke test at
+order 8 with 16 contexts and H = 8, a frame in which every context ends its
+block takes 2,329 cycles from its first zone item to the model frame, and any
+other frame 1,202 cycles, which is the time of the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -990,20 +972,19 @@ operand fetch, which reads the 64 operands of each context one per cycle
 through the history read port and the operand port of ``fw_pred``, 1,024
 cycles for 16 contexts.
 
-In every simulation the assertions of ``fw_qr_sched`` check J
-(``job_within_bound``), B without T_theta (``sequence_within_bound``), T_theta
-(``theta_within_bound``) and B with T_theta (``block_end_within_bound``),
-leaving out the cycles in which a model window read holds the issue.
-``job_within_bound`` also leaves out the cycles in which a place waits for a
-free pair slot, because ``fw_pred`` frees the slots only at the rate of the
-divider, and at a block end of many contexts the places of all of them meet
-there. A sequence whose block end takes a model commit is checked against the larger of its old and new order. SymbiYosys proves the same
-bounds by k-induction on the scheduler alone, with two contexts of order 1 and
-2 and with three contexts of order 1 to 3, block lengths 1 to 4 and the
-pipelines replaced by a 2-cycle delay, taking T_theta (221 and 300 cycles) as
-an assumption (``formal/fw_qrarr.sby``). There the solve pairs are taken two
-cycles after their place, and the proved J includes any cycles in which a place
-waits for a pair slot.
+In every simulation the assertions of ``fw_qr_sched`` count every cycle and
+check J, or J + W for a place (``job_within_bound``), K(n) (J + 1) + n W
+(``sequence_within_bound``), T_theta (``theta_within_bound``) and B
+(``block_end_within_bound``). A sequence whose block end takes a model commit is
+checked against the larger of its old and new order. SymbiYosys proves the same
+bounds by k-induction on the scheduler alone (``formal/fw_qrarr.sby``), with two
+contexts of order 1 and 2 and with three contexts of order 1 to 3, block
+lengths 1 to 4, four pair slots, the pipelines replaced by a 2-cycle delay and
+each solve pair taken 2 cycles after its place, so that no place waits for a
+slot there and W is checked only in simulation. Model window reads arrive at
+any cycle in which none is pending, and a model commit can change the order and
+block length of a context in any cycle in which it starts a full reset or takes
+theta. T_theta is an assumption of the proof.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -1091,10 +1091,104 @@ one on, in which its zone is disabled, or at the end of the scan.
 Scheduling bound
 ~~~~~~~~~~~~~~~~
 
-Every context's update, and at a block end its solve, theta divisions and
-reset, completes within the bound given in the architecture description under
-Breathing model, which is a function of the order and the number of contexts
-with work. The marker timing of `Tagger`_ holds at order 8 with 16 contexts.
+The array works on a context in jobs: one per update level, one per row load,
+solve level and place of a solve, and one per reset row (see Jobs in the
+architecture description). The bound below holds with model window reads and
+model commits arriving at any cycle. Its parameters are the number of contexts
+C, the largest order in use n_max, the issue-to-retire latency of a job L (32
+cycles), the number of solve pair slots S (4) and the time T_div in which the
+divider returns the credit of a solve ratio (40 cycles).
+
+Every job retires within J cycles of becoming ready. A place job, which sends a
+solve pair to ``fw_pred``, can in addition wait up to W cycles for a free pair
+slot.
+
+::
+
+   J = (C + 2) (ceil(n_max / 2) + 2) + L + 2
+   W = ceil(((C - 1) n_max + S) / S) (J + T_div)
+
+At most C + 1 jobs of other contexts issue before a job. Each holds the issue
+for at most ceil(n_max / 2) + 1 cycles, and one more when a model window read
+stops new jobs until the running one has issued its last operation, so reads
+account for C + 2 cycles of J. Before a place that waits for a slot, only the pairs already
+in the slots and the places of the other contexts' solves can take one, and the
+slots turn over within J + T_div cycles.
+
+A context of order n runs K(n) = n + n(n + 1)/2 + 2n jobs for a sample that ends
+its block, n of them places, and n jobs for any other sample. The next job of a
+context becomes ready in the cycle after the previous one retires. The
+update, solve and reset of a sample therefore finish within
+
+::
+
+   B(n, C) = K(n) (J + 1) + n W + T_theta
+   T_theta = 200 + (C - 1) T_hold
+   T_hold  = n_max (C + 2) (ceil(n_max / 2) + 2) + 5
+
+cycles of the sample reaching the array. T_theta is the wait for theta after
+the last place: theta comes back from ``fw_pred`` within 200 cycles, and its
+take can wait for the block reset of each other context ahead of it, which
+holds the theta register for at most T_hold cycles. A model commit taken at the
+block end can give the reset a new order, and n is then the larger of the order
+before and after the commit. A full reset that a model commit starts in an idle
+context is n reset row jobs and takes at most n (J + 1) cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sizes
+     - C
+     - n_max
+     - L
+     - J
+     - W
+     - T_theta
+     - B(n_max, C)
+   * - proof, two contexts
+     - 2
+     - 2
+     - 2
+     - 16
+     - 0
+     - 229
+     - 382
+   * - proof, three contexts
+     - 3
+     - 3
+     - 2
+     - 24
+     - 0
+     - 330
+     - 705
+   * - clinical
+     - 4
+     - 8
+     - 32
+     - 70
+     - 770
+     - 1,079
+     - 11,499
+   * - total-body
+     - 16
+     - 8
+     - 32
+     - 142
+     - 5,642
+     - 13,235
+     - 66,951
+
+At the proof sizes of ``make formal`` the pipelines are a 2-cycle delay and a
+stand-in for ``fw_pred`` takes each pair 2 cycles after its place. Each context
+then has at most one pair in flight, so with four slots no place waits for
+one, and W is 0. The W of the unit's sizes counts one solve for every other
+context, which holds for contexts fed from the frame path, because the array
+takes no sample of the next frame while a solve is running. A host-sample
+context that completes another block while a place waits is not covered. B is a
+worst case
+that charges every job with a full round of the other contexts and every place
+with the longest slot wait. The marker timing of `Tagger`_ holds at order 8
+with 16 contexts.
 
 Model read-back
 ~~~~~~~~~~~~~~~

@@ -1847,21 +1847,26 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts of order 1 to 2 (``prove``) and three contexts of order
-       1 to 3 (``prove_three``), block length 1 to 4, two pair slots,
-       pipelines replaced by a 2-cycle return delay, pairs popped 2 cycles
-       after their place, theta offered at any cycle of the wait up to
-       T_theta (221 and 300 cycles)
+     - Two contexts of order 1 to 2 (``prove``, k-induction of depth 10) and
+       three contexts of order 1 to 3 (``prove_three``, depth 13), block
+       length 1 to 4, four pair slots, pipelines replaced by a 2-cycle return
+       delay, pairs popped 2 cycles after their place, theta offered at any
+       cycle of the wait up to T_theta (229 and 330 cycles), model window
+       reads at any cycle without a read pending, and model commits that
+       change the order and block length of a context where it starts a full
+       reset or takes theta
      - Every job of every context leaves the pipelines within the job bound J
-       of becoming ready (see Scheduler in the architecture description).
-       Every sequence (a sample, its solve and its reset) takes at most
-       K(n) J cycles outside the theta wait, the wait ends within T_theta,
-       and the sequence takes at most B(n, C) = K(n) J + T_theta cycles in
-       all. The harness adds invariants
-       that tie each context's record to the single token of its job in the
-       pick register, the issuer or the return delay, keep the pair credits
-       equal to the places in flight, and tie the cycle counts to the number
-       of jobs done.
+       of becoming ready (see Scheduling bound in the specification). Every
+       sequence (a sample, its solve and its reset) takes at most
+       K(n) (J + 1) cycles outside the theta wait, the wait ends within
+       T_theta, and the sequence takes at most B(n, C) = K(n) (J + 1) +
+       T_theta cycles in all, n being the larger of the order before and after
+       a commit taken at the block end. The harness adds invariants that tie
+       each context's record to the single token of its job in the pick
+       register, the issuer or the return delay, keep the pair credits equal
+       to the places in flight and each pair on its way to the job after its
+       place, bound the wait of a ready job by the round-robin picks ahead of
+       it, and tie the cycle counts to the number of jobs done.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -1870,15 +1875,17 @@ restart, a tracked beat and a tracked marker, and two items in flight
 and, in the total-body variant, a zero frame (``fw_codacc``). A refused frame
 write, a refused model write, a completed frame commit, a completed model
 commit and a changed shadow (``fw_csr``). A theta return after a wait of
-three cycles, a job held behind the other context, and the last reset row of a
-block end, all at order 1 to keep the task short (``fw_qrarr``).
+three cycles, a job held behind the other context, the last reset row of a
+block end, a load made ready by the issue of its place, a picked job held by a
+model window read and a block end that takes a new order (``fw_qrarr``).
 
 The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
 simulation, at the unit's own sizes and latency: ``job_within_bound``,
 ``sequence_within_bound``, ``theta_within_bound`` and
-``block_end_within_bound``. Cycles in which a model window read holds the
-issue are left out of the counts. The theta wait T_theta, which the proof
-assumes, is asserted there.
+``block_end_within_bound``. They count every cycle, and a place, which there
+can wait for a pair slot while ``fw_pred`` drains the slots at the divider's
+rate, is allowed the pair slot wait W on top of J. The theta wait T_theta,
+which the proof assumes, is asserted there.
 
 Mutants
 -------
