@@ -175,14 +175,17 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   the operand port of `fw_pred`. A frame that ends blocks takes up to 2,106 cycles and meets its
   budget of 2,200. The specification's marker latency of 4,096 cycles is met, as the table above
   shows.
-- The scheduler bound, including the theta wait of a block end, is proved by k-induction only at
-  two contexts of order 1 and 2 and at three contexts of order 1 to 3. The proofs replace the
-  CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles
-  after its place, that theta is offered within the architecture's T_theta (221 and 300 cycles at
-  those sizes), and that no model commit or model window read arrives. At the unit's own sizes
-  the bound and T_theta are checked only by concurrent assertions in simulation, where
-  `job_within_bound` leaves out the cycles in which a place waits for a free pair slot. T_theta
-  at 16 contexts (11,075 cycles) is far looser than the 200 cycles the theta return takes alone.
+- The scheduler bound of the specification, including the theta wait of a block end, is proved
+  by k-induction only at two contexts of order 1 and 2 (depth 10) and at three contexts of order
+  1 to 3 (depth 13), with model window reads and model commits at any cycle. The proofs replace
+  the CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two
+  cycles after its place, so that no place waits for a pair slot there, and that theta is offered
+  within T_theta (229 and 330 cycles at those sizes). At the unit's own sizes the bound, the pair
+  slot wait W and T_theta are checked only by concurrent assertions in simulation, which count
+  every cycle. W counts one solve of every other context ahead of a waiting place, which does not
+  hold for a host-sample context that completes another block while the place waits. W and
+  T_theta at 16 contexts (5,642 and 13,235 cycles) are loose, so the assertions would catch a
+  starved place or a late theta only long after the marker deadline of 4,096 cycles.
 - The specification does not say whether a model commit written in the cycle of a closing tag
   counts the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
