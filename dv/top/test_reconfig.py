@@ -8,7 +8,8 @@ from cocotb.triggers import Lock
 from env.bench import FLAG_M_READY
 from model import config
 from model.breathing import Context, ModelGroup, Tap
-from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, FramePath
+from model.frame_path import (MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, REJECT_LEARNING,
+                              FramePath)
 from model.fw_model import CAPTURED, OKAY, SLVERR, WAITING
 from phantom import coefficients
 from test_counters import split_frames
@@ -26,6 +27,7 @@ FORGET_ENABLE = 1 << 16
 FRAME_TAGS = 2
 PRED_EN = 1 << 9
 AHEAD = 6
+LEARN_WINDOW = 12
 
 
 def model_group(rng, zones, order=None, block_len=None):
@@ -659,4 +661,198 @@ class test_commit_unaffected_zones(ReconfigTest):
                         f"{model.count} samples, its replay with {replay.theta} after "
                         f"{replay.count}")
         await self.check_contexts(f"zone {zone} flipped at frame {stamped}", reference)
+        self.log_timelines()
+
+
+@pyuvm.test()
+class test_learned_state_reset(ReconfigTest):
+    """SR-4: equal-count gating with a full learning window and every context in mid-block.
+    A frame commit changes the weight of one zone, a second changes nothing of learned state,
+    and a third moves the lower edge of one zone and the upper edge of another into its
+    neighbour. Each change clears the window and fully resets the contexts of the changed
+    zones, history included, at the stamped frame, and no other context."""
+
+    seed = 89
+    gaps = 0.1
+    backpressure = 0.1
+
+    def base_regs(self, **fields):
+        gate = gate_ctrl(4, reject=1, delay=2, mode=MODE_EQUAL) | PRED_EN
+        return super().base_regs(GATE_CTRL=gate, WINDOW_LEN=LEARN_WINDOW, **fields)
+
+    async def advance(self, frames):
+        """Send the tag periods of the next frames and wait until the block has taken them,
+        so that the open frame has no word yet."""
+        for _ in range(frames * FRAME_TAGS):
+            assert self.sent < len(self.periods), "the scan ran out"
+            self.send_words(self.periods[self.sent])
+            self.sent += 1
+        await self.bench.wait_sent()
+
+    def window_held(self):
+        history = self.bench.model.frame_path.history
+        return history[-1]["window"] if history else 0
+
+    async def fill_window(self, limit=40):
+        for _ in range(limit):
+            if self.window_held() == LEARN_WINDOW:
+                return
+            await self.advance(1)
+        raise AssertionError(f"the learning window holds {self.window_held()} frames after "
+                             f"{limit} more frames")
+
+    def positions(self, zones):
+        """Samples in the block of each context when the frame after the open one starts."""
+        length = self.group.block_len
+        return {z: (self.bench.model.breathing.contexts[z].count + 1) % length for z in zones}
+
+    async def commit_mid_block(self, regs, zones, label):
+        """Wait until the contexts of zones will be at least two samples from either block
+        boundary at the stamped frame, commit regs and close the stamped frame. Returns the
+        stamped frame."""
+        bench = self.bench
+        length = self.group.block_len
+        for _ in range(length):
+            if all(2 <= p <= length - 2 for p in self.positions(zones).values()):
+                break
+            await self.advance(1)
+        else:
+            raise AssertionError(f"contexts {zones} never in mid-block together: "
+                                 f"{self.positions(zones)}")
+        positions = self.positions(zones)
+        await self.change_frame_group(regs)
+        stamped = (bench.model.frame + 1) & 0xFFFF
+        self.log.info(f"{label}: commit in frame {bench.model.frame}, stamped frame {stamped}, "
+                      f"samples in the block of contexts {positions}")
+        await self.advance(2)
+        await bench.drain()
+        return stamped
+
+    def frame_of(self, closed):
+        found = [f for f in self.bench.model.frame_path.history if f["closed"] == closed]
+        assert len(found) == 1, f"frame {closed} closed {len(found)} times"
+        return found[0]
+
+    def check_window(self, stamped, cleared):
+        bench = self.bench
+        before, after = self.frame_of((stamped - 1) & 0xFFFF), self.frame_of(stamped)
+        bench.check(before["window"] == LEARN_WINDOW,
+                    f"frame {stamped - 1}: window {before['window']} before the change, "
+                    f"{LEARN_WINDOW} expected")
+        if cleared:
+            bench.check(after["window"] <= 1 and after["reject"] & REJECT_LEARNING,
+                        f"frame {stamped}: window {after['window']}, flags {after['reject']:#x}"
+                        f" after a change of learned state")
+        else:
+            bench.check(after["window"] == LEARN_WINDOW and not after["reject"] & REJECT_LEARNING,
+                        f"frame {stamped}: window {after['window']}, flags {after['reject']:#x}"
+                        f" after a change of no learned state")
+
+    def check_reset(self, stamped, zones):
+        """The model reset exactly zones at the stamped frame, each now holding the one sample
+        of that frame and THETA0."""
+        bench = self.bench
+        restart = self.frame_of(stamped)["restart"]
+        bench.check(restart == sorted(zones),
+                    f"frame {stamped} resets contexts {restart}, expected {sorted(zones)}")
+        for z in zones:
+            context = bench.model.breathing.contexts[z]
+            bench.check(context.count == 1 and context.theta == list(self.group.theta0),
+                        f"context {z} after frame {stamped}: {context.count} samples, theta "
+                        f"{context.theta}; {bench.model.breathing.timeline(z)}")
+
+    def replay(self, frames, resets):
+        """Each context run on its own samples with a full reset where resets (frame: zones)
+        says. Returns the contexts and, for each reset, the samples its block held before."""
+        references = {}
+        held = {}
+        for z in range(self.zones):
+            replay = Context(z, self.group)
+            replay.record_updates = False
+            valid = False
+            for f in frames:
+                if z in resets.get(f["closed"], ()):
+                    held[(f["closed"], z)] = replay.count
+                    replay.full_reset()
+                valid = valid or f["cod"][z] is not None
+                if valid and (f["zone_enable"] >> z) & 1:
+                    replay.take(f["y"][z], 0)
+            references[z] = replay
+        return references, held
+
+    async def run(self):
+        bench, rng, zones = self.bench, self.rng, self.zones
+        theta0 = tuple(int(rng.integers(-1 << 22, 1 << 22)) for _ in range(8))
+        group = dataclasses.replace(model_group(rng, zones, order=3, block_len=8),
+                                    host_sample=0, ext_source=0, theta0=theta0)
+        await self.prepare(group)
+        phantom = self.phantom(2 * 80, int(rng.integers(1 << 16)), 10.0, 14.0)
+        self.periods = split_frames(phantom.words)
+        self.sent = 0
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(phantom.words[:1])
+        done = []
+        consumer = cocotb.start_soon(self.consume(every=500, stop=lambda: done))
+
+        # zones: a weight, b lower edge, c upper edge into zone c + 1
+        edge_zone = int(rng.integers(zones - 1))
+        low_zone = int(rng.choice([z for z in range(zones) if z not in (edge_zone, edge_zone + 1)]))
+        weight_zone = int(rng.choice([z for z in range(zones) if z not in (low_zone, edge_zone)]))
+
+        # weight
+        await self.fill_window()
+        weight = bench.model.reg(f"WEIGHT{weight_zone}")
+        changed = (config.sext(weight, 16) * 3 // 2 + 700) & 0xFFFF
+        first = await self.commit_mid_block({f"WEIGHT{weight_zone}": changed}, [weight_zone],
+                                            "weight")
+        self.check_window(first, cleared=True)
+        self.check_reset(first, [weight_zone])
+        await self.check_contexts(f"weight of zone {weight_zone} changed at frame {first}")
+
+        # the same values again, and entries above the zones in the clinical variant
+        await self.fill_window()
+        same = {f"WEIGHT{weight_zone}": changed, "HYSTERESIS": 25,
+                f"ZONE_LO{low_zone}": bench.model.reg(f"ZONE_LO{low_zone}")}
+        if zones < 16:
+            same.update({f"WEIGHT{zones}": 0x1234, f"ZONE_LO{zones}": 5, f"ZONE_HI{zones}": 90})
+        neutral = await self.commit_mid_block(same, [low_zone], "no learned state")
+        self.check_window(neutral, cleared=False)
+        restart = self.frame_of(neutral)["restart"]
+        bench.check(not restart, f"frame {neutral} resets contexts {restart} after a commit "
+                                 f"that changes no zone's entry")
+
+        # zone edges
+        await self.fill_window()
+        lo, hi = self.bounds[low_zone]
+        edge_lo, edge_hi = self.bounds[edge_zone]
+        edges = {f"ZONE_LO{low_zone}": lo + (hi - lo) // 6,
+                 f"ZONE_HI{edge_zone}": edge_hi + (edge_hi - edge_lo) // 6}
+        third = await self.commit_mid_block(edges, [low_zone, edge_zone], "zone edges")
+        self.check_window(third, cleared=True)
+        self.check_reset(third, [low_zone, edge_zone])
+        await self.check_contexts(f"lower edge of zone {low_zone} and upper edge of zone "
+                                  f"{edge_zone} moved at frame {third}")
+
+        # the scan goes on, then every context against its own replay
+        await self.advance(12)
+        frames = await self.finish(40)
+        done.append(True)
+        await consumer
+        await self.settle()
+        resets = {first: {weight_zone}, third: {low_zone, edge_zone}}
+        later = [(f["closed"], f["restart"]) for f in frames[1:] if f["restart"]]
+        assert later == [(first, [weight_zone]), (third, sorted((low_zone, edge_zone)))], \
+            f"frames with reset contexts {later}"
+        references, held = self.replay(frames, resets)
+        for (frame, z), count in held.items():
+            bench.check(0 < count < self.group.block_len,
+                        f"context {z} held {count} samples when frame {frame} reset it, so the "
+                        f"reset did not fall in mid-block")
+        for z, replay in references.items():
+            context = bench.model.breathing.contexts[z]
+            bench.check(replay.theta == context.theta and replay.count == context.count,
+                        f"context {z}: the model ends with theta {context.theta} after "
+                        f"{context.count} samples, its replay with {replay.theta} after "
+                        f"{replay.count}")
+        await self.check_contexts("end of the scan", references)
         self.log_timelines()
