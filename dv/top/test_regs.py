@@ -10,10 +10,17 @@ from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import Beat, beats_of_words, event_word, reserved_word, time_tag_word
 from model import config
+from model.breathing import WINDOW_STATUS
 from model.fw_model import CAPTURED, FLIGHT, OKAY, SLVERR, WAITING
+from test_trace import ENABLE_ALL, TraceTest
 
 ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "include" / "fw_ddg_regs.h"
+
+# outputs held low in reset and in the first cycle after it
+RESET_LOW = ("s_axis_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready",
+             "s_axil_bvalid", "s_axil_rvalid", "m_axis_tvalid", "m_axi_awvalid",
+             "m_axi_wvalid", "m_axi_bready", "irq")
 
 
 def lane_beat(bench, *words, tlast=0):
@@ -772,3 +779,158 @@ class test_regmap_header(FwTest):
             bench.check(value == expected,
                         f"{name}: all ones read back {value:#x}, header mask {expected:#x}")
         await bench.read_all()
+
+
+class ResetWatch:
+    """Port values at every edge: each output of RESET_LOW while rst_n is sampled low and at
+    the first edge that samples it high, register responses offered with no ready after the
+    reset, and trace bursts started after the reset before any frame of the new scan closed."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.reset_edges = 0
+        self.violations = []
+        self.stale = []
+        self.early_bursts = []
+        self.after = False
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        previous = 1
+        while self.running:
+            await RisingEdge(dut.clk)
+            rst_n = int(dut.rst_n.value)
+            if not rst_n or not previous:
+                self.reset_edges += 1
+                high = [name for name in RESET_LOW if int(getattr(dut, name).value)]
+                if high:
+                    self.violations.append(f"edge {self.reset_edges} of the reset "
+                                           f"(rst_n {rst_n}): {', '.join(high)} high")
+                self.after = bool(rst_n)
+                previous = rst_n
+                continue
+            previous = rst_n
+            if not self.after:
+                continue
+            for valid, ready in (("s_axil_bvalid", "s_axil_bready"),
+                                 ("s_axil_rvalid", "s_axil_rready")):
+                if int(getattr(dut, valid).value) and not int(getattr(dut, ready).value):
+                    self.stale.append(f"cycle {self.bench.cycle}: {valid} with no access "
+                                      f"waiting for it")
+            if (int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value)) \
+                    and not self.bench.model.closed_frames:
+                self.early_bursts.append(self.bench.cycle)
+
+    def stop(self):
+        self.running = False
+
+
+@pyuvm.test()
+class test_reset_all_in_flight(TraceTest):
+    """A reset while a trace burst, a register write and a model window read are in flight,
+    stream beats are inside the block and o_irq is high. A beat, a write and a read are
+    offered in the first cycle in which they may be accepted, and a new scan then writes its
+    records to a new ring."""
+
+    seed = 29
+    ready = 0.3
+    delay = (300, 600)
+    backpressure = 0.3
+
+    async def run(self):
+        bench, rng = self.bench, self.rng
+        dut = bench.dut
+        await self.setup_scan()
+        await self.setup_trace(slots=8)
+        await bench.write("IRQ_ENABLE", 1 << config.IRQ_FRAME_DONE, expect=OKAY)
+        await self.start_scan()
+        self.send(self.phantom(40, self.seed, 8.0, 8.0).beats(self.lanes))
+
+        # a burst in progress on m_axi and o_irq raised by the first markers
+        start = bench.cycle
+        while not (self.memory.writing and int(dut.irq.value)):
+            assert bench.cycle - start < 100_000, "no trace burst in progress with o_irq high"
+            await RisingEdge(bench.clock)
+        bursts = (len(self.memory.addresses) + len(self.memory.writing)
+                  + len(self.memory.waiting))
+
+        # a write and a model window read with their handshakes done, then the reset
+        status_address = config.MODEL_BASE + WINDOW_STATUS
+        mark = len(bench.handshakes)
+        write = cocotb.start_soon(bench.write("HOST_Y", 0x5A5A5))
+        read = cocotb.start_soon(bench.read(status_address))
+        while True:
+            await RisingEdge(bench.clock)
+            taken = bench.handshakes[mark:]
+            if {"aw", "w", "ar"} <= {kind for _, kind in taken}:
+                break
+            assert bench.cycle - start < 200_000, "register accesses never accepted"
+        latest = max(cycle for cycle, _ in taken)
+        assert bench.cycle <= latest + 1, \
+            f"handshakes up to cycle {latest}, too late for a reset at cycle {bench.cycle + 1}"
+        held = len(bench.model.beats) + len(bench.model.markers)
+        assert held, "no stream word inside the block at the reset"
+        self.log.info(f"reset after cycle {bench.cycle}: {bursts} bursts in progress, stream "
+                      f"words and markers still to leave {held}, register handshakes "
+                      f"{taken}")
+
+        # the reset, with the register master idle as AXI requires
+        watch = ResetWatch(bench)
+        bench.set_gaps(0.0)
+        bench.set_backpressure(0.0)
+        cycles = int(rng.integers(2, 6))
+        first = [lane_beat(bench, reserved_word(0x42), tlast=1)]
+        await bench.reset(cycles, on_release=lambda: bench.send(first))
+        reset_cycle = bench.cycle
+        assert await write is None and await read is None, \
+            "a register access in flight at the reset was answered"
+
+        # the first accesses after the reset
+        enable = 1 << config.IRQ_COMMIT_DONE
+        sigma0 = config.register_address("SIGMA0")
+        write = cocotb.start_soon(bench.write("IRQ_ENABLE", enable))
+        read = cocotb.start_soon(bench.read_record(sigma0))
+        resp = await write
+        data, record = await read
+        bench.check(resp == OKAY, f"first write after the reset answered {resp}")
+        reset_value = bench.model.regmap[sigma0].reset
+        bench.check(record is not None and record.resp == OKAY and data == reset_value,
+                    f"first read after the reset: SIGMA0 {data}, reset value {reset_value:#x}")
+        await bench.drain()
+        for port in ("s_axis", "aw", "w", "ar"):
+            delay = bench.first_access.get(port)
+            bench.check(delay == 1, f"first {port} transfer accepted {delay} cycles after the "
+                                    f"reset cycle {reset_cycle}, expected 1")
+        for name in ("HOST_Y", "IRQ_ENABLE", "CTRL", "CNT_FRAMES", "CNT_TYPE",
+                     "TRACE_HEAD", "IRQ_STATUS"):
+            await bench.read_exact(name)
+
+        # a new ring and scan after the tables are loaded again
+        self.memory.delay = (0, 10)
+        self.memory.ready = 0.7
+        await self.setup_trace(slots=16)
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        await self.setup_scan()
+        await self.start_scan()
+        self.send(self.phantom(10, self.seed + 1, 8.0, 8.0).beats(self.lanes))
+        frames = await self.finish(9)
+        head, overflow, drop = await self.settle()
+        watch.stop()
+        self.log.info(f"reset of {cycles} cycles: {watch.reset_edges} edges watched, "
+                      f"{len(frames)} frames after it, head {head}")
+        bench.check(watch.reset_edges == cycles + 1,
+                    f"{watch.reset_edges} reset edges watched, {cycles + 1} expected")
+        for message in watch.violations + watch.stale:
+            bench.error(message)
+        bench.check(not watch.early_bursts,
+                    f"m_axi valid before any frame of the new scan closed, cycles "
+                    f"{watch.early_bursts[:4]}")
+        bench.check(drop == 0 and overflow == 0 and head == len(frames) > 0,
+                    f"after the reset: head {head}, {overflow} overflows, {drop} dropped, "
+                    f"{len(frames)} frames")
+        bench.check(self.checked_slots >= len(frames),
+                    f"{self.checked_slots} slots checked for {len(frames)} frames")
