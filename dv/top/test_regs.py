@@ -783,15 +783,15 @@ class test_regmap_header(FwTest):
 
 class ResetWatch:
     """Port values at every edge: each output of RESET_LOW while rst_n is sampled low and at
-    the first edge that samples it high, register responses offered with no ready after the
-    reset, and trace bursts started after the reset before any frame of the new scan closed."""
+    the first edge that samples it high, and after that BREADY low, register responses
+    offered with no ready, and trace bursts started before any frame of the new scan closed."""
 
     def __init__(self, bench):
         self.bench = bench
         self.dut = bench.dut
         self.reset_edges = 0
         self.violations = []
-        self.stale = []
+        self.faults = []
         self.early_bursts = []
         self.after = False
         self.running = True
@@ -815,10 +815,12 @@ class ResetWatch:
             previous = rst_n
             if not self.after:
                 continue
+            if not int(dut.m_axi_bready.value):
+                self.faults.append(f"cycle {self.bench.cycle}: m_axi_bready low outside reset")
             for valid, ready in (("s_axil_bvalid", "s_axil_bready"),
                                  ("s_axil_rvalid", "s_axil_rready")):
                 if int(getattr(dut, valid).value) and not int(getattr(dut, ready).value):
-                    self.stale.append(f"cycle {self.bench.cycle}: {valid} with no access "
+                    self.faults.append(f"cycle {self.bench.cycle}: {valid} with no access "
                                       f"waiting for it")
             if (int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value)) \
                     and not self.bench.model.closed_frames:
@@ -924,7 +926,7 @@ class test_reset_all_in_flight(TraceTest):
                       f"{len(frames)} frames after it, head {head}")
         bench.check(watch.reset_edges == cycles + 1,
                     f"{watch.reset_edges} reset edges watched, {cycles + 1} expected")
-        for message in watch.violations + watch.stale:
+        for message in watch.violations + watch.faults:
             bench.error(message)
         bench.check(not watch.early_bursts,
                     f"m_axi valid before any frame of the new scan closed, cycles "
