@@ -198,7 +198,9 @@ case only where it passes. A case with no passing test is marked not covered.
      - Such a change clears the learning window and resets the affected
        contexts with their history at the stamped frame.
      - ``dv/top/test_frame.py`` ``test_polarity_flip`` and
-       ``dv/top/test_gating.py`` ``test_polarity_flip_learned``
+       ``dv/top/test_gating.py`` ``test_polarity_flip_learned`` for polarity,
+       and ``dv/top/test_reconfig.py`` ``test_learned_state_reset`` for a weight
+       change and zone edge changes in mid-block, all in both variants.
    * - SR-5
      - The rate bin switches to a coefficient set with a different delay, but
        the marker stamp and the horizon keep the old delay.

@@ -560,6 +560,26 @@ Register tests
        matched name for name against the register package in
        ``test_header_against_package``.
      - Register map
+   * - ``test_reset_all_in_flight``
+     - A scan with the trace writer on, write responses held 300 to 600
+       cycles, 30% ready on ``m_axi`` and ``IRQ_ENABLE.FRAME_DONE`` set. Once a
+       burst is part-way through its data and ``o_irq`` is high, a ``HOST_Y``
+       write and a model window read are accepted in one cycle, and a reset of
+       2 to 5 cycles starts in the next. A beat, an ``IRQ_ENABLE`` write and a
+       ``SIGMA0`` read are presented in the first cycle in which they may be
+       accepted. The tables are loaded again and a scan of 10 frames writes to
+       a new ring of 16 slots.
+     - Stream words and the burst are inside the block at the reset. In each
+       reset cycle and the first cycle after it the ``s_axis`` and ``s_axil``
+       readies, ``BVALID``, ``RVALID``, the ``m_axis`` and ``m_axi`` valids,
+       ``BREADY`` and ``o_irq`` are low, and ``BREADY`` is high from then on.
+       The two accesses in flight get no response. The first ``s_axis``, AW,
+       W and AR handshakes fall in the second cycle after reset, the write
+       answers OKAY and ``SIGMA0`` reads its reset value. No output beat,
+       register response or burst from before the reset appears, no burst
+       starts before the first frame of the new scan closes, and every record
+       of the new scan is published and equals the model.
+     - Reset, Enable, slots write and reset
 
 The register map suites (``regmap_clinical``, ``regmap_total_body``) run on
 ``fw_ddg`` itself with the cocotbext-axi ``AxiLiteMaster`` at a 10 ns clock and
@@ -1100,6 +1120,24 @@ other than 1 gives every test new stimulus.
      - The commit written while pending gets SLVERR, the others are
        accepted, and markers, records and context state follow the model.
      - Frame group, Model group
+   * - ``test_learned_state_reset``
+     - Equal-count gating with a window of 12 frames, nonzero ``THETA0`` and
+       tag periods sent one frame at a time. With the window full and the
+       contexts two to six samples into their blocks of 8, a frame commit
+       changes the weight of one zone. With the window full again, a commit
+       writes the same weight, a new hysteresis and, in the clinical variant,
+       entries above the zones. Then a commit raises the lower edge of one zone
+       and moves the upper edge of another into its neighbour.
+     - At each stamped frame the window, full before, holds at most one frame
+       and sets the learning flag, and only the contexts of the changed zones
+       reset. Read back right after that frame, they hold ``THETA0`` and one
+       sample taken with a cleared history, in the model and in the block. The
+       commit that changes no zone's entry resets nothing and keeps the
+       window, and the neighbour whose events moved keeps its context. At the
+       end every context equals, in the model and in the block, a replay of
+       its own samples with full resets at the two stamped frames, and each
+       reset fell inside a block.
+     - SR-4, Changes that invalidate learned state
 
 Gate testbench
 --------------
@@ -2278,11 +2316,13 @@ exist for them.
        rank-deficient for one block.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
-     - ``test_reset_mid_traffic`` (top level and divider), reset rule in every
-       top-level test
+     - ``test_reset_mid_traffic`` (top level and divider),
+       ``test_reset_all_in_flight``, reset rule in every top-level test
      - ``test_reset_mid_traffic`` at the top level and in the divider
-       testbench, in both variants. The reset rule is checked in every
-       top-level test. The block has one clock domain and one reset.
+       testbench, in both variants. ``test_reset_all_in_flight`` in both
+       variants resets the block with stream words, a trace burst, a register
+       write and a model window read in flight. The reset rule is checked in
+       every top-level test. The block has one clock domain and one reset.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
      - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
@@ -2321,9 +2361,10 @@ for a case was not written, the row says so.
        ``ZONE_LO`` or ``ZONE_HI`` clears the learning window and resets the
        contexts of the affected zones with their history at the stamped frame,
        even in mid-block.
-     - ``test_polarity_flip`` and ``test_polarity_flip_learned``. The planned
-       ``test_learned_state_reset`` (weight and zone edge changes in
-       mid-block) was not written, so those changes are not covered.
+     - ``test_polarity_flip`` and ``test_polarity_flip_learned`` for
+       polarity, and ``test_learned_state_reset`` for weight and zone edge
+       changes in mid-block, with the contexts read back, all in both
+       variants.
    * - SR-5
      - Each coefficient set carries a padding delay P, so that every set has
        the total delay ``GATE_CTRL.DELAY`` and a rate-bin switch keeps the
