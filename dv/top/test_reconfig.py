@@ -794,9 +794,10 @@ class test_learned_state_reset(ReconfigTest):
         done = []
         consumer = cocotb.start_soon(self.consume(every=500, stop=lambda: done))
 
-        # zones: a weight, b lower edge, c upper edge into zone c + 1
+        # zones of the weight, the lower edge and the upper edge, which reaches into the next
         edge_zone = int(rng.integers(zones - 1))
-        low_zone = int(rng.choice([z for z in range(zones) if z not in (edge_zone, edge_zone + 1)]))
+        low_zone = int(rng.choice([z for z in range(zones)
+                                   if z not in (edge_zone, edge_zone + 1)]))
         weight_zone = int(rng.choice([z for z in range(zones) if z not in (low_zone, edge_zone)]))
 
         # weight
