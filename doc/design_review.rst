@@ -199,8 +199,11 @@ case only where it passes. A case with no passing test is marked not covered.
        contexts with their history at the stamped frame.
      - ``dv/top/test_frame.py`` ``test_polarity_flip`` and
        ``dv/top/test_gating.py`` ``test_polarity_flip_learned`` for polarity,
-       and ``dv/top/test_reconfig.py`` ``test_learned_state_reset`` for a weight
-       change and zone edge changes in mid-block, all in both variants.
+       ``dv/top/test_reconfig.py`` ``test_learned_state_reset`` for a weight
+       change and zone edge changes in mid-block, and
+       ``test_commit_unaffected_zones`` (polarity and weight of one zone) and
+       ``test_commit_outside_scan`` (changes between scans), all in both
+       variants.
    * - SR-5
      - The rate bin switches to a coefficient set with a different delay, but
        the marker stamp and the horizon keep the old delay.
