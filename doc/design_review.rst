@@ -52,8 +52,7 @@ case only where it passes. A case with no passing test is marked not covered.
        ``test_commit_while_disabled`` and ``dv/top/test_model.py``
        ``test_model_commit_idle`` and ``test_model_commit_running`` in both
        variants, and ``dv/unit/qrarr/test_qrarr.py`` ``test_model_commits``
-       in the clinical variant. Failing: ``test_model_commits`` in the
-       total-body variant, which misses the latency budget of the array.
+       in both variants.
    * - DR-4
      - A trace burst gets an error while a later one succeeds, so the head
        publishes the failed slot, or a full test on the head lets records
@@ -133,9 +132,8 @@ case only where it passes. A case with no passing test is marked not covered.
      - ``dv/top/test_gating.py`` ``test_latency_order8`` for the marker
        latency at order 8, and ``dv/unit/qrarr/test_qrarr.py``
        ``test_frame_all_contexts`` (block-end completion at order 8 with every
-       context) in the clinical variant. Failing: ``test_frame_all_contexts``
-       in the total-body variant, whose 16 contexts miss the latency budget
-       of the array. The synthesis report is not covered.
+       context, within the latency budget of the array) in both variants.
+       The synthesis report is not covered.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.

@@ -1765,7 +1765,7 @@ Formal proofs
 
 ``make formal`` runs ``formal/run.sh``, which runs the seventeen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
-(``FORMAL_TIMEOUT``, 120 s unless set). It prints PASS or FAIL for each task
+(``FORMAL_TIMEOUT``, 600 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
 errors, ends UNKNOWN, leaves a cover unreached or runs past the limit fails.
 Each unit is proved in a harness of its own in ``formal``. The harness

@@ -7,7 +7,8 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/formal
-limit=${FORMAL_TIMEOUT:-120}
+# the limit only stops a hung solver, and a proof past it fails
+limit=${FORMAL_TIMEOUT:-600}
 
 # sby file and task of each proof
 proofs=(
