@@ -6,11 +6,17 @@ only flip a reset value, are split into control and data lines, and shuf
 (with a fixed random source) picks half of the unit's share from each. The first operator of
 OPERATORS that applies to the line gives the fault. Rows are only ever appended.
 
-run: each row is applied to a copy of rtl/ and its test is run on that copy. A failing test
-kills the mutant; a copy that does not build, a line that no longer matches and a test that
-passes are all reported and fail the run. A survivor passes only if its row names an eqy
-equivalence proof that succeeds again ("equivalent: FILE"), or carries one of at most two
-written waivers ("waived: REASON").
+run: each row is applied to a copy of rtl/ and its test is run on that copy under a wall-clock
+limit. Only a failure of the named test (of any test of the suite, for a row that names a suite)
+kills the mutant. A line that no longer holds the old text, a copy that does not build, a named
+test that did not run, a known failure, a time-out and a test that passes all fail the run. A
+survivor passes only if every proof its row names ("equivalent: FILE ...", eqy or SymbiYosys)
+succeeds again on the copy, or if it carries one of at most two written waivers
+("waived: REASON").
+
+narrow: moves each row's line number to where its old text now stands, when that text is unique,
+and names the first failing test of each killed row from the logs of the last run. Its changes
+are meant to be read and committed, because run itself never looks for a row's text elsewhere.
 """
 
 import argparse
@@ -19,8 +25,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -28,6 +36,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 MAX_WAIVED = 2
+TEST_LIMIT = 1800
+PROOF_LIMIT = 900
 
 OPERATORS = [
     (r" == ", " != "),
@@ -169,63 +179,121 @@ def draw(args):
     print(f"{len(picked)} rows added for {args.unit}")
 
 
-def run_one(row):
-    work = BUILD / f"m{row['id']}"
-    if work.exists():
-        shutil.rmtree(work)
+def run_limited(command, limit, log, cwd=None):
+    """Runs a command in its own process group, which is killed whole past the limit, so no
+    simulator or solver is left behind. Returns the exit code and output, None for a time-out."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True,
+                               env={**os.environ, "TMPDIR": "/tmp"})
+    try:
+        output, _ = process.communicate(timeout=limit)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        code = None
+    log.write_text(output)
+    return code, output
+
+
+def apply_fault(row, work):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     path = work / row["file"]
     lines = path.read_text().splitlines()
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # edits above the line move it; the fault follows its text while the text is unique
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line gone"
-        index = matches[0]
+    if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines) + "\n")
-    result = subprocess.run(
-        [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", "1", "--rtl-root", str(work),
-         "--build", str(work / "sim"), row["test"]],
-        capture_output=True, text=True)
-    (work / "run.log").write_text(result.stdout + result.stderr)
-    if re.search(r"^FAIL\s+\S+::build", result.stdout, re.MULTILINE):
-        return row, "no build"
-    # a row's simulation build is about 200 MB, so it is removed once the log is kept
-    shutil.rmtree(work / "sim", ignore_errors=True)
-    closing = re.search(r"^(\d+) passed, (\d+) failed", result.stdout, re.MULTILINE)
-    if closing is None:
-        return row, "no result"
-    if int(closing.group(2)) > 0:
-        return row, "killed"
-    if int(closing.group(1)) == 0:
-        return row, "no result"
-    if row["waiver"].startswith("equivalent:"):
-        return row, prove_equivalent(row, work)
-    return row, "survived"
+    return True
+
+
+def run_errors(suite):
+    return {f"{suite}::{step}" for step in ("build", "run", "results")}
+
+
+def test_verdict(row, output):
+    """Kill only on a failure of the named test, never on a build, crash or missing result."""
+    suite, _, test = row["test"].partition("::")
+    outcomes = re.findall(r"^(PASS|FAIL|KNOWN)\s+(\S+)", output, re.MULTILINE)
+    if any(name == f"{suite}::build" for _, name in outcomes):
+        return "no build"
+    if re.search(r"^\d+ passed, \d+ failed", output, re.MULTILINE) is None:
+        return "no result"
+    # run_tests.py reports a build, a simulator crash and a missing results file under these
+    # names, and none of them is a test
+    cases = [(status, name) for status, name in outcomes
+             if name.startswith(f"{suite}::") and name not in run_errors(suite)
+             and (not test or name == row["test"])]
+    if any(status == "FAIL" for status, _ in cases):
+        return "killed"
+    if any(status == "KNOWN" for status, _ in cases):
+        return "known failure"
+    if not cases or any(status == "FAIL" for status, _ in outcomes):
+        return "no result"
+    return "survived"
+
+
+def run_one(row, limit):
+    start = time.time()
+    row, verdict = check_row(row, limit)
+    return row, verdict, time.time() - start
+
+
+def check_row(row, limit):
+    work = BUILD / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    if not apply_fault(row, work):
+        return row, "line moved"
+    code, output = run_limited(
+        [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", "1", "--no-coverage",
+         "--rtl-root", str(work), "--build", str(work / "sim"), row["test"]], limit, work / "run.log")
+    if code is None:
+        return row, "time-out"
+    verdict = test_verdict(row, output)
+    if verdict != "no build":
+        # a row's simulation build is about 200 MB, so it is removed once the log is kept
+        shutil.rmtree(work / "sim", ignore_errors=True)
+    if verdict == "survived" and row["waiver"].startswith("equivalent:"):
+        verdict = prove_equivalent(row, work)
+    return row, verdict
 
 
 def prove_equivalent(row, work):
-    template = ROOT / row["waiver"].partition(":")[2].strip()
-    if not template.exists():
+    """Every proof of the row must pass on this copy. A SymbiYosys miter reads the faulty file
+    with its module renamed NAME_mutant beside the unchanged sources."""
+    files = row["waiver"].partition(":")[2].split()
+    if not files:
         return "survived"
     gold = work / "gold"
     gold.mkdir(exist_ok=True)
     shutil.copy(ROOT / row["file"], gold)
-    config = work / "equivalence.eqy"
-    config.write_text(template.read_text().format(rtl=ROOT / "rtl", gold=gold,
-                                                  gate=path_of(work, row).parent))
-    result = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy")], cwd=work,
-                            capture_output=True, text=True, env={**os.environ, "TMPDIR": "/tmp"})
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    shutil.rmtree(work / "eqy", ignore_errors=True)
-    return "proved" if result.returncode == 0 and "DONE (PASS" in result.stdout else "survived"
-
-
-def path_of(work, row):
-    return work / row["file"]
+    faulty = work / row["file"]
+    module = faulty.stem
+    renamed = work / "miter" / f"{module}_mutant.sv"
+    renamed.parent.mkdir(exist_ok=True)
+    renamed.write_text(re.sub(rf"^module {module}\b", f"module {module}_mutant",
+                              faulty.read_text(), count=1, flags=re.MULTILINE))
+    names = dict(rtl=ROOT / "rtl", gold=gold, gate=faulty.parent, mutant=renamed,
+                 mutants=TABLE.parent)
+    for number, name in enumerate(files):
+        template = ROOT / name
+        if template.suffix not in (".eqy", ".sby") or not template.exists():
+            return "no proof"
+        config = work / f"proof{number}{template.suffix}"
+        config.write_text(template.read_text().format(**names))
+        tool = "eqy" if template.suffix == ".eqy" else "sby"
+        code, output = run_limited([tool, "-f", str(config), "-d", str(work / f"proof{number}")],
+                                   PROOF_LIMIT, work / f"proof{number}.log", cwd=work)
+        shutil.rmtree(work / f"proof{number}", ignore_errors=True)
+        if code is None:
+            return "proof time-out"
+        if code != 0 or "DONE (PASS, rc=0)" not in output:
+            return "survived"
+    return "proved"
 
 
 def run(args):
@@ -241,16 +309,23 @@ def run(args):
     if waivers > MAX_WAIVED:
         print(f"mutant table has {waivers} written waivers, at most {MAX_WAIVED} are allowed")
         return 1
+    start = time.time()
     bad = 0
+    moved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
+        for row, verdict, seconds in pool.map(lambda row: run_one(row, args.limit), rows):
             if verdict == "survived" and row["waiver"].startswith("waived:"):
                 verdict = "waived"
             if verdict not in ("killed", "proved", "waived"):
                 bad += 1
-            print(f"{verdict:9} m{row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
-                  f"{row['old']}  ->  {row['new']}  [{row['test']}]")
-    print(f"mutants: {len(rows) - bad} killed, proved equivalent or waived, {bad} not")
+            moved += verdict == "line moved"
+            print(f"{verdict:14} m{row['id']:>3} {seconds:5.0f} s  {row['unit']:8} "
+                  f"{row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  [{row['test']}]")
+    if moved:
+        print(f"{moved} rows name a line that no longer holds their old text; run "
+              "scripts/mutants.py narrow, check the moved rows and commit the table")
+    print(f"mutants: {len(rows) - bad} killed, proved equivalent or waived, {bad} not, "
+          f"{time.time() - start:.0f} s with {args.jobs} jobs")
     return 1 if bad else 0
 
 
@@ -284,6 +359,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", help="comma-separated row ids, to rerun a few rows")
+    run_parser.add_argument("--limit", type=int, default=TEST_LIMIT,
+                            help="wall-clock seconds for one row's test run")
     run_parser.add_argument("units", nargs="*")
     sub.add_parser("narrow")
     args = parser.parse_args()
