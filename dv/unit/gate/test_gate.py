@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
+from model.config import COEF_WORDS, RATE_BINS, VARIANTS, build_register_map, decode_frame_config
 from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, GateStage
 from packages import Packages
 
@@ -37,6 +38,19 @@ def config(**fields):
     return model, CONFIG.pack(values)
 
 
+def reset_config():
+    """The frame group that reset leaves active, from the reset values of the register map."""
+    regs = {address: register.reset
+            for address, register in build_register_map(VARIANTS[0]).items()}
+    active = decode_frame_config(regs, [[0] * COEF_WORDS for _ in range(RATE_BINS)], [0] * 256)
+    return config(gate_count=active.gate_count, reject_en=active.reject_en,
+                  pred_en=active.pred_en, gate_mode=active.gate_mode, delay_comp=active.delay,
+                  hysteresis=active.hysteresis, amp_min=active.amp_min, amp_max=active.amp_max,
+                  threshold=active.threshold, window_len=active.window_len,
+                  quiescent=active.quiescent, hist_shift=active.hist_shift,
+                  zone_enable=active.zone_enable)
+
+
 class GateBench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -46,6 +60,7 @@ class GateBench:
         self.results = deque()
         self.errors = []
         self.markers = 0
+        self.inline_gates = []
         self.rejects = 0
         self.expected_rejects = 0
         self.taken = 0
@@ -148,6 +163,7 @@ class GateBench:
 
     def _check_marker(self, seen):
         self.markers += 1
+        self.inline_gates.append(seen["inline_gate"])
         if not self.expected:
             self.error(f"cycle {self.cycle}: marker {seen} with no frame")
             return
@@ -310,3 +326,20 @@ async def test_flags_and_prediction(dut):
         await bench.drain()
     bench.finish(12 * 60)
     assert bench.taken >= 1, "o_frame_taken never pulsed"
+
+
+@cocotb.test()
+async def test_reset_group(dut):
+    """Frames that arrive before the first frame group use the register reset values, a
+    hysteresis of 0 among them, so the inline gate follows the amplitude across the threshold."""
+    bench = GateBench(dut, 65)
+    await bench.start()
+    bench.shadow = reset_config()
+    dut.i_frame_cfg.value = bench.shadow[1]
+    rng = bench.rng
+    for k in range(120):
+        bench.frame(k, rng.randrange(-300, 300), rng.randrange(0, 500))
+    await bench.drain()
+    bench.finish(120)
+    changes = sum(a != b for a, b in zip(bench.inline_gates, bench.inline_gates[1:]))
+    assert changes >= 20, f"the inline gate changed only {changes} times"
