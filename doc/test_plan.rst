@@ -1140,6 +1140,13 @@ and each test logs which shifts it ran.
        enable, ``PRED_EN``, hysteresis, low-count and irregular flags, window
        clears and aborts, with marker backpressure of 60%.
      - Gating, Prediction and the inline gate
+   * - ``test_reset_group``
+     - 120 frames of the first epoch after reset, so no frame group is taken.
+       The model uses the frame group built from the reset values of the
+       register map, so the hysteresis is 0, and the amplitudes cross the
+       reset threshold often enough to move the inline gate at least 20
+       times.
+     - Reset values of the frame group
 
 Breathing model tests
 ---------------------
