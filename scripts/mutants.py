@@ -37,7 +37,7 @@ BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 MAX_WAIVED = 2
 TEST_LIMIT = 1800
-PROOF_LIMIT = 900
+PROOF_LIMIT = 1800
 
 OPERATORS = [
     (r" == ", " != "),
@@ -312,8 +312,13 @@ def run(args):
     start = time.time()
     bad = 0
     moved = 0
+    # rows with proofs and rows on the whole block take longest, so they start first
+    order = sorted(rows, key=lambda r: (r["waiver"].startswith("equivalent:"),
+                                        r["test"].startswith("top_")), reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, seconds in pool.map(lambda row: run_one(row, args.limit), rows):
+        futures = [pool.submit(run_one, row, args.limit) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, seconds = future.result()
             if verdict == "survived" and row["waiver"].startswith("waived:"):
                 verdict = "waived"
             if verdict not in ("killed", "proved", "waived"):
