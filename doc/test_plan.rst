@@ -1890,11 +1890,14 @@ assumes, is asserted there.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds the mutant table. Each row gives an id, the
-unit, file and line, whether the line is control or data, the old and new
-text, the suite that must catch the fault, and a last column that either names
-an eqy equivalence proof (``equivalent: FILE``) or gives a written waiver with
-its reason (``waived: REASON``). At most two rows may be waived.
+``dv/mutants/mutants.tsv`` holds the mutant table. Its rows are deliberate
+test bugs, each a one-line fault applied to a copy of the RTL. Each row gives
+an id, the unit, file and line, whether the line is control or data, the old
+and new text, the test that must catch the fault (``suite::test``, or a whole
+suite), and a last column that either names the proofs that show the fault
+changes nothing (``equivalent: FILE ...``, eqy or SymbiYosys) or gives a
+written waiver with its reason (``waived: REASON``). At most two rows may be
+waived.
 
 ``scripts/mutants.py draw`` adds rows for one unit. It splits the unit's
 candidate lines into control and data lines by keyword, picks half of the
@@ -1902,112 +1905,257 @@ unit's share from each with ``shuf`` on a fixed random source, and takes the
 first operator of a fixed list that applies to the line. Rows are only ever
 appended, and an id is never reused.
 
-``make mutants`` runs ``scripts/mutants.py run``. Each row is applied to a copy
-of ``rtl`` in ``build/mutants``, and the named suite is run on that copy with
-``dv/run_tests.py --rtl-root``. When edits have moved the line, the fault
-follows its old text, provided that the text occurs exactly once in the file.
-A failing suite kills the mutant. A mutant that survives passes only if its
-equivalence proof succeeds again on that copy or if its row is waived. A
-survivor without either, a copy that does not build, a line that cannot be
-found, and a table with more than two waivers all fail the run. The
-simulation build of a row (about 200 MB) is removed once its log is kept,
-unless it did not build. ``--ids`` reruns chosen rows.
-``scripts/mutants.py narrow`` moves the line number of each row to where its
-old text now stands, when that text is unique, and replaces the suite of each
-killed row with the first test that failed on it in the last run.
+``make mutants`` runs ``scripts/mutants.py run`` with one row per job and as
+many jobs as the machine has cores. Each row is applied to a copy of ``rtl``
+in ``build/mutants``, and its test is run on that copy with
+``dv/run_tests.py --rtl-root --no-coverage``. The fault is applied only where
+the row's line still holds the old text exactly. When edits have moved the
+line, the row fails as ``line moved`` and is never looked for elsewhere.
+``scripts/mutants.py narrow`` then moves the line number of each row to where
+its old text now stands, when that text is unique, and the moved rows are
+checked and committed. The same command replaces the suite of a killed row
+with the first test that failed on it in the last run.
 
-.. list-table:: Mutant rows
+A mutant is killed only when the named test fails, or for a row that names a
+suite, one of its tests. The cycle watchdogs and concurrent assertions of the
+testbench fail the test, so they kill. A copy that does not build, a simulator
+that stops without a test result, a named test that did not run and a test
+listed in ``dv/known_failures.txt`` are never kills. A row's test runs under a
+wall-clock limit of 30 minutes (``--limit``), after which its process group is
+stopped and the row fails as ``time-out``. A mutant that survives passes only
+if every proof its row names succeeds again on that copy, each within the same
+limit, or if its row is waived. Every other outcome, and a table with more
+than two waivers, fails the run. The simulation build of a row (about 200 MB)
+is removed once its log is kept, unless it did not build. ``--ids`` reruns
+chosen rows. The rows with proofs and the rows on the whole block start
+first, because they take longest. These failure paths were checked on rows
+written for the purpose: a survivor without a proof, a fault that breaks the
+build, a test name that does not exist, a line number off by one, a run
+stopped by a limit of 20 seconds and a fault at the line of row 28 that the
+proof rejects all failed the run, and only a real failing test counted as a
+kill.
+
+The tests were chosen by running whole suites on each faulty copy: the unit's
+own testbench, or the clinical top-level suite where the unit has none or its
+testbench does not catch the fault. Each killed row names the failing test
+with the shortest time to its failure. Tests that failed only because an
+earlier test had stopped the simulator were not counted. Row 18 keeps
+``test_below_threshold``, although the simulator stopped in
+``test_cod_sums_exact`` before it. A row with a proof or a waiver names a
+short test that runs the faulty line, to show that the fault survives it. The
+build takes most of a row's time, so a unit testbench is preferred over a
+top-level suite wherever it catches the fault.
+
+.. list-table:: Mutant rows and the last full run
    :header-rows: 1
-   :widths: 14 12 12 42 20
+   :widths: 7 10 10 45 14 14
 
-   * - Unit
-     - Rows
-     - Control, data
-     - Named tests
-     - Survivor
-   * - ``fw_div``
-     - 1 to 3
-     - 2, 1
-     - ``div::test_abort_order``, ``div::test_reset_defaults``
-     -
-   * - ``fw_ingress``
-     - 4 to 6
-     - 2, 1
-     - ``top_stream_total_body::test_reset_mid_traffic``,
-       ``test_passthrough_random``, ``test_enable_toggle_midframe``
-     -
-   * - ``fw_tag``
-     - 8, 22
-     - 1, 1
-     - ``top_stream_clinical::test_enable_toggle_midframe``
-     -
-   * - ``fw_csr``
-     - 9 to 11
-     - 2, 1
-     - ``csr_ports_clinical::test_host_push``,
-       ``top_regs_clinical::test_commit_pending``
-     -
-   * - ``fw_geom``
-     - 12, 13, 32
-     - 2, 1
-     - ``top_frame_total_body::test_below_threshold``,
-       ``geom_shift::test_random_pairs``
-     - 13 waived, 32 equivalent
-   * - ``fw_codacc``
-     - 14 to 16
-     - 2, 1
-     - ``top_frame_total_body::test_below_threshold``
-     -
-   * - ``fw_cond``
-     - 17 to 19
-     - 2, 1
+   * - Row
+     - Module
+     - Kind
+     - Test
+     - Result
+     - Seconds
+   * - 1
+     - ``fw_div``
+     - control
+     - ``div::test_reset_defaults``
+     - killed
+     - 81
+   * - 2
+     - ``fw_div``
+     - control
+     - ``div::test_reset_defaults``
+     - killed
+     - 81
+   * - 3
+     - ``fw_div``
+     - data
+     - ``div::test_reset_defaults``
+     - killed
+     - 79
+   * - 4
+     - ``fw_ingress``
+     - control
+     - ``top_stream_clinical::test_reset_mid_traffic``
+     - killed
+     - 260
+   * - 5
+     - ``fw_ingress``
+     - control
+     - ``top_stream_clinical::test_passthrough_random``
+     - killed
+     - 257
+   * - 6
+     - ``fw_ingress``
+     - data
+     - ``top_stream_clinical::test_passthrough_random``
+     - killed
+     - 258
+   * - 8
+     - ``fw_tag``
+     - data
+     - ``top_stream_clinical::test_malformed_classes``
+     - killed
+     - 256
+   * - 9
+     - ``fw_csr_axil``
+     - control
+     - ``csr_ports_clinical::test_host_push``
+     - killed
+     - 85
+   * - 10
+     - ``fw_csr_axil``
+     - control
+     - ``csr_ports_clinical::test_host_push``
+     - killed
+     - 87
+   * - 11
+     - ``fw_csr_axil``
+     - data
+     - ``csr_ports_clinical::test_host_push``
+     - killed
+     - 85
+   * - 12
+     - ``fw_geom``
+     - control
+     - ``geom_clinical::test_bin_width_epoch``
+     - killed
+     - 85
+   * - 13
+     - ``fw_geom``
+     - data
+     - ``geom_total_body::test_bin_width_epoch``
+     - waived
+     - 99
+   * - 14
+     - ``fw_codacc``
+     - control
+     - ``top_frame_clinical::test_cod_sums_exact``
+     - killed
+     - 277
+   * - 15
+     - ``fw_codacc``
+     - control
+     - ``top_frame_clinical::test_cod_sums_exact``
+     - killed
+     - 286
+   * - 16
+     - ``fw_codacc``
+     - data
+     - ``top_frame_clinical::test_cod_sums_exact``
+     - killed
+     - 280
+   * - 17
+     - ``fw_cond``
+     - control
+     - ``top_frame_clinical::test_cod_sums_exact``
+     - killed
+     - 278
+   * - 18
+     - ``fw_cond``
+     - control
      - ``top_frame_clinical::test_below_threshold``
-     - 19 equivalent
-   * - ``fw_gate``
-     - 21, 28, 29
-     - 1, 2
-     - ``gate::test_flags_and_prediction``,
-       ``gate::test_equal_count_descent``
-     - 21 waived, 28 open
-   * - ``fw_qrarr``
-     - 23 to 25
-     - 2, 1
-     - ``qrarr_clinical::test_random_sweep``, ``test_frame_all_contexts``
-     -
-   * - ``fw_pred``
-     - 26, 27
-     - 1, 1
-     - ``top_gating_clinical::test_gated_full_rate``
-     - 27 equivalent
-   * - ``fw_trace``
-     - 30, 31
-     - 1, 1
-     - ``trace_clinical::test_every_record_lands``, ``test_error_rewind``
-     -
+     - killed
+     - 279
+   * - 19
+     - ``fw_cond_biquad``
+     - data
+     - ``top_frame_clinical::test_filter_vs_sosfilt``
+     - proved
+     - 563
+   * - 21
+     - ``fw_gate``
+     - data
+     - ``gate::test_reset_group``
+     - killed
+     - 91
+   * - 22
+     - ``fw_tag``
+     - control
+     - ``top_stream_clinical::test_short_frames_stall``
+     - killed
+     - 259
+   * - 23
+     - ``fw_qrarr``
+     - control
+     - ``qrarr_smoke::model_commit``
+     - killed
+     - 133
+   * - 24
+     - ``fw_qrarr``
+     - control
+     - ``qrarr_smoke::model_window_and_norm``
+     - killed
+     - 114
+   * - 26
+     - ``fw_pred``
+     - control
+     - ``top_gating_clinical::test_u_taps_past_newest``
+     - killed
+     - 258
+   * - 27
+     - ``fw_pred_step``
+     - data
+     - ``pred_step::test_eight_long_taps_horizon_eight``
+     - proved
+     - 569
+   * - 28
+     - ``fw_gate_hist``
+     - control
+     - ``gate::test_flags_and_prediction``
+     - proved
+     - 400
+   * - 29
+     - ``fw_gate_hist``
+     - data
+     - ``gate::test_flags_and_prediction``
+     - killed
+     - 77
+   * - 30
+     - ``fw_trace_axi``
+     - control
+     - ``trace_clinical::test_full_rate_four_outstanding``
+     - killed
+     - 71
+   * - 31
+     - ``fw_trace_axi``
+     - data
+     - ``trace_clinical::test_error_rewind``
+     - killed
+     - 64
+   * - 32
+     - ``fw_geom_shift``
+     - control
+     - ``geom_shift::test_random_pairs``
+     - proved
+     - 625
+   * - 33
+     - ``fw_qrarr``
+     - control
+     - ``qrarr_smoke::model_commit``
+     - killed
+     - 90
 
 .. list-table:: Rows with an equivalence proof or a waiver
    :header-rows: 1
-   :widths: 8 34 58
+   :widths: 8 30 62
 
    * - Row
      - Fault
      - Reason
    * - 13
      - The active geometry configuration of ``fw_geom`` resets to all ones.
-     - Waived. The active copy is used only before the first commit. At reset
-       no zone is enabled, and with all ones the axial window is 0x1FFFF,
-       above every midpoint sum (at most 0x1FFFE), so no event is accumulated
-       either way.
+     - Waived. The active copy is used only before the first frame group. At
+       reset no zone is enabled and the active TOF bin width is 0, so every
+       position is a plain midpoint sum of at most 0x1FFFE. With all ones the
+       axial window and every zone start at 0x1FFFF, above every such
+       position, so no event is kept either way.
    * - 19
      - A loop bound of ``fw_cond_biquad`` becomes ``i <= STAGES``.
      - Equivalent. ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at
        ZONES = 16, every register in one partition, with the sby strategy
        (bitwuzla, depth 2) on every partition.
-   * - 21
-     - The active hysteresis of ``fw_gate`` resets to all ones.
-     - Waived. The active hysteresis is used only before the first commit,
-       when no zone is enabled and every amplitude is 0, so the inline gate
-       cannot move whatever the hysteresis.
    * - 27
      - A loop bound of ``fw_pred_step`` becomes ``t <= MAX_ORDER``.
      - Equivalent. The extra iteration writes an element beyond the array.
@@ -2018,13 +2166,14 @@ killed row with the first test that failed on it in the last run.
        strategy (bitwuzla), and the rest with the SAT strategy.
    * - 28
      - The learning flag of ``fw_gate_hist`` is updated in every state except
-       the last instead of only in the last.
-     - Survives the whole ``gate`` suite. The count and the window length do
-       not change between the state before the last and the last, and
-       ``fw_gate`` reads the flag only after the histogram is done, so the
-       fault changes no behaviour at the ports of ``fw_gate``. It does change
-       ``o_learning`` of ``fw_gate_hist`` between requests, so a proof has to
-       be made on ``fw_gate``. No proof has completed (see below).
+       the last, instead of only in the last.
+     - Equivalent at the ports of ``fw_gate``. The faulty flag follows the
+       window count while a request is in flight, and it holds in the last
+       state the value taken in the state before. The count and the window
+       length do not change between those two states and the done pulse, and
+       ``fw_gate`` reads the flag only when it passes a finished frame on,
+       between the done pulse and its next request. Two proofs show it (see
+       below).
    * - 32
      - The lower clamp compare of ``fw_geom_shift`` becomes ``<=``.
      - Equivalent, since at the boundary the clamped value equals the value
@@ -2032,33 +2181,53 @@ killed row with the first test that failed on it in the last run.
        and maps the seed table to logic, so the SAT strategy proves every
        partition.
 
-Each proof was checked against a fault that does change behaviour on the same
-line: the loop stopping one element early (rows 19 and 27) and the clamp moved
-up by one (row 32). eqy fails on all three. Note that the SAT strategy passed
-the early loop stop of row 27, which leaves one register unwritten, so the
-partitions that such a loop writes go to the sby strategy.
+Row 28 changes ``o_learning`` of ``fw_gate_hist`` between requests, so it is
+proved in ``fw_gate``. ``dv/mutants/m28.sby`` is a miter
+(``dv/mutants/m28_miter.sv``) that runs the unchanged ``fw_gate`` and feeds a
+copy of the faulty ``fw_gate_hist``, renamed ``fw_gate_hist_mutant`` by the
+mutant run, with the very requests that the reference histogram receives. It
+asserts the flag of both histograms equal in every cycle in which ``fw_gate``
+passes a frame from its input stage on, and the ready and done outputs equal in
+every cycle. The invariants that the induction needs are assertions of the
+same miter and are proved with it: the two sequencers, window counts, window
+lengths and request copies are equal, a done pulse comes only in the idle
+state, both flags equal the window count compare while a result is held, and
+the input stage of ``fw_gate`` sends no request while one is in flight and
+reads a result only while it is held. The miter starts in reset and takes
+every input at will afterwards. SymbiYosys proves it by k-induction of depth 4
+with smtbmc and yices in a few seconds (bitwuzla also passes).
+``dv/mutants/m28.eqy`` then removes ``o_learning`` from both histograms and
+proves every other output equal, with the sby strategy (bitwuzla, depth 2) on
+every partition. The row counts as proved only when both pass.
 
-A proof of row 28 has been tried with eqy on ``fw_gate``, leaving the flag
-and the reject flags that it feeds unmatched and binding the histogram
-sequencer, the window count and the input stage into the partition that
-registers the reject flags, with ``abc pdr`` on that partition. PDR returns a
-counterexample in which the sequencer leaves its idle state without a request.
-That trace cannot occur in the design, so the partition still leaves out logic
-that the proof needs. No configuration has completed the proof.
+Each proof was checked against a fault that does change behaviour on the same
+line: the loop stopping one element early (rows 19 and 27), the clamp moved up
+by one (row 32) and, for row 28, the flag taken in the state that reads the
+request, before the frame's admission. eqy fails on the first three. On the
+row 28 fault the k-induction of ``m28.sby`` fails, and a bounded run of the
+same miter to depth 45 finds a counterexample at step 38 in which ``fw_gate``
+passes a frame on with the two flags different. ``m28.eqy`` fails when the done
+pulse is moved to another state. The SAT strategy passed the early loop stop
+of row 27, which leaves one register unwritten, and it passed the moved done
+pulse of ``fw_gate_hist`` as well, so the partitions that such faults write go
+to the sby strategy.
+
+Earlier attempts at row 28 used eqy on ``fw_gate`` with the flag unmatched,
+and ``abc pdr`` on the partition that registers the reject flags. Both
+returned counterexamples from sequencer states the design cannot reach,
+because a partition sees the sequencer state as a free input. The miter keeps
+the whole sequencer and input stage and states the invariants instead.
 
 The table holds 30 rows (ids 1 to 33, ids 7, 20 and 25 having left it because
 their lines are gone). The last full run of ``make mutants``, on the final
-sources with 6 jobs on an 8-core machine, took 11 minutes. It killed 24 rows,
-proved rows 19, 27 and 32 equivalent and reported rows 13 and 21 as waived. Row 28 survived, so ``make mutants`` fails
-and is not part of ``.ci/run`` in this build. The proofs took between 2 and 4
-minutes each.
-
-Rows 9 and 10 name ``csr_ports_clinical::test_host_push``, which kills both in
-under half a minute on the register block alone. In an earlier run they still
-named ``top_regs_clinical::test_commit_pending``, which also kills them but took 7
-minutes each, and 32 minutes each on a more heavily loaded machine. Both rows
-were then run again on their new test and killed. The rows of ``fw_qrarr``
-(23, 24 and 33) were run again on the reworked QR array and killed.
+sources with 8 jobs, killed 25 rows, proved rows 19, 27, 28 and 32 equivalent
+and reported row 13 as waived, so it passed. It took 14 minutes while other
+runs kept the 8-core machine busy (load average about 40 to 50). The seconds
+in the table above were measured in that run, each including the row's build.
+An earlier full run of the same table, with the rows started in table order,
+took 17 minutes.
+The run has not been timed on an idle machine. With the rest of ``.ci/run``,
+which takes about 16 minutes, CI comes to about half an hour at that load.
 
 Gate-level simulation
 ---------------------

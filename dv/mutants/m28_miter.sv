@@ -40,9 +40,9 @@ module fw_gate_hist_miter
   );
 
   // faulty histogram, fed with the very requests that the reference histogram receives
-  logic                           mutant_ready;
-  logic                           mutant_done;
-  logic                           mutant_learning;
+  logic                            mutant_ready;
+  logic                            mutant_done;
+  logic                            mutant_learning;
   logic [CUTS-1:0][HIST_BIN_W-1:0] mutant_cut;
 
   fw_gate_hist_mutant u_mutant (

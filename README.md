@@ -137,7 +137,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 17 of 17 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 29 of 30 (row 28 open) | | all 30 | `make mutants` (see Known issues) |
+| mutants killed, proved equivalent or waived | 30 of 30 (25 killed, 4 proved, 1 waived) | | all 30 | `make mutants` |
 | cells after synthesis | 490,300 (23 macros) | 1,003,018 (72 macros) | | `make synth` (`synth-clinical`, `synth-total_body`) |
 | worst setup slack at the slow corner, 450 MHz, before placement | +28.3 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
 | worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (145 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
@@ -160,14 +160,14 @@ plan of the architecture description.
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
 their failing case in `dv/known_failures.txt`, so `make test` reports them as known.
 
-- Mutants: `make mutants` fails and is left out of `.ci/run`, because row 28 survives its test.
-  The fault updates the learning flag of `fw_gate_hist` in more states. `fw_gate` reads the flag
-  only with a finished histogram result, where it has the same value, so the fault changes
-  nothing at the ports of `fw_gate`. Two attempts at a proof did not complete: eqy on `fw_gate`
-  with the flag unmatched, and abc pdr on the partition that reads it, which returned
-  counterexamples from sequencer states the design cannot reach. The two waivers allowed are
-  taken by rows 13 and 21. A full run on the final sources took 11 minutes with 6 jobs on an
-  8-core machine: 24 rows killed, 3 proved, 2 waived and row 28 survived.
+- Mutants: row 13 of the mutant table is waived by the reasoning given in the table and has no
+  proof. The eqy proofs of rows 27 and 32 leave some partitions to the SAT strategy, which passed a
+  changed register of `fw_gate_hist` when the proof of row 28 was checked. Each of the two still
+  fails on a real fault at its own line.
+- The full mutant run took 14 minutes with 8 jobs on an 8-core machine that other runs were
+  loading (load average about 40 to 50). It has not been timed on an idle machine. With the rest
+  of CI (about 16 minutes) `.ci/run` comes to about half an hour, and a busier machine can take
+  longer.
 - At order 8 with 16 contexts the array misses the architecture's latency budget for a frame
   update, which takes up to 1,052 cycles against 600 (`qrarr_total_body::test_frame_all_contexts`
   and `test_model_commits` fail on it). That time is the operand fetch, one operand per cycle for
