@@ -493,15 +493,32 @@ with frame numbers from 0. The inline gate is cleared at the first beat of the
 new scan, as described under Tagger. A write of ``CTRL.ENABLE``
 with its current value changes nothing.
 
-Bank stall
+Input hold
 ~~~~~~~~~~
 
-Frame sums are kept in two banks. A beat that contains a closing tag is
-accepted only when a free bank exists, so at most two frames are held before the
-first has been drained. Frames shorter than the processing time of about 4,096
-cycles can therefore hold ``o_s_axis_tready`` low at their closing beat until a
-bank is free. Nothing is lost. ``CNT_STALL`` counts every cycle in which a beat
-that contains a closing tag is presented on ``s_axis`` and no bank is free, and
+A beat that contains a closing tag is accepted like any other beat.
+``o_s_axis_tready`` depends on the state of the block and on
+``i_m_axis_tready`` only, never on the beat presented, so the wait falls on the
+beats behind the closing beat. They wait, with ``o_s_axis_tready`` low, while
+either of these holds:
+
+* No frame bank is free. Frame sums are kept in two banks, so at most two
+  frames are held before the first has been drained.
+* More than 8 frames are in process. A frame is in process from the cycle in
+  which its closing tag is accepted on ``s_axis`` up to and including the
+  cycle after the one in which its gate marker is accepted on ``m_axis``.
+
+The beat behind is accepted in the first cycle in which neither holds and the
+tagger can take it. A beat is therefore accepted only in a cycle in which at
+most 8 frames are in process, not counting the frames that the beat itself
+closes. With those, up to 8 + LANES frames can be in process while the next
+beat waits. A disable during the wait ends the scan at once, and the wait then
+lasts one cycle longer.
+
+Frames shorter than the processing time of about 4,096 cycles can hold the
+input at their closing beats, and so can markers held back by
+``i_m_axis_tready``. Nothing is lost. ``CNT_STALL`` counts every cycle in
+which ``i_s_axis_tvalid`` is high and a beat waits for either reason, and
 ``IRQ_STATUS.STALL`` is set when it increments.
 
 Geometry and accumulation
@@ -1389,10 +1406,10 @@ is accepted.
 Records are formed before they are issued. The block holds at most 8 records
 that have been formed and whose last data beat has not yet left its buffer. A
 record formed while 8 are held is dropped whole and counted in
-``CNT_TRACE_OVF``. The same happens to a record whose frame found no room to
-stage its zone results, which takes more than 8 frames between the center of
-distribution step and the marker. Every record that is dropped for a full ring
-or a full buffer also sets ``IRQ_STATUS.TRACE_OVERFLOW``. No record is ever
+``CNT_TRACE_OVF``. The frame limit of `Input hold`_ leaves room to stage the
+zone results of every frame in process, so no other record is dropped for want
+of buffer space. Every record that is dropped for a full ring or a full buffer
+also sets ``IRQ_STATUS.TRACE_OVERFLOW``. No record is ever
 written in part, and the frame path never waits for the write master.
 
 Write responses
@@ -1673,7 +1690,8 @@ Register map
      - ``CNT_STALL``
      - CNT
      - 0
-     - Cycles a closing beat waits for a bank.
+     - Cycles with ``i_s_axis_tvalid`` high in which a beat waits behind a
+       closing beat for a bank or for the frame limit (`Input hold`_).
    * - 0x054
      - ``CNT_FRAMES``
      - CNT
@@ -2327,8 +2345,9 @@ stream resource. Where the order is free, it says so.
    * - Two closing tags in the same beat
      - Two frames close. The inner frame holds no event and gets its own
        marker.
-   * - Closing beat and no free bank
-     - The beat waits. ``CNT_STALL`` counts the cycles.
+   * - Closing beat with no free bank or at the frame limit
+     - The closing beat is accepted and the beats behind it wait
+       (`Input hold`_). ``CNT_STALL`` counts the cycles.
    * - Marker and input beat ready at the tagger in the same cycle
      - The marker goes first.
    * - Marker of a frame closed before a disable
