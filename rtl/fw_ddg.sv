@@ -288,6 +288,7 @@ module fw_ddg
     .o_geom_valid     (ingress_valid),
     .o_geom_lanes     (ingress_lanes),
     .i_bank_credit    (bank_credit),
+    .i_marker_sent    (marker_sent),
     .i_enable         (enable),
     .i_frame_cfg      (frame_cfg),
     .i_frame_pending  (frame_pending),

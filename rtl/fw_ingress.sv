@@ -29,6 +29,9 @@ module fw_ingress
     output ingress_lane_t [LANES-1:0] o_geom_lanes,
     input  logic                      i_bank_credit,
 
+    // gate markers accepted on the output, one cycle late
+    input logic i_marker_sent,
+
     // configuration
     input  logic                  i_enable,
     // only the frame length of the frame group is used here
@@ -59,6 +62,8 @@ module fw_ingress
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = 1;
   localparam logic [FRAME_W-1:0] LEN_ONE = 1;
   localparam logic [FRAME_W-1:0] LEN_TWO = 2;
+  localparam int FRAMES_W = $clog2(fw_trace_pkg::FRAME_LIMIT + MAX_LANES + 1);
+  localparam logic [FRAMES_W-1:0] FRAMES_MAX = FRAMES_W'(fw_trace_pkg::FRAME_LIMIT);
 
   function automatic logic [1:0] count_lanes(logic [LANES-1:0] bits);
     logic [1:0] total;
@@ -110,7 +115,7 @@ module fw_ingress
   logic                              close_any;
   logic                              start_any;
   logic                              capture_any;
-  logic                              bank_wait;
+  logic                              close_wait;
   logic                              geom_close_r;
   logic                              close_release;
   logic                              abort_held_r;
@@ -120,6 +125,13 @@ module fw_ingress
   logic                              abort_now;
   logic                              flush_now;
   logic                              close_taken;
+
+  // frames in process
+  logic           [     FRAMES_W-1:0] frames_r;
+  logic           [     FRAMES_W-1:0] frames_nxt;
+  logic           [             1:0] held_closes;
+  logic           [             1:0] next_closes;
+  logic                              frames_full_r;
 
   // beat towards the tagger
   stream_lane_t   [       LANES-1:0] beat_lanes;
@@ -263,34 +275,34 @@ module fw_ingress
   assign capture_any = |lane_capture;
 
   // handshake
-  // A closing beat is accepted whether or not a bank is free, and its geometry item is held in
-  // the output register until a credit arrives. tready then depends on flops only, and on
-  // m_axis.tready through the register slices. Reset is ANDed in because the flops behind
-  // tready still hold their old state in the first cycle of a reset.
-  assign bank_wait   = geom_valid_r && geom_close_r && (credit_r == '0);
-  assign o_s_tready  = i_rst_n && slice_ready && !bank_wait && !abort_held_r;
+  // A closing beat is accepted whether or not a bank is free or the frame limit is reached, and
+  // its geometry item is held in the output register until both allow it. tready then depends
+  // on flops only, and on m_axis.tready through the register slices. Reset is ANDed in because
+  // the flops behind tready still hold their old state in the first cycle of a reset.
+  assign close_wait  = geom_valid_r && geom_close_r && ((credit_r == '0) || frames_full_r);
+  assign o_s_tready  = i_rst_n && slice_ready && !close_wait && !abort_held_r;
   assign accept      = i_s_tvalid && o_s_tready;
   assign close_taken = accept && close_any;
 
   // disable and flush
-  // A disable during a bank wait ends the scan at once, and its abort item is kept until the
+  // A disable during a close wait ends the scan at once, and its abort item is kept until the
   // waiting close has left. A flush waits for both.
   assign abort_now   = scanning_r && !i_enable;
   assign flush_now   = i_frame_pending && !captured_r && !scanning_r && !(accept && start_any) &&
-      !bank_wait && !abort_held_r;
+      !close_wait && !abort_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abort_held_r <= 1'b0;
-    end else if (abort_now && bank_wait) begin
+    end else if (abort_now && close_wait) begin
       abort_held_r <= 1'b1;
-    end else if (!bank_wait) begin
+    end else if (!close_wait) begin
       abort_held_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (abort_now && bank_wait) begin
+    if (abort_now && close_wait) begin
       abort_frame_r <= frame_r;
       abort_epoch_r <= epoch_r;
     end
@@ -428,21 +440,46 @@ module fw_ingress
     if (!i_rst_n) begin
       geom_valid_r <= 1'b0;
       geom_close_r <= 1'b0;
-    end else if (!bank_wait) begin
+    end else if (!close_wait) begin
       geom_valid_r <= geom_valid_nxt;
       geom_close_r <= close_taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!bank_wait) begin
+    if (!close_wait) begin
       geom_lanes_r <= geom_lanes_nxt;
     end
   end
 
-  assign close_release = geom_valid_r && geom_close_r && !bank_wait;
-  assign o_geom_valid  = geom_valid_r && !bank_wait;
+  assign close_release = geom_valid_r && geom_close_r && !close_wait;
+  assign o_geom_valid  = geom_valid_r && !close_wait;
   assign o_geom_lanes  = geom_lanes_r;
+
+  // frames in process
+  // A frame counts from the release of its close until its marker has left on m_axis, which
+  // comes after its frame result has popped the trace close and staged queues. The full flag
+  // looks ahead at the closes of the next output item, so tready reads it from a flop.
+  always_comb begin
+    held_closes = '0;
+    for (int i = 0; i < LANES; i++) begin
+      held_closes = held_closes + 2'(geom_lanes_r[i].kind == LANE_CLOSE);
+    end
+  end
+
+  assign next_closes = close_wait ? held_closes : count_lanes(lane_close & {LANES{accept}});
+  assign frames_nxt = frames_r + (close_release ? FRAMES_W'(held_closes) : '0) -
+      FRAMES_W'(i_marker_sent);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_r      <= '0;
+      frames_full_r <= 1'b0;
+    end else begin
+      frames_r      <= frames_nxt;
+      frames_full_r <= (frames_nxt + FRAMES_W'(next_closes)) > FRAMES_MAX;
+    end
+  end
 
   // counter increments
   always_comb begin
@@ -450,7 +487,7 @@ module fw_ingress
     stats_nxt.keep_drop = count_lanes(lane_partial & {LANES{accept}});
     stats_nxt.bad_type  = count_lanes(lane_reserved & {LANES{accept}});
     stats_nxt.bad_range = count_lanes(lane_bad_range & {LANES{accept}});
-    stats_nxt.stall     = (bank_wait || abort_held_r) && i_s_tvalid;
+    stats_nxt.stall     = (close_wait || abort_held_r) && i_s_tvalid;
     stats_nxt.frames    = count_lanes(lane_close & {LANES{accept}});
     stats_nxt.abort     = abort_now;
   end
@@ -609,17 +646,17 @@ module fw_ingress
 
   ready_unless_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slice_ready && !bank_wait && !abort_held_r |-> o_s_tready);
+    slice_ready && !close_wait && !abort_held_r |-> o_s_tready);
 
   // a waiting close holds its item and takes no beat
   close_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bank_wait |=> geom_valid_r && geom_close_r && $stable(
+    close_wait |=> geom_valid_r && geom_close_r && $stable(
       geom_lanes_r
   ));
 
   no_accept_while_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wait |-> !accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_wait |-> !accept);
 
   ready_needs_slice :
   assert property (@(posedge i_clk) o_s_tready |-> slice_ready);
@@ -683,6 +720,25 @@ module fw_ingress
 
   remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scanning_r |-> (remain_r != '0));
+
+  // frames in process stay within the limit and every marker has its frame
+  frames_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_MAX);
+
+  frames_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_sent |-> (frames_r != '0));
+
+  frames_release_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_release |-> frames_r + FRAMES_W'(held_closes) <= FRAMES_MAX);
+
+  held_closes_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    geom_valid_r |-> geom_close_r == (held_closes != '0));
+
+  frame_limit_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    geom_valid_r && geom_close_r && (credit_r != '0) && frames_full_r && i_s_tvalid);
 `endif
 
 endmodule

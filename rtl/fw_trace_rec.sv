@@ -405,6 +405,13 @@ module fw_trace_rec
   assign o_busy = result_valid_r;
 
 `ifndef SYNTHESIS
+  // the frame limit at ingress keeps both queues and the slot pool from running out
+  initial begin
+    assert (CLOSE_DEPTH >= FRAME_LIMIT + LANES && STAGED_DEPTH >= FRAME_LIMIT &&
+        FRAME_LIMIT + HELD_MAX <= BUF_SLOTS)
+    else $fatal(1, "trace queues smaller than the frames in process");
+  end
+
   // every marker finds its close and its staged zones
   a_close_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid_r |-> close_count_r != '0);

@@ -32,6 +32,9 @@ package fw_trace_pkg;
   localparam int CLOSE_DEPTH = 16;
   localparam int STAGED_DEPTH = 16;
 
+  // frames in process that ingress lets through, so that each finds a free slot to stage in
+  localparam int FRAME_LIMIT = BUF_SLOTS - HELD_MAX;
+
   // write master
   localparam int OUTSTANDING_MAX = 4;
   localparam int OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
