@@ -5,9 +5,11 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from env.hostmem import DECERR, SLVERR, HostMemory
 from model import config
 from model.breathing import ModelGroup, Tap
+from model.frame_path import MODE_FIXED, FramePath
 from model.trace import record_length
-from phantom import coefficients
+from phantom import coefficients, pack_beats, time_tag_word
 from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
+from test_gating import gating_ctrl, prediction_model
 
 TRACE_BASE = 0x0000_0012_3456_7000
 ENABLE_ALL = (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE)
@@ -276,3 +278,96 @@ class test_trace_stalled_master(TraceTest):
         assert stalls <= markers, f"{stalls} input-ready drops for {markers} markers"
         assert overflow > 0, "the stalled responses never filled the record queue"
         assert len(frames) == markers
+
+
+# frames in process that the specification lets the block hold before it waits (Input hold)
+FRAME_LIMIT = 8
+
+
+@pyuvm.test()
+class test_frames_in_flight_hold(TraceTest):
+    """Input hold at the frame limit: one-tag frames at order 8 with H = 8, every zone, and
+    random output backpressure, so frames close far faster than the model array takes them.
+    At every beat accepted on s_axis at most FRAME_LIMIT frames closed by earlier beats may be
+    in process, counting a frame until the cycle after its marker leaves, and many closing
+    beats must be taken with the count at the limit. Every marker and record is checked
+    against the model, and no record may be lost."""
+
+    seed = 47
+    backpressure = 0.3
+    ready = 1.0
+    delay = (0, 6)
+    frame_path_factory = FramePath
+    max_cycles = 600_000
+    tags = 40
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.load_transaxial()
+        lags = (1, 2, 5, 9, 14, 20, 27, 32)
+        await bench.write_many(prediction_model(order=8, block_len=4, lags=lags).registers())
+        await bench.commit(1 << config.COMMIT_MODEL)
+        words = coefficients.quantize(coefficients.design("butter_low", 4))
+        regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=2,
+                         GATE_CTRL=gating_ctrl(8, mode=MODE_FIXED, delay=7),
+                         RATE_CTRL=(2 << 16) | 20)
+        for i, edge in enumerate((0x40, 0x80, 0xC0)):
+            regs[f"RATE_EDGE{i}"] = edge
+        await self.program(regs, commit=False)
+        for rate_bin in range(4):
+            await self.coefficients(rate_bin, words)
+        await self.commit()
+        await self.setup_trace(slots=1024)
+
+        phantom = self.phantom(self.tags, 47, 24.0 * self.lanes / self.zones, 12.0)
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.paired_tags(phantom.words))
+        frames = await self.finish(2 * self.tags - 2)
+        _, overflow, drop = await self.settle()
+        self.log.info(f"{len(frames)} frames in {bench.cycle - start} cycles")
+
+        # frames in process at each accepted beat, from the ports
+        spans = [(marker.close_cycle, cycle) for marker, cycle in bench.scoreboard.markers_out]
+        worst = 0
+        at_limit = 0
+        for cycle, *_ in bench.s_accepted:
+            if cycle < start:
+                continue
+            count = sum(1 for closed, left in spans if closed < cycle and left >= cycle - 1)
+            worst = max(worst, count)
+            closes = sum(1 for closed, _ in spans if closed == cycle)
+            if closes and count == FRAME_LIMIT:
+                at_limit += 1
+        stall = await bench.read("CNT_STALL")
+        self.log.info(f"at most {worst} frames in process at an accepted beat, {at_limit} "
+                      f"closing beats taken at the limit, CNT_STALL {stall}, "
+                      f"{len(bench.closing_wait_log)} cycles held behind a closing beat, "
+                      f"max marker latency {bench.scoreboard.max_latency}")
+        assert worst <= FRAME_LIMIT, f"a beat was accepted with {worst} frames in process"
+        assert at_limit >= 20, f"only {at_limit} closing beats taken at the frame limit"
+        assert stall, "CNT_STALL reads 0"
+        assert overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped"
+        assert self.checked_slots == len(frames), \
+            f"{self.checked_slots} records checked in memory for {len(frames)} frames"
+
+    def paired_tags(self, words):
+        """Every tag of the scan followed by a second one in the same beat (lane 1 in the
+        total-body variant, so the frame between them opens and closes in one beat and takes
+        no bank), events two to a beat between them. Tags are renumbered to stay consecutive."""
+        beats = []
+        events = []
+        tag = 0
+        for word in words:
+            if word >> 62 != 1:
+                events.append(word)
+                continue
+            beats += pack_beats(events, self.lanes)
+            events = []
+            if self.lanes == 2:
+                beats.append((time_tag_word(tag) | (time_tag_word(tag + 1) << 64), 0xFFFF))
+            else:
+                beats += [(time_tag_word(tag), 0xFF), (time_tag_word(tag + 1), 0xFF)]
+            tag += 2
+        return beats + pack_beats(events, self.lanes)
