@@ -127,8 +127,8 @@ module fw_ingress
   logic                              close_taken;
 
   // frames in process
-  logic           [     FRAMES_W-1:0] frames_r;
-  logic           [     FRAMES_W-1:0] frames_nxt;
+  logic           [    FRAMES_W-1:0] frames_r;
+  logic           [    FRAMES_W-1:0] frames_nxt;
   logic           [             1:0] held_closes;
   logic           [             1:0] next_closes;
   logic                              frames_full_r;
@@ -173,15 +173,15 @@ module fw_ingress
 
   // closing tags along the time pipeline
   localparam int HI_W = TIME_W - TAG_W;
-  logic           [       LANES-1:0] close_t1_r;
-  logic           [     FRAME_W-1:0] close_frame_t1_r[LANES];
-  logic           [       LANES-1:0] close_t2_r;
-  logic           [     FRAME_W-1:0] close_frame_t2_r[LANES];
-  logic           [       TAG_W-1:0] close_tag_t2_r  [LANES];
-  logic           [             1:0] close_wrap_t2_r [LANES];
-  logic           [             1:0] lane_wrap_nxt   [LANES];
-  logic           [       LANES-1:0] close_valid_r;
-  frame_close_t   [       LANES-1:0] close_r;
+  logic         [  LANES-1:0] close_t1_r;
+  logic         [FRAME_W-1:0] close_frame_t1_r[LANES];
+  logic         [  LANES-1:0] close_t2_r;
+  logic         [FRAME_W-1:0] close_frame_t2_r[LANES];
+  logic         [  TAG_W-1:0] close_tag_t2_r  [LANES];
+  logic         [        1:0] close_wrap_t2_r [LANES];
+  logic         [        1:0] lane_wrap_nxt   [LANES];
+  logic         [  LANES-1:0] close_valid_r;
+  frame_close_t [  LANES-1:0] close_r;
 
   // lane decode
   always_comb begin
@@ -270,8 +270,8 @@ module fw_ingress
     end
   end
 
-  assign close_any   = |lane_close;
-  assign start_any   = |lane_start;
+  assign close_any = |lane_close;
+  assign start_any = |lane_start;
   assign capture_any = |lane_capture;
 
   // handshake
@@ -279,15 +279,15 @@ module fw_ingress
   // its geometry item is held in the output register until both allow it. tready then depends
   // on flops only, and on m_axis.tready through the register slices. Reset is ANDed in because
   // the flops behind tready still hold their old state in the first cycle of a reset.
-  assign close_wait  = geom_valid_r && geom_close_r && ((credit_r == '0) || frames_full_r);
-  assign o_s_tready  = i_rst_n && slice_ready && !close_wait && !abort_held_r;
-  assign accept      = i_s_tvalid && o_s_tready;
+  assign close_wait = geom_valid_r && geom_close_r && ((credit_r == '0) || frames_full_r);
+  assign o_s_tready = i_rst_n && slice_ready && !close_wait && !abort_held_r;
+  assign accept = i_s_tvalid && o_s_tready;
   assign close_taken = accept && close_any;
 
   // disable and flush
   // A disable during a close wait ends the scan at once, and its abort item is kept until the
   // waiting close has left. A flush waits for both.
-  assign abort_now   = scanning_r && !i_enable;
+  assign abort_now = scanning_r && !i_enable;
   assign flush_now   = i_frame_pending && !captured_r && !scanning_r && !(accept && start_any) &&
       !close_wait && !abort_held_r;
 
@@ -363,7 +363,7 @@ module fw_ingress
     end
   end
 
-  assign beat_push = accept && (|lane_present || i_s_tlast);
+  assign beat_push   = accept && (|lane_present || i_s_tlast);
 
   // The first beat accepted after an enable takes effect clears the inline gate at the tagger,
   // so the reset sits at a known place in the stream rather than at the edge itself.
@@ -513,8 +513,8 @@ module fw_ingress
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LANES; i++) begin
-      tag_t1_r[i]      <= lane_word[i][TAG_W-1:0];
-      tag_next_t1_r[i] <= lane_word[i][TAG_W-1:0] + 1'b1;
+      tag_t1_r[i]         <= lane_word[i][TAG_W-1:0];
+      tag_next_t1_r[i]    <= lane_word[i][TAG_W-1:0] + 1'b1;
       close_frame_t1_r[i] <= lane_frame[i];
     end
   end
@@ -536,9 +536,9 @@ module fw_ingress
           wrap_nxt = wrap_nxt + 1'b1;
         end
         lane_wrap_nxt[i] = wrap_nxt;
-        walk_have      = 1'b1;
-        walk_prev      = tag_t1_r[i];
-        walk_prev_next = tag_next_t1_r[i];
+        walk_have        = 1'b1;
+        walk_prev        = tag_t1_r[i];
+        walk_prev_next   = tag_next_t1_r[i];
       end
     end
   end
@@ -694,7 +694,7 @@ module fw_ingress
     o_close_valid[LANES-1] |-> o_close[LANES-1].time_ext == o_last_time);
 
   // closed frames count up from 0 at each scan start, in lane order
-  logic [FRAME_W-1:0] close_expect[LANES+1];
+  logic [FRAME_W-1:0] close_expect [LANES+1];
   logic [FRAME_W-1:0] close_next_r;
 
   always_comb begin
