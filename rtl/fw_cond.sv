@@ -9,9 +9,9 @@ module fw_cond
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_res_valid,
-    // fields used only by other units
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cod_res_t                        i_res,
+    // only the transaxial y center is read here, the sums go to the trace writer
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cod_side_t                       i_side,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            o_res_credit,
@@ -23,6 +23,7 @@ module fw_cond
     input  logic                            i_zone_ready,
     input  logic                            i_rate_valid,
     input  logic          [ RATE_BIN_W-1:0] i_rate_bin,
+    // only the zone, weight and coefficient fields of the frame group are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t                      i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -20,7 +20,7 @@ module fw_gate
     output logic          o_result_valid,
     output frame_result_t o_result,
 
-    // configuration and counters
+    // configuration and counters, only the gate fields of the frame group are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t i_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */

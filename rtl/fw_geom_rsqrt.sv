@@ -33,6 +33,7 @@ module fw_geom_rsqrt #(
   logic              zero_r;
 
   // mantissa
+  // the normalized square sits in bits [S_W-1:10], and the bits around it are not kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [S_W+31:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -10,6 +10,7 @@ module fw_trace_axi
 
     // ring registers
     input logic                    i_trace_enable,
+    // slots start on a 4 KB boundary, so base bits [11:0] are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [TRACE_ADDR_W-1:0] i_trace_base,
     /* verilator lint_on UNUSEDSIGNAL */
