@@ -98,8 +98,8 @@ Pass-through path
 lanes, and walks the frame state across them in lane order. Only equality
 compares against small constants lie between the lane decode and the frame
 state, so ``tready`` stays a few gates deep. The beat is accepted when
-``fw_tag`` can take it and, if it contains a closing tag, when a bank credit is
-available. The accepted beat goes to ``fw_tag`` with two flags per lane:
+``fw_tag`` can take it and no closing item waits in the ingress output register
+(`Bank credits`_ and `Frame limit`_). The accepted beat goes to ``fw_tag`` with two flags per lane:
 ``retag`` for a well-formed event while enabled, and ``dwell`` for a time tag
 while enabled. The enable is sampled with the beat, so a later change never
 reaches a beat that was already accepted.
@@ -252,6 +252,37 @@ queued behind it, has been handed to ``fw_div``. Two frames can therefore be
 held at once, and a frame shorter than the processing time stalls the input
 behind its closing beat. The stall is counted
 and nothing is lost.
+
+Frame limit
+~~~~~~~~~~~
+
+``fw_ingress`` also counts the frames in process. A frame is counted from the
+cycle its closing item leaves the output register (both frames of a beat with
+two closing tags) until the marker-sent pulse of ``fw_tag``, one cycle after the
+marker is accepted on ``m_axis``. The closing item waits in the output register,
+as it does for a credit, while its closes would take the count past
+``FRAME_LIMIT`` of ``fw_trace_pkg``. A flag kept beside the count is computed
+from the next count and the closes of the next output item, so tready still
+reads only flops.
+
+``FRAME_LIMIT`` is 8, the 16 slots of the trace record buffer less the 8 taken
+records it may hold. Every frame between ingress and its marker can therefore
+stage its zone results, and no record is lost for want of a slot. The close
+queue of ``fw_trace_rec`` holds at most 8 + LANES closes, because the closes of
+a waiting beat are queued when the beat is accepted. A limit of 16, the depth
+of the close queue, would still let a ninth staged frame find every slot taken
+while 8 records wait for the write master. The marker leaves only after its
+frame result has popped both queues of the trace writer, so the count covers
+their contents. Every closed frame yields a marker, a disable abandons only the
+open frame, which was never counted, and reset clears the count with the rest
+of the frame path, so the count cannot leak.
+
+The backpressure of the frame path itself (bank credits, and the result and
+zone FIFOs of ``fw_cond``) keeps the count lower in practice. With one-tag
+frames at order 8, ``test_frames_in_flight_hold`` (``make test``) saw at most 5
+frames in process in the clinical variant and 4 in the total-body variant, so
+the limit acts as a guard and its hold is exercised only by the ingress unit
+test.
 
 Divider credits
 ~~~~~~~~~~~~~~~
@@ -1079,8 +1110,8 @@ writes its header into the slot and its slot number into the record queue.
 Otherwise the slot is freed, and the record counts as an overflow if the
 enable was set. A slot is freed again when the write master has read its last
 beat or has left the record out. Staging therefore always has at least 8
-slots, more than the frames that the frame path can hold between ``fw_div`` and
-``fw_gate``.
+slots, as many as the frames that ingress lets into the frame path
+(`Frame limit`_).
 
 Write master
 ~~~~~~~~~~~~

@@ -299,7 +299,11 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``
-     - 5
+     - 6
+   * - ``ingress_clinical``, ``ingress_total_body``
+     - ``fw_ingress``
+     - ``dv/unit/ingress/test_ingress.py``
+     - 1
    * - ``gate``
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
@@ -366,7 +370,7 @@ the same sequence one word per beat.
        from ``s_axis`` to ``m_axis`` with output ready high throughout. Each
        phase has at least 4 markers and at least one paired cycle. Markers
        leave within 4,096 cycles in the first phase. ``CNT_STALL`` reads 0.
-     - Tagger (stream timing), Bank stall
+     - Tagger (stream timing), Input hold
    * - ``test_malformed_classes``
      - ``RING_COUNT`` = RINGS - 1, ``XTAL_COUNT`` = 1000. A well-formed event,
        three range-malformed events, a reserved word and markers of subtype
@@ -422,7 +426,7 @@ the same sequence one word per beat.
        (at most one per closed frame), W - U <= ``CNT_STALL`` <= W, and W and ``CNT_STALL``
        are above 0. At least 20 reads during traffic, each within the model's
        bounds. STALL is set. 119 markers leave, none lost.
-     - Bank stall
+     - Input hold
    * - ``test_enable_toggle_midframe``
      - Frame length 4, zone 0 over the whole axis, ``MIN_COUNT`` 40. Two
        frames, then 60 prompts in an open frame and a disable. Tags while
@@ -917,6 +921,18 @@ that was last written to it.
        4,096 cycles, records are lost to overflow and counted, and the records
        that were published are exact.
      - DR-5
+   * - ``test_frames_in_flight_hold``
+     - Order 8 with eight taps at lags up to 32, blocks of 4, H = 8, every
+       zone, four sections, one-tag frames from a phantom of 40 tags with
+       each tag doubled (in one beat in the total-body variant, so that the
+       inner frame takes no bank), 30% output backpressure and a ring of
+       1,024 slots with fast responses.
+     - At every beat accepted on ``s_axis`` at most 8 frames closed by
+       earlier beats are in process, counted up to the cycle after their
+       marker. At least 20 closing beats are taken with 8 frames in process,
+       ``CNT_STALL`` is above 0, and every record lands and equals the model,
+       with no overflow and no drop.
+     - Input hold, Motion trace
 
 Geometry tests
 --------------
@@ -994,7 +1010,7 @@ marker can share a cycle with a bank wait.
        and ``CNT_STALL`` then equals the number of cycles in which a beat was
        held behind a closing beat. ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are
        exact after every burst.
-     - Bank stall
+     - Input hold
 
 Reconfiguration tests
 ---------------------
@@ -1286,6 +1302,33 @@ simulation time limit.
      - Requests before any epoch swap use the reset values of the active copy,
        whatever the shadow holds.
      - Reset
+
+Ingress testbench
+-----------------
+
+The ingress testbench (``dv/unit/ingress``) drives ``fw_ingress`` alone in
+both variants (suites ``ingress_clinical`` and ``ingress_total_body``). A model
+of the frame path returns the bank credit 2 to 12 cycles after each closing
+item leaves and pulses the marker input 40 to 400 cycles later for each of its
+frames, in frame order and at most once a cycle. The tagger side is always
+ready.
+
+.. list-table:: ``dv/unit/ingress/test_ingress.py``
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Drives and checks
+     - Covers
+   * - ``test_frames_in_process_limit``
+     - Frame length 1 and 600 tags with input valid in every cycle, two tags
+       in most total-body beats. In every cycle ``o_s_axis_tready`` must be
+       low exactly while the last closing beat waits for a bank or for more
+       than 8 frames in process, a frame counting up to and including the
+       cycle of its marker pulse. At least 50 closing beats are taken with 8
+       frames in process, every close leaves, and the stall increments equal
+       the held cycles.
+     - Input hold
 
 Trace writer testbench
 ----------------------
@@ -2204,6 +2247,12 @@ in ``dv`` is expected to pass.
 
    * - Suites
      - Failing tests
+   * - ``top_trace_clinical``, ``top_trace_total_body``
+     - ``test_frames_in_flight_hold``. No closing beat is taken at the frame
+       limit, because the frame path holds itself back first (at most 5
+       frames in process in the clinical variant and 4 in the total-body
+       variant). Its other checks pass, and the hold is checked by the
+       ingress testbench.
    * - ``qrarr_total_body``
      - ``test_frame_all_contexts``, ``test_model_commits``. Both miss the
        latency budget of the array at order 8 with 16 contexts (a frame update

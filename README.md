@@ -187,14 +187,17 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   counts the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
   that weight cannot be reached in a top-level simulation.
-- The trace writer's 16-entry close queue and record staging are guarded by assertions only. No
-  proof shows that the frame path holds at most 8 frames between the divider and the gate.
+- Ingress holds the input at 8 frames in process, which bounds the trace writer's close queue and
+  record staging by construction. The bound is checked by assertions and by the ingress unit
+  test, not by a proof. In the top-level tests the frame path's own backpressure keeps fewer
+  frames in process, so the hold is never taken there (`test_frames_in_flight_hold` fails on
+  that check and is listed in `dv/known_failures.txt`).
 - The host memory model of the trace tests uses the `SparseMemory` store of cocotbext-axi with its
   own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not
   have and can only answer SLVERR.
 - `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register
-  slices. A closing beat with no free bank is taken into the ingress output register and the
-  input waits behind it. These paths are constrained in `syn/constraint.sdc`.
+  slices. A closing beat with no free bank, or at the limit of frames in process, is taken into
+  the ingress output register and the input waits behind it. These paths are constrained in `syn/constraint.sdc`.
 - The total-body variant was synthesized on the sources of commit 8e71536, where setup is met.
   The later RTL changes listed under the table above have been synthesized only in the clinical
   variant, because total-body synthesis takes more than two hours here.
