@@ -16,6 +16,7 @@ raises on every error the bench collected:
             bench.check(await bench.read("CNT_FRAMES") == 3, "three frames")
 """
 
+import os
 import traceback
 
 import cocotb
@@ -23,6 +24,13 @@ from pyuvm import uvm_component, uvm_env, uvm_test
 
 from env.bench import Bench, BenchError
 from model.frame_path import FramePath
+
+
+def stimulus_seed(seed):
+    """seed itself at suite seed 1 (--seed, SEED in the Makefile), so the default run keeps the
+    listed cases, and a new seed for every other suite seed."""
+    suite_seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    return seed if suite_seed == 1 else seed + 1000 * suite_seed
 
 
 class FwEnv(uvm_env):
@@ -44,12 +52,15 @@ class FwCoverageCollector(uvm_component):
 
 class FwTest(uvm_test):
     seed = 1
+    seeded = False
     gaps = 0.0
     backpressure = 0.0
     max_cycles = 200_000
     frame_path_factory = FramePath
 
     def build_phase(self):
+        if self.seeded:
+            self.seed = stimulus_seed(type(self).seed)
         self.env = FwEnv("env", self)
         self.coverage = FwCoverageCollector("coverage", self)
         self.failure = None

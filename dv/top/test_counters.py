@@ -21,6 +21,7 @@ def split_frames(words):
 
 
 class CounterTest(FrameTest):
+    seeded = True
     max_cycles = 400_000
 
     def counter_regs(self):

@@ -2,6 +2,7 @@ import dataclasses
 
 import pyuvm
 
+from env.uvm import stimulus_seed
 from model import config
 from model.breathing import ModelGroup, Tap
 from model.frame_path import MODE_EQUAL, MODE_QUIESCENT, REJECT_LEARNING
@@ -28,6 +29,7 @@ def gating_ctrl(count, mode=MODE_EQUAL, delay=2, reject=1, pred=1):
 
 
 class GatingTest(FrameTest):
+    seeded = True
     frame_path_factory = TwinFramePath
     max_cycles = 900_000
 
@@ -98,7 +100,7 @@ class test_gated_full_rate(GatingTest):
         await self.program(regs, coefs=words)
 
         # long frames, output ready high
-        long_scan = self.phantom(8 * 4, 51, 550.0 * self.lanes / self.zones, 40.0)
+        long_scan = self.phantom(8 * 4, stimulus_seed(51), 550.0 * self.lanes / self.zones, 40.0)
         await bench.enable()
         bench.count_stalls_strictly()
         drops = bench.ready_stalls
@@ -113,7 +115,7 @@ class test_gated_full_rate(GatingTest):
         # short frames for the agreement count, a new scan
         await bench.enable(False)
         await self.program(dict(FRAME_LEN=2, WINDOW_LEN=16))
-        phantom = self.phantom(2 * 160, 16, 7.5, 24.0)
+        phantom = self.phantom(2 * 160, stimulus_seed(16), 7.5, 24.0)
         await bench.enable()
         self.send(phantom.beats(self.lanes, single=0.1))
         frames = (await self.finish(150))[long_markers:]
@@ -141,7 +143,7 @@ class test_latency_order8(GatingTest):
         words = coefficients.quantize(coefficients.design("butter_low", 4))
         regs = self.gating_regs(count=8, delay=7, SECTIONS=4, FRAME_LEN=1)
         await self.program(regs, coefs=words)
-        phantom = self.phantom(16, 52, 150.0 * self.lanes / self.zones, 12.0)
+        phantom = self.phantom(16, stimulus_seed(52), 150.0 * self.lanes / self.zones, 12.0)
         await bench.enable()
         self.send(phantom.beats(self.lanes))
         frames = await self.finish(15)
@@ -174,7 +176,7 @@ class test_u_taps_past_newest(GatingTest):
                                 GATE_CTRL=gating_ctrl(6, delay=2, reject=0))
         await self.program(regs, coefs=coefficients.quantize(
             coefficients.design("butter_low", 2)))
-        phantom = self.phantom(60, 53, 8.0, 10.0)
+        phantom = self.phantom(60, stimulus_seed(53), 8.0, 10.0)
         await bench.enable()
         self.send(phantom.beats(self.lanes))
         frames = await self.finish(59)
@@ -199,7 +201,7 @@ class test_histogram_thresholds(GatingTest):
         regs = self.gating_regs(count=2, window=24, FRAME_LEN=1)
         await self.program(regs, coefs=coefficients.quantize(
             coefficients.design("butter_low", 2)))
-        phantom = self.phantom(15 * 8 + 24, 54, 8.0, 10.0)
+        phantom = self.phantom(15 * 8 + 24, stimulus_seed(54), 8.0, 10.0)
         beats = phantom.beats(self.lanes)
         tags = [i for i, (data, _) in enumerate(beats)
                 if any((data >> (64 * lane + 62)) & 3 == 1 for lane in range(self.lanes))]
@@ -236,7 +238,7 @@ class test_polarity_flip_learned(GatingTest):
         regs = self.gating_regs(count=4, window=16, FRAME_LEN=1)
         await self.program(regs, coefs=coefficients.quantize(
             coefficients.design("butter_low", 2)))
-        phantom = self.phantom(120, 55, 9.0, 12.0)
+        phantom = self.phantom(120, stimulus_seed(55), 9.0, 12.0)
         await bench.enable()
         total = self.send(phantom.beats(self.lanes, single=0.1))
         for step in range(2):
@@ -275,8 +277,8 @@ class test_rate_switch_padding(GatingTest):
         await self.coefficients(0, coefficients.table_bin(fast)[:20] + [total - delays[1]])
         await self.coefficients(1, coefficients.table_bin(slow)[:20] + [total - delays[0]])
         await self.commit()
-        fast_scan = self.phantom(70, 56, 8.0, 8.0)
-        slow_scan = self.phantom(90, 57, 8.0, 24.0, start_tag=70)
+        fast_scan = self.phantom(70, stimulus_seed(56), 8.0, 8.0)
+        slow_scan = self.phantom(90, stimulus_seed(57), 8.0, 24.0, start_tag=70)
         await bench.enable()
         self.send(fast_scan.beats(self.lanes))
         self.send_words(slow_scan.words[1:], single=0.0)

@@ -50,6 +50,7 @@ async def check_registers(bench):
 @pyuvm.test()
 class test_passthrough_random(FwTest):
     seed = 11
+    seeded = True
     gaps = 0.3
     backpressure = 0.3
     max_cycles = 150_000
@@ -194,6 +195,7 @@ def frames_long_enough(bench, scan_start, first, last, label, length=4096):
 @pyuvm.test()
 class test_ready_rule(FwTest):
     seed = 12
+    seeded = True
     max_cycles = 120_000
 
     async def body(self, bench):
@@ -238,6 +240,7 @@ class test_ready_rule(FwTest):
 @pyuvm.test()
 class test_malformed_classes(FwTest):
     seed = 13
+    seeded = True
     gaps = 0.2
     backpressure = 0.2
 
@@ -309,6 +312,7 @@ class test_malformed_classes(FwTest):
 @pyuvm.test()
 class test_time_tag_wrap(FwTest):
     seed = 14
+    seeded = True
     gaps = 0.1
     backpressure = 0.1
 
@@ -351,6 +355,7 @@ class test_time_tag_wrap(FwTest):
 @pyuvm.test()
 class test_event_and_tag_same_beat(FwTest):
     seed = 15
+    seeded = True
     backpressure = 0.2
 
     async def body(self, bench):
@@ -397,6 +402,7 @@ class test_event_and_tag_same_beat(FwTest):
 @pyuvm.test()
 class test_two_closes_one_beat(FwTest):
     seed = 16
+    seeded = True
     backpressure = 0.1
 
     async def body(self, bench):
@@ -436,6 +442,7 @@ class test_two_closes_one_beat(FwTest):
 @pyuvm.test()
 class test_reset_mid_traffic(FwTest):
     seed = 17
+    seeded = True
     gaps = 0.2
     backpressure = 0.3
     max_cycles = 150_000
@@ -479,6 +486,7 @@ class test_reset_mid_traffic(FwTest):
 @pyuvm.test()
 class test_short_frames_stall(FwTest):
     seed = 18
+    seeded = True
     max_cycles = 150_000
 
     async def body(self, bench):
@@ -528,6 +536,7 @@ class test_short_frames_stall(FwTest):
 @pyuvm.test()
 class test_enable_toggle_midframe(FwTest):
     seed = 19
+    seeded = True
     backpressure = 0.0
     max_cycles = 150_000
 
@@ -749,6 +758,7 @@ class test_enable_with_marker_held(FwTest):
     the events from that beat on carry 0."""
 
     seed = 20
+    seeded = True
     max_cycles = 200_000
 
     async def body(self, bench):
@@ -794,6 +804,7 @@ class test_enable_with_words_behind_marker(FwTest):
     the events from that beat on carry 0 and the disabled words leave unchanged."""
 
     seed = 21
+    seeded = True
     max_cycles = 200_000
 
     async def body(self, bench):
