@@ -6,6 +6,7 @@ import concurrent.futures
 import importlib.util
 import os
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -75,7 +76,7 @@ def source_root(path):
     return RTL_ROOT if path.startswith("rtl/") else ROOT
 
 
-def run_suite(suite, seed, testcase=None):
+def run_suite(suite, seed, testcase=None, after_build=None):
     name = suite["name"]
     build_dir = BUILD / name
     sources = []
@@ -101,44 +102,63 @@ def run_suite(suite, seed, testcase=None):
         always=True,
         log_file=log,
     )
-    results = build_dir / "results.xml"
+    if after_build is not None:
+        after_build()
+    return run_seed(suite, seed, testcase, runner=runner)
+
+
+def run_seed(suite, seed, testcase=None, folder=None, runner=None):
+    """One run of a built suite. A run in a folder of its own reports its tests as
+    <suite>::<test>@seed<seed>."""
+    name = suite["name"]
+    runner = runner or get_runner("verilator")
+    build_dir = BUILD / name
+    test_dir = build_dir / folder if folder else build_dir
+    label = f"@seed{seed}" if folder else ""
+    test_dir.mkdir(parents=True, exist_ok=True)
+    if folder:
+        (test_dir / COVERAGE_FILE).unlink(missing_ok=True)
+        for stale in test_dir.glob("coverage_*.yml"):
+            stale.unlink()
+    results = test_dir / "results.xml"
     if results.exists():
         results.unlink()
     env = dict(suite.get("env", {}))
     try:
-        run_tests(runner, suite, build_dir, results, seed, testcase, env)
+        run_tests(runner, suite, build_dir, test_dir, results, seed, testcase, env)
     except Exception as error:  # the simulator stopped early, e.g. on a failed assertion
-        outcomes = parse_results(name, results) if results.exists() else []
-        return outcomes + [(f"{name}::run", False, str(error).splitlines()[0])]
-    return parse_results(name, results)
+        outcomes = parse_results(name, results, label) if results.exists() else []
+        return outcomes + [(f"{name}::run{label}", False, str(error).splitlines()[0])]
+    return parse_results(name, results, label)
 
 
-def run_tests(runner, suite, build_dir, results, seed, testcase, env):
+def run_tests(runner, suite, build_dir, test_dir, results, seed, testcase, env):
     runner.test(
         test_module=suite["test_module"],
         hdl_toplevel=suite["toplevel"],
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir,
         results_xml=str(results),
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
-        log_file=build_dir / "test.log",
+        log_file=test_dir / "test.log",
     )
 
 
-def parse_results(name, results):
+def parse_results(name, results, label=""):
     outcomes = []
     if not results.exists():
-        return [(f"{name}::results", False, "no results file")]
+        return [(f"{name}::results{label}", False, "no results file")]
     for case in ET.parse(results).getroot().iter("testcase"):
         failed = case.find("failure") is not None or case.find("error") is not None
         skipped = case.find("skipped") is not None
-        outcomes.append((f"{name}::{case.get('name')}", not failed and not skipped,
+        outcomes.append((f"{name}::{case.get('name')}{label}", not failed and not skipped,
                          "skipped" if skipped else ""))
     if not outcomes:
-        outcomes.append((f"{name}::results", False, "no test ran"))
+        outcomes.append((f"{name}::results{label}", False, "no test ran"))
     return outcomes
 
 
@@ -146,6 +166,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*", help="suite names (default: all)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--stimulus-seeds", action="store_true",
+                        help="also run every suite that lists stimulus seeds at each of them, "
+                             "from the same build")
+    parser.add_argument("--only-seeded", action="store_true",
+                        help="with --stimulus-seeds, run only the suites that list seeds")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 1))
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--rtl-root", help="tree whose rtl/ replaces this one's")
@@ -178,6 +203,8 @@ def main():
         if missing:
             print(f"no such suite: {' '.join(sorted(missing))}")
             return 2
+    if args.only_seeded:
+        suites = [s for s in suites if s.get("seeds")]
     known = load_known_failures()
 
     # the cocotb runner hands its own sys.path to the simulator as PYTHONPATH
@@ -187,14 +214,39 @@ def main():
 
     start = time.time()
     outcomes = []
+    futures = {}
+    lock = threading.Lock()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_suite, s, args.seed, testcases.get(s["name"]) or None): s["name"]
-                   for s in suites}
-        for future in concurrent.futures.as_completed(futures):
-            try:
-                outcomes += future.result()
-            except Exception as error:  # a build or run that crashes is a failure
-                outcomes.append((f"{futures[future]}::build", False, str(error).splitlines()[0]))
+
+        # runs at further stimulus seeds join the queue once their suite is built
+        def queue_seeds(suite, testcase):
+            seeds = suite.get("seeds", ()) if args.stimulus_seeds else ()
+            with lock:
+                for seed in seeds:
+                    if seed != args.seed:
+                        future = pool.submit(run_seed, suite, seed, testcase, f"seed{seed}")
+                        futures[future] = f"{suite['name']}@seed{seed}"
+
+        with lock:
+            for suite in suites:
+                testcase = testcases.get(suite["name"]) or None
+                future = pool.submit(run_suite, suite, args.seed, testcase,
+                                     lambda suite=suite, testcase=testcase:
+                                     queue_seeds(suite, testcase))
+                futures[future] = suite["name"]
+        done = set()
+        while True:
+            with lock:
+                waiting = [future for future in futures if future not in done]
+            if not waiting:
+                break
+            for future in concurrent.futures.as_completed(waiting):
+                done.add(future)
+                try:
+                    outcomes += future.result()
+                except Exception as error:  # a build or run that crashes is a failure
+                    outcomes.append((f"{futures[future]}::build", False,
+                                     str(error).splitlines()[0]))
 
     passed = failed = expected = 0
     for name, ok, note in sorted(outcomes):

@@ -1,5 +1,9 @@
 BOTH = ((0, "clinical"), (1, "total_body"))
 
+# suites whose tests draw new stimulus at every suite seed, run at these seeds as well
+SEEDED = ("stream", "trace", "gating", "counters")
+STIMULUS_SEEDS = (2, 3)
+
 KINDS = (
     ("stream", BOTH),
     ("regs", BOTH),
@@ -21,6 +25,7 @@ SUITES = [
         sources=["dv/tb/fw_ddg_tb.sv"],
         parameters={"VARIANT": variant},
         test_module=f"test_{kind}",
+        seeds=STIMULUS_SEEDS if kind in SEEDED else (),
     )
     for kind, variants in KINDS
     for variant, label in variants
