@@ -85,6 +85,11 @@ def _two_closes(hit):
     pass
 
 
+@CoverPoint("top.stream.frame_limit_hold", bins=[True])
+def _frame_limit_hold(hit):
+    pass
+
+
 @CoverPoint("top.stream.stall", bins=STALL_BINS)
 def _stall(kind):
     pass
@@ -154,6 +159,7 @@ class Coverage:
         self.marker_retro = Counter()
         self.slverr = Counter()
         self.two_closes = 0
+        self.frame_limit_holds = 0
         self.markers = 0
         self.stalls = 0
         self.resets = Counter()
@@ -248,6 +254,8 @@ class Coverage:
                 _slverr(reason)
         if self.two_closes:
             _two_closes(True)
+        if self.frame_limit_holds:
+            _frame_limit_hold(True)
         _markers(marker_bin(self.markers))
         _stall("stalled" if self.stalls else "none")
         for kind in self.resets:

@@ -1,16 +1,23 @@
+from bisect import bisect_left, bisect_right
+
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from env.bench import FLAG_M_READY
 from env.hostmem import DECERR, SLVERR, HostMemory
+from env.uvm import stimulus_seed
 from model import config
 from model.breathing import ModelGroup, Tap
+from model.frame_path import FramePath
 from model.trace import record_length
 from phantom import coefficients
 from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
 
 TRACE_BASE = 0x0000_0012_3456_7000
 ENABLE_ALL = (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE)
+PRED_EN = 1 << 9
+FRAME_LIMIT = 8
 
 
 def small_model():
@@ -50,11 +57,11 @@ class TraceTest(FrameTest):
         await bench.write("TRACE_TAIL", tail, expect=0)
         await bench.write("TRACE_SLOTS", slots, expect=0)
 
-    async def setup_scan(self, frame_len=1, model=True, sections=2, **fields):
+    async def setup_scan(self, frame_len=1, model=True, sections=2,
+                         gate=gate_ctrl(4, reject=1, delay=2), **fields):
         await self.load_transaxial()
         regs = self.regs(FRAME_LEN=frame_len, SECTIONS=sections, BASELINE=4, MIN_COUNT=2,
-                         GATE_CTRL=gate_ctrl(4, reject=1, delay=2),
-                         RATE_CTRL=(2 << 16) | 20, **fields)
+                         GATE_CTRL=gate, RATE_CTRL=(2 << 16) | 20, **fields)
         for i, edge in enumerate((0x40, 0x80, 0xC0)):
             regs[f"RATE_EDGE{i}"] = edge
         words = coefficients.quantize(coefficients.design("butter_low", sections))
@@ -126,6 +133,7 @@ class test_trace_records(TraceTest):
     """Use case 5: every record matches the model, with the host releasing slots."""
 
     seed = 41
+    seeded = True
     gaps = 0.1
     backpressure = 0.1
 
@@ -133,7 +141,7 @@ class test_trace_records(TraceTest):
         bench = self.bench
         await self.setup_scan()
         await self.setup_trace(slots=16)
-        phantom = self.phantom(48, 41, 10.0, 8.0)
+        phantom = self.phantom(48, stimulus_seed(41), 10.0, 8.0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes, single=0.1))
         done = []
@@ -152,6 +160,7 @@ class test_trace_overflow(TraceTest):
     """A ring that the host never releases: slots - 1 records, the rest counted, none torn."""
 
     seed = 42
+    seeded = True
     ready = 0.5
 
     async def run(self):
@@ -159,7 +168,7 @@ class test_trace_overflow(TraceTest):
         slots = 4
         await self.setup_scan()
         await self.setup_trace(slots=slots, tail=0)
-        phantom = self.phantom(20, 42, 8.0, 8.0)
+        phantom = self.phantom(20, stimulus_seed(42), 8.0, 8.0)
         await bench.write("IRQ_STATUS", 0xFF, expect=0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes))
@@ -177,6 +186,7 @@ class test_trace_error_rewind(TraceTest):
     full. Only whole OKAY records may stand behind the head."""
 
     seed = 43
+    seeded = True
     delay = (150, 450)
     errors = {2: SLVERR, 7: DECERR, 8: SLVERR}
 
@@ -184,7 +194,7 @@ class test_trace_error_rewind(TraceTest):
         bench = self.bench
         await self.setup_scan()
         await self.setup_trace(slots=8, tail=0)
-        phantom = self.phantom(40, 43, 8.0, 8.0)
+        phantom = self.phantom(40, stimulus_seed(43), 8.0, 8.0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes))
         done = []
@@ -207,13 +217,14 @@ class test_trace_reset_midburst(TraceTest):
     cycle after reset and a new ring whose records must all match."""
 
     seed = 44
+    seeded = True
     delay = (200, 400)
 
     async def run(self):
         bench = self.bench
         await self.setup_scan()
         await self.setup_trace(slots=8)
-        phantom = self.phantom(16, 44, 8.0, 8.0)
+        phantom = self.phantom(16, stimulus_seed(44), 8.0, 8.0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes))
         start = bench.cycle
@@ -232,7 +243,7 @@ class test_trace_reset_midburst(TraceTest):
         self.memory.delay = (0, 10)
         await self.setup_scan()
         await self.start_scan()
-        self.send(self.phantom(10, 45, 8.0, 8.0).beats(self.lanes))
+        self.send(self.phantom(10, stimulus_seed(45), 8.0, 8.0).beats(self.lanes))
         await self.finish(9)
         head, _, drop = await self.settle()
         assert drop == 0 and head == 4, f"after reset head {head}, {drop} dropped"
@@ -246,6 +257,7 @@ class test_trace_stalled_master(TraceTest):
     only for markers, and markers keep their latency."""
 
     seed = 46
+    seeded = True
     ready = 1.0
     max_cycles = 900_000
 
@@ -255,7 +267,7 @@ class test_trace_stalled_master(TraceTest):
         self.memory.hold = True
         await self.setup_scan(frame_len=8, sections=4)
         await self.setup_trace(slots=32)
-        phantom = self.phantom(8 * 16, 46, 540.0 * self.lanes / self.zones, 40.0)
+        phantom = self.phantom(8 * 16, stimulus_seed(46), 540.0 * self.lanes / self.zones, 40.0)
         await self.start_scan()
         bench.count_stalls_strictly()
         stalls_before = bench.ready_stalls
@@ -276,3 +288,106 @@ class test_trace_stalled_master(TraceTest):
         assert stalls <= markers, f"{stalls} input-ready drops for {markers} markers"
         assert overflow > 0, "the stalled responses never filled the record queue"
         assert len(frames) == markers
+
+
+class FramesInProcess:
+    """Frames in process as the ports show them: from the cycle in which the closing tag is
+    accepted on s_axis up to and including the cycle after the one in which the marker is
+    accepted on m_axis."""
+
+    def __init__(self, bench):
+        pairs = sorted((marker.close_cycle, left) for marker, left in bench.scoreboard.markers_out)
+        self.closes = [close for close, _ in pairs]
+        self.ends = sorted(left + 1 for _, left in pairs)
+
+    def at(self, cycle):
+        return bisect_right(self.closes, cycle) - bisect_left(self.ends, cycle)
+
+    def before(self, cycle):
+        """In process in cycle, apart from the frames that a beat accepted in it closes."""
+        return bisect_left(self.closes, cycle) - bisect_left(self.ends, cycle)
+
+
+def hold_runs(cycles):
+    """Runs of consecutive cycles, as (first, last)."""
+    runs = []
+    for cycle in cycles:
+        if runs and cycle == runs[-1][1] + 1:
+            runs[-1][1] = cycle
+        else:
+            runs.append([cycle, cycle])
+    return runs
+
+
+@pyuvm.test()
+class test_frames_in_flight_hold(TraceTest):
+    """One-tag frames much shorter than the frame path at order 8 and H = 8, with random output
+    backpressure, to hold the input at the frame limit many times. Every beat must be accepted
+    with at most 8 frames in process, and the stream, the markers and the records must be
+    whole."""
+
+    seed = 47
+    seeded = True
+    backpressure = 0.3
+    frame_path_factory = FramePath
+    frame_count = 64
+
+    async def run(self):
+        bench = self.bench
+        lags = (1, 2, 5, 9, 14, 20, 27, 32)
+        group = ModelGroup(order=8, block_len=8, sigma0=0x100,
+                           taps=tuple(Tap(lag) for lag in lags))
+        await self.setup_scan(frame_len=1, model=False, sections=4,
+                              gate=gate_ctrl(8, reject=1, delay=7) | PRED_EN)
+        await bench.write_many(group.registers())
+        await bench.commit(1 << config.COMMIT_MODEL)
+        await self.setup_trace(slots=32)
+        rate = 4.0 * self.lanes / self.zones
+        phantom = self.phantom(self.frame_count, stimulus_seed(47), rate, 12.0)
+        await self.start_scan()
+        self.send(phantom.beats(self.lanes, single=0.1))
+        done = []
+        consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
+        frames = await self.finish(self.frame_count)
+        done.append(True)
+        await consumer
+        _, overflow, drop = await self.settle()
+        stall = await bench.read("CNT_STALL")
+
+        # the limit at every accepted beat
+        process = FramesInProcess(bench)
+        accepted = [cycle for cycle, _ in bench.scoreboard.beat_log]
+        over = [(cycle, process.before(cycle)) for cycle in accepted
+                if process.before(cycle) > FRAME_LIMIT]
+        bench.check(not over, f"{len(over)} beats accepted with more than {FRAME_LIMIT} frames "
+                              f"in process, (cycle, frames) {over[:6]}")
+        peak = max((process.before(close) for close in process.closes), default=0)
+        full_closes = sum(1 for close in process.closes if process.before(close) == FRAME_LIMIT)
+
+        # waits behind a closing beat with the limit exceeded, those with m_axis.tready high
+        # seen as holds
+        waits = [cycle for cycle in bench.closing_wait_log if process.at(cycle) > FRAME_LIMIT]
+        ready = [cycle for cycle in waits if bench.flags_at(cycle) & FLAG_M_READY]
+        holds = hold_runs(ready)
+        bench.coverage.frame_limit_holds = len(holds)
+        self.log.info(f"frame limit: {len(frames)} frames, {full_closes} closed with "
+                      f"{FRAME_LIMIT} in process, at most {peak} in process at a close, "
+                      f"{len(waits)} cycles waiting over the limit, {len(holds)} holds with "
+                      f"m_axis.tready high (first {holds[:4]}), CNT_STALL {stall}, "
+                      f"{len(bench.closing_wait_log)} cycles waiting behind a closing beat")
+        bench.check(stall >= len(waits),
+                    f"CNT_STALL {stall}, below the {len(waits)} cycles in which a beat waited "
+                    f"behind a closing beat with more than {FRAME_LIMIT} frames in process")
+        bench.check(full_closes >= self.frame_count // 2,
+                    f"only {full_closes} of {len(frames)} frames closed with {FRAME_LIMIT} in "
+                    f"process, at most {peak} were in process at a closing beat")
+        bench.check(len(holds) >= self.frame_count // 4,
+                    f"the input was held at the frame limit with m_axis.tready high only "
+                    f"{len(holds)} times")
+
+        # nothing lost on the trace side
+        bench.check(overflow == 0 and drop == 0,
+                    f"{overflow} records overflowed and {drop} dropped with the ring released")
+        bench.check(self.checked_slots == bench.model.trace_produced,
+                    f"{self.checked_slots} of {bench.model.trace_produced} records checked in "
+                    f"memory")
