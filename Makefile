@@ -6,7 +6,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth gls clean
+.PHONY: all lint lint-verilator lint-slang test test-seeds coverage elab formal mutants synth gls clean
 
 all: lint test elab
 
@@ -39,7 +39,11 @@ lint-slang:
 	done
 
 test:
-	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --seed $(SEED) --stimulus-seeds --jobs $(JOBS)
+
+# the suites with stimulus seeds only, at SEED and at their own seeds
+test-seeds:
+	$(PYTHON) dv/run_tests.py --seed $(SEED) --stimulus-seeds --only-seeded --jobs $(JOBS)
 
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/sim
