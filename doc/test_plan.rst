@@ -317,6 +317,16 @@ random initial values. The run seed (``--seed``, ``SEED`` in the Makefile,
 default 1) seeds that initial state and cocotb. Each test draws its stimulus
 from a fixed seed given in the test, so a run is repeatable.
 
+The stream, trace, gating, counter and reconfiguration tests take a new
+stimulus at every run seed other than 1: the test's own seed s becomes
+s + 1000 N at run seed N, in the bench's gaps and backpressure, the test's
+random choices, the phantom scans and the host memory alike. Run seed 1 keeps
+the seeds given in the test. ``dv/top/suite.py`` lists the stream, trace,
+gating and counter suites with the stimulus seeds 2 and 3, and
+``--stimulus-seeds`` runs each of them again at those seeds from the same
+build, in ``build/sim/<suite>/seed<N>``. Their results are named
+``<suite>::<test>@seed<N>``, and their coverage files are not merged.
+
 A test passes only when its results file reports it as passed. A skipped test,
 a missing results file, a simulator that stops early and a build that fails are
 all failures. A test named in ``dv/known_failures.txt`` with a reason is
@@ -917,6 +927,20 @@ that was last written to it.
        4,096 cycles, records are lost to overflow and counted, and the records
        that were published are exact.
      - DR-5
+   * - ``test_frames_in_flight_hold``
+     - 64 one-tag phantom frames of 4 x LANES events, a model group of order 8
+       with lags up to 32 and block length 8, ``GATE_CTRL.DELAY`` 7 (H = 8)
+       with ``PRED_EN``, four sections, 30% output backpressure, a ring of 32
+       slots that the host releases every 400 cycles.
+     - Frames in process are counted at the ports, from the cycle in which a
+       closing tag is accepted to the cycle after its marker is accepted. No
+       beat is accepted with more than 8 in process besides the frames it
+       closes. ``CNT_STALL`` is at least the cycles in which a beat waited
+       behind a closing beat with more than 8 in process. At least half of
+       the frames close with 8 in process and the input is held over the
+       limit with ``m_axis.tready`` high at least 16 times. No record
+       overflows or is dropped, and every record is checked in memory.
+     - Input hold
 
 Geometry tests
 --------------
@@ -1475,6 +1499,10 @@ collect no cover points.
    * - ``top.stream.stall``
      - none, stalled
      - Whether a beat was held on ``s_axis`` behind a closing beat in the test
+   * - ``top.stream.frame_limit_hold``
+     - hit
+     - A beat held behind a closing beat with more than 8 frames in process
+       and ``m_axis.tready`` high (``test_frames_in_flight_hold``)
    * - ``top.reset.traffic``
      - idle, mid traffic
      - Each reset, mid traffic when beats, markers or a register access were
@@ -1533,6 +1561,9 @@ when missed.
        at least 20 reads during traffic.
    * - ``test_two_closes_one_beat``
      - At least 20 beats close two frames (total-body).
+   * - ``test_frames_in_flight_hold``
+     - At least 32 of the 64 frames close with 8 in process, and at least 16
+       holds at the frame limit with ``m_axis.tready`` high.
    * - ``test_reset_mid_traffic``
      - Beats accepted before each reset.
    * - ``test_enable_with_marker_held``
@@ -1646,6 +1677,11 @@ bin must stay unhit.
      - The single-port RAM wrapper is not instantiated, and the register
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
+   * - Cover bin ``top.stream.frame_limit_hold``
+     - No test reaches the frame limit of the input hold, because the bank
+       credits and the divider's result credits hold the input first (see
+       ``test_frames_in_flight_hold``). The exclusion fails once a run hits
+       the bin.
 
 The last full run merged all 35 suites, in which 228 of 230 tests passed and
 the 2 known failures failed as listed. The figures per unit are below.
@@ -1697,7 +1733,9 @@ the 2 known failures failed as listed. The figures per unit are below.
      - 99.4% (1,071 of 1,077)
      -
 
-All 406 bins of the cover point table were hit. The uncovered points were
+All 406 bins of the cover point table were hit. The bin of
+``top.stream.frame_limit_hold`` was added after that run and is excluded, as
+listed above. The uncovered points were
 left without a test because the total is far above the target. They are
 listed in ``holes.txt`` after each run.
 
@@ -2422,5 +2460,7 @@ Not verified
        ``test_ready_rule`` bound it from both sides and require it to be 0.
        Elsewhere a read is bounded only from above.
    * - Seeds
-     - Each test runs on one fixed stimulus seed. A different run seed
-       changes only the random initial state.
+     - The stream, trace, gating and counter tests run at three stimulus
+       seeds and the reconfiguration tests at one in ``make test``. Every other
+       test runs one fixed stimulus seed, and a different run seed changes only
+       its random initial state.

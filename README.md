@@ -73,7 +73,8 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (warnings as errors, reasoned waivers in the Makefile and `rtl/lint.vlt`) on both variants |
-| `make test` | every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds |
+| `make test` | every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds, and the stream, trace, gating and counter suites again at stimulus seeds 2 and 3 |
+| `make test-seeds` | the stream, trace, gating and counter suites alone, at `SEED` and at stimulus seeds 2 and 3 |
 | `make coverage` | after `make test`, merges its line and branch coverage and cover points and checks them against the targets |
 | `make elab` | Yosys with the slang front end on both variants: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `formal/` |
@@ -208,5 +209,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   The array now copies the group in the first cycle after reset, and the final clinical netlist
   passes.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
-- The reconfiguration tests derive their stimulus from `SEED`. Every other test runs one fixed
-  stimulus seed, and `SEED` changes only its random initial state.
+- The stream, trace, gating, counter and reconfiguration tests derive their stimulus from
+  `SEED`, and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test
+  runs one fixed stimulus seed, and `SEED` changes only its random initial state.
+- No test reaches the frame limit of the input hold (8 frames in process). In
+  `test_frames_in_flight_hold` (one-tag frames, order 8, H = 8, 30% output backpressure) the
+  closing beats wait for a bank credit first, and at most 5 frames (clinical) and 3 frames
+  (total-body) were in process at a closing beat. The test fails on that stimulus condition and
+  is listed as a known failure, and the cover bin `top.stream.frame_limit_hold` is excluded.
+  The limit itself is checked at every accepted beat of that test.
