@@ -125,6 +125,7 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
 | tests passed (all suites, both variants) | 228 of 230, 2 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
+| stream, trace, gating and counter tests at stimulus seeds 1, 2 and 3 | 150 of 156, 6 known failures (`test_frames_in_flight_hold`) | | all | `make test-seeds` (run as `dv/run_tests.py --jobs 2`, seeds 2 and 3 with `--stimulus-seeds`); seeds 2 and 3 add 33 CPU minutes of simulation, about 4 minutes of `make test` on 8 cores |
 | line coverage of the RTL, both variants and all suites merged | 99.8% (3,760 of 3,766 lines) | | at least 90% | `make coverage` |
 | branch coverage of the RTL, merged the same way | 99.4% (1,071 of 1,077 arms) | | at least 90% | `make coverage` |
 | cover point bins hit, all suites merged | 406 of 406 | | all | `make coverage` |
