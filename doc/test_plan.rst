@@ -977,6 +977,12 @@ that was last written to it.
        ``CNT_STALL`` is above 0, and every record lands and equals the model,
        with no overflow and no drop.
      - Input hold, Motion trace
+   * - ``test_latency_short_frames``
+     - The scan of ``test_frames_in_flight_paired_tags`` with
+       ``m_axis.tready`` always high.
+     - Every marker leaves within 4,096 cycles of its closing tag, with a
+       marker and a record for every frame and no record lost.
+     - Stream timing
 
 Geometry tests
 --------------
@@ -2513,6 +2519,12 @@ in ``dv`` is expected to pass.
        most 5 frames in process in the clinical variant and 4 in the
        total-body variant). Their other checks pass, and the hold itself is
        checked by the ingress testbench.
+   * - ``top_trace_clinical``, ``top_trace_total_body``
+     - ``test_latency_short_frames``, at stimulus seeds 1, 2 and 3. Frames
+       of one tag close far faster than the frame path at order 8 takes
+       them, so markers queue, and 75 of 81 markers in the clinical variant
+       (largest 6,327 cycles) and 76 of 81 in the total-body variant
+       (largest 8,428 cycles) leave later than 4,096 cycles.
 
 Acceptance targets
 ------------------

@@ -413,30 +413,7 @@ class test_frames_in_flight_paired_tags(TraceTest):
 
     async def run(self):
         bench = self.bench
-        bench.track_beats = True
-        await self.load_transaxial()
-        lags = (1, 2, 5, 9, 14, 20, 27, 32)
-        await bench.write_many(prediction_model(order=8, block_len=4, lags=lags).registers())
-        await bench.commit(1 << config.COMMIT_MODEL)
-        words = coefficients.quantize(coefficients.design("butter_low", 4))
-        regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=2,
-                         GATE_CTRL=gating_ctrl(8, mode=MODE_FIXED, delay=7),
-                         RATE_CTRL=(2 << 16) | 20)
-        for i, edge in enumerate((0x40, 0x80, 0xC0)):
-            regs[f"RATE_EDGE{i}"] = edge
-        await self.program(regs, commit=False)
-        for rate_bin in range(4):
-            await self.coefficients(rate_bin, words)
-        await self.commit()
-        await self.setup_trace(slots=1024)
-
-        phantom = self.phantom(self.tags, 47, 24.0 * self.lanes / self.zones, 12.0)
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.paired_tags(phantom.words))
-        frames = await self.finish(2 * self.tags - 2)
-        _, overflow, drop = await self.settle()
-        self.log.info(f"{len(frames)} frames in {bench.cycle - start} cycles")
+        start, frames, overflow, drop = await self.paired_scan()
 
         # frames in process at each accepted beat, from the ports
         spans = [(marker.close_cycle, cycle) for marker, cycle in bench.scoreboard.markers_out]
@@ -462,6 +439,37 @@ class test_frames_in_flight_paired_tags(TraceTest):
         assert self.checked_slots == len(frames), \
             f"{self.checked_slots} records checked in memory for {len(frames)} frames"
 
+    async def paired_scan(self):
+        """Order 8 with eight taps, H = 8, every zone and one-tag frames from a phantom whose
+        tags are doubled. Returns the first cycle of the scan, the frames, and the records
+        lost to overflow and dropped."""
+        bench = self.bench
+        bench.track_beats = True
+        await self.load_transaxial()
+        lags = (1, 2, 5, 9, 14, 20, 27, 32)
+        await bench.write_many(prediction_model(order=8, block_len=4, lags=lags).registers())
+        await bench.commit(1 << config.COMMIT_MODEL)
+        words = coefficients.quantize(coefficients.design("butter_low", 4))
+        regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=2,
+                         GATE_CTRL=gating_ctrl(8, mode=MODE_FIXED, delay=7),
+                         RATE_CTRL=(2 << 16) | 20)
+        for i, edge in enumerate((0x40, 0x80, 0xC0)):
+            regs[f"RATE_EDGE{i}"] = edge
+        await self.program(regs, commit=False)
+        for rate_bin in range(4):
+            await self.coefficients(rate_bin, words)
+        await self.commit()
+        await self.setup_trace(slots=1024)
+
+        phantom = self.phantom(self.tags, 47, 24.0 * self.lanes / self.zones, 12.0)
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.paired_tags(phantom.words))
+        frames = await self.finish(2 * self.tags - 2)
+        _, overflow, drop = await self.settle()
+        self.log.info(f"{len(frames)} frames in {bench.cycle - start} cycles")
+        return start, frames, overflow, drop
+
     def paired_tags(self, words):
         """Every tag of the scan followed by a second one in the same beat (lane 1 in the
         total-body variant, so the frame between them opens and closes in one beat and takes
@@ -481,3 +489,25 @@ class test_frames_in_flight_paired_tags(TraceTest):
                 beats += [(time_tag_word(tag), 0xFF), (time_tag_word(tag + 1), 0xFF)]
             tag += 2
         return beats + pack_beats(events, self.lanes)
+
+
+@pyuvm.test()
+class test_latency_short_frames(test_frames_in_flight_paired_tags):
+    """Marker latency with one-tag frames, every tag doubled, at order 8 with H = 8 and every
+    zone, and m_axis.tready always high. Frames close far faster than the frame path takes
+    them, and every marker must still leave within 4,096 cycles of its closing tag."""
+
+    backpressure = 0.0
+
+    async def run(self):
+        bench = self.bench
+        _, frames, overflow, drop = await self.paired_scan()
+        markers = bench.scoreboard.markers_out
+        late = [cycle - marker.close_cycle for marker, cycle in markers
+                if cycle - marker.close_cycle > LATENCY_LIMIT]
+        self.log.info(f"{len(markers)} markers, largest latency {bench.scoreboard.max_latency} "
+                      f"cycles, {len(late)} over {LATENCY_LIMIT}")
+        assert len(markers) == len(frames), f"{len(markers)} markers for {len(frames)} frames"
+        assert overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped"
+        assert not late, f"{len(late)} markers later than {LATENCY_LIMIT} cycles, largest " \
+            f"{bench.scoreboard.max_latency}"
