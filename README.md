@@ -184,8 +184,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   T_theta at 16 contexts (5,642 and 13,235 cycles) are loose, so the assertions would catch a
   starved place or a late theta only long after the marker deadline of 4,096 cycles.
 - Marker latency with frames shorter than the frame path: at order 8 with H = 8 and every zone,
-  the frame path takes one frame in about 1,600 cycles. One-tag frames close far faster than
-  that, so their markers queue behind the frame path, and `test_latency_short_frames` measures
+  the frame path takes a frame in about 1,600 cycles in the total-body variant (81 frames in
+  132,500 cycles of the review's scan). One-tag frames close far faster than that, so their markers queue behind the frame path, and `test_latency_short_frames` measures
   markers up to 6,327 cycles (clinical) and 8,428 cycles (total-body) after their closing tags
   against the specification's 4,096, with `m_axis.tready` high throughout. Nothing is lost, and
   the input waits as the input hold rule states. Frames of at least 4,096 cycles meet the limit
