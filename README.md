@@ -183,13 +183,14 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   hold for a host-sample context that completes another block while the place waits. W and
   T_theta at 16 contexts (5,642 and 13,235 cycles) are loose, so the assertions would catch a
   starved place or a late theta only long after the marker deadline of 4,096 cycles.
-- Marker latency with frames shorter than the frame path: at order 8 with H = 8 and every zone,
-  the frame path takes a frame in about 1,600 cycles in the total-body variant (81 frames in
-  about 132,500 cycles of that test's scan). One-tag frames close far faster than that, so their markers queue behind the frame path, and `test_latency_short_frames` measures
-  markers up to 6,327 cycles (clinical) and 8,428 cycles (total-body) after their closing tags
-  against the specification's 4,096, with `m_axis.tready` high throughout. Nothing is lost, and
-  the input waits as the input hold rule states. Frames of at least 4,096 cycles meet the limit
-  (`test_latency_order8`). The test is listed in `dv/known_failures.txt`.
+- Marker latency with frames shorter than the frame path: at order 8 with H = 8 and every zone, the
+  frame path takes a frame in about 1,600 cycles in the total-body variant (81 frames in about
+  132,500 cycles of that test's scan). One-tag frames close far faster than that, so their markers
+  queue behind the frame path, and `test_latency_short_frames` measures markers up to 6,327 cycles
+  (clinical) and 8,428 cycles (total-body) after their closing tags against the specification's
+  4,096, with `m_axis.tready` high throughout. Nothing is lost, and the input waits as the input
+  hold rule states. Frames of at least 4,096 cycles meet the limit (`test_latency_order8`). The test
+  is listed in `dv/known_failures.txt`.
 - The specification does not say whether a model commit written in the cycle of a closing tag
   counts the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
