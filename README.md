@@ -189,8 +189,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   queue behind the frame path, and `test_latency_short_frames` measures markers up to 6,327 cycles
   (clinical) and 8,428 cycles (total-body) after their closing tags against the specification's
   4,096, with `m_axis.tready` high throughout. Nothing is lost, and the input waits as the input
-  hold rule states. Frames of at least 4,096 cycles meet the limit (`test_latency_order8`). The test
-  is listed in `dv/known_failures.txt`.
+  hold rule states. The longer frames of `test_latency_order8` meet the limit. The test is listed in
+  `dv/known_failures.txt`.
 - The specification does not say whether a model commit written in the cycle of a closing tag
   counts the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
