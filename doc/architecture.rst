@@ -862,6 +862,30 @@ newly active bank into the shadow bank before it reports the group taken. The
 shadow therefore always equals the active contents, and a partial update never
 exposes stale entries.
 
+Area
+----
+
+The cells of each unit after synthesis are listed in the README, measured on
+each unit alone. Three units are large for the work they do per cycle.
+
+``fw_codacc`` keeps the sums of every zone (count, axial and transaxial
+positions) in flops for both frame banks, each with its own carry-split 48-bit
+adder behind the lane merge, so that the two lanes of a beat can add into any
+zones in the same cycle. It does at most two event adds per cycle, but in the
+total-body variant it holds 16 zones of four sums in two banks. A RAM would
+need a read-modify-write per lane and zone in every cycle, which no 1R1W bank
+gives.
+
+``fw_cond`` keeps the hold values and the state of each biquad section per
+zone in ``fw_ram_1r1w`` arrays that stay under the 4,096-bit macro threshold.
+They are therefore flops with 16:1 read muxes, while the unit computes one
+biquad section per cycle. The frame-rate units could share their datapaths
+further, because they have up to 4,096 cycles per frame less the marker
+latency, but that has not been done.
+
+``fw_qrarr`` holds three 24-stage CORDIC pipelines of 40 bits, about 35,000
+cells each, beside the row buffers of every context in flops.
+
 Breathing model
 ---------------
 
