@@ -6,7 +6,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth gls clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth pnr gls clean
 
 all: lint test elab
 
@@ -59,6 +59,13 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
+
+# layout of every piece, or of one by pnr-<piece>, outside CI
+pnr:
+	$(MAKE) -C syn pnr
+
+pnr-%:
+	$(MAKE) -C syn $@
 
 # gate-level runs of the synthesized netlists, outside CI
 GLS_NETLIST = $(BUILD)/syn/$*/results/asap7/fw_ddg/base/1_2_yosys.v

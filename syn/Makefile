@@ -10,7 +10,7 @@ UNIT ?= fw_gate_hist
 VARIANT ?= 0
 UNIT_DIR = $(BUILD)/unit/$(UNIT)-$(VARIANT)
 
-.PHONY: synth synth-unit clean $(addprefix synth-,$(VARIANTS))
+.PHONY: synth synth-unit pnr clean $(addprefix synth-,$(VARIANTS))
 .NOTPARALLEL:
 
 synth: $(addprefix synth-,$(VARIANTS))
@@ -44,6 +44,31 @@ synth-unit:
 	SYN_OUT=$(UNIT_DIR) $(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
+
+# layout pieces, each one unit or submodule with its parameters, longest first
+PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
+PNR_CORES ?= 4
+PYTHON ?= python3
+
+PIECES := cordic_vec cordic_rot geom cond codacc div tag csr ingress trace gate pred qrarr
+
+cordic_vec_UNIT := fw_qr_cordic
+cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
+cordic_rot_UNIT := fw_qr_cordic
+cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
+$(foreach unit,ingress geom codacc div cond qrarr pred gate tag trace csr,\
+  $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
+
+pnr: $(addprefix pnr-,$(PIECES))
+
+.PHONY: $(addprefix pnr-,$(PIECES))
+
+$(addprefix pnr-,$(PIECES)): pnr-%:
+	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES)
+	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
+	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
 
 clean:
 	rm -rf $(BUILD)

@@ -1,15 +1,18 @@
 export PLATFORM = asap7
-export DESIGN_NAME = fw_ddg
+
+# the full block by default, a unit or piece of it by DESIGN_NAME and VERILOG_TOP_PARAMS
+export DESIGN_NAME ?= fw_ddg
+VARIANT ?= 0
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+RTL_DIR ?= $(abspath $(SYN_DIR)/../rtl)
 MACRO_RAM := $(RTL_DIR)/common/fw_ram_1r1w_macro.sv
 
 # sources
 RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/fw_ddg.f))
 export VERILOG_FILES := $(filter-out $(MACRO_RAM),$(RTL_FILES)) $(MACRO_RAM)
 export VERILOG_DEFINES = -D SYNTHESIS -D FW_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = VARIANT $(VARIANT)
+export VERILOG_TOP_PARAMS ?= VARIANT $(VARIANT)
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # synthesis
@@ -29,5 +32,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
+
+# The reset net is left unbuffered until placement, so the constraints cut its paths and the
+# clock tree step times them again once repair_design has buffered it.
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl

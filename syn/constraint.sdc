@@ -40,11 +40,39 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
   set_output_delay -max 400 -clock clk [get_ports o_irq]
   set_output_delay -min -20 -clock clk [get_ports o_irq]
 } else {
-  # A unit synthesized alone is timed as if every neighbour registered its side of each port, with
-  # 200 ps left for that flop and the wire. The result checks the unit's own paths only, not those
-  # that continue through logic in the next unit.
+  # A unit or piece laid out alone. Where the neighbour registers its side of a port, that flop
+  # and the wire get 200 ps (clock to output plus wire at the slow corner, or setup plus wire), and
+  # the minimum delays are those of the full block. Ports that the neighbour drives or reads
+  # through its own logic get the share of the period that this logic leaves, in the sections
+  # below, so a path split between two units adds up to the period.
   set_input_delay -max 200 -clock clk $data_inputs
   set_input_delay -min 20 -clock clk $data_inputs
   set_output_delay -max 200 -clock clk [all_outputs]
   set_output_delay -min -20 -clock clk [all_outputs]
+  set_input_delay -max 400 -clock clk [get_ports i_rst_n]
+
+  switch $::env(DESIGN_NAME) {
+    fw_qr_cordic {
+      # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
+      # the bank row select, the hold register mux, the bank and source muxes and the zero gate
+      set_input_delay -max 450 -clock clk [get_ports {i_value[*]}]
+
+      # the rotation pipelines use o_dir through a 2:1 slot mux as the add or subtract select of
+      # each stage, so they keep all of the period but the 200 ps of this flop and its wire
+      set_output_delay -max 2022 -clock clk [get_ports {o_dir[*]}]
+
+      # results go to the row buffer of 16 x 9 words through the write-enable decode and the
+      # three-way write mux, and to the bank write ports behind the row decode of the macro wrapper
+      set_output_delay -max 400 -clock clk [get_ports {o_value[*] o_x[*]}]
+      set_output_delay -max 600 -clock clk [get_ports {o_valid o_meta[*]}]
+
+      # the retiring context selects the scheduler state of that context (16:1), increments its
+      # sample count, compares it with the block length and writes the next state
+      set_output_delay -max 1000 -clock clk [get_ports {o_retire_valid o_retire_meta[*]}]
+    }
+  }
 }
+
+# The reset net is unbuffered until placement, so its paths are cut here and timed again from
+# the clock tree step on (syn/reset_timing.tcl, PRE_CTS_TCL in config.mk).
+set_false_path -from [get_ports i_rst_n]
