@@ -60,3 +60,36 @@ check_setup -verbose > $out/check_setup.rpt
 sta::redirect_file_begin $out/cells.rpt
 report_cell_usage
 sta::redirect_file_end
+
+# share of the period each port takes inside this netlist, for the port budgets of the
+# constraints: the delay from the clock or input to the end of the worst path, and what the end
+# takes beyond it (setup of a flop, or the output delay where the path crosses to an output)
+set period [get_property [get_clocks clk] period]
+set ports_rpt [open $out/ports.rpt w]
+foreach port [get_ports -quiet *] {
+  set name [get_full_name $port]
+  if {$name eq "i_clk"} {
+    continue
+  }
+  if {[get_property $port direction] eq "input"} {
+    set path [lindex [find_timing_paths -from $port -path_delay max -scenes WC \
+      -group_path_count 1 -endpoint_path_count 1] 0]
+  } else {
+    set path [lindex [find_timing_paths -to $port -path_delay max -scenes WC \
+      -group_path_count 1 -endpoint_path_count 1] 0]
+  }
+  if {$path eq ""} {
+    puts $ports_rpt "$name none"
+    continue
+  }
+  set points [get_property $path points]
+  set start 0.0
+  if {[get_property $port direction] eq "input"} {
+    set start [get_property [lindex $points 0] arrival]
+  }
+  set arrival [get_property [lindex $points end] arrival]
+  set tail [expr {$period - $arrival - [get_property $path slack]}]
+  puts $ports_rpt [format "%s %.1f %.1f %s %s" $name [expr {$arrival - $start}] $tail \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+close $ports_rpt
