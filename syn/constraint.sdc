@@ -51,7 +51,30 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
   set_output_delay -min -20 -clock clk [all_outputs]
   set_input_delay -max 400 -clock clk [get_ports i_rst_n]
 
+  # ports of the block keep the block's own figures
+  set top_stream_in [get_ports -quiet {i_s_tdata* i_s_tkeep* i_s_tlast i_s_tvalid i_m_tready}]
+  set top_stream_out [get_ports -quiet {o_m_tdata* o_m_tkeep* o_m_tlast o_m_tvalid o_s_tready}]
+  if {[llength $top_stream_in] > 0} {
+    set_input_delay -max 600 -clock clk $top_stream_in
+  }
+  if {[llength $top_stream_out] > 0} {
+    set_output_delay -max 600 -clock clk $top_stream_out
+  }
+
   switch $::env(DESIGN_NAME) {
+    fw_tag {
+      # fw_ingress passes o_beat_ready through the ready of its input slice (an AND-OR) and a
+      # four-input AND to o_s_axis_tready, where the block's 600 ps output delay applies
+      set_output_delay -max 700 -clock clk [get_ports o_beat_ready]
+
+      # fw_gate ripples o_marker_ready back through the frees of its four stages to
+      # o_frame_ready (about ten gates, each stage enable fanning out to its register), and
+      # fw_pred decodes that into its frame state
+      set_output_delay -max 900 -clock clk [get_ports o_marker_ready]
+
+      # fw_csr_counters decode the gate and add the counts into 32-bit counters
+      set_output_delay -max 1300 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
+    }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
