@@ -75,6 +75,23 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_csr_counters decode the gate and add the counts into 32-bit counters
       set_output_delay -max 1300 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
     }
+    fw_div {
+      # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
+      # zone and read pointers
+      set_output_delay -max 600 -clock clk [get_ports o_cod_ready]
+
+      # fw_pred_solve ORs o_solve_ready into o_pair_ready and loads its request register, and
+      # fw_qrarr pops its pair FIFO and counts the pair in its scheduler with it
+      set_output_delay -max 650 -clock clk [get_ports o_solve_ready]
+
+      # fw_cond adds a valid result to its credit count as it pushes it into its result FIFO
+      set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
+
+      # fw_csr_counters add the low-zone flag into a 32-bit counter, and fw_csr ANDs the frame
+      # taken flags of every owner before it clears the pending commit
+      set_output_delay -max 1300 -clock clk [get_ports o_low_zone]
+      set_output_delay -max 400 -clock clk [get_ports o_frame_taken]
+    }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
