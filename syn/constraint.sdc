@@ -88,9 +88,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
 
       # fw_csr_counters add the low-zone flag into a 32-bit counter, and fw_csr ANDs the frame
-      # taken flags of every owner before it clears the pending commit
+      # taken flags of every owner and loads the active frame group (about 1,500 flops) with it
       set_output_delay -max 1300 -clock clk [get_ports o_low_zone]
-      set_output_delay -max 400 -clock clk [get_ports o_frame_taken]
+      set_output_delay -max 500 -clock clk [get_ports o_frame_taken]
     }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
