@@ -61,11 +61,19 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
     set_output_delay -max 600 -clock clk $top_stream_out
   }
 
+  # fw_csr ANDs the frame taken flags of every owner and loads the active frame group (about
+  # 1,500 flops) with the result
+  set frame_taken [get_ports -quiet o_frame_taken]
+  if {[llength $frame_taken] > 0} {
+    set_output_delay -max 500 -clock clk $frame_taken
+  }
+
   switch $::env(DESIGN_NAME) {
     fw_tag {
-      # fw_ingress passes o_beat_ready through the ready of its input slice (an AND-OR) and a
-      # four-input AND to o_s_axis_tready, where the block's 600 ps output delay applies
-      set_output_delay -max 700 -clock clk [get_ports o_beat_ready]
+      # fw_ingress passes o_beat_ready through the ready of its input slice and a four-input AND
+      # to o_s_axis_tready (131 ps in its own netlist), where the block's 600 ps output delay
+      # applies
+      set_output_delay -max 750 -clock clk [get_ports o_beat_ready]
 
       # fw_gate ripples o_marker_ready back through the frees of its four stages to
       # o_frame_ready (about ten gates, each stage enable fanning out to its register), and
@@ -74,6 +82,20 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
 
       # fw_csr_counters decode the gate and add the counts into 32-bit counters
       set_output_delay -max 1300 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
+    }
+    fw_ingress {
+      # i_beat_ready is the block's m_axis tready (600 ps) through fw_tag (208 ps in its own
+      # netlist)
+      set_input_delay -max 850 -clock clk [get_ports i_beat_ready]
+
+      # fw_geom takes o_geom_valid and the lanes into its first stage register, and fw_tag
+      # takes o_beat_valid into its output slice through the marker select (243 ps in its own
+      # netlist)
+      set_output_delay -max 300 -clock clk [get_ports o_beat_valid]
+
+      # fw_csr_counters add the statistics into 32-bit counters, and fw_codacc adds the bank
+      # credit return into its credit count
+      set_output_delay -max 1300 -clock clk [get_ports {o_stats[*]}]
     }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
@@ -87,10 +109,8 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_cond adds a valid result to its credit count as it pushes it into its result FIFO
       set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
 
-      # fw_csr_counters add the low-zone flag into a 32-bit counter, and fw_csr ANDs the frame
-      # taken flags of every owner and loads the active frame group (about 1,500 flops) with it
+      # fw_csr_counters add the low-zone flag into a 32-bit counter
       set_output_delay -max 1300 -clock clk [get_ports o_low_zone]
-      set_output_delay -max 500 -clock clk [get_ports o_frame_taken]
     }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
