@@ -93,8 +93,7 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # netlist)
       set_output_delay -max 300 -clock clk [get_ports o_beat_valid]
 
-      # fw_csr_counters add the statistics into 32-bit counters, and fw_codacc adds the bank
-      # credit return into its credit count
+      # fw_csr_counters add the statistics into 32-bit counters
       set_output_delay -max 1300 -clock clk [get_ports {o_stats[*]}]
     }
     fw_div {
