@@ -76,8 +76,7 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 750 -clock clk [get_ports o_beat_ready]
 
       # fw_gate ripples o_marker_ready back through the frees of its four stages to
-      # o_frame_ready (about ten gates, each stage enable fanning out to its register), and
-      # fw_pred decodes that into its frame state
+      # o_frame_ready (341 ps in its own netlist), and fw_pred decodes that into its frame state
       set_output_delay -max 900 -clock clk [get_ports o_marker_ready]
 
       # fw_csr_counters decode the gate and add the counts into 32-bit counters
