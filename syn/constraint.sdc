@@ -105,7 +105,8 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 650 -clock clk [get_ports o_solve_ready]
 
       # fw_cond adds a valid result to its credit count as it pushes it into its result FIFO
-      # (360 ps in its own netlist), and fw_pred_solve does the same with a solve result
+      # (360 ps in its own netlist), and fw_pred_solve writes a solve result into its theta store
+      # and return FIFO
       set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
 
       # fw_csr_counters add the low-zone flag into a 32-bit counter
