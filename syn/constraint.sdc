@@ -134,5 +134,5 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
 }
 
 # The reset net is unbuffered until placement, so its paths are cut here and timed again from
-# the clock tree step on (syn/reset_timing.tcl, PRE_CTS_TCL in config.mk).
+# the clock tree step on (syn/after_place.tcl, PRE_CTS_TCL in config.mk).
 set_false_path -from [get_ports i_rst_n]

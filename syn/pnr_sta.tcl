@@ -68,3 +68,4 @@ report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_coun
   -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/pnr_setup_wc.rpt
 report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 > $::env(REPORTS_DIR)/pnr_hold_bc.rpt
+report_clock_latency -scenes {WC BC} > $::env(REPORTS_DIR)/pnr_clock_latency.rpt

@@ -1,1 +1,0 @@
-unset_path_exceptions -from [get_ports i_rst_n]
