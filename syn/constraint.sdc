@@ -61,11 +61,11 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
     set_output_delay -max 600 -clock clk $top_stream_out
   }
 
-  # fw_csr ANDs the frame taken flags of every owner and loads the active frame group (about
-  # 1,500 flops) with the result
+  # fw_csr merges the frame taken flags of every owner into its seen flags (205 ps in its own
+  # netlist)
   set frame_taken [get_ports -quiet o_frame_taken]
   if {[llength $frame_taken] > 0} {
-    set_output_delay -max 500 -clock clk $frame_taken
+    set_output_delay -max 250 -clock clk $frame_taken
   }
 
   switch $::env(DESIGN_NAME) {
@@ -79,8 +79,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # o_frame_ready (341 ps in its own netlist), and fw_pred decodes that into its frame state
       set_output_delay -max 900 -clock clk [get_ports o_marker_ready]
 
-      # fw_csr_counters decode the gate and add the counts into 32-bit counters
-      set_output_delay -max 1300 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
+      # fw_csr_counters decode the gate and add the counts into 32-bit counters (580 ps in the
+      # netlist of fw_csr)
+      set_output_delay -max 650 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
     }
     fw_ingress {
       # i_beat_ready is the block's m_axis tready (600 ps) through fw_tag (208 ps in its own
@@ -92,8 +93,60 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # netlist)
       set_output_delay -max 300 -clock clk [get_ports o_beat_valid]
 
-      # fw_csr_counters add the statistics into 32-bit counters
-      set_output_delay -max 1300 -clock clk [get_ports {o_stats[*]}]
+      # fw_csr_counters add the statistics into 32-bit counters (558 ps in the netlist of fw_csr)
+      set_output_delay -max 600 -clock clk [get_ports {o_stats[*]}]
+    }
+    fw_gate {
+      # i_marker_ready is the block's m_axis tready (600 ps) through fw_tag (167 ps in its own
+      # netlist)
+      set_input_delay -max 800 -clock clk [get_ports i_marker_ready]
+
+      # fw_tag turns o_marker_valid into o_beat_ready (115 ps in its own netlist), which
+      # fw_ingress passes to o_s_axis_tready (131 ps), where the block's 600 ps output delay
+      # applies
+      set_output_delay -max 850 -clock clk [get_ports o_marker_valid]
+
+      # fw_csr_counters add the reject flag into a 32-bit counter (512 ps in the netlist of fw_csr)
+      set_output_delay -max 550 -clock clk [get_ports o_reject]
+    }
+    fw_trace {
+      # the write master keeps the block's m_axi figures
+      set_input_delay -max 800 -clock clk [get_ports {i_awready i_wready i_bresp[*] i_bvalid}]
+      set_output_delay -max 800 -clock clk [get_ports {o_aw* o_w* o_bready}]
+
+      # i_result_valid is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the
+      # AND with the marker valid in fw_gate (47 ps, in their own netlists)
+      set_input_delay -max 850 -clock clk [get_ports i_result_valid]
+
+      # fw_csr_counters add the overflow and drop flags into 32-bit counters (533 ps in the
+      # netlist of fw_csr), and its read mux takes the head pointer (367 ps)
+      set_output_delay -max 600 -clock clk [get_ports {o_trace_overflow o_trace_drop*}]
+      set_output_delay -max 400 -clock clk [get_ports {o_trace_head[*] o_trace_error}]
+    }
+    fw_csr {
+      # the register slave and the interrupt keep the block's figures
+      set_input_delay -max 800 -clock clk [get_ports {i_aw* i_w* i_bready i_ar* i_rready}]
+      set_output_delay -max 800 -clock clk [get_ports {o_awready o_wready o_b* o_arready o_r*}]
+      set_output_delay -max 400 -clock clk [get_ports o_irq]
+
+      # the frame group and enable feed the lane parse of fw_ingress (588 ps in its own
+      # netlist) and the window and zone compares of the other frame owners
+      set_output_delay -max 650 -clock clk [get_ports {o_enable o_frame_cfg[*] o_frame_pending}]
+
+      # fw_trace compares the ring size and tail with its head pointer (666 ps in its own
+      # netlist)
+      set_output_delay -max 700 -clock clk [get_ports {o_trace_*}]
+
+      # fw_cond writes the coefficient banks through their row decode (612 ps in its own
+      # netlist, with the 50 ps setup of the register file)
+      set_output_delay -max 700 -clock clk [get_ports {o_coef_wr_*}]
+
+      # the model window read data is the OR and mux of the registered answers of fw_qrarr and
+      # fw_pred in fw_ddg
+      set_input_delay -max 250 -clock clk [get_ports {i_model_rd_done i_model_rd_data[*]}]
+
+      # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
+      set_input_delay -max 300 -clock clk [get_ports i_low_zone]
     }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
@@ -109,8 +162,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # and return FIFO
       set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
 
-      # fw_csr_counters add the low-zone flag into a 32-bit counter
-      set_output_delay -max 1300 -clock clk [get_ports o_low_zone]
+      # fw_csr_counters add the low-zone flag into a 32-bit counter (495 ps in the netlist of
+      # fw_csr)
+      set_output_delay -max 550 -clock clk [get_ports o_low_zone]
     }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
