@@ -126,7 +126,7 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
     fw_csr {
       # the register slave and the interrupt keep the block's figures
       set_input_delay -max 800 -clock clk [get_ports {i_aw* i_w* i_bready i_ar* i_rready}]
-      set_output_delay -max 800 -clock clk [get_ports {o_awready o_wready o_b* o_arready o_r*}]
+      set_output_delay -max 800 -clock clk [get_ports {o_awready o_wready o_b* o_arready o_rdata* o_rresp* o_rvalid}]
       set_output_delay -max 400 -clock clk [get_ports o_irq]
 
       # the frame group and enable feed the lane parse of fw_ingress (588 ps in its own
