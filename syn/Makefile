@@ -50,13 +50,15 @@ PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cordic_vec cordic_rot geom cond codacc div tag csr ingress trace gate pred qrarr
+PIECES := cordic_vec cordic_rot geom cond codacc div tag qr_sched csr ingress trace gate pred
 
 cordic_vec_UNIT := fw_qr_cordic
 cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
 cordic_rot_UNIT := fw_qr_cordic
 cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
-$(foreach unit,ingress geom codacc div cond qrarr pred gate tag trace csr,\
+qr_sched_UNIT := fw_qr_sched
+qr_sched_PARAMS := CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
+$(foreach unit,ingress geom codacc div cond pred gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
 pnr: $(addprefix pnr-,$(PIECES))

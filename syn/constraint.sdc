@@ -166,6 +166,25 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_csr)
       set_output_delay -max 550 -clock clk [get_ports o_low_zone]
     }
+    fw_qr_sched {
+      # the retiring operation leaves a CORDIC output register through the OR and 2:1 mux of
+      # fw_qr_ctx
+      set_input_delay -max 300 -clock clk [get_ports {i_ret_valid i_ret_ctx[*]}]
+
+      # a pair pop is o_solve_ready of fw_div (466 ps in its own netlist) through the OR in
+      # fw_pred_solve and the AND with the pair valid in fw_qrarr
+      set_input_delay -max 600 -clock clk [get_ports i_pair_pop]
+
+      # a theta take selects the wait flag of the returned context (16:1) in fw_qrarr, behind the
+      # head mux of the theta return FIFO in fw_pred_solve
+      set_input_delay -max 500 -clock clk [get_ports {i_theta_take i_theta_ctx[*]}]
+
+      # starts and the issue hold come from the row and reset sequencing of fw_qrarr, which
+      # decodes the context state outputs below
+      set_input_delay -max 400 -clock clk [get_ports {i_start_* i_hold}]
+      set_output_delay -max 500 -clock clk [get_ports {o_wait_theta[*] o_busy[*] o_solving[*] \
+        o_count[*] o_quiet o_reset_*}]
+    }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
