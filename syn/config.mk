@@ -36,6 +36,6 @@ export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
 
 # The reset net is left unbuffered until placement, so the constraints cut its paths and the
-# clock tree step times them again once repair_design has buffered it. The same step adds the
-# clock insertion delay to the minimum port delays.
+# clock tree step times them again once repair_design has buffered it. The same step counts the
+# port delays from the clock at a flop of the design.
 export PRE_CTS_TCL = $(SYN_DIR)/after_place.tcl

@@ -3,6 +3,14 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
+# From the clock tree on, syn/after_place.tcl names a register of this design in io_reference and
+# reads these constraints again. Port delays then count from the clock at that register, because
+# the flops of the neighbours hang on the same tree.
+set ref {}
+if {[info exists ::io_reference]} {
+  set ref [list -reference_pin $::io_reference]
+}
+
 # port drive and load
 set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -19,53 +27,53 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
   # crosses the block without a flop.
   set stream_in [get_ports {i_s_axis_* i_m_axis_tready}]
   set stream_out [get_ports {o_m_axis_* o_s_axis_tready}]
-  set_input_delay -max 600 -clock clk $stream_in
-  set_input_delay -min 20 -clock clk $stream_in
-  set_output_delay -max 600 -clock clk $stream_out
-  set_output_delay -min -20 -clock clk $stream_out
+  set_input_delay -max 600 -clock clk {*}$ref $stream_in
+  set_input_delay -min 20 -clock clk {*}$ref $stream_in
+  set_output_delay -max 600 -clock clk {*}$ref $stream_out
+  set_output_delay -min -20 -clock clk {*}$ref $stream_out
 
   # register and host memory buses cross the chip interconnect, so they keep less of the period
   set bus_in [get_ports {i_s_axil_* i_m_axi_*}]
   set bus_out [get_ports {o_s_axil_* o_m_axi_*}]
-  set_input_delay -max 800 -clock clk $bus_in
-  set_input_delay -min 20 -clock clk $bus_in
-  set_output_delay -max 800 -clock clk $bus_out
-  set_output_delay -min -20 -clock clk $bus_out
+  set_input_delay -max 800 -clock clk {*}$ref $bus_in
+  set_input_delay -min 20 -clock clk {*}$ref $bus_in
+  set_output_delay -max 800 -clock clk {*}$ref $bus_out
+  set_output_delay -min -20 -clock clk {*}$ref $bus_out
 
   # reset comes from a synchronizer flop and leaves most of the period for the reset buffer tree
-  set_input_delay -max 400 -clock clk [get_ports i_rst_n]
-  set_input_delay -min 20 -clock clk [get_ports i_rst_n]
+  set_input_delay -max 400 -clock clk {*}$ref [get_ports i_rst_n]
+  set_input_delay -min 20 -clock clk {*}$ref [get_ports i_rst_n]
 
   # the interrupt is synchronized by its receiver, so only a short wire budget is given
-  set_output_delay -max 400 -clock clk [get_ports o_irq]
-  set_output_delay -min -20 -clock clk [get_ports o_irq]
+  set_output_delay -max 400 -clock clk {*}$ref [get_ports o_irq]
+  set_output_delay -min -20 -clock clk {*}$ref [get_ports o_irq]
 } else {
   # A unit or piece laid out alone. Where the neighbour registers its side of a port, that flop
   # and the wire get 200 ps (clock to output plus wire at the slow corner, or setup plus wire), and
   # the minimum delays are those of the full block. Ports that the neighbour drives or reads
   # through its own logic get the share of the period that this logic leaves, in the sections
   # below, so a path split between two units adds up to the period.
-  set_input_delay -max 200 -clock clk $data_inputs
-  set_input_delay -min 20 -clock clk $data_inputs
-  set_output_delay -max 200 -clock clk [all_outputs]
-  set_output_delay -min -20 -clock clk [all_outputs]
-  set_input_delay -max 400 -clock clk [get_ports i_rst_n]
+  set_input_delay -max 200 -clock clk {*}$ref $data_inputs
+  set_input_delay -min 20 -clock clk {*}$ref $data_inputs
+  set_output_delay -max 200 -clock clk {*}$ref [all_outputs]
+  set_output_delay -min -20 -clock clk {*}$ref [all_outputs]
+  set_input_delay -max 400 -clock clk {*}$ref [get_ports i_rst_n]
 
   # ports of the block keep the block's own figures
   set top_stream_in [get_ports -quiet {i_s_tdata* i_s_tkeep* i_s_tlast i_s_tvalid i_m_tready}]
   set top_stream_out [get_ports -quiet {o_m_tdata* o_m_tkeep* o_m_tlast o_m_tvalid o_s_tready}]
   if {[llength $top_stream_in] > 0} {
-    set_input_delay -max 600 -clock clk $top_stream_in
+    set_input_delay -max 600 -clock clk {*}$ref $top_stream_in
   }
   if {[llength $top_stream_out] > 0} {
-    set_output_delay -max 600 -clock clk $top_stream_out
+    set_output_delay -max 600 -clock clk {*}$ref $top_stream_out
   }
 
   # fw_csr merges the frame taken flags of every owner into its seen flags (205 ps in its own
   # netlist)
   set frame_taken [get_ports -quiet o_frame_taken]
   if {[llength $frame_taken] > 0} {
-    set_output_delay -max 250 -clock clk $frame_taken
+    set_output_delay -max 250 -clock clk {*}$ref $frame_taken
   }
 
   switch $::env(DESIGN_NAME) {
@@ -73,135 +81,135 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_ingress passes o_beat_ready through the ready of its input slice and a four-input AND
       # to o_s_axis_tready (131 ps in its own netlist), where the block's 600 ps output delay
       # applies
-      set_output_delay -max 750 -clock clk [get_ports o_beat_ready]
+      set_output_delay -max 750 -clock clk {*}$ref [get_ports o_beat_ready]
 
       # fw_gate ripples o_marker_ready back through the frees of its four stages to
       # o_frame_ready (341 ps in its own netlist), and fw_pred decodes that into its frame state
-      set_output_delay -max 900 -clock clk [get_ports o_marker_ready]
+      set_output_delay -max 900 -clock clk {*}$ref [get_ports o_marker_ready]
 
       # fw_csr_counters decode the gate and add the counts into 32-bit counters (580 ps in the
       # netlist of fw_csr)
-      set_output_delay -max 650 -clock clk [get_ports {o_gate_stats[*] o_marker_sent}]
+      set_output_delay -max 650 -clock clk {*}$ref [get_ports {o_gate_stats[*] o_marker_sent}]
     }
     fw_ingress {
       # i_beat_ready is the block's m_axis tready (600 ps) through fw_tag (208 ps in its own
       # netlist)
-      set_input_delay -max 850 -clock clk [get_ports i_beat_ready]
+      set_input_delay -max 850 -clock clk {*}$ref [get_ports i_beat_ready]
 
       # fw_geom takes o_geom_valid and the lanes into its first stage register, and fw_tag
       # takes o_beat_valid into its output slice through the marker select (243 ps in its own
       # netlist)
-      set_output_delay -max 300 -clock clk [get_ports o_beat_valid]
+      set_output_delay -max 300 -clock clk {*}$ref [get_ports o_beat_valid]
 
       # fw_csr_counters add the statistics into 32-bit counters (558 ps in the netlist of fw_csr)
-      set_output_delay -max 600 -clock clk [get_ports {o_stats[*]}]
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_stats[*]}]
     }
     fw_gate {
       # i_marker_ready is the block's m_axis tready (600 ps) through fw_tag (167 ps in its own
       # netlist)
-      set_input_delay -max 800 -clock clk [get_ports i_marker_ready]
+      set_input_delay -max 800 -clock clk {*}$ref [get_ports i_marker_ready]
 
       # fw_tag turns o_marker_valid into o_beat_ready (115 ps in its own netlist), which
       # fw_ingress passes to o_s_axis_tready (131 ps), where the block's 600 ps output delay
       # applies
-      set_output_delay -max 850 -clock clk [get_ports o_marker_valid]
+      set_output_delay -max 850 -clock clk {*}$ref [get_ports o_marker_valid]
 
       # fw_csr_counters add the reject flag into a 32-bit counter (512 ps in the netlist of fw_csr)
-      set_output_delay -max 550 -clock clk [get_ports o_reject]
+      set_output_delay -max 550 -clock clk {*}$ref [get_ports o_reject]
     }
     fw_trace {
       # the write master keeps the block's m_axi figures
-      set_input_delay -max 800 -clock clk [get_ports {i_awready i_wready i_bresp[*] i_bvalid}]
-      set_output_delay -max 800 -clock clk [get_ports {o_aw* o_w* o_bready}]
+      set_input_delay -max 800 -clock clk {*}$ref [get_ports {i_awready i_wready i_bresp[*] i_bvalid}]
+      set_output_delay -max 800 -clock clk {*}$ref [get_ports {o_aw* o_w* o_bready}]
 
       # i_result_valid is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the
       # AND with the marker valid in fw_gate (47 ps, in their own netlists)
-      set_input_delay -max 850 -clock clk [get_ports i_result_valid]
+      set_input_delay -max 850 -clock clk {*}$ref [get_ports i_result_valid]
 
       # fw_csr_counters add the overflow and drop flags into 32-bit counters (533 ps in the
       # netlist of fw_csr), and its read mux takes the head pointer (367 ps)
-      set_output_delay -max 600 -clock clk [get_ports {o_trace_overflow o_trace_drop*}]
-      set_output_delay -max 400 -clock clk [get_ports {o_trace_head[*] o_trace_error}]
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_trace_overflow o_trace_drop*}]
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports {o_trace_head[*] o_trace_error}]
     }
     fw_csr {
       # the register slave and the interrupt keep the block's figures
-      set_input_delay -max 800 -clock clk [get_ports {i_aw* i_w* i_bready i_ar* i_rready}]
-      set_output_delay -max 800 -clock clk [get_ports {o_awready o_wready o_b* o_arready o_rdata* o_rresp* o_rvalid}]
-      set_output_delay -max 400 -clock clk [get_ports o_irq]
+      set_input_delay -max 800 -clock clk {*}$ref [get_ports {i_aw* i_w* i_bready i_ar* i_rready}]
+      set_output_delay -max 800 -clock clk {*}$ref [get_ports {o_awready o_wready o_b* o_arready o_rdata* o_rresp* o_rvalid}]
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports o_irq]
 
       # the frame group and enable feed the lane parse of fw_ingress (588 ps in its own
       # netlist) and the window and zone compares of the other frame owners
-      set_output_delay -max 650 -clock clk [get_ports {o_enable o_frame_cfg[*] o_frame_pending}]
+      set_output_delay -max 650 -clock clk {*}$ref [get_ports {o_enable o_frame_cfg[*] o_frame_pending}]
 
       # fw_trace compares the ring size and tail with its head pointer (666 ps in its own
       # netlist)
-      set_output_delay -max 700 -clock clk [get_ports {o_trace_*}]
+      set_output_delay -max 700 -clock clk {*}$ref [get_ports {o_trace_*}]
 
       # fw_cond writes the coefficient banks through their row decode (612 ps in its own
       # netlist, with the 50 ps setup of the register file)
-      set_output_delay -max 700 -clock clk [get_ports {o_coef_wr_*}]
+      set_output_delay -max 700 -clock clk {*}$ref [get_ports {o_coef_wr_*}]
 
       # the model window read data is the OR and mux of the registered answers of fw_qrarr and
       # fw_pred in fw_ddg
-      set_input_delay -max 250 -clock clk [get_ports {i_model_rd_done i_model_rd_data[*]}]
+      set_input_delay -max 250 -clock clk {*}$ref [get_ports {i_model_rd_done i_model_rd_data[*]}]
 
       # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
-      set_input_delay -max 300 -clock clk [get_ports i_low_zone]
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports i_low_zone]
     }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
       # zone and read pointers
-      set_output_delay -max 600 -clock clk [get_ports o_cod_ready]
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports o_cod_ready]
 
       # fw_pred_solve ORs o_solve_ready into o_pair_ready and loads its request register, and
       # fw_qrarr pops its pair FIFO and counts the pair in its scheduler with it
-      set_output_delay -max 650 -clock clk [get_ports o_solve_ready]
+      set_output_delay -max 650 -clock clk {*}$ref [get_ports o_solve_ready]
 
       # fw_cond adds a valid result to its credit count as it pushes it into its result FIFO
       # (360 ps in its own netlist), and fw_pred_solve writes a solve result into its theta store
       # and return FIFO
-      set_output_delay -max 400 -clock clk [get_ports {o_cod_res_valid o_solve_res_valid}]
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports {o_cod_res_valid o_solve_res_valid}]
 
       # fw_csr_counters add the low-zone flag into a 32-bit counter (495 ps in the netlist of
       # fw_csr)
-      set_output_delay -max 550 -clock clk [get_ports o_low_zone]
+      set_output_delay -max 550 -clock clk {*}$ref [get_ports o_low_zone]
     }
     fw_qr_sched {
       # the retiring operation leaves a CORDIC output register through the OR and 2:1 mux of
       # fw_qr_ctx
-      set_input_delay -max 300 -clock clk [get_ports {i_ret_valid i_ret_ctx[*]}]
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_ret_valid i_ret_ctx[*]}]
 
       # a pair pop is o_solve_ready of fw_div (466 ps in its own netlist) through the OR in
       # fw_pred_solve and the AND with the pair valid in fw_qrarr
-      set_input_delay -max 600 -clock clk [get_ports i_pair_pop]
+      set_input_delay -max 600 -clock clk {*}$ref [get_ports i_pair_pop]
 
       # a theta take selects the wait flag of the returned context (16:1) in fw_qrarr, behind the
       # head mux of the theta return FIFO in fw_pred_solve
-      set_input_delay -max 500 -clock clk [get_ports {i_theta_take i_theta_ctx[*]}]
+      set_input_delay -max 500 -clock clk {*}$ref [get_ports {i_theta_take i_theta_ctx[*]}]
 
       # starts and the issue hold come from the row and reset sequencing of fw_qrarr, which
       # decodes the context state outputs below
-      set_input_delay -max 400 -clock clk [get_ports {i_start_* i_hold}]
-      set_output_delay -max 500 -clock clk [get_ports {o_wait_theta[*] o_busy[*] o_solving[*] \
+      set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_start_* i_hold}]
+      set_output_delay -max 500 -clock clk {*}$ref [get_ports {o_wait_theta[*] o_busy[*] o_solving[*] \
         o_count[*] o_quiet o_reset_*}]
     }
     fw_qr_cordic {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
-      set_input_delay -max 450 -clock clk [get_ports {i_value[*]}]
+      set_input_delay -max 450 -clock clk {*}$ref [get_ports {i_value[*]}]
 
       # the rotation pipelines use o_dir through a 2:1 slot mux as the add or subtract select of
       # each stage, so they keep all of the period but the 200 ps of this flop and its wire
-      set_output_delay -max 2022 -clock clk [get_ports {o_dir[*]}]
+      set_output_delay -max 2022 -clock clk {*}$ref [get_ports {o_dir[*]}]
 
       # results go to the row buffer of 16 x 9 words through the write-enable decode and the
       # three-way write mux, and to the bank write ports behind the row decode of the macro wrapper
-      set_output_delay -max 400 -clock clk [get_ports {o_value[*] o_x[*]}]
-      set_output_delay -max 600 -clock clk [get_ports {o_valid o_meta[*]}]
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports {o_value[*] o_x[*]}]
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_valid o_meta[*]}]
 
       # the retiring context selects the scheduler state of that context (16:1), increments its
       # sample count, compares it with the block length and writes the next state
-      set_output_delay -max 1000 -clock clk [get_ports {o_retire_valid o_retire_meta[*]}]
+      set_output_delay -max 1000 -clock clk {*}$ref [get_ports {o_retire_valid o_retire_meta[*]}]
     }
   }
 }
