@@ -53,9 +53,9 @@ puts $out [format "hold_wns %.1f %s %s" [get_property $hold slack] \
   [get_full_name [get_property $hold startpoint]] [get_full_name [get_property $hold endpoint]]]
 
 # hold at the register file pins, which fail before the clock tree by 2 ps
-set macro_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ fakeregfile*" *] \
-  -filter "direction == input"]
-if {[llength $macro_pins] > 0} {
+set macro_cells [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]
+if {[llength $macro_cells] > 0} {
+  set macro_pins [get_pins -of_objects $macro_cells -filter "direction == input"]
   set macro_hold [lindex [find_timing_paths -path_delay min -scenes BC -to $macro_pins \
     -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] 0]
   puts $out [format "macro_hold_wns %.1f" [get_property $macro_hold slack]]
