@@ -42,15 +42,14 @@ foreach net [$block getNets] {
 }
 puts $out "unrouted_nets $unrouted"
 
-# setup at the slow corner and hold at the fast corner, reset paths included
-set setup [lindex [find_timing_paths -path_delay max -scenes WC -group_path_count 1 \
-  -endpoint_path_count 1 -sort_by_slack] 0]
-set hold [lindex [find_timing_paths -path_delay min -scenes BC -group_path_count 1 \
-  -endpoint_path_count 1 -sort_by_slack] 0]
-puts $out [format "setup_wns %.1f %s %s" [get_property $setup slack] \
-  [get_full_name [get_property $setup startpoint]] [get_full_name [get_property $setup endpoint]]]
-puts $out [format "hold_wns %.1f %s %s" [get_property $hold slack] \
-  [get_full_name [get_property $hold startpoint]] [get_full_name [get_property $hold endpoint]]]
+# setup at the slow corner and hold at the fast corner, reset paths included; each path is read
+# before the next search, which frees it
+foreach {key check scene} {setup_wns max WC hold_wns min BC} {
+  set path [lindex [find_timing_paths -path_delay $check -scenes $scene -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack] 0]
+  puts $out [format "%s %.1f %s %s" $key [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
 
 # hold at the register file pins, which fail before the clock tree by 2 ps
 set macro_cells [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]
