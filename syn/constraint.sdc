@@ -156,6 +156,37 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
       set_input_delay -max 300 -clock clk {*}$ref [get_ports i_low_zone]
     }
+    fw_pred {
+      # i_frame_ready is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the
+      # stage frees of fw_gate (341 ps, in their own netlists)
+      set_input_delay -max 1150 -clock clk [get_ports i_frame_ready]
+
+      # i_div_ready is o_solve_ready of fw_div (466 ps in its own netlist)
+      set_input_delay -max 500 -clock clk [get_ports i_div_ready]
+
+      # fw_qrarr answers the context at the head of the theta return FIFO with its wait flag
+      # (16:1) behind the head mux of this unit, and hands out the pair FIFO head through its
+      # read mux
+      set_input_delay -max 450 -clock clk [get_ports i_theta_ready]
+      set_input_delay -max 300 -clock clk [get_ports {i_pair_valid i_pair[*]}]
+
+      # fw_cond pushes a zone request with o_frame_ready (439 ps in its own netlist), fw_gate
+      # takes o_frame_valid into its input stage (287 ps), fw_div takes o_div_valid into its
+      # arbitration (557 ps), and fw_csr_counters count the pivot flags (507 ps)
+      set_output_delay -max 500 -clock clk [get_ports o_frame_ready]
+      set_output_delay -max 300 -clock clk [get_ports o_frame_valid]
+      set_output_delay -max 600 -clock clk [get_ports {o_div_valid o_div[*]}]
+      set_output_delay -max 550 -clock clk [get_ports {o_pivot_valid o_pivot_ctx[*]}]
+
+      # fw_qrarr pops its pair FIFO and counts the pair in its scheduler with o_pair_ready,
+      # takes a theta with the wait flag of its context, and starts a frame with o_mframe_ready
+      set_output_delay -max 500 -clock clk [get_ports {o_pair_ready o_mframe_ready}]
+      set_output_delay -max 600 -clock clk [get_ports {o_theta_valid o_theta[*]}]
+
+      # fw_ddg merges the model window answer with that of fw_qrarr, and fw_csr takes it into
+      # its read data register (365 ps in its own netlist)
+      set_output_delay -max 450 -clock clk [get_ports {o_host_rd_valid o_host_rd_data[*]}]
+    }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
       # zone and read pointers
