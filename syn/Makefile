@@ -45,12 +45,13 @@ synth-unit:
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
 
-# layout pieces, each one unit or submodule with its parameters, longest first
+# layout pieces, each one unit or submodule with its parameters, longest first; fw_geom,
+# fw_cond, fw_codacc and the rest of fw_qrarr are past 40,000 cells and have no piece
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cordic_vec cordic_rot geom cond codacc div tag qr_sched csr ingress trace gate pred
+PIECES := cordic_rot trace cordic_vec gate div csr pred qr_sched ingress tag
 
 cordic_vec_UNIT := fw_qr_cordic
 cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
@@ -58,7 +59,7 @@ cordic_rot_UNIT := fw_qr_cordic
 cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
 qr_sched_UNIT := fw_qr_sched
 qr_sched_PARAMS := CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
-$(foreach unit,ingress geom codacc div cond pred gate tag trace csr,\
+$(foreach unit,ingress div pred gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
 pnr: $(addprefix pnr-,$(PIECES))

@@ -79,6 +79,7 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner, both variants |
+| `make pnr` | OpenROAD flow layout on ASAP7 of every piece listed under Layout, each checked by `scripts/pnr_report.py` (`make pnr-<piece>` runs one) |
 | `make gls` | the synthesized netlists in Icarus Verilog, both variants: a start from X through reset and one top-level stream test |
 
 The test command is `make test`. It needs Python 3.11 with the packages in
@@ -154,6 +155,53 @@ register-file macro pin directly (48 ps clock to output against a 50 ps hold tim
 left to the hold repair of the layout flow after clock tree synthesis, which has not been run.
 No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and the macro counts match the RAM
 plan of the architecture description.
+
+## Layout
+
+`make pnr` takes each piece in the first table below through the OpenROAD flow on ASAP7, from
+`syn/config.mk` and `syn/constraint.sdc`, with the unit in `DESIGN_NAME` and its parameters in
+`VERILOG_TOP_PARAMS`. After the flow, `syn/pnr_sta.tcl` times the routed design with its
+extracted parasitics and `scripts/pnr_report.py` checks it. A piece passes when every net is
+routed, the detailed router reports no DRC violation, the worst setup slack at the slow corner
+(WC) and the worst hold slack at the fast corner (BC) are not negative, all at 450 MHz. The
+script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
+runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), `PNR_CORES` the
+threads of each run, and `RTL_DIR` another source tree.
+
+Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
+differs between the variants is laid out in its total-body variant. A unit past about 40,000
+cells is laid out as submodules, each at its full size, because no unit has a parameter that
+shrinks only its repetition (zones, contexts, lanes or CORDIC iterations all follow `VARIANT` or
+package constants).
+
+A unit alone is timed against the one 2,222 ps clock. A port whose neighbour registers its side
+gets 200 ps for that flop and the wire. A port that the neighbour drives or reads through logic
+of its own (a ready through a register slice, a FIFO head, a counter add, the register-file read
+ahead of the CORDIC scale multiplier) gets the share of the period that this logic leaves, so a
+path split between two units adds up to the period. Each share was measured on the neighbour's
+synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
+constraints, read from its RTL. The block's own ports keep their full-block figures. The reset
+is cut until placement, because its net is buffered only then, and is timed like any other
+input from the clock tree step on. From that step on, every port delay counts from the clock at
+one flop of the piece (`syn/after_place.tcl`), because the neighbours' flops sit on the same
+clock tree, so the insertion delay cancels as it does in the full block.
+
+| piece | module and parameters | size laid out and why |
+| --- | --- | --- |
+| `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells. META_W is the width of `meta_t` in `fw_qr_ctx` at 16 contexts. |
+| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
+| `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
+| `div` | `fw_div`, VARIANT 1 | whole unit |
+| `tag` | `fw_tag`, VARIANT 1 | whole unit |
+| `csr` | `fw_csr`, VARIANT 1 | whole unit |
+| `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
+| `trace` | `fw_trace`, VARIANT 1 | whole unit |
+| `gate` | `fw_gate` | whole unit, which has no variant |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit |
+
+RESULTS_TABLE
+
+AREA_TABLE
 
 ## Known issues
 
