@@ -187,6 +187,14 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # its read data register (365 ps in its own netlist)
       set_output_delay -max 450 -clock clk [get_ports {o_host_rd_valid o_host_rd_data[*]}]
     }
+    fw_geom_table {
+      # the read enables are the lane valid of fw_ingress (312 ps in its own netlist, an AND
+      # with its bank wait) decoded by event kind in fw_geom
+      set_input_delay -max 450 -clock clk [get_ports {i_rd_en[*]}]
+
+      # fw_geom adds the two ring coordinates of a lane into its midpoint register (a 17-bit add)
+      set_output_delay -max 450 -clock clk [get_ports {o_rd_data[*]}]
+    }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
       # zone and read pointers
