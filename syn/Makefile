@@ -45,9 +45,8 @@ synth-unit:
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
 
-# layout pieces, each one unit or submodule with its parameters, longest first; fw_geom,
-# fw_cond, fw_codacc and the rest of fw_qrarr and fw_geom are past 40,000 cells and have no
-# piece
+# layout pieces, each one unit or submodule with its parameters, longest first; fw_cond,
+# fw_codacc and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no piece
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
