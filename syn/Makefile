@@ -51,7 +51,7 @@ PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cordic_rot trace cordic_vec gate div csr pred qr_sched geom_table ingress tag
+PIECES := cordic_rot trace cordic_vec gate div csr pred qr_sched ingress qr_taps geom_table tag
 
 cordic_vec_UNIT := fw_qr_cordic
 cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
@@ -59,6 +59,8 @@ cordic_rot_UNIT := fw_qr_cordic
 cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
 qr_sched_UNIT := fw_qr_sched
 qr_sched_PARAMS := CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
+qr_taps_UNIT := fw_qr_taps
+qr_taps_PARAMS := CONTEXTS 16
 geom_table_UNIT := fw_geom_table
 geom_table_PARAMS := ENTRY_W 16 ENTRIES 1024 READS 4
 $(foreach unit,ingress div pred gate tag trace csr,\

@@ -195,6 +195,27 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_geom adds the two ring coordinates of a lane into its midpoint register (a 17-bit add)
       set_output_delay -max 450 -clock clk [get_ports {o_rd_data[*]}]
     }
+    fw_qr_taps {
+      # fw_qrarr answers o_fetch_ctx (419 ps in this unit's netlist) with the order and taps of
+      # that context through a 16:1 mux, and the start context the same way
+      set_input_delay -max 700 -clock clk [get_ports {i_fetch_order[*] i_fetch_taps[*]}]
+      set_output_delay -max 300 -clock clk [get_ports {o_fetch_ctx[*]}]
+      set_input_delay -max 400 -clock clk [get_ports {i_start i_ctx[*] i_y[*] i_u[*] i_order[*] \
+        i_taps[*]}]
+
+      # a clear follows a full reset start or a theta take of fw_qrarr, which waits on the theta
+      # return FIFO head of fw_pred_solve
+      set_input_delay -max 500 -clock clk [get_ports {i_clear i_clear_ctx[*]}]
+
+      # the last step is the fetch skip of fw_ddg (a subtract and a mux behind registers)
+      # subtracted from the horizon in fw_qrarr
+      set_input_delay -max 300 -clock clk [get_ports {i_last_step[*]}]
+
+      # rows go to the row buffer of fw_qr_ctx through its write-enable decode (16 x 9 words),
+      # operands to the operand banks of fw_pred through their write decode, and the done,
+      # idle and quiet flags into the start and hold logic of fw_qrarr
+      set_output_delay -max 400 -clock clk [get_ports {o_row_* o_operand* o_idle o_quiet}]
+    }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
       # zone and read pointers
