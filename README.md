@@ -191,6 +191,8 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells. META_W is the width of `meta_t` in `fw_qr_ctx` at 16 contexts. |
 | `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
+| `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
+| `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
 | `tag` | `fw_tag`, VARIANT 1 | whole unit |
 | `csr` | `fw_csr`, VARIANT 1 | whole unit |
