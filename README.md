@@ -201,9 +201,42 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit |
 
-RESULTS_TABLE
+Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>`. Cells after
+layout leave out tap, filler and decap cells, and utilization is that of the standard cells and
+macros in the core.
 
-AREA_TABLE
+| piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` |
+
+Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
+the same config and constraints. The clinical build of `fw_gate` is the total-body build, because
+the unit has no variant. The units measured on commit ded51b7 have no logic change up to commit
+4b2da3b, only comments and an elaboration check.
+
+| unit | clinical cells | total-body cells | macros (clinical, total-body) | measured by |
+| --- | --- | --- | --- | --- |
+| `fw_ingress` | 2,413 | 4,191 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on 4b2da3b |
+| `fw_geom` | not measured | 103,606 | -, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
+| `fw_codacc` | not measured | 139,353 | -, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on ded51b7 |
+| `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
+| `fw_cond` | 64,580 | 126,738 | 6, 6 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1` on ded51b7 |
+| `fw_qrarr` | 187,916 | 198,480 | 4, 22 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1` on 4b2da3b |
+| `fw_pred` | not measured | not measured | -, - | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 4b2da3b |
+| `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
+| `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
+| `fw_trace` | 31,888 | 38,301 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on ded51b7 |
+| `fw_csr` | not measured | 24,873 | -, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
+
+`fw_codacc` keeps every zone's sums (count, axial and transaxial positions) in flops for both
+frame banks, each with its own carry-split 48-bit adder behind the lane merge, so that the two
+lanes of a beat can add into any zones in the same cycle. It does at most two event adds per
+cycle, but in the total-body variant it holds 16 zones of four sums in two banks. `fw_cond` keeps
+the hold values and the state of each biquad section per zone in `fw_ram_1r1w` arrays that stay
+under the 4,096-bit macro threshold, so they are flops with 16:1 read muxes, while the unit
+computes one biquad section per cycle (`fw_cond_zone` alone is 89,158 cells at 16 zones).
+`fw_qrarr` holds three 24-stage CORDIC pipelines of 48 bits (about 35,000 cells each) beside the
+row buffers of every context in flops. The other units were not examined for area.
 
 ## Known issues
 
@@ -248,9 +281,24 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The total-body variant was synthesized on the sources of commit 8e71536, where setup is met.
   The later RTL changes listed under the table above have been synthesized only in the clinical
   variant, because total-body synthesis takes more than two hours here.
-- `make pnr` has not been run. Both variants are past 40,000 cells, so layout must go unit by
-  unit or at reduced sizes. Hold at the fast corner is therefore not closed, and the gate-level
-  simulation runs on the synthesized netlist, without timing, and not on a routed one.
+- `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed
+  and passes. PIECES_RUNNING The other pieces have not been laid out, for lack of machine time
+  in the release run, and hold at the register-file pins after the flow's hold repair (48 ps
+  clock to output against a 50 ps hold time before the clock tree) is therefore not yet checked
+  on a routed piece.
+- `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical
+  variant), `fw_codacc` (139,353) and `fw_qrarr` outside its CORDIC pipelines, scheduler and
+  tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
+  shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and
+  the CORDIC iteration count is a package constant. A reduced layout needs a zone or context
+  count parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in
+  `fw_geom` and an iteration count in `fw_qr_cordic`. Submodules that could be pieces as they
+  are: `fw_cond_zone` at ZONES 4 (89,158 cells at 16 zones), `fw_geom_shift` (43,315 cells, one
+  lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not been
+  derived, so they are not in the piece list.
+- The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a
+  rounding margin for the wire. A path split between two units is timed only as two halves, one
+  in each unit's layout, and no layout times the whole of it.
 - The total-body netlist in `make gls` is that of commit 8e71536, and the top-level test has not
   been run on it (it would take about an hour in Icarus). On that commit the clinical netlist,
   started from X with a reset of one cycle, left `o_m_axis_tvalid` unknown, because `fw_qrarr`
