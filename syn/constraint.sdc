@@ -57,9 +57,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
   set_input_delay -min 20 -clock clk {*}$ref $data_inputs
   set_output_delay -max 200 -clock clk {*}$ref [all_outputs]
   set_output_delay -min -20 -clock clk {*}$ref [all_outputs]
-  set_input_delay -max 400 -clock clk {*}$ref [get_ports i_rst_n]
 
-  # ports of the block keep the block's own figures
+  # ports of the block keep the block's own figures, the reset among them
+  set_input_delay -max 400 -clock clk {*}$ref [get_ports i_rst_n]
   set top_stream_in [get_ports -quiet {i_s_tdata* i_s_tkeep* i_s_tlast i_s_tvalid i_m_tready}]
   set top_stream_out [get_ports -quiet {o_m_tdata* o_m_tkeep* o_m_tlast o_m_tvalid o_s_tready}]
   if {[llength $top_stream_in] > 0} {
