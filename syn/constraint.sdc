@@ -156,66 +156,6 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
       set_input_delay -max 300 -clock clk {*}$ref [get_ports i_low_zone]
     }
-    fw_pred {
-      # i_frame_ready is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the
-      # stage frees of fw_gate (341 ps, in their own netlists)
-      set_input_delay -max 1150 -clock clk [get_ports i_frame_ready]
-
-      # i_div_ready is o_solve_ready of fw_div (466 ps in its own netlist)
-      set_input_delay -max 500 -clock clk [get_ports i_div_ready]
-
-      # fw_qrarr answers the context at the head of the theta return FIFO with its wait flag
-      # (16:1) behind the head mux of this unit, and hands out the pair FIFO head through its
-      # read mux
-      set_input_delay -max 450 -clock clk [get_ports i_theta_ready]
-      set_input_delay -max 300 -clock clk [get_ports {i_pair_valid i_pair[*]}]
-
-      # fw_cond pushes a zone request with o_frame_ready (439 ps in its own netlist), fw_gate
-      # takes o_frame_valid into its input stage (287 ps), fw_div takes o_div_valid into its
-      # arbitration (557 ps), and fw_csr_counters count the pivot flags (507 ps)
-      set_output_delay -max 500 -clock clk [get_ports o_frame_ready]
-      set_output_delay -max 300 -clock clk [get_ports o_frame_valid]
-      set_output_delay -max 600 -clock clk [get_ports {o_div_valid o_div[*]}]
-      set_output_delay -max 550 -clock clk [get_ports {o_pivot_valid o_pivot_ctx[*]}]
-
-      # fw_qrarr pops its pair FIFO and counts the pair in its scheduler with o_pair_ready,
-      # takes a theta with the wait flag of its context, and starts a frame with o_mframe_ready
-      set_output_delay -max 500 -clock clk [get_ports {o_pair_ready o_mframe_ready}]
-      set_output_delay -max 600 -clock clk [get_ports {o_theta_valid o_theta[*]}]
-
-      # fw_ddg merges the model window answer with that of fw_qrarr, and fw_csr takes it into
-      # its read data register (365 ps in its own netlist)
-      set_output_delay -max 450 -clock clk [get_ports {o_host_rd_valid o_host_rd_data[*]}]
-    }
-    fw_geom_table {
-      # the read enables are the lane valid of fw_ingress (312 ps in its own netlist, an AND
-      # with its bank wait) decoded by event kind in fw_geom
-      set_input_delay -max 450 -clock clk [get_ports {i_rd_en[*]}]
-
-      # fw_geom adds the two ring coordinates of a lane into its midpoint register (a 17-bit add)
-      set_output_delay -max 450 -clock clk [get_ports {o_rd_data[*]}]
-    }
-    fw_qr_taps {
-      # fw_qrarr answers o_fetch_ctx (419 ps in this unit's netlist) with the order and taps of
-      # that context through a 16:1 mux, and the start context the same way
-      set_input_delay -max 700 -clock clk [get_ports {i_fetch_order[*] i_fetch_taps[*]}]
-      set_output_delay -max 300 -clock clk [get_ports {o_fetch_ctx[*]}]
-      set_input_delay -max 400 -clock clk [get_ports {i_start i_ctx[*] i_y[*] i_u[*] i_order[*] \
-        i_taps[*]}]
-
-      # a clear follows a full reset start or a theta take of fw_qrarr, which waits on the theta
-      # return FIFO head of fw_pred_solve
-      set_input_delay -max 500 -clock clk [get_ports {i_clear i_clear_ctx[*]}]
-
-      # the last step is the fetch skip of fw_ddg (a subtract and a mux behind registers)
-      # subtracted from the horizon in fw_qrarr
-      set_input_delay -max 300 -clock clk [get_ports {i_last_step[*]}]
-
-      # rows go to the row buffer of fw_qr_ctx through its write-enable decode (16 x 9 words),
-      # operands to the operand banks of fw_pred through their write decode, and the done,
-      # idle and quiet flags into the start and hold logic of fw_qrarr
-      set_output_delay -max 400 -clock clk [get_ports {o_row_* o_operand* o_idle o_quiet}]
-    }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
       # zone and read pointers

@@ -199,7 +199,6 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit |
 
 Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>`. Cells after
 layout leave out tap, filler and decap cells, and utilization is that of the standard cells and
@@ -236,7 +235,10 @@ the hold values and the state of each biquad section per zone in `fw_ram_1r1w` a
 under the 4,096-bit macro threshold, so they are flops with 16:1 read muxes, while the unit
 computes one biquad section per cycle (`fw_cond_zone` alone is 89,158 cells at 16 zones).
 `fw_qrarr` holds three 24-stage CORDIC pipelines of 48 bits (about 35,000 cells each) beside the
-row buffers of every context in flops. The other units were not examined for area.
+row buffers of every context in flops. `fw_pred` is the largest unit although it computes one
+prediction step per cycle: the operand banks of `fw_pred_step` are a packed array in flops of 16
+contexts by 8 taps by 8 steps, read eight taps at a time through per-tap muxes over all 1,024
+entries. The other units were not examined for area.
 
 ## Known issues
 
@@ -287,14 +289,14 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   clock to output against a 50 ps hold time before the clock tree) is therefore not yet checked
   on a routed piece.
 - `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical
-  variant), `fw_codacc` (139,353) and `fw_qrarr` outside its CORDIC pipelines, scheduler and
-  tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
+  variant), `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC
+  pipelines, scheduler and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
   shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and
   the CORDIC iteration count is a package constant. A reduced layout needs a zone or context
   count parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in
   `fw_geom` and an iteration count in `fw_qr_cordic`. Submodules that could be pieces as they
-  are: `fw_cond_zone` at ZONES 4 (89,158 cells at 16 zones), `fw_geom_shift` (43,315 cells, one
-  lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not been
+  are: `fw_cond_zone` at ZONES 4 (89,158 cells at 16 zones), `fw_pred_step` at a reduced ZONES,
+  `fw_geom_shift` (43,315 cells, one lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not been
   derived, so they are not in the piece list.
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a
   rounding margin for the wire. A path split between two units is timed only as two halves, one
