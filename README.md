@@ -237,8 +237,9 @@ computes one biquad section per cycle (`fw_cond_zone` alone is 89,158 cells at 1
 `fw_qrarr` holds three 24-stage CORDIC pipelines of 48 bits (about 35,000 cells each) beside the
 row buffers of every context in flops. `fw_pred` is the largest unit although it computes one
 prediction step per cycle: the operand banks of `fw_pred_step` are a packed array in flops of 16
-contexts by 8 taps by 8 steps, read eight taps at a time through per-tap muxes over all 1,024
-entries. The other units were not examined for area.
+contexts by 8 taps by 8 steps, written by both operand lanes in one cycle, which the one write
+port of the register-file macro cannot take, and each tap reads one of its 128 entries through
+a 128:1 mux. The other units were not examined for area.
 
 ## Known issues
 
