@@ -285,10 +285,13 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   The later RTL changes listed under the table above have been synthesized only in the clinical
   variant, because total-body synthesis takes more than two hours here.
 - `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed
-  and passes. PIECES_RUNNING The other pieces have not been laid out, for lack of machine time
-  in the release run, and hold at the register-file pins after the flow's hold repair (48 ps
-  clock to output against a 50 ps hold time before the clock tree) is therefore not yet checked
-  on a routed piece.
+  and passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold
+  violation left after clock tree synthesis (and, for `cordic_vec`, after global routing, with
+  44 ps of setup slack at WC on estimated parasitics), and have no routed result yet. The other
+  pieces have not been laid out for lack of machine time, so hold at the register-file pins
+  after the flow's hold repair (48 ps clock to output against a 50 ps hold time before the
+  clock tree) is not yet checked on a routed piece. `qr_taps` and `geom_table` are the small
+  pieces with macros that check it.
 - `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical
   variant), `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC
   pipelines, scheduler and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
