@@ -63,10 +63,12 @@ sta::redirect_file_end
 
 # share of the period each port takes inside this netlist, for the port budgets of the
 # constraints: the delay from the clock or input to the end of the worst path, and what the end
-# takes beyond it (setup of a flop, or the output delay where the path crosses to an output)
+# takes beyond it (setup of a flop, or the output delay where the path crosses to an output); the
+# full block has no neighbours, so its report stays empty
 set period [get_property [get_clocks clk] period]
 set ports_rpt [open $out/ports.rpt w]
-foreach port [get_ports -quiet *] {
+set budget_ports [expr {$::env(DESIGN_NAME) eq "fw_ddg" ? {} : [get_ports -quiet *]}]
+foreach port $budget_ports {
   set name [get_full_name $port]
   if {$name eq "i_clk"} {
     continue
