@@ -67,7 +67,10 @@ sta::redirect_file_end
 # full block has no neighbours, so its report stays empty
 set period [get_property [get_clocks clk] period]
 set ports_rpt [open $out/ports.rpt w]
-set budget_ports [expr {$::env(DESIGN_NAME) eq "fw_ddg" ? {} : [get_ports -quiet *]}]
+set budget_ports {}
+if {$::env(DESIGN_NAME) ne "fw_ddg"} {
+  set budget_ports [get_ports -quiet *]
+}
 foreach port $budget_ports {
   set name [get_full_name $port]
   if {$name eq "i_clk"} {
