@@ -216,16 +216,16 @@ the unit has no variant. The units measured on commit ded51b7 have no logic chan
 | unit | clinical cells | total-body cells | macros (clinical, total-body) | measured by |
 | --- | --- | --- | --- | --- |
 | `fw_ingress` | 2,413 | 4,191 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on 4b2da3b |
-| `fw_geom` | not measured | 103,606 | -, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
-| `fw_codacc` | not measured | 139,353 | -, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on ded51b7 |
+| `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
+| `fw_codacc` | 14,831 | 139,353 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on ded51b7 |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 64,580 | 126,738 | 6, 6 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1` on ded51b7 |
 | `fw_qrarr` | 187,916 | 198,480 | 4, 22 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1` on 4b2da3b |
-| `fw_pred` | not measured | not measured | -, - | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 4b2da3b |
+| `fw_pred` | 130,610 | 343,625 | 0, 0 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 4b2da3b |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
 | `fw_trace` | 31,888 | 38,301 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on ded51b7 |
-| `fw_csr` | not measured | 24,873 | -, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
+| `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
 
 `fw_codacc` keeps every zone's sums (count, axial and transaxial positions) in flops for both
 frame banks, each with its own carry-split 48-bit adder behind the lane merge, so that the two
