@@ -211,7 +211,7 @@ macros in the core.
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints. The clinical build of `fw_gate` is the total-body build, because
 the unit has no variant. The units measured on commit ded51b7 have no logic change up to commit
-4b2da3b, only comments and an elaboration check. The clinical units add up to 551,443 cells against
+4b2da3b, only comments and an elaboration check. The clinical units add up to 551,440 cells against
 490,300 for the whole clinical block, because a unit synthesized alone keeps logic that only
 constants or unread outputs at its ports would remove.
 
