@@ -288,8 +288,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   variant, because total-body synthesis takes more than two hours here.
 - `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed
   and passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold
-  violation left after clock tree synthesis (and, for `cordic_vec`, after global routing, with
-  44 ps of setup slack at WC on estimated parasitics), and have no routed result yet. The other
+  violation left after clock tree synthesis and global routing (44 ps and 616 ps of setup slack
+  at WC on estimated parasitics), and have no routed result yet. The other
   pieces have not been laid out for lack of machine time, so hold at the register-file pins
   after the flow's hold repair (48 ps clock to output against a 50 ps hold time before the
   clock tree) is not yet checked on a routed piece. `qr_taps` and `geom_table` are the small
