@@ -10,7 +10,7 @@ UNIT ?= fw_gate_hist
 VARIANT ?= 0
 UNIT_DIR = $(BUILD)/unit/$(UNIT)-$(VARIANT)
 
-.PHONY: synth synth-unit clean $(addprefix synth-,$(VARIANTS))
+.PHONY: synth synth-unit pnr clean $(addprefix synth-,$(VARIANTS))
 .NOTPARALLEL:
 
 synth: $(addprefix synth-,$(VARIANTS))
@@ -44,6 +44,39 @@ synth-unit:
 	SYN_OUT=$(UNIT_DIR) $(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
+
+# layout pieces, each one unit or submodule with its parameters, longest first; fw_cond,
+# fw_codacc, fw_pred and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no
+# piece
+PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
+PNR_CORES ?= 4
+PYTHON ?= python3
+
+PIECES := cordic_rot trace cordic_vec gate div csr qr_sched ingress qr_taps geom_table tag
+
+cordic_vec_UNIT := fw_qr_cordic
+cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
+cordic_rot_UNIT := fw_qr_cordic
+cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
+qr_sched_UNIT := fw_qr_sched
+qr_sched_PARAMS := CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
+qr_taps_UNIT := fw_qr_taps
+qr_taps_PARAMS := CONTEXTS 16
+geom_table_UNIT := fw_geom_table
+geom_table_PARAMS := ENTRY_W 16 ENTRIES 1024 READS 4
+$(foreach unit,ingress div gate tag trace csr,\
+  $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
+
+pnr: $(addprefix pnr-,$(PIECES))
+
+.PHONY: $(addprefix pnr-,$(PIECES))
+
+$(addprefix pnr-,$(PIECES)): pnr-%:
+	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES)
+	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
+	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
 
 clean:
 	rm -rf $(BUILD)

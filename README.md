@@ -80,6 +80,7 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner, both variants |
+| `make pnr` | OpenROAD flow layout on ASAP7 of every piece listed under Layout, each checked by `scripts/pnr_report.py` (`make pnr-<piece>` runs one) |
 | `make gls` | the synthesized netlists in Icarus Verilog, both variants: a start from X through reset and one top-level stream test |
 
 The test command is `make test`. It needs Python 3.11 with the packages in
@@ -159,6 +160,93 @@ left to the hold repair of the layout flow after clock tree synthesis, which has
 No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and the macro counts match the RAM
 plan of the architecture description.
 
+## Layout
+
+`make pnr` takes each piece in the first table below through the OpenROAD flow on ASAP7, from
+`syn/config.mk` and `syn/constraint.sdc`, with the unit in `DESIGN_NAME` and its parameters in
+`VERILOG_TOP_PARAMS`. After the flow, `syn/pnr_sta.tcl` times the routed design with its
+extracted parasitics and `scripts/pnr_report.py` checks it. A piece passes when every net is
+routed, the detailed router reports no DRC violation, the worst setup slack at the slow corner
+(WC) and the worst hold slack at the fast corner (BC) are not negative, all at 450 MHz. The
+script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
+runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), `PNR_CORES` the
+threads of each run, and `RTL_DIR` another source tree.
+
+Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
+differs between the variants is laid out in its total-body variant. A unit past about 40,000
+cells is laid out as submodules, each at its full size, because no unit has a parameter that
+shrinks only its repetition (zones, contexts, lanes or CORDIC iterations all follow `VARIANT` or
+package constants).
+
+A unit alone is timed against the one 2,222 ps clock. A port whose neighbour registers its side
+gets 200 ps for that flop and the wire. A port that the neighbour drives or reads through logic
+of its own (a ready through a register slice, a FIFO head, a counter add, the register-file read
+ahead of the CORDIC scale multiplier) gets the share of the period that this logic leaves, so a
+path split between two units adds up to the period. Each share was measured on the neighbour's
+synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
+constraints, read from its RTL. The block's own ports keep their full-block figures. The reset
+is cut until placement, because its net is buffered only then, and is timed like any other
+input from the clock tree step on. From that step on, every port delay counts from the clock at
+one flop of the piece (`syn/after_place.tcl`), because the neighbours' flops sit on the same
+clock tree, so the insertion delay cancels as it does in the full block.
+
+| piece | module and parameters | size laid out and why |
+| --- | --- | --- |
+| `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells. META_W is the width of `meta_t` in `fw_qr_ctx` at 16 contexts. |
+| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
+| `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
+| `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
+| `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
+| `div` | `fw_div`, VARIANT 1 | whole unit |
+| `tag` | `fw_tag`, VARIANT 1 | whole unit |
+| `csr` | `fw_csr`, VARIANT 1 | whole unit |
+| `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
+| `trace` | `fw_trace`, VARIANT 1 | whole unit |
+| `gate` | `fw_gate` | whole unit, which has no variant |
+
+Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>`. Cells after
+layout leave out tap, filler and decap cells, and utilization is that of the standard cells and
+macros in the core.
+
+| piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` |
+
+Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
+the same config and constraints. The clinical build of `fw_gate` is the total-body build, because
+the unit has no variant. The units measured on commit ded51b7 have no logic change up to commit
+4b2da3b, only comments and an elaboration check. The clinical units add up to 551,440 cells against
+490,300 for the whole clinical block, because a unit synthesized alone keeps logic that only
+constants or unread outputs at its ports would remove.
+
+| unit | clinical cells | total-body cells | macros (clinical, total-body) | measured by |
+| --- | --- | --- | --- | --- |
+| `fw_ingress` | 2,413 | 4,191 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on 4b2da3b |
+| `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
+| `fw_codacc` | 14,831 | 139,353 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on ded51b7 |
+| `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
+| `fw_cond` | 64,580 | 126,738 | 6, 6 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1` on ded51b7 |
+| `fw_qrarr` | 187,916 | 198,480 | 4, 22 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1` on 4b2da3b |
+| `fw_pred` | 130,610 | 343,625 | 0, 0 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 4b2da3b |
+| `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
+| `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
+| `fw_trace` | 31,888 | 38,301 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on ded51b7 |
+| `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
+
+`fw_codacc` keeps every zone's sums (count, axial and transaxial positions) in flops for both
+frame banks, each with its own carry-split 48-bit adder behind the lane merge, so that the two
+lanes of a beat can add into any zones in the same cycle. It does at most two event adds per
+cycle, but in the total-body variant it holds 16 zones of four sums in two banks. `fw_cond` keeps
+the hold values and the state of each biquad section per zone in `fw_ram_1r1w` arrays that stay
+under the 4,096-bit macro threshold, so they are flops with 16:1 read muxes, while the unit
+computes one biquad section per cycle (`fw_cond_zone` alone is 89,158 cells at 16 zones).
+`fw_qrarr` holds three 24-stage CORDIC pipelines of 48 bits (about 35,000 cells each) beside the
+row buffers of every context in flops. `fw_pred` is the largest unit although it computes one
+prediction step per cycle: the operand banks of `fw_pred_step` are a packed array in flops of 16
+contexts by 8 taps by 8 steps, written by both operand lanes in one cycle, which the one write
+port of the register-file macro cannot take, and each tap reads one of its 128 entries through
+a 128:1 mux. The other units were not examined for area.
+
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
@@ -209,9 +297,27 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The total-body variant was synthesized on the sources of commit 8e71536, where setup is met.
   The later RTL changes listed under the table above have been synthesized only in the clinical
   variant, because total-body synthesis takes more than two hours here.
-- `make pnr` has not been run. Both variants are past 40,000 cells, so layout must go unit by
-  unit or at reduced sizes. Hold at the fast corner is therefore not closed, and the gate-level
-  simulation runs on the synthesized netlist, without timing, and not on a routed one.
+- `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed
+  and passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold
+  violation left after clock tree synthesis and global routing (44 ps and 616 ps of setup slack
+  at WC on estimated parasitics), and have no routed result yet. The other
+  pieces have not been laid out for lack of machine time, so hold at the register-file pins
+  after the flow's hold repair (48 ps clock to output against a 50 ps hold time before the
+  clock tree) is not yet checked on a routed piece. `qr_taps` and `geom_table` are the small
+  pieces with macros that check it.
+- `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical
+  variant), `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC
+  pipelines, scheduler and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
+  shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and
+  the CORDIC iteration count is a package constant. A reduced layout needs a zone or context
+  count parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in
+  `fw_geom` and an iteration count in `fw_qr_cordic`. Submodules that could be pieces as they
+  are: `fw_cond_zone` at ZONES 4 (89,158 cells at 16 zones), `fw_pred_step` at a reduced ZONES,
+  `fw_geom_shift` (43,315 cells, one lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not been
+  derived, so they are not in the piece list.
+- The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a
+  rounding margin for the wire. A path split between two units is timed only as two halves, one
+  in each unit's layout, and no layout times the whole of it.
 - The total-body netlist in `make gls` is that of commit 8e71536, and the top-level test has not
   been run on it (it would take about an hour in Icarus). On that commit the clinical netlist,
   started from X with a reset of one cycle, left `o_m_axis_tvalid` unknown, because `fw_qrarr`
