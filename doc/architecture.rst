@@ -866,7 +866,7 @@ Area
 ----
 
 The cells of each unit after synthesis are listed in the README, measured on
-each unit alone. Three units are large for the work they do per cycle.
+each unit alone. Four units are large for the work they do per cycle.
 
 ``fw_codacc`` keeps the sums of every zone (count, axial and transaxial
 positions) in flops for both frame banks, each with its own carry-split 48-bit
@@ -883,8 +883,15 @@ biquad section per cycle. The frame-rate units could share their datapaths
 further, because they have up to 4,096 cycles per frame less the marker
 latency, but that has not been done.
 
-``fw_qrarr`` holds three 24-stage CORDIC pipelines of 40 bits, about 35,000
+``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
 cells each, beside the row buffers of every context in flops.
+
+``fw_pred`` is the largest unit of the total-body variant, although it computes
+one prediction step per cycle. The operand banks of ``fw_pred_step`` are a
+packed array in flops of ZONES contexts by 8 taps by 8 steps, because both
+operand lanes write them in one cycle, which the one write port of the
+register-file macro cannot take. Each tap reads one of its 128 entries through
+a 128:1 mux.
 
 Breathing model
 ---------------

@@ -4,7 +4,9 @@ Fireweed-DDG design review
 The architecture was reviewed against the requirements before design work began,
 by working concrete cases through it. Every finding was accepted and its fix is
 part of the architecture and the interface specification. A second review of
-the same architecture added the cases SR-1 to SR-5.
+the same architecture added the cases SR-1 to SR-5. The two-lane operand fetch
+and the input hold at 8 frames in process were reviewed the same way when they
+were added, which gave the cases AR-1 and AR-2.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -209,3 +211,27 @@ case only where it passes. A case with no passing test is marked not covered.
      - Each set carries a padding delay word so that every set has the same
        total delay, from which the stamp and horizon are derived.
      - ``dv/top/test_gating.py`` ``test_rate_switch_padding``
+   * - AR-1
+     - One-tag frames at order 8 with every zone and H = 8 close far faster
+       than the frame path takes them (about 1,600 cycles a frame in the
+       total-body variant), so markers queue and leave later than 4,096
+       cycles after their closing tag although ``m_axis.tready`` is high.
+     - medium
+     - None in this release. The input hold keeps the queue bounded and
+       nothing is lost, but the marker latency of the specification is met
+       only for frames longer than the frame path's time per frame. The miss
+       is in the known-issues list.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, failing in
+       both variants.
+   * - AR-2
+     - The bank credits hold the input before the frame path holds 8 frames,
+       so no traffic at the ports reaches the frame limit of the input hold,
+       and a fault in the hold could pass every top-level test.
+     - low
+     - No design change. The hold is checked against its rule in every cycle
+       by the ingress testbench, with credits and markers returned by a
+       model of the frame path, and by assertions in every simulation.
+     - ``dv/unit/ingress/test_ingress.py`` ``test_frames_in_process_limit``.
+       ``dv/top/test_trace.py`` ``test_frames_in_flight_hold`` and
+       ``test_frames_in_flight_paired_tags`` fail in both variants on their
+       stimulus condition.

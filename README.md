@@ -121,7 +121,7 @@ beside it.
 
 ## Measured results
 
-Figures from the current sources on an 8-core machine. Targets are the specification's.
+Figures on an 8-core machine, from the current sources unless the text below the table says otherwise. Targets are the specification's.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
@@ -149,16 +149,16 @@ Figures from the current sources on an 8-core machine. Targets are the specifica
 | synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | passes | passes | all known | `make gls` |
 | synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,731 cycles in 9 minutes | not run | passes | `make gls` (`gls-clinical`) |
 
-The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000.
-The model tests run in both variants and print the same figures to the precision shown. The
-clinical synthesis and gate-level figures come from the final sources. The total-body ones come
-from commit 8e71536, before the single CORDIC module, the faster array scheduler, the frame-order
-model commit, the conditioning split and the reset fix of the QR array. On that commit the
-clinical variant gave 489,000 cells and +99.5 ps. Every hold violation is a flop that drives a
-register-file macro pin directly (48 ps clock to output against a 50 ps hold time). They are
-left to the hold repair of the layout flow after clock tree synthesis, which has not been run.
-No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and the macro counts match the RAM
-plan of the architecture description.
+The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
+model tests run in both variants and print the same figures to the precision shown. The clinical
+synthesis and gate-level figures come from commit ded51b7, before the two-lane operand fetch and the
+input hold at 8 frames in process. The total-body ones come from commit 8e71536, before the single
+CORDIC module, the faster array scheduler, the frame-order model commit, the conditioning split and
+the reset fix of the QR array. On that commit the clinical variant gave 489,000 cells and +99.5 ps.
+Every hold violation is a flop that drives a register-file macro pin directly (48 ps clock to output
+against a 50 ps hold time). They are left to the hold repair of the layout flow after clock tree
+synthesis, which has not been run. No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and
+the macro counts match the RAM plan of the architecture description.
 
 ## Layout
 
@@ -233,19 +233,8 @@ constants or unread outputs at its ports would remove.
 | `fw_trace` | 31,888 | 38,301 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on ded51b7 |
 | `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
 
-`fw_codacc` keeps every zone's sums (count, axial and transaxial positions) in flops for both
-frame banks, each with its own carry-split 48-bit adder behind the lane merge, so that the two
-lanes of a beat can add into any zones in the same cycle. It does at most two event adds per
-cycle, but in the total-body variant it holds 16 zones of four sums in two banks. `fw_cond` keeps
-the hold values and the state of each biquad section per zone in `fw_ram_1r1w` arrays that stay
-under the 4,096-bit macro threshold, so they are flops with 16:1 read muxes, while the unit
-computes one biquad section per cycle (`fw_cond_zone` alone is 89,158 cells at 16 zones).
-`fw_qrarr` holds three 24-stage CORDIC pipelines of 48 bits (about 35,000 cells each) beside the
-row buffers of every context in flops. `fw_pred` is the largest unit although it computes one
-prediction step per cycle: the operand banks of `fw_pred_step` are a packed array in flops of 16
-contexts by 8 taps by 8 steps, written by both operand lanes in one cycle, which the one write
-port of the register-file macro cannot take, and each tap reads one of its 128 entries through
-a 128:1 mux. The other units were not examined for area.
+The architecture description gives the reasons for the units that are large for their work
+(Area).
 
 ## Known issues
 
@@ -256,21 +245,20 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   proof. The eqy proofs of rows 27 and 32 leave some partitions to the SAT strategy, which passed a
   changed register of `fw_gate_hist` when the proof of row 28 was checked. Each of the two still
   fails on a real fault at its own line.
-- The full mutant run took 14 minutes with 8 jobs on an 8-core machine that other runs were
-  loading (load average about 40 to 50). It has not been timed on an idle machine. With the rest
-  of CI (about 16 minutes) `.ci/run` comes to about half an hour, and a busier machine can take
-  longer.
-- The scheduler bound of the specification, including the theta wait of a block end, is proved
-  by k-induction only at two contexts of order 1 and 2 (depth 10) and at three contexts of order
-  1 to 3 (depth 13), with model window reads and model commits at any cycle. The proofs replace
-  the CORDIC pipelines by a 2-cycle return delay and assume that each solve pair is taken two
-  cycles after its place, so that no place waits for a pair slot there, and that theta is offered
-  within T_theta (229 and 330 cycles at those sizes). At the unit's own sizes the bound, the pair
-  slot wait W and T_theta are checked only by concurrent assertions in simulation, which count
-  every cycle. W counts one solve of every other context ahead of a waiting place, which does not
-  hold for a host-sample context that completes another block while the place waits. W and
-  T_theta at 16 contexts (5,642 and 13,235 cycles) are loose, so the assertions would catch a
-  starved place or a late theta only long after the marker deadline of 4,096 cycles.
+- The full mutant run took 14 minutes with 8 jobs on an 8-core machine that other runs were loading
+  (load average about 40 to 50). It has not been timed on an idle machine. With the rest of CI
+  (about 16 minutes) `.ci/run` comes to about half an hour, and a busier machine can take longer.
+- The scheduler bound of the specification, including the theta wait of a block end, is proved by
+  k-induction only at two contexts of order 1 and 2 (depth 10) and at three contexts of order 1 to 3
+  (depth 13), with model window reads and model commits at any cycle. The proofs replace the CORDIC
+  pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles after its
+  place, so that no place waits for a pair slot there, and that theta is offered within T_theta (229
+  and 330 cycles at those sizes). At the unit's own sizes the bound, the pair slot wait W and
+  T_theta are checked only by concurrent assertions in simulation, which count every cycle. W counts
+  one solve of every other context ahead of a waiting place, which does not hold for a host-sample
+  context that completes another block while the place waits. W and T_theta at 16 contexts (5,642
+  and 13,235 cycles) are loose, so the assertions would catch a starved place or a late theta only
+  long after the marker deadline of 4,096 cycles.
 - Marker latency with frames shorter than the frame path: at order 8 with H = 8 and every zone, the
   frame path takes a frame in about 1,600 cycles in the total-body variant (81 frames in about
   132,500 cycles of that test's scan). One-tag frames close far faster than that, so their markers
@@ -279,58 +267,65 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   4,096, with `m_axis.tready` high throughout. Nothing is lost, and the input waits as the input
   hold rule states. The longer frames of `test_latency_order8` meet the limit. The test is listed in
   `dv/known_failures.txt`.
-- The specification does not say whether a model commit written in the cycle of a closing tag
-  counts the closing frame as open. The model counts it as open, as the frame commit rule does.
-- SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of
-  that weight cannot be reached in a top-level simulation.
-- Ingress holds the input at 8 frames in process, which bounds the trace writer's close queue and
-  record staging by construction. The bound is checked by assertions and by the ingress unit
-  test, not by a proof. In the top-level tests the frame path's own backpressure keeps fewer
-  frames in process, so the hold is never taken there (`test_frames_in_flight_hold` fails on
-  that check and is listed in `dv/known_failures.txt`).
+- The scheduler proof at three contexts without window reads fails k-induction at depth 13 on a
+  place that has waited 117 cycles for a pair slot, because the round-robin pick passes over a place
+  whenever no slot is free. The state is believed unreachable but has not been shown so. The proofs
+  in `make formal` avoid it with four pair slots and a consumer that takes each pair two cycles
+  after its place, so the slot wait is checked only by the simulation assertions.
+- The array testbench leaves the fetch skip input of `fw_qrarr` unconnected, so the unit tests
+  compare prediction operands at H = 8 only. Other horizons are compared at the top level
+  (`test_u_taps_past_newest` at H = 3) and by the gating tests.
+- The operand banks of `fw_pred` are flops (343,625 cells for the unit in the total-body variant),
+  and `fw_codacc` and `fw_cond` are large for their work per cycle. The architecture description
+  gives the reasons (Area). No datapath has been shared across the frame-rate work to reduce them.
+- The specification does not say whether a model commit written in the cycle of a closing tag counts
+  the closing frame as open. The model counts it as open, as the frame commit rule does.
+- SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of that
+  weight cannot be reached in a top-level simulation.
 - The host memory model of the trace tests uses the `SparseMemory` store of cocotbext-axi with its
-  own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not
-  have and can only answer SLVERR.
-- `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register
-  slices. A closing beat with no free bank, or at the limit of frames in process, is taken into
-  the ingress output register and the input waits behind it. These paths are constrained in `syn/constraint.sdc`.
-- The total-body variant was synthesized on the sources of commit 8e71536, where setup is met.
-  The later RTL changes listed under the table above have been synthesized only in the clinical
-  variant, because total-body synthesis takes more than two hours here.
-- `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed
-  and passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold
-  violation left after clock tree synthesis and global routing (44 ps and 616 ps of setup slack
-  at WC on estimated parasitics), and have no routed result yet. The other
-  pieces have not been laid out for lack of machine time, so hold at the register-file pins
-  after the flow's hold repair (48 ps clock to output against a 50 ps hold time before the
-  clock tree) is not yet checked on a routed piece. `qr_taps` and `geom_table` are the small
-  pieces with macros that check it.
-- `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical
-  variant), `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC
-  pipelines, scheduler and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
-  shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and
-  the CORDIC iteration count is a package constant. A reduced layout needs a zone or context
-  count parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in
-  `fw_geom` and an iteration count in `fw_qr_cordic`. Submodules that could be pieces as they
-  are: `fw_cond_zone` at ZONES 4 (89,158 cells at 16 zones), `fw_pred_step` at a reduced ZONES,
-  `fw_geom_shift` (43,315 cells, one lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not been
-  derived, so they are not in the piece list.
-- The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a
-  rounding margin for the wire. A path split between two units is timed only as two halves, one
-  in each unit's layout, and no layout times the whole of it.
+  own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not have
+  and can only answer SLVERR.
+- `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register slices. A
+  closing beat with no free bank, or at the limit of frames in process, is taken into the ingress
+  output register and the input waits behind it. These paths are constrained in
+  `syn/constraint.sdc`.
+- The total-body variant was synthesized on the sources of commit 8e71536, where setup is met. The
+  later RTL changes listed under the table above have been synthesized only in the clinical variant,
+  because total-body synthesis takes more than two hours here.
+- `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed and
+  passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold violation left
+  after clock tree synthesis and global routing (44 ps and 616 ps of setup slack at WC on estimated
+  parasitics), and have no routed result yet. The other pieces have not been laid out for lack of
+  machine time, so hold at the register-file pins after the flow's hold repair (48 ps clock to
+  output against a 50 ps hold time before the clock tree) is not yet checked on a routed piece.
+  `qr_taps` and `geom_table` are the small pieces with macros that check it.
+- `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical variant),
+  `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC pipelines, scheduler
+  and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
+  shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and the
+  CORDIC iteration count is a package constant. A reduced layout needs a zone or context count
+  parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in `fw_geom` and an
+  iteration count in `fw_qr_cordic`. Submodules that could be pieces as they are: `fw_cond_zone` at
+  ZONES 4 (89,158 cells at 16 zones), `fw_pred_step` at a reduced ZONES, `fw_geom_shift` (43,315
+  cells, one lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not
+  been derived, so they are not in the piece list.
+- The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
+  margin for the wire. A path split between two units is timed only as two halves, one in each
+  unit's layout, and no layout times the whole of it.
 - The total-body netlist in `make gls` is that of commit 8e71536, and the top-level test has not
   been run on it (it would take about an hour in Icarus). On that commit the clinical netlist,
   started from X with a reset of one cycle, left `o_m_axis_tvalid` unknown, because `fw_qrarr`
-  copied its model group from `fw_csr` in reset while `fw_csr` was still unknown on that edge.
-  The array now copies the group in the first cycle after reset, and the final clinical netlist
-  passes.
+  copied its model group from `fw_csr` in reset while `fw_csr` was still unknown on that edge. The
+  array now copies the group in the first cycle after reset, and the final clinical netlist passes.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
-- The stream, trace, gating, counter and reconfiguration tests derive their stimulus from
-  `SEED`, and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test
-  runs one fixed stimulus seed, and `SEED` changes only its random initial state.
-- No test reaches the frame limit of the input hold (8 frames in process). In
-  `test_frames_in_flight_hold` (one-tag frames, order 8, H = 8, 30% output backpressure) the
-  closing beats wait for a bank credit first, and at most 5 frames (clinical) and 3 frames
-  (total-body) were in process at a closing beat. The test fails on that stimulus condition and
-  is listed as a known failure, and the cover bin `top.stream.frame_limit_hold` is excluded.
-  The limit itself is checked at every accepted beat of that test.
+- The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
+  and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
+  fixed stimulus seed, and `SEED` changes only its random initial state.
+- Ingress holds the input at 8 frames in process, which bounds the trace writer's close queue and
+  record staging by construction. The bound is checked by assertions and by the ingress unit test,
+  not by a proof. No top-level test reaches the limit: in `test_frames_in_flight_hold` and
+  `test_frames_in_flight_paired_tags` (one-tag frames, order 8, H = 8, 30% output backpressure) the
+  closing beats wait for a bank credit first, and at most 5 frames (clinical) and 3 or 4 frames
+  (total-body) were in process at a closing beat. Both tests fail on that stimulus condition and are
+  listed as known failures, and the cover bin `top.stream.frame_limit_hold` is excluded. The limit
+  itself is checked at every accepted beat of both tests.
