@@ -125,11 +125,11 @@ Figures on an 8-core machine, from the current sources unless the text below the
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants) | 228 of 230, 2 known failures | | all | `make test` (about 10 minutes with 8 jobs) |
-| stream, trace, gating and counter tests at stimulus seeds 1, 2 and 3 | 150 of 156, 6 known failures (`test_frames_in_flight_hold`) | | all | `make test-seeds` (run as `dv/run_tests.py --jobs 2`, seeds 2 and 3 with `--stimulus-seeds`); seeds 2 and 3 add 33 CPU minutes of simulation, about 4 minutes of `make test` on 8 cores |
-| line coverage of the RTL, both variants and all suites merged | 99.8% (3,760 of 3,766 lines) | | at least 90% | `make coverage` |
-| branch coverage of the RTL, merged the same way | 99.4% (1,071 of 1,077 arms) | | at least 90% | `make coverage` |
-| cover point bins hit, all suites merged | 406 of 406 | | all | `make coverage` |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 337 of 355, 18 known failures (`test_frames_in_flight_hold`, `test_frames_in_flight_paired_tags` and `test_latency_short_frames`, each in both variants at three seeds) | | all | `make test` (58 minutes with 8 jobs on a machine loaded by two layouts; the suites without the extra seeds took about 10 minutes on an idle one) |
+| stream, trace, gating and counter tests at stimulus seeds 1, 2 and 3, alone | run in `make test` above | | all | `make test-seeds` |
+| line coverage of the RTL, both variants and all suites merged | 99.8% (3,794 of 3,803 lines) | | at least 90% | `make coverage` |
+| branch coverage of the RTL, merged the same way | 99.4% (1,073 of 1,079 arms) | | at least 90% | `make coverage` |
+| cover point bins hit, all suites merged | 406 of 406, and 1 bin excluded (`top.stream.frame_limit_hold`) | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -245,9 +245,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   proof. The eqy proofs of rows 27 and 32 leave some partitions to the SAT strategy, which passed a
   changed register of `fw_gate_hist` when the proof of row 28 was checked. Each of the two still
   fails on a real fault at its own line.
-- The full mutant run took 14 minutes with 8 jobs on an 8-core machine that other runs were loading
-  (load average about 40 to 50). It has not been timed on an idle machine. With the rest of CI
-  (about 16 minutes) `.ci/run` comes to about half an hour, and a busier machine can take longer.
+- The full mutant run took 616 s with 8 jobs in the last `.ci/run`, and the whole `.ci/run` (lint,
+  elab, formal, mutants, test at three stimulus seeds and coverage) took about 80 minutes, on an
+  8-core machine that two layouts were loading. Neither has been timed on an idle machine, so the
+  half hour that CI aims at is not shown.
 - The scheduler bound of the specification, including the theta wait of a block end, is proved by
   k-induction only at two contexts of order 1 and 2 (depth 10) and at three contexts of order 1 to 3
   (depth 13), with model window reads and model commits at any cycle. The proofs replace the CORDIC
