@@ -129,6 +129,7 @@ module fw_ingress
   // frames in process
   logic           [    FRAMES_W-1:0] frames_r;
   logic           [    FRAMES_W-1:0] frames_nxt;
+  logic           [       LANES-1:0] held_close_lanes;
   logic           [             1:0] held_closes;
   logic           [             1:0] next_closes;
   logic                              frames_full_r;
@@ -461,11 +462,12 @@ module fw_ingress
   // comes after its frame result has popped the trace close and staged queues. The full flag
   // looks ahead at the closes of the next output item, so tready reads it from a flop.
   always_comb begin
-    held_closes = '0;
     for (int i = 0; i < LANES; i++) begin
-      held_closes = held_closes + 2'(geom_lanes_r[i].kind == LANE_CLOSE);
+      held_close_lanes[i] = (geom_lanes_r[i].kind == LANE_CLOSE);
     end
   end
+
+  assign held_closes = count_lanes(held_close_lanes);
 
   assign next_closes = close_wait ? held_closes : count_lanes(lane_close & {LANES{accept}});
   assign frames_nxt = frames_r + (close_release ? FRAMES_W'(held_closes) : '0) -

@@ -396,8 +396,9 @@ class test_frames_in_flight_hold(TraceTest):
 
 @pyuvm.test()
 class test_frames_in_flight_paired_tags(TraceTest):
-    """Input hold at the frame limit with every tag doubled in one beat: one-tag frames at order 8 with H = 8, every zone, and
-    random output backpressure, so frames close far faster than the model array takes them.
+    """Input hold at the frame limit with every tag doubled in one beat: one-tag frames at order
+    8 with H = 8, every zone, and random output backpressure, so frames close far faster than
+    the model array takes them.
     At every beat accepted on s_axis at most FRAME_LIMIT frames closed by earlier beats may be
     in process, counting a frame until the cycle after its marker leaves, and many closing
     beats must be taken with the count at the limit. Every marker and record is checked
@@ -416,16 +417,16 @@ class test_frames_in_flight_paired_tags(TraceTest):
         start, frames, overflow, drop = await self.paired_scan()
 
         # frames in process at each accepted beat, from the ports
-        spans = [(marker.close_cycle, cycle) for marker, cycle in bench.scoreboard.markers_out]
+        process = FramesInProcess(bench)
+        closes = set(process.closes)
         worst = 0
         at_limit = 0
         for cycle, *_ in bench.s_accepted:
             if cycle < start:
                 continue
-            count = sum(1 for closed, left in spans if closed < cycle and left >= cycle - 1)
+            count = process.before(cycle)
             worst = max(worst, count)
-            closes = sum(1 for closed, _ in spans if closed == cycle)
-            if closes and count == FRAME_LIMIT:
+            if cycle in closes and count == FRAME_LIMIT:
                 at_limit += 1
         stall = await bench.read("CNT_STALL")
         self.log.info(f"at most {worst} frames in process at an accepted beat, {at_limit} "
