@@ -496,30 +496,46 @@ with its current value changes nothing.
 Input hold
 ~~~~~~~~~~
 
-A beat that contains a closing tag is accepted like any other beat.
+A beat that contains a closing tag is accepted like any other beat, and the
+frames that it closes are in process from the cycle of its acceptance. A frame
+is in process from the cycle in which its closing tag is accepted on ``s_axis``
+up to and including the cycle after the one in which its gate marker is
+accepted on ``m_axis``. Both frames of a beat with two closing tags count from
+that cycle.
+
 ``o_s_axis_tready`` depends on the state of the block and on
-``i_m_axis_tready`` only, never on the beat presented, so the wait falls on the
-beats behind the closing beat. They wait, with ``o_s_axis_tready`` low, while
+``i_m_axis_tready`` only, never on the beat presented, so any wait falls on the
+beats behind a closing beat. They wait, with ``o_s_axis_tready`` low, while
 either of these holds:
 
-* No frame bank is free. Frame sums are kept in two banks, so at most two
-  frames are held before the first has been drained.
-* More than 8 frames are in process. A frame is in process from the cycle in
-  which its closing tag is accepted on ``s_axis`` up to and including the
-  cycle after the one in which its gate marker is accepted on ``m_axis``.
+* More than one frame is in process (the frame limit F = 1).
+* A closing beat already accepted waits for a free frame bank. Frame sums are
+  kept in two banks, and a bank is free again once the frame that used it has
+  been drained.
 
 The beat behind is accepted in the first cycle in which neither holds and the
 tagger can take it. A beat is therefore accepted only in a cycle in which at
-most 8 frames are in process, not counting the frames that the beat itself
-closes. With those, up to 8 + LANES frames can be in process while the next
-beat waits. A disable during the wait ends the scan at once, and the wait then
-lasts one cycle longer.
+most one frame is in process, not counting the frames that the beat itself
+closes, so at most 1 + LANES frames are in process at any time (two in the
+clinical variant, three in the total-body variant). The closing beat itself
+never waits for the count, only for a bank.
 
-Frames shorter than the processing time of about 4,096 cycles can hold the
-input at their closing beats, and so can markers held back by
-``i_m_axis_tready``. Nothing is lost. ``CNT_STALL`` counts every cycle in
-which ``i_s_axis_tvalid`` is high and a beat waits for either reason, and
-``IRQ_STATUS.STALL`` is set when it increments.
+The limit keeps the marker latency of `Tagger`_ for frames of every length. A
+frame has at most one frame ahead of it from an earlier beat, and in the
+total-body variant one more that its own beat closes. The worst case is a beat
+that closes two frames while a block end of every context is in process. Its
+second frame's marker then leaves after the rest of that block end and the
+model update and prediction of both frames, which stays within 4,096 cycles at
+order 8 with 16 zones and H = 8.
+
+When every frame is at least 4,096 cycles long and ``i_m_axis_tready`` is high,
+the marker of a frame has left before the next frame closes, so only the marker
+insertion itself holds the input (`Tagger`_). Shorter frames, and markers held
+back by ``i_m_axis_tready``, hold the input behind their closing beats. Nothing
+is lost. ``CNT_STALL`` counts every cycle in which ``i_s_axis_tvalid`` is high
+and a beat waits for either reason, and ``IRQ_STATUS.STALL`` is set when it
+increments. A disable during the wait ends the scan at once, and the wait then
+lasts one cycle longer.
 
 Geometry and accumulation
 -------------------------
