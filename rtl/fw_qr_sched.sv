@@ -45,6 +45,7 @@ module fw_qr_sched
 );
 
   localparam int PAIR_CREDIT_W = $clog2(PAIR_SLOTS + 1);
+  localparam int WAIT_CNT_W = $clog2(CONTEXTS + 1);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -77,8 +78,18 @@ module fw_qr_sched
   logic                              pick_valid_r;
   job_t                              pick_r;
   logic                              pick_load;
+
+  // pair slots, granted to places in the order they become ready
   logic       [ PAIR_CREDIT_W-1:0]   pair_credit_r;
-  logic                              place_pick;
+  logic       [      CONTEXTS-1:0]   granted_r;
+  logic       [     CTX_IDX_W-1:0]   wait_ctx_r [CONTEXTS];
+  logic       [     CTX_IDX_W-1:0]   wait_head_r;
+  logic       [     CTX_IDX_W-1:0]   wait_tail_r;
+  logic       [    WAIT_CNT_W-1:0]   wait_count_r;
+  logic                              place_ready;
+  logic                              grant_head;
+  logic                              grant_new;
+  logic                              wait_push;
 
   // issuer
   logic                              start_job;
@@ -125,7 +136,7 @@ module fw_qr_sched
   // contexts with a job to issue
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ready
     assign ready[c] = (state_r[c] == ST_READY);
-    assign eligible[c] = ready[c] && ((kind_r[c] != QR_PLACE) || (pair_credit_r != '0));
+    assign eligible[c] = ready[c] && ((kind_r[c] != QR_PLACE) || granted_r[c]);
   end
 
   // first eligible context at or after the round-robin pointer
@@ -153,13 +164,11 @@ module fw_qr_sched
   end
 
   assign pick_load = pick_found && (!pick_valid_r || start_job);
-  assign place_pick = pick_load && (kind_r[pick_ctx] == QR_PLACE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       rr_r <= '0;
-      pair_credit_r <= PAIR_CREDIT_W'(PAIR_SLOTS);
     end else begin
       if (pick_load) begin
         pick_valid_r <= 1'b1;
@@ -167,11 +176,56 @@ module fw_qr_sched
       end else if (start_job) begin
         pick_valid_r <= 1'b0;
       end
-      if (place_pick && !i_pair_pop) begin
+    end
+  end
+
+  // A place takes its pair slot when it becomes ready, or joins the wait queue when no slot is
+  // free. A freed slot goes to the head of the queue, so the round-robin pick never lets a later
+  // place take the slot of one that waits.
+  assign place_ready = i_ret_valid && (next_state == ST_READY) && (next_kind == QR_PLACE);
+  assign grant_head = (wait_count_r != '0) && (pair_credit_r != '0);
+  assign grant_new = place_ready && (wait_count_r == '0) && (pair_credit_r != '0);
+  assign wait_push = place_ready && !grant_new;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_credit_r <= PAIR_CREDIT_W'(PAIR_SLOTS);
+      granted_r <= '0;
+      wait_head_r <= '0;
+      wait_tail_r <= '0;
+      wait_count_r <= '0;
+    end else begin
+      if ((grant_head || grant_new) && !i_pair_pop) begin
         pair_credit_r <= pair_credit_r - 1'b1;
-      end else if (!place_pick && i_pair_pop) begin
+      end else if (!(grant_head || grant_new) && i_pair_pop) begin
         pair_credit_r <= pair_credit_r + 1'b1;
       end
+
+      if (pick_load) begin
+        granted_r[pick_ctx] <= 1'b0;
+      end
+      if (grant_new) begin
+        granted_r[ret_ctx] <= 1'b1;
+      end
+      if (grant_head) begin
+        granted_r[wait_ctx_r[wait_head_r]] <= 1'b1;
+        wait_head_r <= (wait_head_r == CTX_IDX_W'(CONTEXTS - 1)) ? '0 : wait_head_r + 1'b1;
+      end
+
+      if (wait_push) begin
+        wait_tail_r <= (wait_tail_r == CTX_IDX_W'(CONTEXTS - 1)) ? '0 : wait_tail_r + 1'b1;
+      end
+      if (wait_push && !grant_head) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end else if (!wait_push && grant_head) begin
+        wait_count_r <= wait_count_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wait_push) begin
+      wait_ctx_r[wait_tail_r] <= ret_ctx;
     end
   end
 
@@ -381,11 +435,10 @@ module fw_qr_sched
   localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY);
   localparam int SEQ_W = 20;
 
-  // fw_pred frees a pair slot once the divider has taken the pair, and the divider returns a
-  // solve credit within 40 cycles of taking a request
-  localparam int SOLVE_ROUND_TRIP = 40;
-  localparam int PAIR_WAIT = qr_pair_wait(CONTEXTS, ORDER_MAX, RET_LATENCY, PAIR_SLOTS,
-                                          SOLVE_ROUND_TRIP);
+  // fw_pred takes the pair at the head of the FIFO within 40 cycles, because its one request
+  // waits at most for the oldest solve credit to come back from the divider
+  localparam int PAIR_TAKE = 40;
+  localparam int PAIR_WAIT = qr_pair_wait(CONTEXTS, ORDER_MAX, RET_LATENCY, PAIR_TAKE);
 
   // cycles of the running sequence; the order of the sequence is the larger of the one it
   // started with and the current one, because a model commit taken at the block end changes
@@ -452,6 +505,25 @@ module fw_qr_sched
     end
   end
 
+  // cycles a ready place has waited for its pair slot
+  logic [SEQ_W-1:0] slot_cycles_r[CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        slot_cycles_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!ready[c] || kind_r[c] != QR_PLACE || granted_r[c]) begin
+          slot_cycles_r[c] <= '0;
+        end else if (slot_cycles_r[c] != '1) begin
+          slot_cycles_r[c] <= slot_cycles_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
     logic [QR_LEVEL_W-1:0] seq_order;
     int sequence_bound;
@@ -459,6 +531,10 @@ module fw_qr_sched
     assign seq_order = (i_order[c] > seq_order_r[c]) ? i_order[c] : seq_order_r[c];
     assign sequence_bound = qr_bound(int'(seq_order), CONTEXTS, ORDER_MAX, RET_LATENCY)
         + int'(seq_order) * PAIR_WAIT;
+
+    slot_within_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(slot_cycles_r[c]) < PAIR_WAIT);
 
     job_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -492,6 +568,14 @@ module fw_qr_sched
   pair_credit_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pair_credit_r <= PAIR_CREDIT_W'(PAIR_SLOTS));
+
+  wait_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(wait_count_r) <= CONTEXTS);
+
+  grant_only_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_head || grant_new) |-> (pair_credit_r != '0));
 `endif
 
 endmodule

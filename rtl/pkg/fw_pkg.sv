@@ -391,13 +391,11 @@ package fw_pkg;
     return (contexts + 2) * ((order_max + 1) / 2 + 2) + latency + 2;
   endfunction
 
-  // cycles a place may wait for a free pair slot on top of the job bound, while the pairs in
-  // the slots and the places of every other context's solve go first and the slots turn over
-  // once per job bound and consumer round trip
-  function automatic int qr_pair_wait(int contexts, int order_max, int latency, int slots,
-                                      int round_trip);
-    return ((contexts - 1) * order_max + 2 * slots - 1) / slots
-        * (qr_job_bound(contexts, order_max, latency) + round_trip);
+  // cycles a place may wait for a pair slot on top of the job bound; the places of the other
+  // contexts queued ahead of it each take one slot, and with every slot held one is freed within
+  // a job bound and the consumer's take time
+  function automatic int qr_pair_wait(int contexts, int order_max, int latency, int take);
+    return contexts * (qr_job_bound(contexts, order_max, latency) + take);
   endfunction
 
   // cycles a context may spend in the scheduler for one sample, its solve and its reset,
