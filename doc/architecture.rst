@@ -1003,10 +1003,31 @@ robin into a one-entry pick register. The issuer starts the picked job when the
 current job is on its last rotation pair, so the vectoring of one job overlaps
 the last rotations of the one before. When a job retires, the next job of that
 context is derived from the one that finished and becomes ready in the next
-cycle. A place job is picked only with a free slot in the four-entry pair FIFO. After the last place the context waits
-for theta from ``fw_pred``. The theta of one block reset at a time is held in
-``fw_qrarr`` until its last reset row has read it, and a full reset takes
-``THETA0`` from the configuration instead.
+cycle. After the last place the context waits for theta from ``fw_pred``. The
+theta of one block reset at a time is held in ``fw_qrarr`` until its last reset
+row has read it, and a full reset takes ``THETA0`` from the configuration
+instead.
+
+A place job needs a slot in the four-entry pair FIFO, and the slot is granted
+when the place becomes ready, before the pick. A place that finds no free slot
+is written into a wait queue of ``CONTEXTS`` entries, and each slot that
+``fw_pred`` frees goes to the head of that queue. Only a place with a granted
+slot is eligible for the round-robin pick, and the grant bit is cleared when the
+place is picked. Places therefore get slots in the order in which they became
+ready, and a freed slot never goes to a later place while another waits. Jobs
+of other kinds are picked as usual while places wait.
+
+.. list-table:: Pair slot state
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``pair_credit_r``
+     - free slots not granted to any place, 4 after reset
+   * - ``granted_r``
+     - one bit per context, set while its ready place holds a slot
+   * - ``wait_ctx_r``, ``wait_head_r``, ``wait_tail_r``, ``wait_count_r``
+     - the queue of contexts whose ready place waits for a slot
 
 The specification gives the bound of the scheduler under Scheduling bound:
 every job retires within J cycles of becoming ready, a place can wait W more
@@ -1014,20 +1035,20 @@ cycles for a pair slot, and a sample with a block end finishes within B(n, C).
 J charges a job with the C + 1 jobs of other contexts that can be picked or
 issuing before it, each holding the issuer for ceil(n_max / 2) + 1 cycles, and
 one cycle more for a model window read, which stops new jobs until the running
-one has issued its last operation. The round-robin pick passes over a place
-while no pair slot is free, so W counts the pairs that can take a slot first:
-those already in the slots and the places of the other contexts' solves. The
-theta wait T_theta allows 200 cycles for the parameter divisions and theta
-return (n ratios behind at most 4 divider credits take about 50 cycles with the
-divider free). The take also waits while the block reset of each context ahead
+one has issued its last operation. W counts the C - 1 places that can be
+queued ahead of a place, each of which takes one slot, and a slot frees within
+J + T_take cycles while every slot is held. The theta wait T_theta allows 200
+cycles for the parameter divisions and theta return (n ratios behind at most 4
+divider credits take about 50 cycles with the divider free). The take also waits while the block reset of each context ahead
 of it in the theta queue holds the theta register, which lasts until that
 reset's last row has issued, each row within a round of the other contexts.
 
 The bound is loose because it charges every job with a full round of other
 contexts and every place with the longest slot wait. In the unit smoke test at
-order 8 with 16 contexts and H = 8, a frame in which every context ends its
-block takes 2,329 cycles from its first zone item to the model frame, and any
-other frame 690 cycles, most of it the operand fetch.
+order 8 with 16 contexts and H = 8 (``block_end_latency`` of the
+``qrarr_smoke_total_body`` suite, ``make test``), a frame in which every
+context ends its block takes 2,316 cycles from its first zone item to the model
+frame, and any other frame 690 cycles, most of it the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -1058,18 +1079,20 @@ budgets are those of the latency budget above.
      - 2,200
 
 In every simulation the assertions of ``fw_qr_sched`` count every cycle and
-check J, or J + W for a place (``job_within_bound``), K(n) (J + 1) + n W
-(``sequence_within_bound``), T_theta (``theta_within_bound``) and B
-(``block_end_within_bound``). A sequence whose block end takes a model commit is
-checked against the larger of its old and new order. SymbiYosys proves the same
-bounds by k-induction on the scheduler alone (``formal/fw_qrarr.sby``), with two
-contexts of order 1 and 2 and with three contexts of order 1 to 3, block
-lengths 1 to 4, four pair slots, the pipelines replaced by a 2-cycle delay and
-each solve pair taken 2 cycles after its place, so that no place waits for a
-slot there and W is checked only in simulation. Model window reads arrive at
-any cycle in which none is pending, and a model commit can change the order and
-block length of a context in any cycle in which it starts a full reset or takes
-theta. T_theta is an assumption of the proof.
+check W for the slot wait of a place (``slot_within_bound``), J, or J + W for a
+place (``job_within_bound``), K(n) (J + 1) + n W (``sequence_within_bound``),
+T_theta (``theta_within_bound``) and B (``block_end_within_bound``). A sequence
+whose block end takes a model commit is checked against the larger of its old
+and new order. SymbiYosys proves the same bounds by k-induction on the
+scheduler alone (``formal/fw_qrarr.sby``), with two contexts of order 1 and 2
+and with three contexts of order 1 to 3, block lengths 1 to 4, the four pair
+slots of the unit and the pipelines replaced by a 2-cycle delay. Each solve
+pair enters a model of the pair FIFO 2 cycles after its place, as in
+``fw_qr_ctx``, and the consumer takes the head after any delay up to T_take (40
+cycles). Model window reads arrive at any cycle in which none is pending, and a
+model commit can change the order and block length of a context in any cycle in
+which it starts a full reset or takes theta. T_theta and T_take are assumptions
+of the proof.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~

@@ -1129,24 +1129,35 @@ solve level and place of a solve, and one per reset row (see Jobs in the
 architecture description). The bound below holds with model window reads and
 model commits arriving at any cycle. Its parameters are the number of contexts
 C, the largest order in use n_max, the issue-to-retire latency of a job L (32
-cycles), the number of solve pair slots S (4) and the time T_div in which the
-divider returns the credit of a solve ratio (40 cycles).
+cycles) and the time T_take within which ``fw_pred`` takes the solve pair at
+the head of the pair FIFO (40 cycles). ``fw_pred`` holds one divider request
+at a time and takes the next pair when that request goes to the divider. The
+request waits for a solve credit, which comes back 39 cycles after the divider
+took the request that held it, and for at most one more cycle while a center
+of distribution request goes first. The pair at the head is therefore taken
+within T_take cycles of reaching it, however the divider is loaded.
 
 Every job retires within J cycles of becoming ready. A place job, which sends a
-solve pair to ``fw_pred``, can in addition wait up to W cycles for a free pair
-slot.
+solve pair to ``fw_pred``, needs one of the four pair slots and can in
+addition wait up to W cycles for it.
 
 ::
 
    J = (C + 2) (ceil(n_max / 2) + 2) + L + 2
-   W = ceil(((C - 1) n_max + S) / S) (J + T_div)
+   W = C (J + T_take)
 
 At most C + 1 jobs of other contexts issue before a job. Each holds the issue
 for at most ceil(n_max / 2) + 1 cycles, and one more when a model window read
 stops new jobs until the running one has issued its last operation, so reads
-account for C + 2 cycles of J. Before a place that waits for a slot, only the pairs already
-in the slots and the places of the other contexts' solves can take one, and the
-slots turn over within J + T_div cycles.
+account for C + 2 cycles of J.
+
+A place takes a free slot in the cycle it becomes ready. When no slot is free
+it joins a queue of waiting places, and every slot that frees goes to the place
+at the head of that queue, so a later place never takes a slot ahead of a
+waiting one. At most C - 1 places wait ahead of a place. While a place waits
+every slot is held, and one of them frees within J + T_take cycles. A held
+slot is either a pair in the FIFO, whose head is taken within T_take cycles, or
+a place that already has its slot and issues within its job bound.
 
 A context of order n runs K(n) = n + n(n + 1)/2 + 2n jobs for a sample that ends
 its block, n of them places, and n jobs for any other sample. The next job of a
@@ -1183,45 +1194,49 @@ context is n reset row jobs and takes at most n (J + 1) cycles.
      - 2
      - 2
      - 16
-     - 0
+     - 112
      - 229
-     - 382
+     - 606
    * - proof, three contexts
      - 3
      - 3
      - 2
      - 24
-     - 0
+     - 192
      - 330
-     - 705
+     - 1,281
    * - clinical
      - 4
      - 8
      - 32
      - 70
-     - 770
+     - 440
      - 1,079
-     - 11,499
+     - 8,859
    * - total-body
      - 16
      - 8
      - 32
      - 142
-     - 5,642
+     - 2,912
      - 13,235
-     - 66,951
+     - 45,111
 
-At the proof sizes of ``make formal`` the pipelines are a 2-cycle delay and a
-stand-in for ``fw_pred`` takes each pair 2 cycles after its place. Each context
-then has at most one pair in flight, so with four slots no place waits for
-one, and W is 0. The W of the unit's sizes counts one solve for every other
-context, which holds for contexts fed from the frame path, because the array
-takes no sample of the next frame while a solve is running. A host-sample
-context that completes another block while a place waits is not covered. B is a
-worst case
-that charges every job with a full round of the other contexts and every place
-with the longest slot wait. The marker timing of `Tagger`_ holds at order 8
-with 16 contexts.
+The proof sizes are those of ``make formal``, where the pipelines are a 2-cycle
+delay and T_take is 40 cycles as in the unit.
+
+At 16 contexts J and W are below the marker latency of `Tagger`_, but T_theta
+and B are not. Both are worst cases for any traffic,
+host-sample contexts that keep the array busy included. T_theta charges each
+reset row of the 15 contexts ahead in the theta queue with a full round of the
+longest jobs of the others, because ``fw_qrarr`` holds the theta of one block
+reset at a time. B charges each of the 60 jobs of a block end with such a round
+and each of its 8 places with the longest slot wait, although all contexts
+share the same rounds when they end their blocks together. A tighter T_theta
+needs the theta of every context to be held at once, or the reset rows of the
+holder to go ahead of other jobs, which lengthens J for every job. The marker
+latency at 16 zones is therefore checked by measurement (``test_latency_order8``
+of the top-level model tests) and does not follow from B.
 
 Model read-back
 ~~~~~~~~~~~~~~~

@@ -1857,7 +1857,7 @@ Coverage tests
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the seventeen SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the eighteen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 600 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
@@ -1930,9 +1930,9 @@ expressions over the ports and a few internal signals.
      - ``prove``, ``prove_three``
      - prove (k-induction)
      - smtbmc yices
-     - 10, 13
+     - 6, 8
    * - ``fw_qrarr.sby``
-     - ``cover``
+     - ``cover``, ``cover_wait``
      - cover
      - smtbmc yices
      - 30
@@ -1979,26 +1979,30 @@ expressions over the ports and a few internal signals.
        commit changes neither pending bit, and an accepted frame commit reads
        pending in its response cycle.
    * - ``fw_qr_sched``
-     - Two contexts of order 1 to 2 (``prove``, k-induction of depth 10) and
-       three contexts of order 1 to 3 (``prove_three``, depth 13), block
-       length 1 to 4, four pair slots, pipelines replaced by a 2-cycle return
-       delay, pairs popped 2 cycles after their place, theta offered at any
-       cycle of the wait up to T_theta (229 and 330 cycles), model window
-       reads at any cycle without a read pending, and model commits that
-       change the order and block length of a context where it starts a full
-       reset or takes theta
-     - Every job of every context leaves the pipelines within the job bound J
-       of becoming ready (see Scheduling bound in the specification). Every
-       sequence (a sample, its solve and its reset) takes at most
-       K(n) (J + 1) cycles outside the theta wait, the wait ends within
-       T_theta, and the sequence takes at most B(n, C) = K(n) (J + 1) +
-       T_theta cycles in all, n being the larger of the order before and after
-       a commit taken at the block end. The harness adds invariants that tie
+     - Two contexts of order 1 to 2 (``prove``, k-induction of depth 6) and
+       three contexts of order 1 to 3 (``prove_three``, depth 8), block
+       length 1 to 4, the four pair slots of the unit, pipelines replaced by a
+       2-cycle return delay, each solve pair pushed into a model of the pair
+       FIFO 2 cycles after its place and taken from its head after any delay
+       up to T_take (40 cycles), theta offered at any cycle of the wait up to
+       T_theta (229 and 330 cycles), model window reads at any cycle without a
+       read pending, and model commits that change the order and block length
+       of a context where it starts a full reset or takes theta
+     - A place waits at most W cycles for its pair slot, and every job of
+       every context leaves the pipelines within the job bound J of becoming
+       ready, or J + W for a place (see Scheduling bound in the
+       specification). Every sequence (a sample, its solve and its reset)
+       takes at most K(n) (J + 1) + n W cycles outside the theta wait, the
+       wait ends within T_theta, and the sequence takes at most B(n, C)
+       cycles in all, n being the larger of the order before and after a
+       commit taken at the block end. The harness adds invariants that tie
        each context's record to the single token of its job in the pick
-       register, the issuer or the return delay, keep the pair credits equal
-       to the places in flight and each pair on its way to the job after its
-       place, bound the wait of a ready job by the round-robin picks ahead of
-       it, and tie the cycle counts to the number of jobs done.
+       register, the issuer or the return delay, keep the free, granted, in
+       flight and queued pair slots at four, tie the wait queue to the places
+       without a slot, bound the wait of a job with a slot by the round-robin
+       picks ahead of it, bound the time without a free slot by the age of
+       every slot holder and of the FIFO head, and tie the cycle counts to the
+       number of jobs done.
 
 The cover tasks show that the cases the assertions speak of are reachable: a
 marker gate on an event, a restart that clears the gate, a marker gate after a
@@ -2009,15 +2013,18 @@ write, a refused model write, a completed frame commit, a completed model
 commit and a changed shadow (``fw_csr``). A theta return after a wait of
 three cycles, a job held behind the other context, the last reset row of a
 block end, a load made ready by the issue of its place, a picked job held by a
-model window read and a block end that takes a new order (``fw_qrarr``).
+model window read and a block end that takes a new order (``fw_qrarr``). The
+``cover_wait`` task shows a waiting place that is granted a freed pair slot.
+It runs with one pair slot, because with four a place first waits only after
+five places, beyond a depth that the cover run reaches in a few minutes.
 
 The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
-simulation, at the unit's own sizes and latency: ``job_within_bound``,
-``sequence_within_bound``, ``theta_within_bound`` and
-``block_end_within_bound``. They count every cycle, and a place, which there
-can wait for a pair slot while ``fw_pred`` drains the slots at the divider's
-rate, is allowed the pair slot wait W on top of J. The theta wait T_theta,
-which the proof assumes, is asserted there.
+simulation, at the unit's own sizes and latency: ``slot_within_bound``,
+``job_within_bound``, ``sequence_within_bound``, ``theta_within_bound`` and
+``block_end_within_bound``. They count every cycle. The theta wait T_theta,
+which the proof assumes, is asserted there. The take time T_take, which the
+proof also assumes, is not asserted. It follows from ``fw_pred_solve`` and the
+solve credits of ``fw_div`` (see Scheduling bound in the specification).
 
 Mutants
 -------
@@ -2715,9 +2722,12 @@ Not verified
      - Status
    * - Formal proofs
      - The QR scheduler bound is proved only with up to three contexts of
-       order 1 to 3, a pipeline return delay of 2 cycles and a pair consumer that never
-       holds a pair, and with no model commit. At the unit's sizes it is
-       checked by the concurrent assertions in simulation. The tagger order,
+       order 1 to 3 and a pipeline return delay of 2 cycles. At the unit's
+       sizes it is checked by the concurrent assertions in simulation. T_take
+       is derived from the RTL of ``fw_pred_solve`` and ``fw_div`` and is not
+       checked by any assertion. T_theta and B at 16 contexts are above the
+       marker latency, so their assertions would fire only after a late
+       marker. The tagger order,
        bank ownership and shadow atomicity properties also run as concurrent
        assertions in ``fw_tag``, ``fw_codacc`` and ``fw_csr`` in every
        top-level test. The tagger order assertions compare the output with a reference copy of

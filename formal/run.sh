@@ -29,6 +29,7 @@ proofs=(
   "fw_qrarr prove"
   "fw_qrarr prove_three"
   "fw_qrarr cover"
+  "fw_qrarr cover_wait"
 )
 
 mkdir -p "$build"

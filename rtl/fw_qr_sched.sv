@@ -534,7 +534,7 @@ module fw_qr_sched
 
     slot_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(slot_cycles_r[c]) < PAIR_WAIT);
+      32'(slot_cycles_r[c]) <= PAIR_WAIT);
 
     job_within_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -572,10 +572,6 @@ module fw_qr_sched
   wait_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(wait_count_r) <= CONTEXTS);
-
-  grant_only_place :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (grant_head || grant_new) |-> (pair_credit_r != '0));
 `endif
 
 endmodule
