@@ -1088,11 +1088,11 @@ scheduler alone (``formal/fw_qrarr.sby``), with two contexts of order 1 and 2
 and with three contexts of order 1 to 3, block lengths 1 to 4, the four pair
 slots of the unit and the pipelines replaced by a 2-cycle delay. Each solve
 pair enters a model of the pair FIFO 2 cycles after its place, as in
-``fw_qr_ctx``, and the consumer takes the head after any delay up to T_take (40
-cycles). Model window reads arrive at any cycle in which none is pending, and a
-model commit can change the order and block length of a context in any cycle in
-which it starts a full reset or takes theta. T_theta and T_take are assumptions
-of the proof.
+``fw_qr_ctx``, and the consumer takes the head after any delay up to T_take.
+Model window reads arrive at any cycle in which none is pending, and a model
+commit can change the order and block length of a context in any cycle in which
+it starts a full reset or takes theta. T_theta and T_take are assumptions of the
+proof.
 
 Taps and samples
 ~~~~~~~~~~~~~~~~
