@@ -62,8 +62,9 @@ module fw_ingress
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = 1;
   localparam logic [FRAME_W-1:0] LEN_ONE = 1;
   localparam logic [FRAME_W-1:0] LEN_TWO = 2;
-  localparam int FRAMES_W = $clog2(fw_trace_pkg::FRAME_LIMIT + MAX_LANES + 1);
-  localparam logic [FRAMES_W-1:0] FRAMES_MAX = FRAMES_W'(fw_trace_pkg::FRAME_LIMIT);
+  localparam int FRAMES_MAX = FRAME_LIMIT + LANES;
+  localparam int FRAMES_W = $clog2(FRAMES_MAX + 1);
+  localparam logic [FRAMES_W-1:0] FRAMES_LIMIT = FRAMES_W'(FRAME_LIMIT);
 
   function automatic logic [1:0] count_lanes(logic [LANES-1:0] bits);
     logic [1:0] total;
@@ -129,9 +130,7 @@ module fw_ingress
   // frames in process
   logic           [    FRAMES_W-1:0] frames_r;
   logic           [    FRAMES_W-1:0] frames_nxt;
-  logic           [       LANES-1:0] held_close_lanes;
-  logic           [             1:0] held_closes;
-  logic           [             1:0] next_closes;
+  logic           [             1:0] accept_closes;
   logic                              frames_full_r;
 
   // beat towards the tagger
@@ -276,12 +275,12 @@ module fw_ingress
   assign capture_any = |lane_capture;
 
   // handshake
-  // A closing beat is accepted whether or not a bank is free or the frame limit is reached, and
-  // its geometry item is held in the output register until both allow it. tready then depends
-  // on flops only, and on m_axis.tready through the register slices. Reset is ANDed in because
-  // the flops behind tready still hold their old state in the first cycle of a reset.
-  assign close_wait = geom_valid_r && geom_close_r && ((credit_r == '0) || frames_full_r);
-  assign o_s_tready = i_rst_n && slice_ready && !close_wait && !abort_held_r;
+  // A closing beat is accepted whether or not a bank is free, and its geometry item is held in
+  // the output register until a credit arrives. tready then depends on flops only, and on
+  // m_axis.tready through the register slices. Reset is ANDed in because the flops behind
+  // tready still hold their old state in the first cycle of a reset.
+  assign close_wait = geom_valid_r && geom_close_r && (credit_r == '0);
+  assign o_s_tready = i_rst_n && slice_ready && !close_wait && !frames_full_r && !abort_held_r;
   assign accept = i_s_tvalid && o_s_tready;
   assign close_taken = accept && close_any;
 
@@ -458,20 +457,12 @@ module fw_ingress
   assign o_geom_lanes  = geom_lanes_r;
 
   // frames in process
-  // A frame counts from the release of its close until its marker has left on m_axis, which
-  // comes after its frame result has popped the trace close and staged queues. The full flag
-  // looks ahead at the closes of the next output item, so tready reads it from a flop.
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      held_close_lanes[i] = (geom_lanes_r[i].kind == LANE_CLOSE);
-    end
-  end
-
-  assign held_closes = count_lanes(held_close_lanes);
-
-  assign next_closes = close_wait ? held_closes : count_lanes(lane_close & {LANES{accept}});
-  assign frames_nxt = frames_r + (close_release ? FRAMES_W'(held_closes) : '0) -
-      FRAMES_W'(i_marker_sent);
+  // A frame counts from the acceptance of its closing beat until the cycle after its marker has
+  // left on m_axis, which comes after its frame result has popped the trace queues. Only the
+  // beats behind wait for the count, never the close item itself, because a held item would sit
+  // out the whole latency of the frame ahead before its own processing starts.
+  assign accept_closes = count_lanes(lane_close & {LANES{accept}});
+  assign frames_nxt    = frames_r + FRAMES_W'(accept_closes) - FRAMES_W'(i_marker_sent);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -479,7 +470,7 @@ module fw_ingress
       frames_full_r <= 1'b0;
     end else begin
       frames_r      <= frames_nxt;
-      frames_full_r <= (frames_nxt + FRAMES_W'(next_closes)) > FRAMES_MAX;
+      frames_full_r <= frames_nxt > FRAMES_LIMIT;
     end
   end
 
@@ -489,8 +480,8 @@ module fw_ingress
     stats_nxt.keep_drop = count_lanes(lane_partial & {LANES{accept}});
     stats_nxt.bad_type  = count_lanes(lane_reserved & {LANES{accept}});
     stats_nxt.bad_range = count_lanes(lane_bad_range & {LANES{accept}});
-    stats_nxt.stall     = (close_wait || abort_held_r) && i_s_tvalid;
-    stats_nxt.frames    = count_lanes(lane_close & {LANES{accept}});
+    stats_nxt.stall     = (close_wait || frames_full_r || abort_held_r) && i_s_tvalid;
+    stats_nxt.frames    = accept_closes;
     stats_nxt.abort     = abort_now;
   end
 
@@ -646,9 +637,9 @@ module fw_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bank_credit |-> (credit_r < CREDIT_MAX) || close_release);
 
-  ready_unless_bank :
+  ready_unless_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slice_ready && !close_wait && !abort_held_r |-> o_s_tready);
+    slice_ready && !close_wait && !frames_full_r && !abort_held_r |-> o_s_tready);
 
   // a waiting close holds its item and takes no beat
   close_held :
@@ -725,22 +716,37 @@ module fw_ingress
 
   // frames in process stay within the limit and every marker has its frame
   frames_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(frames_r) + int'(accept_closes) <= FRAMES_MAX + int'(i_marker_sent));
 
   frames_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_sent |-> (frames_r != '0));
 
-  frames_release_fits :
+  frames_full_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_release |-> frames_r + FRAMES_W'(held_closes) <= FRAMES_MAX);
+    frames_full_r == (frames_r > FRAMES_LIMIT));
 
-  held_closes_match :
+  accept_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> frames_r <= FRAMES_LIMIT);
+
+  logic [LANES-1:0] item_close_lanes;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      item_close_lanes[i] = (geom_lanes_r[i].kind == LANE_CLOSE);
+    end
+  end
+
+  item_closes_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    geom_valid_r |-> geom_close_r == (held_closes != '0));
+    geom_valid_r |-> geom_close_r == (item_close_lanes != '0));
 
   frame_limit_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    geom_valid_r && geom_close_r && (credit_r != '0) && frames_full_r && i_s_tvalid);
+    frames_full_r && !close_wait && slice_ready && i_s_tvalid);
+
+  close_bank_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_wait && i_s_tvalid);
 `endif
 
 endmodule

@@ -49,6 +49,7 @@ module fw_trace_rec
   localparam int CLOSE_PTR_W = $clog2(CLOSE_DEPTH);
   localparam int CLOSE_CNT_W = $clog2(CLOSE_DEPTH + 1);
   localparam logic [ZONE_W-1:0] LAST_ZONE = ZONE_W'(ZONES - 1);
+  localparam int FRAMES_MAX = FRAME_LIMIT + LANES;
 
   typedef struct packed {
     logic                  lost;
@@ -405,11 +406,13 @@ module fw_trace_rec
   assign o_busy = result_valid_r;
 
 `ifndef SYNTHESIS
-  // the frame limit at ingress keeps both queues and the slot pool from running out
+  // the input hold keeps both queues and the slot pool from running out
   initial begin
-    assert (CLOSE_DEPTH >= FRAME_LIMIT + LANES && STAGED_DEPTH >= FRAME_LIMIT &&
-        FRAME_LIMIT + HELD_MAX <= BUF_SLOTS)
+    assert (CLOSE_DEPTH >= FRAMES_MAX && STAGED_DEPTH >= FRAMES_MAX &&
+        FRAMES_MAX + HELD_MAX <= BUF_SLOTS)
     else $fatal(1, "trace queues smaller than the frames in process");
+    assert ((CLOSE_DEPTH & (CLOSE_DEPTH - 1)) == 0)
+    else $fatal(1, "close queue depth not a power of two");
   end
 
   // every marker finds its close and its staged zones
@@ -426,12 +429,20 @@ module fw_trace_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     CLOSE_CNT_W'(staged_count) <= close_count_r);
 
-  // queues never overflow
+  // queues and slots hold no more than the frames in process
   a_close_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_count_r + close_push_count - CLOSE_CNT_W'(close_pop) <= CLOSE_CNT_W'(CLOSE_DEPTH));
+    close_count_r + close_push_count - CLOSE_CNT_W'(close_pop) <= CLOSE_CNT_W'(FRAMES_MAX));
   a_staged_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_push |-> staged_ready);
+  a_staged_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(staged_count) + int'(stage_active_r) <= FRAMES_MAX);
+  a_slot_for_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc || !item_zone || stage_active_r);
+  a_slots_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(~free_r) <= FRAMES_MAX + int'(held_r));
   a_records_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rec_ready);
 

@@ -27,6 +27,9 @@ package fw_pkg;
     return (variant == VARIANT_TOTAL_BODY) ? 1024 : 0;
   endfunction
 
+  // input hold: frames in process above which s_axis waits
+  localparam int FRAME_LIMIT = 1;
+
   // list-mode word
   localparam int WORD_W = 64;
   localparam int KEEP_W = WORD_W / 8;

@@ -29,11 +29,10 @@ package fw_trace_pkg;
   localparam int BUF_SLOT_W = $clog2(BUF_SLOTS);
   localparam int HELD_MAX = 8;
   localparam int HELD_W = $clog2(HELD_MAX + 1);
-  localparam int CLOSE_DEPTH = 16;
-  localparam int STAGED_DEPTH = 16;
 
-  // frames in process that ingress lets through, so that each finds a free slot to stage in
-  localparam int FRAME_LIMIT = BUF_SLOTS - HELD_MAX;
+  // one entry per frame in process, rounded up to a power of two for the pointer wrap
+  localparam int CLOSE_DEPTH = 4;
+  localparam int STAGED_DEPTH = 4;
 
   // write master
   localparam int OUTSTANDING_MAX = 4;

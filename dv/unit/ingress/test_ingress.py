@@ -1,7 +1,3 @@
-"""Input hold of fw_ingress at its own ports: bank credits and markers come back from a model of
-the frame path with random delays, so the frames in process reach the limit of the Input hold
-section and the hold is taken many times."""
-
 import random
 from collections import deque
 
@@ -9,14 +5,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-# frames in process that the specification allows at an accepted beat (Input hold)
-FRAME_LIMIT = 8
+# Input hold: beats wait while more than FRAME_LIMIT frames are in process
+FRAME_LIMIT = 1
 LANE_W = 68
 KIND_CLOSE = 2
+FRAMES_SHIFT = 1
 STALL_BIT = 3
 FRAME_LEN_W = 16
 TAG = 1 << 62
-WATCHDOG = 200_000
+WATCHDOG = 400_000
 
 
 def tag_word(count):
@@ -24,8 +21,8 @@ def tag_word(count):
 
 
 class FramePathModel:
-    """Returns the bank credit a few cycles after a close leaves ingress, and the marker of
-    every frame some hundred cycles later, in frame order and at most one a cycle."""
+    """Returns a bank credit some cycles after each close item leaves ingress, and the marker
+    pulse of every frame later, in frame order and at most one a cycle."""
 
     def __init__(self, rng, credit_delay, marker_delay):
         self.rng = rng
@@ -51,136 +48,255 @@ class FramePathModel:
             self.markers.popleft()
         return credit, marker
 
+    def busy(self):
+        return bool(self.markers)
 
-def tag_beats(lanes, tags, rng):
-    """Tags only, so every tag after the first closes a one-tag frame. In the total-body
-    variant most beats carry two tags, and the inner frame opens and closes in the beat."""
+
+def make_beats(lanes, count, rng, p_event, p_empty_lane):
+    """Tags and events. With frame length 1 every tag after the first closes a one-tag frame,
+    and a total-body beat with two tags closes two frames."""
     beats = []
-    count = 0
-    while count < tags:
-        if lanes == 2 and rng.random() < 0.8:
-            beats.append(([tag_word(count), tag_word(count + 1)], 0xFFFF))
-            count += 2
-        else:
-            beats.append(([tag_word(count)], 0xFF))
-            count += 1
+    tag = 0
+    for _ in range(count):
+        words = []
+        keep = 0
+        tags = 0
+        for lane in range(lanes):
+            if lane > 0 and rng.random() < p_empty_lane:
+                words.append(0)
+                continue
+            keep |= 0xFF << (8 * lane)
+            if rng.random() < p_event:
+                words.append(rng.getrandbits(62))
+            else:
+                words.append(tag_word(tag))
+                tag += 1
+                tags += 1
+        beats.append((words, keep, tags))
     return beats
+
+
+class HoldBench:
+    """Drives beats into fw_ingress and checks the Input hold rule in every cycle against the
+    testbench's own count of frames in process and bank credits."""
+
+    def __init__(self, dut, rng, model, exact):
+        self.dut = dut
+        self.rng = rng
+        self.model = model
+        self.exact = exact
+        self.lanes = len(dut.i_s_tdata) // 64
+        self.errors = []
+
+        # state as the rule defines it, at the start of a cycle
+        self.credit = 1
+        self.closed = 0
+        self.markers_seen = 0
+        self.pending = deque()
+        self.started = False
+
+        # what was reached
+        self.cycle = 0
+        self.accepted = 0
+        self.peak = 0
+        self.at_limit = 0
+        self.count_holds = 0
+        self.bank_wait_cycles = 0
+        self.bank_waited_items = 0
+        self.blocked_valid = 0
+        self.stalls = 0
+        self.frames_counted = 0
+        self.released = 0
+
+    def error(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
+        cfg_w = len(dut.i_frame_cfg)
+        dut.i_rst_n.value = 0
+        dut.i_s_tvalid.value = 0
+        dut.i_s_tdata.value = 0
+        dut.i_s_tkeep.value = 0
+        dut.i_s_tlast.value = 0
+        dut.i_beat_ready.value = 1
+        dut.i_bank_credit.value = 0
+        dut.i_marker_sent.value = 0
+        dut.i_enable.value = 0
+        dut.i_frame_cfg.value = 1 << (cfg_w - FRAME_LEN_W)
+        dut.i_frame_pending.value = 0
+        dut.i_ring_count.value = 0
+        dut.i_xtal_count.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        dut.i_enable.value = 1
+        for _ in range(2):
+            await FallingEdge(dut.i_clk)
+
+    def sample_stats(self):
+        stats = int(self.dut.o_stats.value)
+        self.stalls += (stats >> STALL_BIT) & 1
+        self.frames_counted += (stats >> FRAMES_SHIFT) & 3
+
+    def item_closes(self):
+        if not int(self.dut.o_geom_valid.value):
+            return 0
+        value = int(self.dut.o_geom_lanes.value)
+        return sum(1 for i in range(self.lanes)
+                   if (value >> (LANE_W * i + LANE_W - 2)) & 3 == KIND_CLOSE)
+
+    async def run(self, beats, p_valid, p_ready):
+        dut, rng = self.dut, self.rng
+        index = 0
+        presented = False
+        credit_now = marker_now = False
+        while index < len(beats) or self.model.busy() or self.pending:
+            if self.cycle >= WATCHDOG:
+                raise AssertionError(f"watchdog: {index} of {len(beats)} beats in "
+                                     f"{self.cycle} cycles")
+            self.cycle += 1
+
+            # a pulse counts from the cycle after it, and a frame is in process up to and
+            # including the cycle of its marker pulse
+            if credit_now:
+                self.credit += 1
+            if marker_now:
+                self.markers_seen += 1
+            credit_now, marker_now = self.model.pulses(self.cycle)
+            dut.i_bank_credit.value = int(credit_now)
+            dut.i_marker_sent.value = int(marker_now)
+            beat_ready = rng.random() < p_ready
+            dut.i_beat_ready.value = int(beat_ready)
+            if index < len(beats) and (presented or rng.random() < p_valid):
+                words, keep, _ = beats[index]
+                dut.i_s_tdata.value = sum(w << (64 * i) for i, w in enumerate(words))
+                dut.i_s_tkeep.value = keep
+                dut.i_s_tvalid.value = 1
+                presented = True
+            else:
+                dut.i_s_tvalid.value = 0
+            await ReadOnly()
+
+            in_process = self.closed - self.markers_seen
+            if in_process < 0:
+                self.error(f"marker pulse for a frame not in process ({in_process})")
+            self.peak = max(self.peak, in_process)
+            bank_wait = bool(self.pending) and self.credit == 0
+            count_hold = in_process > FRAME_LIMIT
+            blocked = bank_wait or count_hold
+            ready = int(dut.o_s_tready.value)
+            tagger_free = not int(dut.o_beat_valid.value) or beat_ready
+            self.check_ready(ready, blocked, tagger_free, in_process)
+            self.sample_stats()
+
+            if presented and blocked:
+                self.blocked_valid += 1
+                self.count_holds += count_hold
+            if bank_wait:
+                self.bank_wait_cycles += 1
+
+            # the close item goes on as soon as a bank is free, whatever the count
+            closes = self.item_closes()
+            if self.pending and self.credit > 0:
+                want, waited = self.pending[0]
+                if closes != want:
+                    self.error(f"close item of {want} frames not sent with a free bank "
+                               f"({in_process} frames in process), item carries {closes}")
+                else:
+                    self.pending.popleft()
+                    self.bank_waited_items += waited
+                    self.model.release(self.cycle, closes)
+                    self.released += closes
+                    self.credit -= 1
+            elif closes:
+                self.error(f"close item of {closes} frames sent with credit {self.credit}")
+            if bank_wait:
+                self.pending[0] = (self.pending[0][0], 1)
+
+            # every accepted beat, with the frames in process before its own closes
+            if presented and ready:
+                tags = beats[index][2]
+                beat_closes = tags - (0 if self.started or tags == 0 else 1)
+                self.started = self.started or tags > 0
+                if in_process > FRAME_LIMIT:
+                    self.error(f"beat accepted with {in_process} frames in process")
+                if beat_closes:
+                    if in_process == FRAME_LIMIT:
+                        self.at_limit += 1
+                    self.closed += beat_closes
+                    self.pending.append((beat_closes, 0))
+                self.accepted += 1
+                index += 1
+                presented = False
+            await FallingEdge(dut.i_clk)
+
+        dut.i_s_tvalid.value = 0
+        dut.i_bank_credit.value = 0
+        dut.i_marker_sent.value = 0
+        for _ in range(4):
+            await ReadOnly()
+            self.sample_stats()
+            await FallingEdge(dut.i_clk)
+
+    def check_ready(self, ready, blocked, tagger_free, in_process):
+        if ready and blocked:
+            self.error(f"tready high with {in_process} frames in process, credit {self.credit}, "
+                       f"{len(self.pending)} close items waiting")
+        if not ready and not blocked and (self.exact or tagger_free):
+            self.error(f"tready low with {in_process} frames in process, credit {self.credit}, "
+                       f"nothing waiting and the tagger free")
+
+    def finish(self, min_at_limit, min_bank_waits):
+        dut = self.dut
+        dut._log.info(
+            f"{self.accepted} beats, {self.closed} frames closed in {self.cycle} cycles, "
+            f"peak {self.peak} frames in process, {self.at_limit} closing beats taken at the "
+            f"limit, {self.count_holds} cycles held for the count, {self.bank_wait_cycles} "
+            f"cycles and {self.bank_waited_items} close items waiting for a bank, "
+            f"{self.stalls} stall pulses")
+        for message in self.errors[:10]:
+            dut._log.error(message)
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+        assert self.released == self.closed, f"{self.released} of {self.closed} closes left"
+        assert self.frames_counted == self.closed, \
+            f"{self.frames_counted} frames counted for {self.closed} closed"
+        assert self.stalls == self.blocked_valid, \
+            f"{self.stalls} stall pulses for {self.blocked_valid} held cycles"
+        assert self.peak == FRAME_LIMIT + self.lanes, \
+            f"peak of {self.peak} frames in process, {FRAME_LIMIT + self.lanes} reachable"
+        assert self.at_limit >= min_at_limit, \
+            f"only {self.at_limit} closing beats taken at the frame limit"
+        assert self.count_holds >= 20 * min_at_limit, \
+            f"only {self.count_holds} cycles held for the count"
+        assert self.bank_waited_items >= min_bank_waits, \
+            f"only {self.bank_waited_items} close items waited for a bank"
 
 
 @cocotb.test()
 async def test_frames_in_process_limit(dut):
-    """Frame length 1, tags only and input valid in every cycle, the tagger always ready,
-    credits back 2 to 12 cycles after a close leaves and markers 40 to 400 cycles after.
-    tready must follow the Input hold rule in every cycle: low exactly while the last closing
-    beat waits for a bank or for more than FRAME_LIMIT frames in process, a frame counting up
-    to and including the cycle after its marker. Every held cycle is a stall, and closing
-    beats must be taken at the limit many times."""
+    """Frame length 1, input valid in every cycle and the tagger always ready. Credits come
+    back 20 to 150 cycles after a close item leaves and markers 200 to 600 cycles after it, so
+    the frame ahead is often still draining its bank. tready must follow the hold rule exactly
+    in every cycle."""
     rng = random.Random(61)
-    lanes = len(dut.i_s_tdata) // 64
-    model = FramePathModel(rng, (2, 12), (40, 400))
-    beats = tag_beats(lanes, 600, rng)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (20, 150), (200, 600)), exact=True)
+    await bench.reset()
+    beats = make_beats(bench.lanes, 250, rng, p_event=0.2, p_empty_lane=0.1)
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=50, min_bank_waits=20)
 
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
-    cfg_w = len(dut.i_frame_cfg)
-    dut.i_rst_n.value = 0
-    dut.i_s_tvalid.value = 0
-    dut.i_s_tdata.value = 0
-    dut.i_s_tkeep.value = 0
-    dut.i_s_tlast.value = 0
-    dut.i_beat_ready.value = 1
-    dut.i_bank_credit.value = 0
-    dut.i_marker_sent.value = 0
-    dut.i_enable.value = 0
-    dut.i_frame_cfg.value = 1 << (cfg_w - FRAME_LEN_W)
-    dut.i_frame_pending.value = 0
-    dut.i_ring_count.value = 0
-    dut.i_xtal_count.value = 0
-    for _ in range(4):
-        await FallingEdge(dut.i_clk)
-    dut.i_rst_n.value = 1
-    dut.i_enable.value = 1
-    for _ in range(2):
-        await FallingEdge(dut.i_clk)
 
-    credit = 1
-    closes_before = 0
-    markers_before = 0
-    pending = False
-    started = False
-    index = 0
-    cycle = 0
-    at_limit = 0
-    held = 0
-    stalls = 0
-    worst = 0
-    released = 0
-    errors = []
-    credit_now = marker_now = False
-    while index < len(beats) or model.markers or pending:
-        assert cycle < WATCHDOG, f"watchdog: {index} of {len(beats)} beats in {cycle} cycles"
-        cycle += 1
-        # counts at the start of this cycle
-        if credit_now:
-            credit += 1
-        if marker_now:
-            markers_before += 1
-        credit_now, marker_now = model.pulses(cycle)
-        dut.i_bank_credit.value = int(credit_now)
-        dut.i_marker_sent.value = int(marker_now)
-        if index < len(beats):
-            words, keep = beats[index]
-            dut.i_s_tdata.value = sum(w << (64 * i) for i, w in enumerate(words))
-            dut.i_s_tkeep.value = keep
-            dut.i_s_tvalid.value = 1
-        else:
-            dut.i_s_tvalid.value = 0
-        await ReadOnly()
-
-        in_process = closes_before - markers_before
-        blocked = pending and (credit == 0 or in_process > FRAME_LIMIT)
-        ready = int(dut.o_s_tready.value)
-        valid = index < len(beats)
-        if ready == blocked:
-            errors.append(f"cycle {cycle}: tready {ready} with credit {credit}, {in_process} "
-                          f"frames in process, closing beat {'waiting' if pending else 'none'}")
-        stalls += (int(dut.o_stats.value) >> STALL_BIT) & 1
-        if valid and not ready:
-            held += 1
-
-        # a close leaving towards geometry spends the credit
-        if int(dut.o_geom_valid.value):
-            lanes_value = int(dut.o_geom_lanes.value)
-            closes = sum(1 for i in range(lanes)
-                         if (lanes_value >> (LANE_W * i + LANE_W - 2)) & 3 == KIND_CLOSE)
-            if closes:
-                model.release(cycle, closes)
-                credit -= 1
-                released += closes
-                pending = False
-        if valid and ready:
-            tags = len(beats[index][0])
-            closes = tags - (0 if started else 1)
-            started = True
-            worst = max(worst, in_process)
-            if closes and in_process == FRAME_LIMIT:
-                at_limit += 1
-            closes_before += closes
-            pending = closes > 0
-            index += 1
-        await FallingEdge(dut.i_clk)
-
-    dut.i_bank_credit.value = 0
-    dut.i_marker_sent.value = 0
-    for _ in range(4):
-        stalls += (int(dut.o_stats.value) >> STALL_BIT) & 1
-        await FallingEdge(dut.i_clk)
-    dut._log.info(f"{closes_before} frames closed in {cycle} cycles, at most {worst} frames in "
-                  f"process at an accepted beat, {at_limit} closing beats taken at the limit, "
-                  f"{held} cycles held, {stalls} stall pulses")
-    for message in errors[:10]:
-        dut._log.error(message)
-    assert not errors, f"{len(errors)} cycles break the ready rule, first: {errors[0]}"
-    assert worst <= FRAME_LIMIT, f"a beat was accepted with {worst} frames in process"
-    assert released == closes_before, f"{released} of {closes_before} closes left ingress"
-    assert at_limit >= 50, f"only {at_limit} closing beats taken at the frame limit"
-    assert stalls == held, f"{stalls} stall pulses for {held} held cycles"
+@cocotb.test()
+async def test_frames_in_process_backpressure(dut):
+    """Gaps on the input and a tagger ready 60% of the time. Credits and markers come back
+    after 2 to 300 and 20 to 500 cycles, so either can come first. tready must be low whenever
+    the rule holds the input, high whenever nothing holds it and the tagger can take a beat,
+    and every held cycle with a beat presented is a stall."""
+    rng = random.Random(73)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (2, 300), (20, 500)), exact=False)
+    await bench.reset()
+    beats = make_beats(bench.lanes, 300, rng, p_event=0.3, p_empty_lane=0.1)
+    await bench.run(beats, p_valid=0.7, p_ready=0.6)
+    bench.finish(min_at_limit=40, min_bank_waits=20)

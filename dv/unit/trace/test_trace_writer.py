@@ -112,7 +112,9 @@ class FramePath:
         self.to_send = 0
         self.gap = 0
         self.min_gap = 0
-        self.max_inflight = 6
+        # at most 1 + LANES frames in process (Input hold), from the close to the frame result
+        self.max_inflight = 1 + self.variant.lanes
+        self.peak_inflight = 0
         self.p_close = 0.1
         self.p_zone = 0.7
         self.p_result = 0.2
@@ -151,6 +153,7 @@ class FramePath:
                     << (64 * lane)
                 lane += 1
                 self.gap = 0
+            self.peak_inflight = max(self.peak_inflight, self.inflight())
 
             # zone results of the oldest closed frame, aborts only between frames
             if self.zone_frame is None and rng.random() < self.p_abort:
@@ -629,6 +632,8 @@ async def test_full_rate_four_outstanding(dut):
     await env.drain()
     env.finish()
     assert env.peak_outstanding == MAX_OUTSTANDING, f"peak {env.peak_outstanding} outstanding"
+    assert env.frames.peak_inflight == env.frames.max_inflight, \
+        f"peak of {env.frames.peak_inflight} frames in flight"
 
 
 @cocotb.test()
