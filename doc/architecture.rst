@@ -98,8 +98,9 @@ Pass-through path
 lanes, and walks the frame state across them in lane order. Only equality
 compares against small constants lie between the lane decode and the frame
 state, so ``tready`` stays a few gates deep. The beat is accepted when
-``fw_tag`` can take it and no closing item waits in the ingress output register
-(`Bank credits`_ and `Frame limit`_). The accepted beat goes to ``fw_tag`` with two flags per lane:
+``fw_tag`` can take it, no closing item waits for a bank in the ingress output
+register (`Bank credits`_) and at most one frame is in process
+(`Frame limit`_). The accepted beat goes to ``fw_tag`` with two flags per lane:
 ``retag`` for a well-formed event while enabled, and ``dwell`` for a time tag
 while enabled. The enable is sampled with the beat, so a later change never
 reaches a beat that was already accepted.
@@ -256,33 +257,59 @@ and nothing is lost.
 Frame limit
 ~~~~~~~~~~~
 
-``fw_ingress`` also counts the frames in process. A frame is counted from the
-cycle its closing item leaves the output register (both frames of a beat with
-two closing tags) until the marker-sent pulse of ``fw_tag``, one cycle after the
-marker is accepted on ``m_axis``. The closing item waits in the output register,
-as it does for a credit, while its closes would take the count past
-``FRAME_LIMIT`` of ``fw_trace_pkg``. A flag kept beside the count is computed
-from the next count and the closes of the next output item, so tready still
-reads only flops.
+``fw_ingress`` counts the frames in process. Every close of an accepted beat
+adds one in the cycle of acceptance, so a beat with two closing tags adds two.
+The marker-sent pulse of ``fw_tag``, which comes in the cycle after the marker
+is accepted on ``m_axis``, takes one off in the following cycle. Tready is low
+while the count is above ``FRAME_LIMIT`` of ``fw_pkg``, which is 1. The
+comparison is registered beside the count, so tready still reads only flops
+and the output-ready pass-through. A beat is therefore accepted only with at
+most one frame in process besides its own, and the count never exceeds
+1 + LANES (2 in the clinical variant and 3 in the total-body variant).
 
-``FRAME_LIMIT`` is 8, the 16 slots of the trace record buffer less the 8 taken
-records it may hold. Every frame between ingress and its marker can therefore
-stage its zone results, and no record is lost for want of a slot. The close
-queue of ``fw_trace_rec`` holds at most 8 + LANES closes, because the closes of
-a waiting beat are queued when the beat is accepted. A limit of 16, the depth
-of the close queue, would still let a ninth staged frame find every slot taken
-while 8 records wait for the write master. The marker leaves only after its
-frame result has popped both queues of the trace writer, so the count covers
-their contents. Every closed frame yields a marker, a disable abandons only the
-open frame, which was never counted, and reset clears the count with the rest
-of the frame path, so the count cannot leak.
+The close item of an accepted beat is never held for the count. It goes on at
+once and waits only for a bank credit. A close item held for the count would
+start its processing only after the marker of the frame ahead had left, and
+its frame would pay the whole latency of that frame on top of its own. The hold
+falls on the beats behind instead, while the frames already closed overlap in
+the frame path.
 
-The backpressure of the frame path itself (bank credits, and the result and
-zone FIFOs of ``fw_cond``) keeps the count lower in practice. With one-tag
-frames at order 8, ``test_frames_in_flight_hold`` (``make test``) saw at most 5
-frames in process in the clinical variant and 4 in the total-body variant, so
-the limit acts as a guard and its hold is exercised only by the ingress unit
-test.
+The limit keeps every marker within 4,096 cycles of its closing tag, whatever
+the frame length. A frame has at most two frames ahead of it, one from an
+earlier beat and, in the total-body variant, the first frame of its own beat.
+A frame that follows another through the QR array and the prediction adds the
+longer of its own update and its prediction to the marker time of the frame
+ahead. In the `Latency budget`_ that is the update of 600 cycles, or 2,200
+cycles at its own block end, where the solve pass and the parameter divisions
+follow the update.
+
+The worst case is a beat that closes two frames while a block end of every
+context is in process. The block-end frame leaves about 2,750 cycles after its
+closing tag, and the two frames of the beat add 600 cycles each. The second
+marker therefore leaves about 3,950 cycles after the closing tag of the
+block-end frame, and its own closing tag is accepted no earlier. A block end in
+the first frame of the beat gives the same total (1,150 + 2,200 + 600 cycles),
+because the frame ahead then skips the 1,600 cycles of solve pass and
+parameter divisions that the block-end frame adds. The clinical variant, with
+one close per beat and 4 contexts, stays well below. The measured figures come
+from ``test_latency_short_frames`` and ``test_latency_order8`` (``make test``).
+
+Bank waits remain reachable under the limit. With one-tag frames the beat
+right behind a closing beat is accepted while the frame ahead still drains its
+bank, and its close item then waits in the output register for the credit.
+That wait overlaps the hold for the count that the same beat starts. The
+ingress unit tests take it on many close items.
+
+The count also bounds the trace writer. A frame result pops the close and
+staged queues of ``fw_trace_rec`` before its marker is accepted, and a close
+enters the close queue three cycles after its beat, so each queue holds at most
+1 + LANES entries. ``CLOSE_DEPTH`` and ``STAGED_DEPTH`` are 4, the bound
+rounded up to a power of two for the pointer wrap. Staged frames and the 8
+taken records that the writer may hold take at most 11 of the 16 slots of the
+record buffer, so no frame is lost for want of a slot. The count cannot leak.
+Every closed frame yields a marker, a disable abandons only the open frame,
+which was never counted, and reset clears the count with the rest of the frame
+path.
 
 Divider credits
 ~~~~~~~~~~~~~~~
@@ -1142,7 +1169,7 @@ A frame reaches the writer in three parts, in frame order on each input: the
 close from ``fw_ingress`` with the extended time of the closing tag (up to
 LANES per cycle), the ZONES center of distribution results that ``fw_cond``
 takes from ``fw_div`` with their sums, and the frame result of ``fw_gate`` when
-the marker request is taken. Closes wait in a 16-entry queue with one write
+the marker request is taken. Closes wait in a 4-entry queue with one write
 port per lane.
 
 The record buffer has 16 slots. Each slot holds the zone words of one frame in
@@ -1150,7 +1177,7 @@ a 1R1W RAM (one entry per zone, 128 bits in the clinical variant and 288 in the
 total-body variant) and the four header words in flops. The first zone result
 of a frame takes the lowest free slot from a free mask, and the zone results
 are written into it as they arrive. If no slot is free the frame is marked
-lost. An abort item between frames leaves nothing behind, and one that found a
+lost, which the frame limit rules out inside the block. An abort item between frames leaves nothing behind, and one that found a
 frame half staged would free its slot. When the last zone arrives, the slot,
 the lost flag and the below-threshold flags go into a staged queue.
 
@@ -1160,9 +1187,8 @@ the frame was not lost and fewer than 8 taken records are held. A taken record
 writes its header into the slot and its slot number into the record queue.
 Otherwise the slot is freed, and the record counts as an overflow if the
 enable was set. A slot is freed again when the write master has read its last
-beat or has left the record out. Staging therefore always has at least 8
-slots, as many as the frames that ingress lets into the frame path
-(`Frame limit`_).
+beat or has left the record out. Staging therefore always has a free slot,
+because at most 1 + LANES frames are in process (`Frame limit`_).
 
 Write master
 ~~~~~~~~~~~~

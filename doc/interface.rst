@@ -534,8 +534,8 @@ insertion itself holds the input (`Tagger`_). Shorter frames, and markers held
 back by ``i_m_axis_tready``, hold the input behind their closing beats. Nothing
 is lost. ``CNT_STALL`` counts every cycle in which ``i_s_axis_tvalid`` is high
 and a beat waits for either reason, and ``IRQ_STATUS.STALL`` is set when it
-increments. A disable during the wait ends the scan at once, and the wait then
-lasts one cycle longer.
+increments. A disable during a wait for a bank ends the scan at once, and that
+wait then lasts one cycle longer.
 
 Geometry and accumulation
 -------------------------

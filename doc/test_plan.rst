@@ -1382,11 +1382,26 @@ Ingress testbench
 -----------------
 
 The ingress testbench (``dv/unit/ingress``) drives ``fw_ingress`` alone in
-both variants (suites ``ingress_clinical`` and ``ingress_total_body``). A model
-of the frame path returns the bank credit 2 to 12 cycles after each closing
-item leaves and pulses the marker input 40 to 400 cycles later for each of its
-frames, in frame order and at most once a cycle. The tagger side is always
-ready.
+both variants (suites ``ingress_clinical`` and ``ingress_total_body``) with
+frame length 1, so every tag after the first closes a one-tag frame and a
+total-body beat with two tags closes two. Events and an empty second lane are
+mixed in. A model of the frame path returns one bank credit some cycles after
+each close item leaves and pulses the marker input later for each of its
+frames, in frame order and at most once a cycle.
+
+The testbench keeps its own count of frames in process from the Input hold
+section of the specification. A frame counts from the cycle in which its beat
+is accepted up to and including the cycle of its marker pulse, and a beat is
+checked against the frames of earlier beats only. A close item waits for a
+bank while no credit is held. In every cycle the testbench checks that:
+
+* ``o_s_axis_tready`` is low while more than one frame is in process or a
+  close item waits for a bank,
+* every beat is accepted with at most one frame in process besides its own,
+* a waiting close item leaves in the first cycle in which a credit is held,
+  whatever the count, and carries the closes of its beat,
+* the stall increments equal the cycles held for either reason with a beat
+  presented, and the frame increments equal the closes.
 
 .. list-table:: ``dv/unit/ingress/test_ingress.py``
    :header-rows: 1
@@ -1396,13 +1411,21 @@ ready.
      - Drives and checks
      - Covers
    * - ``test_frames_in_process_limit``
-     - Frame length 1 and 600 tags with input valid in every cycle, two tags
-       in most total-body beats. In every cycle ``o_s_axis_tready`` must be
-       low exactly while the last closing beat waits for a bank or for more
-       than 8 frames in process, a frame counting up to and including the
-       cycle of its marker pulse. At least 50 closing beats are taken with 8
-       frames in process, every close leaves, and the stall increments equal
-       the held cycles.
+     - 250 beats with input valid in every cycle and the tagger always ready.
+       Credits return 20 to 150 cycles after a close item leaves and markers
+       200 to 600 cycles after it, so the frame ahead often still drains its
+       bank. ``o_s_axis_tready`` must also be high in every other cycle. At
+       least 50 closing beats are taken with one frame in process, at least
+       1,000 cycles are held for the count, at least 20 close items wait for
+       a bank, and 1 + LANES frames are in process at the peak.
+     - Input hold
+   * - ``test_frames_in_process_backpressure``
+     - 300 beats with the input valid 70% of the time and the tagger ready
+       60%. Credits return after 2 to 300 cycles and markers after 20 to 500,
+       so either may come first. ``o_s_axis_tready`` must be high whenever
+       nothing holds the input and the tagger can take a beat. At least 40
+       closing beats are taken with one frame in process and at least 20
+       close items wait for a bank.
      - Input hold
 
 Trace writer testbench
@@ -1413,7 +1436,8 @@ variants (suites ``trace_clinical`` and ``trace_total_body``). A frame source
 presents closes (two in one beat now and then in the total-body variant),
 zone results with random sums, centers and below-threshold flags, abort items
 between frames, and frame results, in the order of the unit interface table
-and with up to six frames in flight. The host memory is an AXI4 write slave
+and with up to 1 + LANES frames between close and frame result, the most that
+the Input hold of the specification lets into the frame path. The host memory is an AXI4 write slave
 written in the test with random ready on AW and W, random ``BVALID`` delay,
 responses held back for a chosen number of cycles, and SLVERR or DECERR on
 chosen or random bursts. A failed burst leaves random data in its slot. The
@@ -1452,7 +1476,8 @@ AXI4, never from the design:
      - Motion trace
    * - ``test_full_rate_four_outstanding``
      - Frames back to back with responses held 30 to 120 cycles. Four bursts
-       outstanding are reached, and records overflow whole.
+       outstanding and 1 + LANES frames in flight are reached, and records
+       overflow whole.
      - Motion trace, DR-5
    * - ``test_error_rewind``
      - A ring of 9 slots, SLVERR and DECERR on bursts 0, 5 and 6 and on 12% of
