@@ -1177,9 +1177,10 @@ a 1R1W RAM (one entry per zone, 128 bits in the clinical variant and 288 in the
 total-body variant) and the four header words in flops. The first zone result
 of a frame takes the lowest free slot from a free mask, and the zone results
 are written into it as they arrive. If no slot is free the frame is marked
-lost, which the frame limit rules out inside the block. An abort item between frames leaves nothing behind, and one that found a
-frame half staged would free its slot. When the last zone arrives, the slot,
-the lost flag and the below-threshold flags go into a staged queue.
+lost, which the frame limit rules out inside the block. An abort item between
+frames leaves nothing behind, and one that found a frame half staged would
+free its slot. When the last zone arrives, the slot, the lost flag and the
+below-threshold flags go into a staged queue.
 
 The frame result pops the staged queue and the close queue in the same cycle
 and forms the header. The record is taken when ``CTRL.TRACE_ENABLE`` is set,
