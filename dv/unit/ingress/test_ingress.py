@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-# Input hold: beats wait while more than FRAME_LIMIT frames are in process
+# beats wait while more than FRAME_LIMIT frames are in process (Input hold)
 FRAME_LIMIT = 1
 LANE_W = 68
 KIND_CLOSE = 2
