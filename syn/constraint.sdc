@@ -78,9 +78,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
 
   switch $::env(DESIGN_NAME) {
     fw_tag {
-      # fw_ingress passes o_beat_ready through the ready of its input slice and a four-input AND
-      # to o_s_axis_tready (131 ps in its own netlist), where the block's 600 ps output delay
-      # applies
+      # fw_ingress passes o_beat_ready through the ready of its input slice and an AND with its
+      # hold flags to o_s_axis_tready (131 ps in its own netlist with four AND inputs; the fifth,
+      # the frame limit flag, comes from a flop), where the block's 600 ps output delay applies
       set_output_delay -max 750 -clock clk {*}$ref [get_ports o_beat_ready]
 
       # fw_gate ripples o_marker_ready back through the frees of its four stages to
