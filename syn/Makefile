@@ -67,13 +67,18 @@ geom_table_PARAMS := ENTRY_W 16 ENTRIES 1024 READS 4
 $(foreach unit,ingress div gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
+# ingress has 2,235 ports on 4,191 cells, so at the default utilization its die edge is too
+# short to place them
+ingress_UTILIZATION := 20
+
 pnr: $(addprefix pnr-,$(PIECES))
 
 .PHONY: $(addprefix pnr-,$(PIECES))
 
 $(addprefix pnr-,$(PIECES)): pnr-%:
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
-	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES)
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES) \
+	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION))
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
