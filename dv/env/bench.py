@@ -36,7 +36,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from env.axil import AxilMaster
 from env.coverage import Coverage
 from model import config
-from model.config import (READ_RESPONSE_DELAY, READ_VIEW_DELAY, VARIANTS,
+from model.config import (FRAME_LIMIT, READ_RESPONSE_DELAY, READ_VIEW_DELAY, VARIANTS,
                           WRITE_RESPONSE_DELAY, register_address)
 from model.frame_path import FramePath, decode_marker
 from model.fw_model import GATE_MASK, GATE_SHIFT, OKAY, SLVERR, TIME_TAG, FwModel
@@ -438,11 +438,14 @@ class Bench:
                 if flags & FLAG_M_READY:
                     self.ready_stalls += 1
                     self.stall_log.append(cycle)
-                # a closing beat is taken at once and the beats behind it wait for its bank
+                # a closing beat is taken at once and the beats behind it wait for its bank or
+                # for the frame limit
                 if self.closing_held:
                     self.closing_waits += 1
                     self.closing_wait_log.append(cycle)
-                    self.model.stall_wait(cycle, certain=self._bank_wait_certain(cycle, flags))
+                    held = self.model.frames_in_process(cycle) > FRAME_LIMIT
+                    bank = not held and self._bank_wait_certain(cycle, flags)
+                    self.model.stall_wait(cycle, certain=bank)
             if s_fire:
                 value = int(s_handle.value)
                 data = value & data_mask
@@ -467,10 +470,11 @@ class Bench:
                 self.last_progress = cycle
 
     def count_stalls_strictly(self, on=True):
-        """With on, m_axis.tready must stay high from now, so a closing beat can wait only
-        for a bank or for a marker, and each marker takes at most one such cycle. Waits beyond
-        the markers closed since then are certain CNT_STALL increments. Any cycle with
-        m_axis.tready low makes every later wait uncertain again."""
+        """With on, m_axis.tready must stay high from now, so a beat behind a closing beat can
+        wait only for a bank, for the frame limit or for a marker, and each marker takes at most
+        one such cycle. Waits beyond the markers closed since then are certain CNT_STALL
+        increments. Any cycle with m_axis.tready low makes every later wait uncertain again,
+        apart from waits at the frame limit, which are always certain."""
         self.strict_stalls = on
         self.stall_credit_base = len(self.model.closed_frames)
         self.stall_credits = 0

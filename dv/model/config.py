@@ -44,6 +44,9 @@ REACH_MIN = 1
 REACH_MAX = 4
 COMMIT_PROCESSING = 4096
 
+# input hold: frames in process besides the closes of the beat taken
+FRAME_LIMIT = 1
+
 # access types
 RO = "RO"
 RW = "RW"

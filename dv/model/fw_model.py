@@ -11,20 +11,22 @@ leaves.
 
 Counters and interrupt status bits that are driven by beats are kept as tallies of stamped
 occurrences, so a read gives the range of values that the register may hold in its cycle.
-CNT_STALL and IRQ_STATUS.STALL are tallied from the cycles in which the testbench sees a closing
-beat held on s_axis. Only the testbench can tell which of those cycles must have waited for a
-bank, so the others raise the highest count only.
+CNT_STALL and IRQ_STATUS.STALL are tallied from the cycles in which the testbench sees a beat
+held on s_axis behind a closing beat. A held cycle with more than FRAME_LIMIT frames in process
+is counted for certain. Only the testbench can tell which of the others must have waited for a
+bank, so they raise the highest count only.
 """
 
+from bisect import bisect_left, bisect_right
 from collections import deque
 from dataclasses import dataclass, field
 
 from model import config
 from model.breathing import Block, ModelGroup, WINDOW_STATUS, WINDOW_THETA
 from model.config import (ADDRESS_MASK, COEF_BASE, COMMIT_PROCESSING, COEF_END, COEF_WORDS,
-                          HOST_PUSH_BIT, MODEL_BASE, MODEL_END, MODEL_SETTLE, MODEL_STRIDE,
-                          RATE_BINS, REACH_MAX, REACH_MIN, RING_BASE, RING_END, VARIANTS,
-                          XTAL_BASE, XTAL_END, build_register_map, decode_frame_config,
+                          FRAME_LIMIT, HOST_PUSH_BIT, MODEL_BASE, MODEL_END, MODEL_SETTLE,
+                          MODEL_STRIDE, RATE_BINS, REACH_MAX, REACH_MIN, RING_BASE, RING_END,
+                          VARIANTS, XTAL_BASE, XTAL_END, build_register_map, decode_frame_config,
                           register_address)
 from model.frame_path import BreathingModels, FramePath, marker_word
 from model.trace import TraceRing, record_words
@@ -303,6 +305,8 @@ class FwModel:
         self.beat_index = 0
         self.quiescent = True
         self.closed_frames = []
+        self.close_cycles = []
+        self.marker_cycles = []
         self.last_kinds = []
         self.last_beat_cycle = None
         self.now = 0
@@ -1007,21 +1011,32 @@ class FwModel:
                                        scan=self.scan))
 
     def _marker(self, closed, index, cycle):
+        self.close_cycles.append(cycle)
         word = marker_word(closed)
         self.markers.append(ExpectedMarker(word, closed["closed"], index, cycle, closed["scan"],
                                            closed))
 
+    def frames_in_process(self, cycle):
+        """Frames in process in cycle, from the closing beats taken and the markers seen so far.
+        A frame counts from its closing beat up to the cycle after its marker."""
+        closed = bisect_right(self.close_cycles, cycle)
+        ended = bisect_left(self.marker_cycles, cycle - 1)
+        return closed - ended
+
     def stall_wait(self, cycle, certain=False):
-        """A beat with a closing tag was presented on s_axis and not accepted in this cycle.
-        CNT_STALL counts the cycle if no bank was free, which the ports show only where no
-        other cause can hold s_axis.tready low, so the testbench says whether it is certain."""
+        """A beat behind a closing beat was presented on s_axis and not accepted in this cycle.
+        CNT_STALL counts the cycle for certain while more than FRAME_LIMIT frames are in
+        process. A wait for a bank shows at the ports only where no other cause can hold
+        s_axis.tready low, so certain says whether the testbench saw one."""
         self.now = cycle
+        certain = certain or self.frames_in_process(cycle) > FRAME_LIMIT
         self._count("STALL", certain=certain)
         self._irq(config.IRQ_STALL, certain=certain)
 
     # observations of the checked output stream
 
     def observe_marker(self, marker):
+        self.marker_cycles.append(self.now)
         self._count("MARKERS")
         self._irq(config.IRQ_FRAME_DONE)
         self.inline_gate = marker.result["inline_gate"]
