@@ -141,12 +141,14 @@ changes at each marker and at the first beat of each scan.
 
 ``CNT_STALL`` and ``IRQ_STATUS.STALL`` are tallied from the cycles in which a
 beat is held on ``s_axis`` with ``tready`` low right behind an accepted beat
-that closed a frame. Such a beat can also wait for a marker slot or for output
-backpressure, which the ports do not tell apart from a missing bank. A test can therefore ask for
-strict counting while ``m_axis.tready`` stays high. Each frame closed since
-then excuses one held cycle, for its marker, and every further held cycle
-must be counted. Any other held cycle raises only the upper bound, so outside
-strict counting ``CNT_STALL`` is bounded from above.
+that closed a frame. The model counts the frames in process from the closing
+beats it has taken and the markers seen on ``m_axis``, and a held cycle with
+more than one frame in process must be counted. Otherwise the beat can also
+wait for a marker slot or for output backpressure, which the ports do not tell
+apart from a missing bank. A test can therefore ask for strict counting while
+``m_axis.tready`` stays high. Each frame closed since then excuses one held
+cycle, for its marker, and every further held cycle must be counted. Any
+other held cycle raises only the upper bound.
 
 Phantom
 -------
@@ -380,6 +382,22 @@ the same sequence one word per beat.
        from ``s_axis`` to ``m_axis`` with output ready high throughout. Each
        phase has at least 4 markers and at least one paired cycle. Markers
        leave within 4,096 cycles in the first phase. ``CNT_STALL`` reads 0.
+     - Tagger (stream timing), Input hold
+   * - ``test_ready_rule_order8``
+     - Order 8 with eight taps at lags up to 32, blocks of 4, H = 8
+       (``GATE_CTRL.DELAY`` 7 with ``PRED_EN``), every zone, four Butterworth
+       sections and a frame length of 1 with 4,200 x LANES events per tag,
+       so eight frames of more than 4,200 cycles close at full rate and
+       frames 3 and 7 end a block. Both crystals of an event lie on one ring,
+       so that every zone is above threshold. No input gaps, ``m_axis.tready``
+       high.
+     - Every frame lasts at least 4,096 cycles between closing beats.
+       ``s_axis.tready`` is low with ``m_axis.tready`` high in at most as
+       many cycles as markers left, whatever ``s_axis.tvalid``, and every
+       such cycle with ``s_axis.tvalid`` high pairs with a marker as in
+       ``test_ready_rule``. Every marker leaves within 4,096 cycles, and the
+       largest latency is printed. Every context ends at least one block.
+       ``CNT_STALL`` reads 0 and all registers match the model.
      - Tagger (stream timing), Input hold
    * - ``test_malformed_classes``
      - ``RING_COUNT`` = RINGS - 1, ``XTAL_COUNT`` = 1000. A well-formed event,
@@ -958,31 +976,80 @@ that was last written to it.
        slots that the host releases every 400 cycles.
      - Frames in process are counted at the ports, from the cycle in which a
        closing tag is accepted to the cycle after its marker is accepted. No
-       beat is accepted with more than 8 in process besides the frames it
-       closes. ``CNT_STALL`` is at least the cycles in which a beat waited
-       behind a closing beat with more than 8 in process. At least half of
-       the frames close with 8 in process and the input is held over the
-       limit with ``m_axis.tready`` high at least 16 times. No record
-       overflows or is dropped, and every record is checked in memory.
-     - Input hold
+       beat is accepted with more than one frame in process besides the frames
+       it closes, and never more than 1 + LANES are in process. Every frame
+       closes a few beats after the one before, long before the earlier
+       frame's marker can be formed, so at least half of the frames must close
+       with one frame in process, and at least a quarter as many closing beats
+       as frames must hold the beat behind them over the limit with
+       ``m_axis.tready`` high. ``CNT_STALL`` is at least the number of cycles
+       in which a beat waited over the limit. There is one marker and one
+       record per frame, no record overflows or is dropped, and every record
+       is checked in memory.
+     - Input hold, DR-16
    * - ``test_frames_in_flight_paired_tags``
      - Order 8 with eight taps at lags up to 32, blocks of 4, H = 8, every
        zone, four sections, one-tag frames from a phantom of 40 tags with
        each tag doubled (in one beat in the total-body variant, so that the
        inner frame takes no bank), 30% output backpressure and a ring of
        1,024 slots with fast responses.
-     - At every beat accepted on ``s_axis`` at most 8 frames closed by
-       earlier beats are in process, counted up to the cycle after their
-       marker. At least 20 closing beats are taken with 8 frames in process,
-       ``CNT_STALL`` is above 0, and every record lands and equals the model,
-       with no overflow and no drop.
-     - Input hold, Motion trace
+     - The limit is checked as in ``test_frames_in_flight_hold``. Each pair of
+       tags closes a few beats after the last, so at least 40 of the 81
+       frames must close with 1 + LANES frames in process. ``CNT_STALL`` is
+       above 0 and at least the number of cycles waited over the limit, and
+       every record lands and equals the model, with no overflow and no drop.
+     - Input hold, DR-16, Motion trace
    * - ``test_latency_short_frames``
      - The scan of ``test_frames_in_flight_paired_tags`` with
        ``m_axis.tready`` always high.
-     - Every marker leaves within 4,096 cycles of its closing tag, with a
+     - Every marker leaves within 4,096 cycles of its closing tag, and the
+       largest latency is printed. The limit holds at every beat, with a
        marker and a record for every frame and no record lost.
-     - Stream timing
+     - Stream timing, DR-16, DR-17
+   * - ``test_two_closes_after_block_end``
+     - The model and frame group of ``test_frames_in_flight_paired_tags`` with
+       ``m_axis.tready`` high. Scripted one-tag frames with events in every
+       zone, so that every context ends a block at frames 3, 7 and 11. Each
+       of these frames is sent once the stream has drained, and its closing
+       beat is followed at once by a beat with two closing tags for two
+       frames without events (two one-tag beats in the clinical variant).
+     - In the model every context ends a block at each of the three frames.
+       The first of the two frames closes before the marker of the block end
+       leaves. Both markers leave within 4,096 cycles of their closing beats,
+       and the latencies are printed. Every marker, inline gate and record
+       equals the model.
+     - DR-18, DR-19, Stream timing
+   * - ``test_limit_wait_disable``
+     - One-tag phantom frames of 4 x LANES events with the model and frame
+       group of ``test_frames_in_flight_paired_tags``, 20% output
+       backpressure. After 8 frames, ``CTRL.ENABLE`` is cleared as soon as a
+       beat waits at the frame limit. A new scan of 16 frames follows.
+     - The disable takes effect while the beat waits, and the beat is taken
+       no earlier than the second cycle with at most one frame in process.
+       ``CNT_ABORT`` matches the model. Both scans keep the limit, the second
+       closes at least half of its frames at it, and every word, marker and
+       record equals the model.
+     - Input hold, Scans and frames
+   * - ``test_limit_wait_model_commit``
+     - The same traffic for 40 frames. A model group of order 6 with block
+       length 6 is written to the shadow during the scan and committed as soon
+       as a beat waits at the limit after 8 frames.
+     - The commit takes effect while the beat waits, every context has taken
+       the new order by the end of the scan and ``COMMIT.MODEL`` clears. At
+       least half of the frames close at the limit, and every word, marker
+       and record equals the model.
+     - Input hold, Model group commit
+   * - ``test_limit_wait_reset``
+     - The same traffic, and a reset of 1 to 5 cycles as soon as a beat waits
+       at the limit after 8 frames. A beat, a write and a read are presented
+       in the first cycle in which they may be accepted. The tables, both
+       groups and the ring are loaded again, and a new scan of 16 frames
+       follows.
+     - The reset rule holds, and the first ``s_axis``, AW, W and AR
+       handshakes happen in the second cycle in which ``i_rst_n`` is sampled
+       high. The new scan keeps the limit and closes at least half of its
+       frames at it, and every word, marker and record equals the model.
+     - Reset, Input hold
 
 Geometry tests
 --------------
@@ -1595,8 +1662,9 @@ collect no cover points.
      - Whether a beat was held on ``s_axis`` behind a closing beat in the test
    * - ``top.stream.frame_limit_hold``
      - hit
-     - A beat held behind a closing beat with more than 8 frames in process
-       and ``m_axis.tready`` high (``test_frames_in_flight_hold``)
+     - A beat held behind a closing beat with more than one frame in process
+       and ``m_axis.tready`` high (``test_frames_in_flight_hold`` and the
+       other tests of the input hold)
    * - ``top.reset.traffic``
      - idle, mid traffic
      - Each reset, mid traffic when beats, markers or a register access were
@@ -1656,8 +1724,9 @@ when missed.
    * - ``test_two_closes_one_beat``
      - At least 20 beats close two frames (total-body).
    * - ``test_frames_in_flight_hold``
-     - At least 32 of the 64 frames close with 8 in process, and at least 16
-       holds at the frame limit with ``m_axis.tready`` high.
+     - At least 32 of the 64 frames close with one frame in process, and at
+       least 16 closing beats hold the input at the frame limit with
+       ``m_axis.tready`` high.
    * - ``test_reset_mid_traffic``
      - Beats accepted before each reset.
    * - ``test_enable_with_marker_held``
@@ -1771,11 +1840,6 @@ bin must stay unhit.
      - The single-port RAM wrapper is not instantiated, and the register
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
-   * - Cover bin ``top.stream.frame_limit_hold``
-     - No test reaches the frame limit of the input hold, because the bank
-       credits and the divider's result credits hold the input first (see
-       ``test_frames_in_flight_hold``). The exclusion fails once a run hits
-       the bin.
 
 The last full run merged all 35 suites, in which 228 of 230 tests passed and
 the 2 known failures failed as listed. The figures per unit are below.
@@ -1828,8 +1892,8 @@ the 2 known failures failed as listed. The figures per unit are below.
      -
 
 All 406 bins of the cover point table were hit. The bin of
-``top.stream.frame_limit_hold`` was added after that run and is excluded, as
-listed above. The uncovered points were
+``top.stream.frame_limit_hold`` was added after that run and has not been
+part of a full coverage run. The uncovered points were
 left without a test because the total is far above the target. They are
 listed in ``holes.txt`` after each run.
 

@@ -4,14 +4,18 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from env.bench import FLAG_M_READY
+from env.bench import FLAG_M_READY, FLAG_S_READY
 from env.configs import linear_ring_table, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import (Beat, StreamGenerator, StreamMix, beats_of_words, event_word,
                        marker_word, reserved_word, time_tag_word)
 from model import config
+from model.breathing import ModelGroup, Tap
 from model.fw_model import OKAY
 from phantom import coefficients
+
+LATENCY_LIMIT = 4096
+FRAME_BEATS = 4200
 
 
 def generator(bench, rng, **kwargs):
@@ -232,6 +236,71 @@ class test_ready_rule(FwTest):
             bench.check(len(markers) >= 4, f"{phase}: {len(markers)} markers, expected at least 4")
             bench.check(paired > 0, f"{phase}: no cycle with s_axis.tready low and m_axis.tready "
                                     f"high, so the rule was not exercised")
+        stall = await bench.read("CNT_STALL")
+        bench.check(stall == 0, f"CNT_STALL = {stall} with frames of 4,096 cycles or more")
+        await check_registers(bench)
+
+
+def order8_group():
+    lags = (1, 2, 5, 9, 14, 20, 27, 32)
+    return ModelGroup(order=8, block_len=4, sigma0=0x100, taps=tuple(Tap(lag) for lag in lags))
+
+
+@pyuvm.test()
+class test_ready_rule_order8(FwTest):
+    """The input ready rule where the frame path works hardest: order 8 with eight taps at lags
+    up to 32, H = 8, every zone and blocks of 4, so that frames 3 and 7 end a block, with
+    frames of more than 4,096 beats at full rate and m_axis.tready high."""
+
+    seed = 23
+    seeded = True
+    max_cycles = 120_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1, sections=4,
+                                  zone_enable=(1 << variant.zones) - 1)
+        regs["MIN_COUNT"] = 2
+        regs["GATE_CTRL"] = 8 | (1 << 8) | (1 << 9) | (7 << 16)
+        words = coefficients.quantize(coefficients.design("butter_low", 4))
+        for index, value in enumerate(coefficients.table_bin(words)):
+            await bench.write(config.COEF_BASE + 4 * index, value & 0x3FFFF, expect=OKAY)
+        await bench.write_many(order8_group().registers())
+        await bench.commit(1 << config.COMMIT_MODEL)
+        await prepare(bench, regs, table)
+        await bench.enable()
+        bench.scoreboard.latency_limit = LATENCY_LIMIT
+
+        # both crystals on one ring, so that events spread evenly over the zones
+        def same_ring(pick):
+            ring = pick.randrange(variant.rings)
+            return ring, ring
+
+        stream = generator(bench, rng, ring_pick=same_ring)
+        beats = stream.frame_beats(tags=9, events_per_tag=FRAME_BEATS * variant.lanes)
+        bench.send(beats)
+        await bench.drain()
+        first = bench.scoreboard.beat_log[0][0]
+        last = bench.cycle
+        frames_long_enough(bench, bench.model.scan_start_cycle, first, last, "order 8")
+
+        # s_axis.tready low with m_axis.tready high, whatever s_axis.tvalid
+        low = [cycle for cycle in range(first, last + 1)
+               if bench.flags_at(cycle) & FLAG_M_READY and not bench.flags_at(cycle) & FLAG_S_READY]
+        markers = len(bench.scoreboard.markers_out)
+        ended = [len(context.blocks) for context in bench.model.breathing.contexts]
+        bench.dut._log.info(f"order 8, {variant.zones} zones, H 8: {len(low)} cycles with "
+                            f"s_axis.tready low for {markers} markers (first {low[:6]}), largest "
+                            f"marker latency {bench.scoreboard.max_latency}, block ends per "
+                            f"context {ended}")
+        bench.check(len(low) <= markers,
+                    f"s_axis.tready low in {len(low)} cycles with m_axis.tready high, for "
+                    f"{markers} markers")
+        bench.check(markers == 8, f"{markers} markers, expected 8")
+        bench.check(min(ended) >= 1, f"a context ended no block, block ends {ended}")
+        pair_stalls(bench, first, last, "order 8")
         stall = await bench.read("CNT_STALL")
         bench.check(stall == 0, f"CNT_STALL = {stall} with frames of 4,096 cycles or more")
         await check_registers(bench)

@@ -1,4 +1,5 @@
 from bisect import bisect_left, bisect_right
+from collections import Counter
 
 import cocotb
 import pyuvm
@@ -6,19 +7,21 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.bench import FLAG_M_READY
 from env.hostmem import DECERR, SLVERR, HostMemory
+from env.words import Beat, reserved_word
 from env.uvm import stimulus_seed
 from model import config
+from model.config import FRAME_LIMIT
 from model.breathing import ModelGroup, Tap
+from model.fw_model import OKAY
 from model.frame_path import MODE_FIXED, FramePath
 from model.trace import record_length
-from phantom import coefficients, pack_beats, time_tag_word
+from phantom import coefficients, pack_beats, scripted_words, time_tag_word
 from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
 from test_gating import gating_ctrl, prediction_model
 
 TRACE_BASE = 0x0000_0012_3456_7000
 ENABLE_ALL = (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE)
 PRED_EN = 1 << 9
-FRAME_LIMIT = 8
 
 
 def small_model():
@@ -309,23 +312,63 @@ class FramesInProcess:
         return bisect_left(self.closes, cycle) - bisect_left(self.ends, cycle)
 
 
-def hold_runs(cycles):
-    """Runs of consecutive cycles, as (first, last)."""
-    runs = []
-    for cycle in cycles:
-        if runs and cycle == runs[-1][1] + 1:
-            runs[-1][1] = cycle
-        else:
-            runs.append([cycle, cycle])
-    return runs
+class LimitCheck:
+    """The input hold over the beats accepted from cycle first on, counted at the ports. A
+    closing beat is at the limit when it is taken with FRAME_LIMIT frames in process besides
+    its own closes, and a hold is such a beat with the beat behind it waiting over the limit
+    while m_axis.tready is high."""
+
+    def __init__(self, bench, first=0):
+        process = FramesInProcess(bench)
+        self.lanes = bench.variant.lanes
+        accepted = [cycle for cycle, *_ in bench.s_accepted if cycle >= first]
+        self.beats = len(accepted)
+        self.over = [(cycle, process.before(cycle)) for cycle in accepted
+                     if process.before(cycle) > FRAME_LIMIT]
+        closed = Counter(close for close in process.closes if close >= first)
+        closes = sorted(closed)
+        self.frames = sum(closed.values())
+        self.closing_beats = len(closes)
+        self.peak = max((process.at(close) for close in closes), default=0)
+        at_limit = [close for close in closes if process.before(close) == FRAME_LIMIT]
+        self.limit_beats = len(at_limit)
+        self.limit_frames = sum(closed[close] for close in at_limit)
+        self.full_frames = sum(closed[close] for close in closes
+                               if process.at(close) == 1 + self.lanes)
+        self.waits = [cycle for cycle in bench.closing_wait_log
+                      if cycle >= first and process.at(cycle) > FRAME_LIMIT]
+        held = {bisect_right(closes, cycle) - 1 for cycle in self.waits
+                if bench.flags_at(cycle) & FLAG_M_READY}
+        self.holds = len(held)
+        bench.coverage.frame_limit_holds += self.holds
+
+    def check(self, bench, label):
+        bench.check(self.beats > 0, f"{label}: no beat accepted")
+        bench.check(not self.over, f"{label}: {len(self.over)} beats accepted with more than "
+                                   f"{FRAME_LIMIT} frame in process besides their own closes, "
+                                   f"(cycle, frames) {self.over[:6]}")
+        bench.check(self.peak <= 1 + self.lanes,
+                    f"{label}: {self.peak} frames in process, limit {1 + self.lanes}")
+
+    def describe(self):
+        return (f"{self.frames} frames in {self.closing_beats} closing beats, "
+                f"{self.limit_frames} frames closed at the limit by {self.limit_beats} beats, "
+                f"{self.full_frames} closed with {1 + self.lanes} in process, at most "
+                f"{self.peak} in process, {len(self.waits)} cycles held over the limit, "
+                f"{self.holds} holds with m_axis.tready high")
+
+
+def hold_model():
+    lags = (1, 2, 5, 9, 14, 20, 27, 32)
+    return ModelGroup(order=8, block_len=8, sigma0=0x100, taps=tuple(Tap(lag) for lag in lags))
 
 
 @pyuvm.test()
 class test_frames_in_flight_hold(TraceTest):
     """One-tag frames much shorter than the frame path at order 8 and H = 8, with random output
-    backpressure, to hold the input at the frame limit many times. Every beat must be accepted
-    with at most 8 frames in process, and the stream, the markers and the records must be
-    whole."""
+    backpressure, so that the input is held at the frame limit behind almost every frame. No
+    beat may be taken with more than one frame in process besides its own closes, and the
+    stream, the markers and the records must be whole."""
 
     seed = 47
     seeded = True
@@ -335,17 +378,16 @@ class test_frames_in_flight_hold(TraceTest):
 
     async def run(self):
         bench = self.bench
-        lags = (1, 2, 5, 9, 14, 20, 27, 32)
-        group = ModelGroup(order=8, block_len=8, sigma0=0x100,
-                           taps=tuple(Tap(lag) for lag in lags))
+        bench.track_beats = True
         await self.setup_scan(frame_len=1, model=False, sections=4,
                               gate=gate_ctrl(8, reject=1, delay=7) | PRED_EN)
-        await bench.write_many(group.registers())
+        await bench.write_many(hold_model().registers())
         await bench.commit(1 << config.COMMIT_MODEL)
         await self.setup_trace(slots=32)
         rate = 4.0 * self.lanes / self.zones
         phantom = self.phantom(self.frame_count, stimulus_seed(47), rate, 12.0)
         await self.start_scan()
+        start = bench.cycle
         self.send(phantom.beats(self.lanes, single=0.1))
         done = []
         consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
@@ -355,100 +397,48 @@ class test_frames_in_flight_hold(TraceTest):
         _, overflow, drop = await self.settle()
         stall = await bench.read("CNT_STALL")
 
-        # the limit at every accepted beat
-        process = FramesInProcess(bench)
-        accepted = [cycle for cycle, _ in bench.scoreboard.beat_log]
-        over = [(cycle, process.before(cycle)) for cycle in accepted
-                if process.before(cycle) > FRAME_LIMIT]
-        bench.check(not over, f"{len(over)} beats accepted with more than {FRAME_LIMIT} frames "
-                              f"in process, (cycle, frames) {over[:6]}")
-        peak = max((process.before(close) for close in process.closes), default=0)
-        full_closes = sum(1 for close in process.closes if process.before(close) == FRAME_LIMIT)
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "frame limit")
+        self.log.info(f"frame limit: {limit.describe()}, CNT_STALL {stall}")
 
-        # waits behind a closing beat with the limit exceeded, those with m_axis.tready high
-        # seen as holds
-        waits = [cycle for cycle in bench.closing_wait_log if process.at(cycle) > FRAME_LIMIT]
-        ready = [cycle for cycle in waits if bench.flags_at(cycle) & FLAG_M_READY]
-        holds = hold_runs(ready)
-        bench.coverage.frame_limit_holds = len(holds)
-        self.log.info(f"frame limit: {len(frames)} frames, {full_closes} closed with "
-                      f"{FRAME_LIMIT} in process, at most {peak} in process at a close, "
-                      f"{len(waits)} cycles waiting over the limit, {len(holds)} holds with "
-                      f"m_axis.tready high (first {holds[:4]}), CNT_STALL {stall}, "
-                      f"{len(bench.closing_wait_log)} cycles waiting behind a closing beat")
-        bench.check(stall >= len(waits),
-                    f"CNT_STALL {stall}, below the {len(waits)} cycles in which a beat waited "
-                    f"behind a closing beat with more than {FRAME_LIMIT} frames in process")
-        bench.check(full_closes >= self.frame_count // 2,
-                    f"only {full_closes} of {len(frames)} frames closed with {FRAME_LIMIT} in "
-                    f"process, at most {peak} were in process at a closing beat")
-        bench.check(len(holds) >= self.frame_count // 4,
-                    f"the input was held at the frame limit with m_axis.tready high only "
-                    f"{len(holds)} times")
+        # every frame closes a few beats after the one before, long before the earlier
+        # frame's marker can have been formed
+        bench.check(limit.limit_frames >= self.frame_count // 2,
+                    f"only {limit.limit_frames} of {len(frames)} frames closed at the limit")
+        bench.check(limit.holds >= self.frame_count // 4,
+                    f"the input was held at the limit with m_axis.tready high behind only "
+                    f"{limit.holds} closing beats")
+        bench.check(stall >= len(limit.waits),
+                    f"CNT_STALL {stall}, below the {len(limit.waits)} cycles in which a beat "
+                    f"waited with more than {FRAME_LIMIT} frame in process")
 
-        # nothing lost on the trace side
+        # nothing lost or repeated
+        bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
+                    f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
+                    f"{limit.frames} closes")
         bench.check(overflow == 0 and drop == 0,
                     f"{overflow} records overflowed and {drop} dropped with the ring released")
-        bench.check(self.checked_slots == bench.model.trace_produced,
+        bench.check(self.checked_slots == bench.model.trace_produced == len(frames),
                     f"{self.checked_slots} of {bench.model.trace_produced} records checked in "
-                    f"memory")
+                    f"memory for {len(frames)} frames")
 
 
-@pyuvm.test()
-class test_frames_in_flight_paired_tags(TraceTest):
-    """Input hold at the frame limit with every tag doubled in one beat: one-tag frames at order
-    8 with H = 8, every zone, and random output backpressure, so frames close far faster than
-    the model array takes them.
-    At every beat accepted on s_axis at most FRAME_LIMIT frames closed by earlier beats may be
-    in process, counting a frame until the cycle after its marker leaves, and many closing
-    beats must be taken with the count at the limit. Every marker and record is checked
-    against the model, and no record may be lost."""
+class ShortFrameTest(TraceTest):
+    """One-tag frames at order 8 with eight taps at lags up to 32, H = 8, every zone and four
+    sections, with a ring large enough for every record."""
 
-    seed = 47
-    backpressure = 0.3
+    seeded = True
     ready = 1.0
     delay = (0, 6)
     frame_path_factory = FramePath
     max_cycles = 600_000
-    tags = 40
 
-    async def run(self):
+    async def order8_setup(self, block_len=4):
         bench = self.bench
-        start, frames, overflow, drop = await self.paired_scan()
-
-        # frames in process at each accepted beat, from the ports
-        process = FramesInProcess(bench)
-        closes = set(process.closes)
-        worst = 0
-        at_limit = 0
-        for cycle, *_ in bench.s_accepted:
-            if cycle < start:
-                continue
-            count = process.before(cycle)
-            worst = max(worst, count)
-            if cycle in closes and count == FRAME_LIMIT:
-                at_limit += 1
-        stall = await bench.read("CNT_STALL")
-        self.log.info(f"at most {worst} frames in process at an accepted beat, {at_limit} "
-                      f"closing beats taken at the limit, CNT_STALL {stall}, "
-                      f"{len(bench.closing_wait_log)} cycles held behind a closing beat, "
-                      f"max marker latency {bench.scoreboard.max_latency}")
-        assert worst <= FRAME_LIMIT, f"a beat was accepted with {worst} frames in process"
-        assert at_limit >= 20, f"only {at_limit} closing beats taken at the frame limit"
-        assert stall, "CNT_STALL reads 0"
-        assert overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped"
-        assert self.checked_slots == len(frames), \
-            f"{self.checked_slots} records checked in memory for {len(frames)} frames"
-
-    async def paired_scan(self):
-        """Order 8 with eight taps, H = 8, every zone and one-tag frames from a phantom whose
-        tags are doubled. Returns the first cycle of the scan, the frames, and the records
-        lost to overflow and dropped."""
-        bench = self.bench
-        bench.track_beats = True
         await self.load_transaxial()
         lags = (1, 2, 5, 9, 14, 20, 27, 32)
-        await bench.write_many(prediction_model(order=8, block_len=4, lags=lags).registers())
+        group = prediction_model(order=8, block_len=block_len, lags=lags)
+        await bench.write_many(group.registers())
         await bench.commit(1 << config.COMMIT_MODEL)
         words = coefficients.quantize(coefficients.design("butter_low", 4))
         regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=2,
@@ -462,7 +452,50 @@ class test_frames_in_flight_paired_tags(TraceTest):
         await self.commit()
         await self.setup_trace(slots=1024)
 
-        phantom = self.phantom(self.tags, 47, 24.0 * self.lanes / self.zones, 12.0)
+
+@pyuvm.test()
+class test_frames_in_flight_paired_tags(ShortFrameTest):
+    """Input hold with every tag doubled (in one beat in the total-body variant, so that the
+    inner frame takes no bank): one-tag frames at order 8 with H = 8, every zone, and random
+    output backpressure, so frames close far faster than the frame path takes them. Every
+    beat must be taken with at most one frame in process besides its own closes, the closing
+    beats must take the count to 1 + LANES, and every marker and record is checked."""
+
+    seed = 47
+    backpressure = 0.3
+    tags = 40
+
+    async def run(self):
+        bench = self.bench
+        start, frames, overflow, drop = await self.paired_scan()
+        stall = await bench.read("CNT_STALL")
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "paired tags")
+        self.log.info(f"paired tags: {limit.describe()}, CNT_STALL {stall}, max marker latency "
+                      f"{bench.scoreboard.max_latency}")
+
+        # each pair closes a few beats after the last, long before a marker can leave
+        bench.check(limit.full_frames >= self.tags,
+                    f"only {limit.full_frames} of {len(frames)} frames closed with "
+                    f"{1 + self.lanes} in process")
+        bench.check(stall >= len(limit.waits) and stall > 0,
+                    f"CNT_STALL {stall}, {len(limit.waits)} cycles waited over the limit")
+        bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
+                    f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
+                    f"{limit.frames} closes")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(frames),
+                    f"{self.checked_slots} records checked in memory for {len(frames)} frames")
+
+    async def paired_scan(self):
+        """Order 8 with eight taps, H = 8, every zone and one-tag frames from a phantom whose
+        tags are doubled. Returns the first cycle of the scan, the frames, and the records
+        lost to overflow and dropped."""
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        phantom = self.phantom(self.tags, stimulus_seed(47), 24.0 * self.lanes / self.zones,
+                               12.0)
         await self.start_scan()
         start = bench.cycle
         self.send(self.paired_tags(phantom.words))
@@ -502,13 +535,276 @@ class test_latency_short_frames(test_frames_in_flight_paired_tags):
 
     async def run(self):
         bench = self.bench
-        _, frames, overflow, drop = await self.paired_scan()
+        start, frames, overflow, drop = await self.paired_scan()
         markers = bench.scoreboard.markers_out
-        late = [cycle - marker.close_cycle for marker, cycle in markers
-                if cycle - marker.close_cycle > LATENCY_LIMIT]
-        self.log.info(f"{len(markers)} markers, largest latency {bench.scoreboard.max_latency} "
-                      f"cycles, {len(late)} over {LATENCY_LIMIT}")
+        latencies = [(cycle - marker.close_cycle, marker.closed) for marker, cycle in markers]
+        late = [pair for pair in latencies if pair[0] > LATENCY_LIMIT]
+        worst = max(latencies, default=(0, None))
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "short frames")
+        self.log.info(f"{len(markers)} markers, largest latency {worst[0]} cycles (frame "
+                      f"{worst[1]}), {len(late)} over {LATENCY_LIMIT}, {limit.describe()}")
         assert len(markers) == len(frames), f"{len(markers)} markers for {len(frames)} frames"
         assert overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped"
-        assert not late, f"{len(late)} markers later than {LATENCY_LIMIT} cycles, largest " \
-            f"{bench.scoreboard.max_latency}"
+        assert not late, f"{len(late)} markers later than {LATENCY_LIMIT} cycles, (latency, " \
+            f"frame) {late[:6]}, largest {worst[0]}"
+
+
+def block_end_frames(bench, frame):
+    """Contexts whose model journal has a block end at frame."""
+    label = f"frame {frame}"
+    return [context.index for context in bench.model.breathing.contexts
+            if any(entry == label and event.startswith("block end")
+                   for entry, event in context.journal)]
+
+
+@pyuvm.test()
+class test_two_closes_after_block_end(ShortFrameTest):
+    """DR-18 and DR-19: a beat that closes two frames right behind a frame that ends a block in
+    every context, at order 8 with H = 8, eight taps with lags up to 32 and every zone, with
+    m_axis.tready high. The clinical run sends the two closing tags in consecutive beats. Both
+    markers must leave within 4,096 cycles of their closing beat, and every inline gate and
+    record must equal the model."""
+
+    seed = 48
+    rounds = 3
+    block = 4
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup(block_len=self.block)
+
+        # every zone valid from frame 0, so every context ends a block at frames 3, 7, 11
+        frames = []
+        for frame in range(4 * self.rounds + 3):
+            quiet = frame % 4 in (0, 1) and frame > 0
+            counts = self.rng.integers(4, 9, self.zones)
+            frames.append([] if quiet else self.zone_events(counts, [0] * self.zones))
+        words = scripted_words(self.table, frames, self.rng, frame_len=1)
+        tags = [index for index, word in enumerate(words) if word >> 62 == 1]
+
+        await self.start_scan()
+        bench.scoreboard.latency_limit = LATENCY_LIMIT
+        cases = []
+        self.send(pack_beats(words[:tags[3] + 1], self.lanes))
+        await bench.drain()
+        for round_index in range(self.rounds):
+            end = 4 * round_index + 3
+            closing = words[tags[end] + 1:tags[end + 1] + 1]
+            self.send(pack_beats(closing, self.lanes))
+            pair = (words[tags[end + 1] + 1], words[tags[end + 2] + 1])
+            if self.lanes == 2:
+                self.send([(pair[0] | (pair[1] << 64), 0xFFFF)])
+            else:
+                self.send([(pair[0], 0xFF), (pair[1], 0xFF)])
+            await bench.drain()
+            cases.append(end)
+            after = words[tags[end + 3] + 1:tags[end + 4] + 1]
+            self.send(pack_beats(after, self.lanes))
+            await bench.drain()
+        frames_closed = await self.finish(len(frames))
+        _, overflow, drop = await self.settle()
+
+        # the block ends and the two closes behind them
+        left = {marker.closed: (marker.close_cycle, cycle)
+                for marker, cycle in bench.scoreboard.markers_out}
+        report = []
+        for end in cases:
+            ended = block_end_frames(bench, end)
+            bench.check(len(ended) == self.zones,
+                        f"frame {end} ends a block in contexts {ended} only")
+            block_close, block_left = left[end]
+            for frame in (end + 1, end + 2):
+                close, out = left[frame]
+                report.append((frame, out - close))
+                bench.check(out - close <= LATENCY_LIMIT,
+                            f"marker of frame {frame} left {out - close} cycles after its "
+                            f"closing beat, behind the block end of frame {end}")
+            first_close = left[end + 1][0]
+            bench.check(first_close <= block_left,
+                        f"frame {end + 1} closed in cycle {first_close}, after the marker of "
+                        f"block end frame {end} left in cycle {block_left}")
+            report.append((end, block_left - block_close))
+        self.log.info(f"two closes behind a block end of every context: (frame, latency) "
+                      f"{report}, largest latency {bench.scoreboard.max_latency}")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(frames_closed),
+                    f"{self.checked_slots} records checked for {len(frames_closed)} frames")
+
+
+class LimitWaitTest(ShortFrameTest):
+    """Short frames that hold the input at the frame limit, and a change that arrives while a
+    beat waits there."""
+
+    backpressure = 0.2
+    frames_before = 8
+
+    def short_frames(self, count, seed):
+        phantom = self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
+        return phantom.beats(self.lanes)
+
+    def waiting(self, cycle):
+        """A beat waits behind a closing beat in cycle, with more than FRAME_LIMIT frames in
+        process."""
+        bench = self.bench
+        log = bench.closing_wait_log
+        index = bisect_left(log, cycle)
+        held = index < len(log) and log[index] == cycle
+        return held and bench.model.frames_in_process(cycle) > FRAME_LIMIT
+
+    async def wait_at_limit(self, limit=200_000):
+        bench = self.bench
+        start = bench.cycle
+        while len(bench.model.closed_frames) < self.frames_before \
+                or not self.waiting(bench.cycle):
+            assert bench.cycle - start < limit, "the input never waited at the frame limit"
+            await RisingEdge(bench.clock)
+        return bench.cycle
+
+    async def write_in_wait(self, register, value):
+        """The write as soon as a beat waits at the limit. It must take effect in the wait."""
+        bench = self.bench
+        wait = await self.wait_at_limit()
+        await bench.write(register, value, expect=OKAY)
+        effect = bench.write_log[-1][0]
+        bench.check(self.waiting(effect),
+                    f"{register} took effect in cycle {effect}, after the beat that waited at "
+                    f"the limit from cycle {wait} was taken")
+        return wait, effect
+
+    def check_scan(self, first, frame_count, label):
+        """The hold over a scan of short frames from cycle first on: at the limit again for
+        at least half of its frames."""
+        bench = self.bench
+        limit = LimitCheck(bench, first)
+        limit.check(bench, label)
+        self.log.info(f"{label}: {limit.describe()}")
+        bench.check(limit.limit_frames >= frame_count // 2,
+                    f"{label}: only {limit.limit_frames} frames closed at the limit")
+
+    def check_records(self, overflow, drop):
+        bench = self.bench
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == bench.model.trace_produced,
+                    f"{self.checked_slots} of {bench.model.trace_produced} records checked in "
+                    f"memory")
+
+
+@pyuvm.test()
+class test_limit_wait_disable(LimitWaitTest):
+    """A disable while a beat waits at the frame limit ends the scan at once. The frames in
+    process still finish, the wait lasts one cycle longer, and a new scan follows."""
+
+    seed = 49
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.short_frames(24, 49))
+        wait, effect = await self.write_in_wait("CTRL", 1 << config.CTRL_TRACE_ENABLE)
+        await bench.drain()
+
+        # the waiting beat goes on a cycle after the count allows it
+        free = effect
+        while bench.model.frames_in_process(free) > FRAME_LIMIT:
+            free += 1
+        taken = next(cycle for cycle, *_ in bench.s_accepted if cycle > effect)
+        self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: at most "
+                      f"{FRAME_LIMIT} frame in process from cycle {free}, beat taken in cycle "
+                      f"{taken}")
+        bench.check(taken > free,
+                    f"the beat held at the limit was taken in cycle {taken}, expected after "
+                    f"cycle {free}, the first cycle with at most {FRAME_LIMIT} frame in process "
+                    f"after the disable in cycle {effect}")
+        await bench.read_exact("CNT_ABORT")
+        closed = len(bench.model.closed_frames)
+        self.check_scan(start, closed, "before the disable")
+
+        second = bench.cycle
+        await self.start_scan()
+        self.send(self.short_frames(16, 50))
+        await self.finish(closed + 16)
+        _, overflow, drop = await self.settle()
+        self.check_scan(second, 16, "after the disable")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_limit_wait_model_commit(LimitWaitTest):
+    """A model commit while a beat waits at the frame limit, with a new order and block length.
+    Every context takes it at a later block end, and the stream and records stay exact."""
+
+    seed = 50
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        group = prediction_model(order=6, block_len=6, lags=(1, 3, 6, 10, 18, 30))
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.short_frames(40, 50))
+        await bench.write_many(group.registers())
+        wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_MODEL)
+        await self.finish(40)
+        await bench.wait_commit(1 << config.COMMIT_MODEL)
+        _, overflow, drop = await self.settle()
+
+        contexts = bench.model.breathing.contexts
+        old = [context.index for context in contexts if context.group.order != group.order]
+        self.log.info(f"model commit in cycle {effect} during the wait from cycle {wait}, "
+                      f"contexts still on the old group {old}")
+        bench.check(not old, f"contexts {old} never took the model group")
+        self.check_scan(start, 40, "model commit")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_limit_wait_reset(LimitWaitTest):
+    """A reset while a beat waits at the frame limit, a beat, a write and a read in the first
+    cycle after it, and a new scan from the reset state."""
+
+    seed = 51
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        self.send(self.short_frames(24, 51))
+        wait = await self.wait_at_limit()
+
+        # first access on every port in the first cycle it may be accepted
+        bench.set_backpressure(0.0)
+        first = [Beat([reserved_word(0x42)] + [None] * (self.lanes - 1), tlast=1)]
+        cycles = int(self.rng.integers(1, 6))
+        await bench.reset(cycles, on_release=lambda: bench.send(first))
+        reset_cycle = bench.cycle
+        write = cocotb.start_soon(bench.write("IRQ_ENABLE", 0x5A))
+        read = cocotb.start_soon(bench.read("CTRL"))
+        await write
+        await read
+        await bench.drain()
+        self.log.info(f"reset of {cycles} cycles from the wait at the limit in cycle {wait}")
+        for port in ("s_axis", "aw", "w", "ar"):
+            delay = bench.first_access.get(port)
+            bench.check(delay == 1, f"first {port} transfer accepted {delay} cycles after the "
+                                    f"reset cycle {reset_cycle}, expected 1")
+        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
+        bench.set_backpressure(self.backpressure)
+
+        # tables are kept through reset, but the model starts from nothing
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        await self.order8_setup()
+        await self.start_scan()
+        second = bench.cycle
+        self.send(self.short_frames(16, 52))
+        await self.finish(16)
+        _, overflow, drop = await self.settle()
+        self.check_scan(second, 16, "after the reset")
+        self.check_records(overflow, drop)
