@@ -1123,10 +1123,10 @@ marker can share a cycle with a bank wait.
      - Twelve bursts of one frame of events followed by three closing tags in
        consecutive beats and further events, output ready high, no gaps.
        Each burst starts after every earlier marker has left.
-     - No marker leaves within two cycles of a bank wait (a stimulus check),
-       and ``CNT_STALL`` then equals the number of cycles in which a beat was
-       held behind a closing beat. ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are
-       exact after every burst.
+     - No marker leaves within two cycles of a wait with at most one frame in
+       process (a stimulus check), and ``CNT_STALL`` then equals the number
+       of cycles in which a beat was held behind a closing beat.
+       ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are exact after every burst.
      - Input hold
 
 Reconfiguration tests

@@ -1,5 +1,6 @@
 import pyuvm
 
+from model.config import FRAME_LIMIT
 from phantom import pack_beats, scripted_words, time_tag_word
 from test_frame import FrameTest, gate_ctrl
 
@@ -113,10 +114,11 @@ class test_frame_counters_exact(CounterTest):
 @pyuvm.test()
 class test_stall_count_exact(CounterTest):
     """CNT_STALL exactly: bursts of three closing tags in consecutive beats with m_axis.tready
-    high, so the beats behind the second and third wait for a bank. Every cycle with a beat
-    presented and tready low behind a closing beat counts, and no marker leaves near those
-    cycles, so no wait can be a marker's. CNT_LOW_ZONE and CNT_REJECT are checked after every
-    burst as well."""
+    high, so the beats behind the second and third wait for a bank or for the frame limit.
+    Every cycle with a beat presented and tready low behind a closing beat counts. A wait with
+    more than one frame in process counts whatever else holds the input, and no marker leaves
+    near the other waits, so none of them can be a marker's. CNT_LOW_ZONE and CNT_REJECT are
+    checked after every burst as well."""
 
     seed = 72
     max_cycles = 300_000
@@ -144,9 +146,10 @@ class test_stall_count_exact(CounterTest):
             waits = bench.closing_wait_log[waits_before:]
             total_waits += len(waits)
             marker_cycles = [cycle for _, cycle in bench.scoreboard.markers_out[markers_before:]]
-            near = [m for m in marker_cycles for w in waits if abs(m - w) <= MARKER_GUARD]
+            bank_waits = [w for w in waits if bench.model.frames_in_process(w) <= FRAME_LIMIT]
+            near = [m for m in marker_cycles for w in bank_waits if abs(m - w) <= MARKER_GUARD]
             assert not near, f"burst {burst}: markers at cycles {near} left beside the bank " \
-                             f"waits {waits}, so the expected count is not exact"
+                             f"waits {bank_waits}, so the expected count is not exact"
             stall = await bench.read("CNT_STALL")
             bench.check(stall == len(bench.closing_wait_log),
                         f"burst {burst}: CNT_STALL reads {stall}, expected "
