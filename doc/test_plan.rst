@@ -1034,8 +1034,9 @@ that was last written to it.
      - The same traffic for 40 frames. A model group of order 6 with block
        length 6 is written to the shadow during the scan and committed as soon
        as a beat waits at the limit after 8 frames.
-     - The commit takes effect while the beat waits, every context has taken
-       the new order by the end of the scan and ``COMMIT.MODEL`` clears. At
+     - The commit takes effect while the beat waits. Every context has taken
+       the new order once the scan is ended by a disable, and ``COMMIT.MODEL``
+       clears. At
        least half of the frames close at the limit, and every word, marker
        and record equals the model.
      - Input hold, Model group commit
@@ -2609,10 +2610,12 @@ exist for them.
        ``test_passthrough_random`` runs in both variants.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
-     - ``test_ready_rule``, ``test_gated_full_rate``
+     - ``test_ready_rule``, ``test_ready_rule_order8``,
+       ``test_gated_full_rate``
      - ``test_gated_full_rate`` checks the rule per marker with output ready
        high. ``test_ready_rule`` checks it in both variants and also runs
-       under random backpressure.
+       under random backpressure. ``test_ready_rule_order8`` checks it at
+       order 8 with H = 8, every zone and block ends.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
@@ -2634,9 +2637,13 @@ exist for them.
        variant, and A lies within 4 LSB (total-body) or 5 LSB (clinical) of
        ``sosfilt``.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
-     - ``test_latency_order8``, ``test_marker_latency``
+     - ``test_latency_order8``, ``test_marker_latency``,
+       ``test_latency_short_frames``, ``test_two_closes_after_block_end``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
-       (see `Gating tests`_).
+       (see `Gating tests`_). ``test_latency_short_frames`` runs the same
+       configuration with one-tag frames, and
+       ``test_two_closes_after_block_end`` closes two frames behind a block
+       end of every context.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
@@ -2767,6 +2774,25 @@ for a case was not written, the row says so.
      - A reset context starts from the initial data matrix sigma0 I of the
        reference thesis, Chapter II, Section E.
      - ``test_sigma0_convention`` in both variants.
+   * - DR-16
+     - A closing beat counts its frames from its acceptance and waits only
+       for a bank. The beats behind it wait while more than one frame is in
+       process.
+     - ``test_frames_in_flight_paired_tags`` and ``test_latency_short_frames``
+       (tags doubled, with and without output backpressure),
+       ``test_frames_in_flight_hold`` and the three ``test_limit_wait_*``
+       tests, in both variants.
+   * - DR-17
+     - The same fix as DR-16.
+     - ``test_latency_short_frames`` in both variants at stimulus seeds 1, 2
+       and 3.
+   * - DR-18
+     - Prediction operand banks double-buffered by frame parity.
+     - ``test_two_closes_after_block_end`` in both variants.
+   * - DR-19
+     - Four prediction multipliers.
+     - ``test_two_closes_after_block_end``. The prediction time per frame is
+       not measured by a test.
 
 Not verified
 ------------
@@ -2800,9 +2826,10 @@ Not verified
        are checked through the marker amplitude, to one LSB only in the
        dedicated scans.
    * - ``CNT_STALL``
-     - Exact in ``test_stall_count_exact``. ``test_short_frames_stall`` and
-       ``test_ready_rule`` bound it from both sides and require it to be 0.
-       Elsewhere a read is bounded only from above.
+     - Exact in ``test_stall_count_exact``. ``test_short_frames_stall``
+       bounds it from both sides, and ``test_ready_rule`` and
+       ``test_ready_rule_order8`` require it to be 0. Elsewhere a read is bounded from below only by the waits with more
+       than one frame in process.
    * - Seeds
      - The stream, trace, gating and counter tests run at three stimulus
        seeds and the reconfiguration tests at one in ``make test``. Every other

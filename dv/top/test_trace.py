@@ -615,6 +615,7 @@ class test_two_closes_after_block_end(ShortFrameTest):
             bench.check(len(ended) == self.zones,
                         f"frame {end} ends a block in contexts {ended} only")
             block_close, block_left = left[end]
+            report.append((end, block_left - block_close))
             for frame in (end + 1, end + 2):
                 close, out = left[frame]
                 report.append((frame, out - close))
@@ -625,7 +626,6 @@ class test_two_closes_after_block_end(ShortFrameTest):
             bench.check(first_close <= block_left,
                         f"frame {end + 1} closed in cycle {first_close}, after the marker of "
                         f"block end frame {end} left in cycle {block_left}")
-            report.append((end, block_left - block_close))
         self.log.info(f"two closes behind a block end of every context: (frame, latency) "
                       f"{report}, largest latency {bench.scoreboard.max_latency}")
         bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
@@ -736,7 +736,8 @@ class test_limit_wait_disable(LimitWaitTest):
 @pyuvm.test()
 class test_limit_wait_model_commit(LimitWaitTest):
     """A model commit while a beat waits at the frame limit, with a new order and block length.
-    Every context takes it at a later block end, and the stream and records stay exact."""
+    Every context takes it at a later block end or at the end of the scan, and the stream and
+    records stay exact."""
 
     seed = 50
 
@@ -751,6 +752,9 @@ class test_limit_wait_model_commit(LimitWaitTest):
         await bench.write_many(group.registers())
         wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_MODEL)
         await self.finish(40)
+
+        # a zone that never had a valid cod keeps its context running until the scan ends
+        await bench.write("CTRL", 1 << config.CTRL_TRACE_ENABLE, expect=OKAY)
         await bench.wait_commit(1 << config.COMMIT_MODEL)
         _, overflow, drop = await self.settle()
 
