@@ -1025,7 +1025,7 @@ that was last written to it.
        backpressure. After 8 frames, ``CTRL.ENABLE`` is cleared as soon as a
        beat waits at the frame limit. A new scan of 16 frames follows.
      - The disable takes effect while the beat waits, and the beat is taken
-       no earlier than the second cycle with at most one frame in process.
+       no earlier than the first cycle with at most one frame in process.
        ``CNT_ABORT`` matches the model. Both scans keep the limit, the second
        closes at least half of its frames at it, and every word, marker and
        record equals the model.

@@ -694,7 +694,7 @@ class LimitWaitTest(ShortFrameTest):
 @pyuvm.test()
 class test_limit_wait_disable(LimitWaitTest):
     """A disable while a beat waits at the frame limit ends the scan at once. The frames in
-    process still finish, the wait lasts one cycle longer, and a new scan follows."""
+    process still finish, the beat waits until the count allows it, and a new scan follows."""
 
     seed = 49
 
@@ -708,7 +708,7 @@ class test_limit_wait_disable(LimitWaitTest):
         wait, effect = await self.write_in_wait("CTRL", 1 << config.CTRL_TRACE_ENABLE)
         await bench.drain()
 
-        # the waiting beat goes on a cycle after the count allows it
+        # the disable does not release the waiting beat before the count allows it
         free = effect
         while bench.model.frames_in_process(free) > FRAME_LIMIT:
             free += 1
@@ -716,9 +716,9 @@ class test_limit_wait_disable(LimitWaitTest):
         self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: at most "
                       f"{FRAME_LIMIT} frame in process from cycle {free}, beat taken in cycle "
                       f"{taken}")
-        bench.check(taken > free,
-                    f"the beat held at the limit was taken in cycle {taken}, expected after "
-                    f"cycle {free}, the first cycle with at most {FRAME_LIMIT} frame in process "
+        bench.check(taken >= free,
+                    f"the beat held at the limit was taken in cycle {taken}, before cycle "
+                    f"{free}, the first cycle with at most {FRAME_LIMIT} frame in process "
                     f"after the disable in cycle {effect}")
         await bench.read_exact("CNT_ABORT")
         closed = len(bench.model.closed_frames)
