@@ -2578,18 +2578,18 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_frames_in_flight_hold`` and ``test_frames_in_flight_paired_tags``,
-       at stimulus seeds 1, 2 and 3. No closing beat is taken at the frame
-       limit, because the bank credits hold the frame path back first (at
-       most 5 frames in process in the clinical variant and 4 in the
-       total-body variant). Their other checks pass, and the hold itself is
-       checked by the ingress testbench.
-   * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_latency_short_frames``, at stimulus seeds 1, 2 and 3. Frames
-       of one tag close far faster than the frame path at order 8 takes
-       them, so markers queue, and 75 of 81 markers in the clinical variant
-       (largest 6,327 cycles) and 76 of 81 in the total-body variant
-       (largest 8,428 cycles) leave later than 4,096 cycles.
+     - ``test_limit_wait_disable``, at stimulus seeds 1, 2 and 3. After the
+       disable and a new scan without a commit between, the block predicts 0
+       in the first frames of the new scan, where the model predicts from the
+       theta and history that the contexts keep across a scan end. The input
+       hold checks of the test pass.
+   * - ``top_trace_total_body``
+     - ``test_latency_short_frames`` and ``test_two_closes_after_block_end``,
+       at stimulus seeds 1, 2 and 3. With the input hold at one frame in
+       process and the prediction unit with four multipliers, 38 of 81
+       markers of the short frames leave later than 4,096 cycles (largest
+       4,468 cycles), and the second of two frames closed behind a block end
+       of every context leaves after 4,177 cycles.
 
 Acceptance targets
 ------------------
