@@ -2578,10 +2578,10 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_limit_wait_disable``, at stimulus seeds 1, 2 and 3. After the
-       disable and a new scan without a commit between, the block predicts 0
-       in the first frames of the new scan, where the model predicts from the
-       theta and history that the contexts keep across a scan end. The input
+     - ``test_limit_wait_disable``, at stimulus seeds 1, 2 and 3. In the new
+       scan after the disable, with no commit between the scans, the
+       predictions of the block differ from those of the model, which keeps
+       the theta and history of every context across a scan end. The input
        hold checks of the test pass.
    * - ``top_trace_total_body``
      - ``test_latency_short_frames`` and ``test_two_closes_after_block_end``,
