@@ -141,12 +141,14 @@ changes at each marker and at the first beat of each scan.
 
 ``CNT_STALL`` and ``IRQ_STATUS.STALL`` are tallied from the cycles in which a
 beat is held on ``s_axis`` with ``tready`` low right behind an accepted beat
-that closed a frame. Such a beat can also wait for a marker slot or for output
-backpressure, which the ports do not tell apart from a missing bank. A test can therefore ask for
-strict counting while ``m_axis.tready`` stays high. Each frame closed since
-then excuses one held cycle, for its marker, and every further held cycle
-must be counted. Any other held cycle raises only the upper bound, so outside
-strict counting ``CNT_STALL`` is bounded from above.
+that closed a frame. The model counts the frames in process from the closing
+beats it has taken and the markers seen on ``m_axis``, and a held cycle with
+more than one frame in process must be counted. Otherwise the beat can also
+wait for a marker slot or for output backpressure, which the ports do not tell
+apart from a missing bank. A test can therefore ask for strict counting while
+``m_axis.tready`` stays high. Each frame closed since then excuses one held
+cycle, for its marker, and every further held cycle must be counted. Any
+other held cycle raises only the upper bound.
 
 Phantom
 -------
@@ -380,6 +382,22 @@ the same sequence one word per beat.
        from ``s_axis`` to ``m_axis`` with output ready high throughout. Each
        phase has at least 4 markers and at least one paired cycle. Markers
        leave within 4,096 cycles in the first phase. ``CNT_STALL`` reads 0.
+     - Tagger (stream timing), Input hold
+   * - ``test_ready_rule_order8``
+     - Order 8 with eight taps at lags up to 32, blocks of 4, H = 8
+       (``GATE_CTRL.DELAY`` 7 with ``PRED_EN``), every zone, four Butterworth
+       sections and a frame length of 1 with 4,200 x LANES events per tag,
+       so eight frames of more than 4,200 cycles close at full rate and
+       frames 3 and 7 end a block. Both crystals of an event lie on one ring,
+       so that every zone is above threshold. No input gaps, ``m_axis.tready``
+       high.
+     - Every frame lasts at least 4,096 cycles between closing beats.
+       ``s_axis.tready`` is low with ``m_axis.tready`` high in at most as
+       many cycles as markers left, whatever ``s_axis.tvalid``, and every
+       such cycle with ``s_axis.tvalid`` high pairs with a marker as in
+       ``test_ready_rule``. Every marker leaves within 4,096 cycles, and the
+       largest latency is printed. Every context ends at least one block.
+       ``CNT_STALL`` reads 0 and all registers match the model.
      - Tagger (stream timing), Input hold
    * - ``test_malformed_classes``
      - ``RING_COUNT`` = RINGS - 1, ``XTAL_COUNT`` = 1000. A well-formed event,
@@ -958,31 +976,81 @@ that was last written to it.
        slots that the host releases every 400 cycles.
      - Frames in process are counted at the ports, from the cycle in which a
        closing tag is accepted to the cycle after its marker is accepted. No
-       beat is accepted with more than 8 in process besides the frames it
-       closes. ``CNT_STALL`` is at least the cycles in which a beat waited
-       behind a closing beat with more than 8 in process. At least half of
-       the frames close with 8 in process and the input is held over the
-       limit with ``m_axis.tready`` high at least 16 times. No record
-       overflows or is dropped, and every record is checked in memory.
-     - Input hold
+       beat is accepted with more than one frame in process besides the frames
+       it closes, and never more than 1 + LANES are in process. Every frame
+       closes a few beats after the one before, long before the earlier
+       frame's marker can be formed, so at least half of the frames must close
+       with one frame in process, and at least a quarter as many closing beats
+       as frames must hold the beat behind them over the limit with
+       ``m_axis.tready`` high. ``CNT_STALL`` is at least the number of cycles
+       in which a beat waited over the limit. There is one marker and one
+       record per frame, no record overflows or is dropped, and every record
+       is checked in memory.
+     - Input hold, DR-16
    * - ``test_frames_in_flight_paired_tags``
      - Order 8 with eight taps at lags up to 32, blocks of 4, H = 8, every
        zone, four sections, one-tag frames from a phantom of 40 tags with
        each tag doubled (in one beat in the total-body variant, so that the
        inner frame takes no bank), 30% output backpressure and a ring of
        1,024 slots with fast responses.
-     - At every beat accepted on ``s_axis`` at most 8 frames closed by
-       earlier beats are in process, counted up to the cycle after their
-       marker. At least 20 closing beats are taken with 8 frames in process,
-       ``CNT_STALL`` is above 0, and every record lands and equals the model,
-       with no overflow and no drop.
-     - Input hold, Motion trace
+     - The limit is checked as in ``test_frames_in_flight_hold``. Each pair of
+       tags closes a few beats after the last, so at least 40 of the 81
+       frames must close with 1 + LANES frames in process. ``CNT_STALL`` is
+       above 0 and at least the number of cycles waited over the limit, and
+       every record lands and equals the model, with no overflow and no drop.
+     - Input hold, DR-16, Motion trace
    * - ``test_latency_short_frames``
      - The scan of ``test_frames_in_flight_paired_tags`` with
        ``m_axis.tready`` always high.
-     - Every marker leaves within 4,096 cycles of its closing tag, with a
+     - Every marker leaves within 4,096 cycles of its closing tag, and the
+       largest latency is printed. The limit holds at every beat, with a
        marker and a record for every frame and no record lost.
-     - Stream timing
+     - Stream timing, DR-16, DR-17
+   * - ``test_two_closes_after_block_end``
+     - The model and frame group of ``test_frames_in_flight_paired_tags`` with
+       ``m_axis.tready`` high. Scripted one-tag frames with events in every
+       zone, so that every context ends a block at frames 3, 7 and 11. Each
+       of these frames is sent once the stream has drained, and its closing
+       beat is followed at once by a beat with two closing tags for two
+       frames without events (two one-tag beats in the clinical variant).
+     - In the model every context ends a block at each of the three frames.
+       The first of the two frames closes before the marker of the block end
+       leaves. Both markers leave within 4,096 cycles of their closing beats,
+       and the latencies are printed. Every marker, inline gate and record
+       equals the model.
+     - DR-18, DR-19, Stream timing
+   * - ``test_limit_wait_disable``
+     - One-tag phantom frames of 4 x LANES events with the model and frame
+       group of ``test_frames_in_flight_paired_tags``, 20% output
+       backpressure. After 8 frames, ``CTRL.ENABLE`` is cleared as soon as a
+       beat waits at the frame limit. A new scan of 16 frames follows.
+     - The disable takes effect while the beat waits, and the beat is taken
+       no earlier than the first cycle with at most one frame in process.
+       ``CNT_ABORT`` matches the model. Both scans keep the limit, the second
+       closes at least half of its frames at it, and every word, marker and
+       record equals the model.
+     - Input hold, Scans and frames
+   * - ``test_limit_wait_model_commit``
+     - The same traffic for 40 frames. A model group of order 6 with block
+       length 6 is written to the shadow during the scan and committed as soon
+       as a beat waits at the limit after 8 frames.
+     - The commit takes effect while the beat waits. Every context has taken
+       the new order once the scan is ended by a disable, and ``COMMIT.MODEL``
+       clears. At
+       least half of the frames close at the limit, and every word, marker
+       and record equals the model.
+     - Input hold, Model group commit
+   * - ``test_limit_wait_reset``
+     - The same traffic, and a reset of 1 to 5 cycles as soon as a beat waits
+       at the limit after 8 frames. A beat, a write and a read are presented
+       in the first cycle in which they may be accepted. The tables, both
+       groups and the ring are loaded again, and a new scan of 16 frames
+       follows.
+     - The reset rule holds, and the first ``s_axis``, AW, W and AR
+       handshakes happen in the second cycle in which ``i_rst_n`` is sampled
+       high. The new scan keeps the limit and closes at least half of its
+       frames at it, and every word, marker and record equals the model.
+     - Reset, Input hold
 
 Geometry tests
 --------------
@@ -1056,10 +1124,10 @@ marker can share a cycle with a bank wait.
      - Twelve bursts of one frame of events followed by three closing tags in
        consecutive beats and further events, output ready high, no gaps.
        Each burst starts after every earlier marker has left.
-     - No marker leaves within two cycles of a bank wait (a stimulus check),
-       and ``CNT_STALL`` then equals the number of cycles in which a beat was
-       held behind a closing beat. ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are
-       exact after every burst.
+     - No marker leaves within two cycles of a wait with at most one frame in
+       process (a stimulus check), and ``CNT_STALL`` then equals the number
+       of cycles in which a beat was held behind a closing beat.
+       ``CNT_LOW_ZONE`` and ``CNT_REJECT`` are exact after every burst.
      - Input hold
 
 Reconfiguration tests
@@ -1620,8 +1688,9 @@ collect no cover points.
      - Whether a beat was held on ``s_axis`` behind a closing beat in the test
    * - ``top.stream.frame_limit_hold``
      - hit
-     - A beat held behind a closing beat with more than 8 frames in process
-       and ``m_axis.tready`` high (``test_frames_in_flight_hold``)
+     - A beat held behind a closing beat with more than one frame in process
+       and ``m_axis.tready`` high (``test_frames_in_flight_hold`` and the
+       other tests of the input hold)
    * - ``top.reset.traffic``
      - idle, mid traffic
      - Each reset, mid traffic when beats, markers or a register access were
@@ -1681,8 +1750,9 @@ when missed.
    * - ``test_two_closes_one_beat``
      - At least 20 beats close two frames (total-body).
    * - ``test_frames_in_flight_hold``
-     - At least 32 of the 64 frames close with 8 in process, and at least 16
-       holds at the frame limit with ``m_axis.tready`` high.
+     - At least 32 of the 64 frames close with one frame in process, and at
+       least 16 closing beats hold the input at the frame limit with
+       ``m_axis.tready`` high.
    * - ``test_reset_mid_traffic``
      - Beats accepted before each reset.
    * - ``test_enable_with_marker_held``
@@ -1796,11 +1866,6 @@ bin must stay unhit.
      - The single-port RAM wrapper is not instantiated, and the register
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
-   * - Cover bin ``top.stream.frame_limit_hold``
-     - No test reaches the frame limit of the input hold, because the bank
-       credits and the divider's result credits hold the input first (see
-       ``test_frames_in_flight_hold``). The exclusion fails once a run hits
-       the bin.
 
 The last full run merged all 35 suites, in which 228 of 230 tests passed and
 the 2 known failures failed as listed. The figures per unit are below.
@@ -1853,8 +1918,8 @@ the 2 known failures failed as listed. The figures per unit are below.
      -
 
 All 406 bins of the cover point table were hit. The bin of
-``top.stream.frame_limit_hold`` was added after that run and is excluded, as
-listed above. The uncovered points were
+``top.stream.frame_limit_hold`` was added after that run and has not been
+part of a full coverage run. The uncovered points were
 left without a test because the total is far above the target. They are
 listed in ``holes.txt`` after each run.
 
@@ -2545,18 +2610,18 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_frames_in_flight_hold`` and ``test_frames_in_flight_paired_tags``,
-       at stimulus seeds 1, 2 and 3. No closing beat is taken at the frame
-       limit, because the bank credits hold the frame path back first (at
-       most 5 frames in process in the clinical variant and 4 in the
-       total-body variant). Their other checks pass, and the hold itself is
-       checked by the ingress testbench.
-   * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_latency_short_frames``, at stimulus seeds 1, 2 and 3. Frames
-       of one tag close far faster than the frame path at order 8 takes
-       them, so markers queue, and 75 of 81 markers in the clinical variant
-       (largest 6,327 cycles) and 76 of 81 in the total-body variant
-       (largest 8,428 cycles) leave later than 4,096 cycles.
+     - ``test_limit_wait_disable``, at stimulus seeds 1, 2 and 3. In the new
+       scan after the disable, with no commit between the scans, the
+       predictions of the block differ from those of the model, which keeps
+       the theta and history of every context across a scan end. The input
+       hold checks of the test pass.
+   * - ``top_trace_total_body``
+     - ``test_latency_short_frames`` and ``test_two_closes_after_block_end``,
+       at stimulus seeds 1, 2 and 3. With the input hold at one frame in
+       process and the prediction unit with four multipliers, 38 of 81
+       markers of the short frames leave later than 4,096 cycles (largest
+       4,468 cycles), and the second of two frames closed behind a block end
+       of every context leaves after 4,177 cycles.
 
 Acceptance targets
 ------------------
@@ -2577,10 +2642,12 @@ exist for them.
        ``test_passthrough_random`` runs in both variants.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
-     - ``test_ready_rule``, ``test_gated_full_rate``
+     - ``test_ready_rule``, ``test_ready_rule_order8``,
+       ``test_gated_full_rate``
      - ``test_gated_full_rate`` checks the rule per marker with output ready
        high. ``test_ready_rule`` checks it in both variants and also runs
-       under random backpressure.
+       under random backpressure. ``test_ready_rule_order8`` checks it at
+       order 8 with H = 8, every zone and block ends.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
@@ -2602,9 +2669,13 @@ exist for them.
        variant, and A lies within 4 LSB (total-body) or 5 LSB (clinical) of
        ``sosfilt``.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
-     - ``test_latency_order8``, ``test_marker_latency``
+     - ``test_latency_order8``, ``test_marker_latency``,
+       ``test_latency_short_frames``, ``test_two_closes_after_block_end``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
-       (see `Gating tests`_).
+       (see `Gating tests`_). ``test_latency_short_frames`` runs the same
+       configuration with one-tag frames, and
+       ``test_two_closes_after_block_end`` closes two frames behind a block
+       end of every context.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
@@ -2735,6 +2806,25 @@ for a case was not written, the row says so.
      - A reset context starts from the initial data matrix sigma0 I of the
        reference thesis, Chapter II, Section E.
      - ``test_sigma0_convention`` in both variants.
+   * - DR-16
+     - A closing beat counts its frames from its acceptance and waits only
+       for a bank. The beats behind it wait while more than one frame is in
+       process.
+     - ``test_frames_in_flight_paired_tags`` and ``test_latency_short_frames``
+       (tags doubled, with and without output backpressure),
+       ``test_frames_in_flight_hold`` and the three ``test_limit_wait_*``
+       tests, in both variants.
+   * - DR-17
+     - The same fix as DR-16.
+     - ``test_latency_short_frames`` in both variants at stimulus seeds 1, 2
+       and 3.
+   * - DR-18
+     - Prediction operand banks double-buffered by frame parity.
+     - ``test_two_closes_after_block_end`` in both variants.
+   * - DR-19
+     - Four prediction multipliers.
+     - ``test_two_closes_after_block_end``. The prediction time per frame is
+       not measured by a test.
 
 Not verified
 ------------
@@ -2771,9 +2861,10 @@ Not verified
        are checked through the marker amplitude, to one LSB only in the
        dedicated scans.
    * - ``CNT_STALL``
-     - Exact in ``test_stall_count_exact``. ``test_short_frames_stall`` and
-       ``test_ready_rule`` bound it from both sides and require it to be 0.
-       Elsewhere a read is bounded only from above.
+     - Exact in ``test_stall_count_exact``. ``test_short_frames_stall``
+       bounds it from both sides, and ``test_ready_rule`` and
+       ``test_ready_rule_order8`` require it to be 0. Elsewhere a read is bounded from below only by the waits with more
+       than one frame in process.
    * - Seeds
      - The stream, trace, gating and counter tests run at three stimulus
        seeds and the reconfiguration tests at one in ``make test``. Every other
