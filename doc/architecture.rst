@@ -154,14 +154,18 @@ only while the block is disabled, so they never meet an event read.
 
 ``fw_codacc`` merges the lanes of one beat that hit the same zone, so every
 zone register takes at most one add per cycle. The 48-bit sums are split 24/24
-with a registered carry. The upper half settles one cycle after the last add,
-and drain requests reach the drain queue one cycle after the close, so a drain
-never reads a half-settled sum. At a close the open bank passes to the drain
-side, which sends ZONES requests to ``fw_div`` and clears the bank on the edge
-that loads its last zone. A second close in the same beat queues a zero frame
-behind the drain without a bank. On an abort the open bank is cleared and one
-abort item follows the earlier requests. Back-to-back aborts fold into one at
-the tail of the queue, which leaves the same state downstream.
+with a registered carry. Each zone sum has one adder, which serves whichever
+bank is open. In a closing beat, the lanes before the close go through the
+adder into the open bank, and the lanes behind it are loaded into the other
+bank. That bank is always empty at a close, because its credit returns only
+after it has been cleared. A closed bank is not written again until it is
+cleared, so the carry of its last add may still be pending there, and the drain
+adds it into the upper half of each sum that it reads. At a close the open bank
+passes to the drain side, which sends ZONES requests to ``fw_div`` and clears
+the bank on the edge that loads its last zone. A second close in the same beat
+queues a zero frame behind the drain without a bank. On an abort the open bank
+is cleared and one abort item follows the earlier requests. Back-to-back aborts
+fold into one at the tail of the queue, which leaves the same state downstream.
 
 ``fw_div`` is one restoring divider with one quotient bit per pipeline stage,
 fed round-robin by two requesters: center-of-distribution requests and, later,
@@ -869,12 +873,13 @@ The cells of each unit after synthesis are listed in the README, measured on
 each unit alone. Four units are large for the work they do per cycle.
 
 ``fw_codacc`` keeps the sums of every zone (count, axial and transaxial
-positions) in flops for both frame banks, each with its own carry-split 48-bit
-adder behind the lane merge, so that the two lanes of a beat can add into any
-zones in the same cycle. It does at most two event adds per cycle, but in the
-total-body variant it holds 16 zones of four sums in two banks. A RAM would
-need a read-modify-write per lane and zone in every cycle, which no 1R1W bank
-gives.
+positions) in flops for both frame banks, so that the two lanes of a beat can
+add into any zones in the same cycle. Each zone sum has one carry-split 48-bit
+adder behind the lane merge, shared by the two banks, and the drain adds the
+pending carry of a closed bank once, behind its zone multiplexer. The unit does
+at most two event adds per cycle, but in the total-body variant it holds 16
+zones of four sums in two banks. A RAM would need a read-modify-write per lane
+and zone in every cycle, which no 1R1W bank gives.
 
 ``fw_cond`` keeps the hold values and the state of each biquad section per
 zone in ``fw_ram_1r1w`` arrays that stay under the 4,096-bit macro threshold.

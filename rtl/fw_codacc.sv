@@ -117,6 +117,10 @@ module fw_codacc
   logic       [        ZONES-1:0][    ACC_W-1:0] open_pos_y;
   logic       [        ZONES-1:0][    ACC_W-1:0] next_pos_x;
   logic       [        ZONES-1:0][    ACC_W-1:0] next_pos_y;
+  split_sum_t [        ZONES-1:0]                count_sum;
+  split_sum_t [        ZONES-1:0]                pos_sum;
+  split_sum_t [        ZONES-1:0]                pos_x_sum;
+  split_sum_t [        ZONES-1:0]                pos_y_sum;
   split_sum_t [        BANKS-1:0][    ZONES-1:0] count_r;
   split_sum_t [        BANKS-1:0][    ZONES-1:0] pos_r;
   split_sum_t [        BANKS-1:0][    ZONES-1:0] pos_x_r;
@@ -175,6 +179,14 @@ module fw_codacc
     return delayed ? XY_SUM_W'(0) - wide : wide;
   endfunction
 
+  function automatic split_sum_t split_load(logic [ACC_W-1:0] value);
+    split_sum_t result;
+    result.hi    = value[ACC_W-1:ACC_HALF_W];
+    result.lo    = value[ACC_HALF_W-1:0];
+    result.carry = 1'b0;
+    return result;
+  endfunction
+
   // The upper half takes the carry of the previous cycle, so a sum is exact one cycle after its
   // last add. A restart drops the pending carry together with the old value.
   function automatic split_sum_t split_add(split_sum_t sum, logic [ACC_W-1:0] addend,
@@ -182,9 +194,7 @@ module fw_codacc
     split_sum_t                result;
     logic       [ACC_HALF_W:0] low;
     if (restart) begin
-      result.hi    = addend[ACC_W-1:ACC_HALF_W];
-      result.lo    = addend[ACC_HALF_W-1:0];
-      result.carry = 1'b0;
+      result = split_load(addend);
     end else begin
       low          = {1'b0, sum.lo} + {1'b0, addend[ACC_HALF_W-1:0]};
       result.lo    = low[ACC_HALF_W-1:0];
@@ -192,6 +202,10 @@ module fw_codacc
       result.hi    = sum.hi + addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(sum.carry);
     end
     return result;
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] settle(split_sum_t sum);
+    return signed'({sum.hi + ACC_HALF_W'(sum.carry), sum.lo});
   endfunction
 
   // decode, lanes in stream order
@@ -343,6 +357,19 @@ module fw_codacc
     end
   end
 
+  // one adder per zone sum, on the open bank
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      count_sum[z] = split_add(count_r[open_r][z], open_count[z], mrg_abort_r);
+      pos_sum[z]   = split_add(pos_r[open_r][z], open_pos[z], mrg_abort_r);
+      pos_x_sum[z] = split_add(pos_x_r[open_r][z], open_pos_x[z], mrg_abort_r);
+      pos_y_sum[z] = split_add(pos_y_r[open_r][z], open_pos_y[z], mrg_abort_r);
+    end
+  end
+
+  // The other bank is empty at a close, so the lanes behind the close load it. After the close
+  // the drained bank is never written again, and the carry of its last add stays pending until
+  // the drain reads it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -358,23 +385,22 @@ module fw_codacc
             pos_x_r[b][z] <= '0;
             pos_y_r[b][z] <= '0;
           end else if (open_r == (b != 0)) begin
-            count_r[b][z] <= split_add(count_r[b][z], open_count[z], bank_restart[b]);
-            pos_r[b][z]   <= split_add(pos_r[b][z], open_pos[z], bank_restart[b]);
-            pos_x_r[b][z] <= split_add(pos_x_r[b][z], open_pos_x[z], bank_restart[b]);
-            pos_y_r[b][z] <= split_add(pos_y_r[b][z], open_pos_y[z], bank_restart[b]);
-          end else begin
-            count_r[b][z] <= split_add(count_r[b][z], next_count[z], 1'b0);
-            pos_r[b][z]   <= split_add(pos_r[b][z], next_pos[z], 1'b0);
-            pos_x_r[b][z] <= split_add(pos_x_r[b][z], next_pos_x[z], 1'b0);
-            pos_y_r[b][z] <= split_add(pos_y_r[b][z], next_pos_y[z], 1'b0);
+            count_r[b][z] <= count_sum[z];
+            pos_r[b][z]   <= pos_sum[z];
+            pos_x_r[b][z] <= pos_x_sum[z];
+            pos_y_r[b][z] <= pos_y_sum[z];
+          end else if (mrg_close_r) begin
+            count_r[b][z] <= split_load(next_count[z]);
+            pos_r[b][z]   <= split_load(next_pos[z]);
+            pos_x_r[b][z] <= split_load(next_pos_x[z]);
+            pos_y_r[b][z] <= split_load(next_pos_y[z]);
           end
         end
       end
     end
   end
 
-  // Requests reach the queue one cycle after the close, so the drain never reads a bank before
-  // the carry of its last add has settled into the upper half.
+  // drain request stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= 1'b0;
@@ -446,10 +472,10 @@ module fw_codacc
       item.hdr.frame = head.zero_tag.frame;
       item.hdr.epoch = head.zero_tag.epoch;
     end else begin
-      item.sum_w = signed'({count_r[head.bank][zone_r].hi, count_r[head.bank][zone_r].lo});
-      item.sum_z = signed'({pos_r[head.bank][zone_r].hi, pos_r[head.bank][zone_r].lo});
-      item.sum_x = signed'({pos_x_r[head.bank][zone_r].hi, pos_x_r[head.bank][zone_r].lo});
-      item.sum_y = signed'({pos_y_r[head.bank][zone_r].hi, pos_y_r[head.bank][zone_r].lo});
+      item.sum_w = settle(count_r[head.bank][zone_r]);
+      item.sum_z = settle(pos_r[head.bank][zone_r]);
+      item.sum_x = settle(pos_x_r[head.bank][zone_r]);
+      item.sum_y = settle(pos_y_r[head.bank][zone_r]);
     end
   end
 
@@ -558,11 +584,14 @@ module fw_codacc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank_clear[b] |-> draining_r && (open_r != (b != 0)) && !bank_add[b] && !bank_restart[b]);
 
-    read_settled :
+    read_drained :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && read_bank && (head.bank == (b != 0)) |->
-          (open_r != (b != 0)) && draining_r && !count_r[b][zone_r].carry &&
-          !pos_r[b][zone_r].carry && !pos_x_r[b][zone_r].carry && !pos_y_r[b][zone_r].carry);
+      issue && read_bank && (head.bank == (b != 0)) |-> (open_r != (b != 0)) && draining_r);
+
+    load_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mrg_close_r && (open_r != (b != 0)) |-> (count_r[b] == '0) && (pos_r[b] == '0) &&
+          (pos_x_r[b] == '0) && (pos_y_r[b] == '0));
   end
 
   drain_side_closed :
