@@ -946,7 +946,30 @@ S of the solve has the same layout in three more banks, so there are six 1R1W
 banks and each pipeline reads and writes only its own two. The diagonal banks
 hold ZONES x 8 words and the others ZONES x 32, all 40 bits wide. The row in
 flight of each context (x_1 .. x_8 and x_b, 9 x 40 bits) is kept in flops, read
-at issue and written by the pipeline outputs.
+in the cycle after issue and written by the pipeline outputs.
+
+The row buffer holds ZONES x 9 x 40 bits, 5,760 in the total-body variant, but
+it is not placed in ``fw_ram_1r1w``, for three reasons:
+
+* The three pipelines read it in the same cycle, because the vectoring of one
+  job overlaps the last rotation pair of the job before.
+* It has four write sources, the outputs of the three pipelines and the row
+  words from ``fw_qr_taps``. The two results of a rotation pair are written in
+  the same cycle, and the vectoring result of a row load can meet the last
+  pair of the job before.
+* A RAM read returns its data one cycle after the address, so the read would
+  have to be made in the issue cycle. That is the cycle in which the job it
+  depends on may write its last result, and the RAM returns the old word for
+  a read of the address being written. The job would have to issue one cycle
+  later, which changes the schedule and adds a cycle to every dependent job.
+
+A word is not tied to one pipeline either. A word that rotation pipeline A
+writes at one update level is read by pipeline B at the next, a word that B
+writes is read by A or by the vectoring pipeline, and a row load writes the
+words in reverse order. Splitting the buffer by pipeline therefore gives no
+bank with one reader and one writer. A RAM version would need a copy per read
+port and a way to merge four write ports, which the one write port of the
+register-file macro does not offer.
 
 A blank bit per row and context stands for the zeros of a reset. The reset row
 sets it, and the update and load operations of a blank row, as well as the
