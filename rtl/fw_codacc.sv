@@ -2,8 +2,8 @@ module fw_codacc
   import fw_pkg::*;
 #(
     parameter  int VARIANT = VARIANT_CLINICAL,
-    localparam int LANES   = lanes_of(VARIANT),
-    localparam int ZONES   = zones_of(VARIANT)
+    parameter  int ZONES   = zones_of(VARIANT),
+    localparam int LANES   = lanes_of(VARIANT)
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -3,8 +3,8 @@ module fw_geom
   import fw_reg_pkg::*;
 #(
     parameter  int VARIANT  = VARIANT_CLINICAL,
-    localparam int LANES    = lanes_of(VARIANT),
-    localparam int ZONES    = zones_of(VARIANT),
+    parameter  int LANES    = lanes_of(VARIANT),
+    parameter  int ZONES    = zones_of(VARIANT),
     localparam int RINGS    = rings_of(VARIANT),
     localparam int CRYSTALS = 1 << XTAL_W
 ) (

@@ -2,9 +2,9 @@ module fw_qr_ctx
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    parameter int VARIANT = VARIANT_CLINICAL,
-    localparam int ZONES = zones_of(VARIANT),
-    localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1
+    parameter  int VARIANT   = VARIANT_CLINICAL,
+    parameter  int CONTEXTS  = zones_of(VARIANT),
+    localparam int CTX_IDX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,13 +16,13 @@ module fw_qr_ctx
 
     // configuration of each context and the theta of the block reset in flight
     /* verilator lint_off UNUSEDSIGNAL */
-    input model_cfg_t                              i_active_cfg,
-    input model_cfg_t                              i_pend_cfg,
+    input model_cfg_t                                 i_active_cfg,
+    input model_cfg_t                                 i_pend_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [ZONES-1:0]                  i_took,
-    input logic       [ZONES-1:0]                  i_full,
-    input logic       [MAX_ORDER-1:0][THETA_W-1:0] i_hold_theta,
-    input logic       [ZONES-1:0][QR_LEVEL_W-1:0]  i_ctx_order,
+    input logic       [ CONTEXTS-1:0]                 i_took,
+    input logic       [ CONTEXTS-1:0]                 i_full,
+    input logic       [MAX_ORDER-1:0][   THETA_W-1:0] i_hold_theta,
+    input logic       [ CONTEXTS-1:0][QR_LEVEL_W-1:0] i_ctx_order,
 
     // update rows from the taps
     input logic                         i_row_valid,
@@ -31,21 +31,21 @@ module fw_qr_ctx
     input logic signed [   ARRAY_W-1:0] i_row_value,
 
     // model window read of one [R | b] element, data two cycles later
-    input  logic                          i_rd_go,
-    input  logic [CTX_IDX_W-1:0]          i_rd_ctx,
-    input  logic [1:0]                    i_rd_pipe,
-    input  logic [4:0]                    i_rd_addr,
-    output logic [2:0][ARRAY_W-1:0]       o_rd_data,
+    input  logic                              i_rd_go,
+    input  logic [CTX_IDX_W-1:0]              i_rd_ctx,
+    input  logic [          1:0]              i_rd_pipe,
+    input  logic [          4:0]              i_rd_addr,
+    output logic [          2:0][ARRAY_W-1:0] o_rd_data,
 
     // last operation of a job, solve pairs
-    output logic                 o_ret_valid,
-    output logic [CTX_IDX_W-1:0] o_ret_ctx,
-    output logic                 o_pair_push,
-    output solve_pair_t          o_pair
+    output logic                        o_ret_valid,
+    output logic        [CTX_IDX_W-1:0] o_ret_ctx,
+    output logic                        o_pair_push,
+    output solve_pair_t                 o_pair
 );
 
-  localparam int DIAG_DEPTH = ZONES * MAX_ORDER;
-  localparam int OFF_DEPTH = ZONES * MAX_ORDER * 4;
+  localparam int DIAG_DEPTH = CONTEXTS * MAX_ORDER;
+  localparam int OFF_DEPTH = CONTEXTS * MAX_ORDER * 4;
   localparam int DIAG_AW = $clog2(DIAG_DEPTH);
   localparam int OFF_AW = $clog2(OFF_DEPTH);
   localparam int ROW_WORDS = MAX_ORDER + 1;
@@ -72,66 +72,66 @@ module fw_qr_ctx
 
   // operand plan of one operation, between the RAM read and the pipeline
   typedef struct packed {
-    logic                       valid;
-    meta_t                      meta;
-    logic                       pass;
-    logic                       scale;
-    logic                       wide;
-    logic                       zero;
-    src_e                       src;
-    logic signed [ARRAY_W-1:0]  constant;
-    logic        [SIGMA0_W-1:0] factor;
-    logic                       slot;
-    logic                       pivot;
-    logic                       emit;
+    logic                      valid;
+    meta_t                     meta;
+    logic                      pass;
+    logic                      scale;
+    logic                      wide;
+    logic                      zero;
+    src_e                      src;
+    logic signed [ARRAY_W-1:0] constant;
+    logic [SIGMA0_W-1:0]       factor;
+    logic                      slot;
+    logic                      pivot;
+    logic                      emit;
   } plan_t;
 
   // row buffer, one update or solve row per context
   // packed, so synthesis keeps it in flops rather than inferring a memory
-  logic [ZONES-1:0][ROW_WORDS-1:0][ARRAY_W-1:0] row_r;
+  logic        [  CONTEXTS-1:0][ROW_WORDS-1:0][  ARRAY_W-1:0] row_r;
 
   // operation stages
-  qr_op_t                                       op_r         [3];
-  plan_t                                        plan         [3];
-  plan_t                                        plan_r       [3];
-  logic signed [ARRAY_W-1:0]                    x_r          [3];
-  logic signed [ARRAY_W-1:0]                    stored       [3];
-  logic signed [ARRAY_W-1:0]                    value        [3];
-  logic        [3:0]                            x_index      [3];
-  logic                                         rd_scratch   [3];
-  logic                                         rd_en        [3];
+  qr_op_t                                                     op_r        [3];
+  plan_t                                                      plan        [3];
+  plan_t                                                      plan_r      [3];
+  logic signed [   ARRAY_W-1:0]                               x_r         [3];
+  logic signed [   ARRAY_W-1:0]                               stored      [3];
+  logic signed [   ARRAY_W-1:0]                               value       [3];
+  logic        [           3:0]                               x_index     [3];
+  logic                                                       rd_scratch  [3];
+  logic                                                       rd_en       [3];
 
   // banks
-  logic        [ARRAY_W-1:0]                    rb_rd_data   [3];
-  logic        [ARRAY_W-1:0]                    sc_rd_data   [3];
-  logic                                         rb_we        [3];
-  logic                                         sc_we        [3];
-  logic        [OFF_AW-1:0]                     wr_addr      [3];
-  logic        [OFF_AW-1:0]                     rd_addr      [3];
-  logic signed [ARRAY_W-1:0]                    wr_data      [3];
-  logic        [OFF_AW-1:0]                     bank_rd_addr [3];
-  logic                                         bank_rd_rb   [3];
+  logic        [   ARRAY_W-1:0]                               rb_rd_data  [3];
+  logic        [   ARRAY_W-1:0]                               sc_rd_data  [3];
+  logic                                                       rb_we       [3];
+  logic                                                       sc_we       [3];
+  logic        [    OFF_AW-1:0]                               wr_addr     [3];
+  logic        [    OFF_AW-1:0]                               rd_addr     [3];
+  logic signed [   ARRAY_W-1:0]                               wr_data     [3];
+  logic        [    OFF_AW-1:0]                               bank_rd_addr[3];
+  logic                                                       bank_rd_rb  [3];
 
   // pipelines
-  logic [1:0][CORDIC_ITER:0]                    dir;
+  logic        [           1:0][CORDIC_ITER:0]                dir;
   // only the vectoring pipeline records directions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0][1:0][CORDIC_ITER:0]               dir_out;
+  logic        [           2:0][          1:0][CORDIC_ITER:0] dir_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         out_valid    [3];
-  meta_t                                        out_meta     [3];
-  logic signed [ARRAY_W-1:0]                    out_value    [3];
-  logic signed [ARRAY_W-1:0]                    out_x        [3];
-  logic                                         retire_valid [3];
-  meta_t                                        retire_meta  [3];
+  logic                                                       out_valid   [3];
+  meta_t                                                      out_meta    [3];
+  logic signed [   ARRAY_W-1:0]                               out_value   [3];
+  logic signed [   ARRAY_W-1:0]                               out_x       [3];
+  logic                                                       retire_valid[3];
+  meta_t                                                      retire_meta [3];
 
   // rows whose off-diagonal R elements read as zero, from a reset until the next update fills
   // them, so a reset row writes only R_ii and b_i
-  logic [ZONES-1:0][MAX_ORDER-1:0]              blank_r;
-  logic [2:0]                                   rd_blank_r;
+  logic        [  CONTEXTS-1:0][MAX_ORDER-1:0]                blank_r;
+  logic        [           2:0]                               rd_blank_r;
 
-  logic signed [ARRAY_W-1:0]                    pivot_r;
-  logic        [QR_LEVEL_W-1:0]                 place_span;
+  logic signed [   ARRAY_W-1:0]                               pivot_r;
+  logic        [QR_LEVEL_W-1:0]                               place_span;
 
   function automatic model_cfg_t cfg_of(input logic took);
     return took ? i_pend_cfg : i_active_cfg;
@@ -161,7 +161,7 @@ module fw_qr_ctx
         end
       end
       if (op_r[0].valid && op_r[0].kind == QR_RESET) begin
-        blank_r[CTX_IDX_W'(op_r[0].ctx)][3'(op_r[0].level - 1'b1)] <= 1'b1;
+        blank_r[CTX_IDX_W'(op_r[0].ctx)][3'(op_r[0].level-1'b1)] <= 1'b1;
       end
     end
   end
@@ -187,15 +187,15 @@ module fw_qr_ctx
 
   // operand plan of each operation
   for (genvar p = 0; p < 3; p++) begin : g_plan
-    logic [QR_LEVEL_W-1:0] level;
-    logic [QR_LEVEL_W-1:0] order;
-    logic [QR_LEVEL_W-1:0] span;
-    logic [QR_LEVEL_W-1:0] q;
-    logic [QR_LEVEL_W-1:0] column;
-    logic [CTX_IDX_W-1:0]  ctx;
-    logic [2:0]            row;
+    logic       [QR_LEVEL_W-1:0] level;
+    logic       [QR_LEVEL_W-1:0] order;
+    logic       [QR_LEVEL_W-1:0] span;
+    logic       [QR_LEVEL_W-1:0] q;
+    logic       [QR_LEVEL_W-1:0] column;
+    logic       [ CTX_IDX_W-1:0] ctx;
+    logic       [           2:0] row;
     /* verilator lint_off UNUSEDSIGNAL */
-    model_cfg_t            cfg;
+    model_cfg_t                  cfg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign level = op_r[p].level;
@@ -276,10 +276,10 @@ module fw_qr_ctx
   always_comb begin
     for (int p = 0; p < 3; p++) begin
       bank_rd_addr[p] = rd_addr[p];
-      bank_rd_rb[p] = rd_en[p] && !rd_scratch[p];
+      bank_rd_rb[p]   = rd_en[p] && !rd_scratch[p];
       if (i_rd_go) begin
         bank_rd_addr[p] = {i_rd_ctx, i_rd_addr};
-        bank_rd_rb[p] = (i_rd_pipe == 2'(p));
+        bank_rd_rb[p]   = (i_rd_pipe == 2'(p));
       end
     end
   end
@@ -352,9 +352,9 @@ module fw_qr_ctx
     for (int p = 0; p < 3; p++) begin
       stored[p] = plan_r[p].meta.scratch ? signed'(sc_rd_data[p]) : signed'(rb_rd_data[p]);
       case (plan_r[p].src)
-        SRC_ROW: value[p] = x_r[p];
+        SRC_ROW:   value[p] = x_r[p];
         SRC_CONST: value[p] = plan_r[p].constant;
-        default: value[p] = plan_r[p].zero ? '0 : stored[p];
+        default:   value[p] = plan_r[p].zero ? '0 : stored[p];
       endcase
     end
   end
@@ -395,8 +395,8 @@ module fw_qr_ctx
   // write back
   always_comb begin
     for (int p = 0; p < 3; p++) begin
-      rb_we[p] = out_valid[p] && out_meta[p].ram_we && !out_meta[p].scratch;
-      sc_we[p] = out_valid[p] && out_meta[p].ram_we && out_meta[p].scratch;
+      rb_we[p]   = out_valid[p] && out_meta[p].ram_we && !out_meta[p].scratch;
+      sc_we[p]   = out_valid[p] && out_meta[p].ram_we && out_meta[p].scratch;
       wr_addr[p] = {out_meta[p].ctx, out_meta[p].addr};
       wr_data[p] = out_value[p];
     end

@@ -5,10 +5,15 @@ BUILD := $(abspath $(CURDIR)/../build/syn)
 VARIANTS := clinical total_body
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 
-# one module of the block, timed alone from the same config and constraints
+# one module of the block, timed alone from the same config and constraints, with any further
+# top parameters in PARAMS as name and value pairs (ZONES 4) and a folder of their own
 UNIT ?= fw_gate_hist
 VARIANT ?= 0
-UNIT_DIR = $(BUILD)/unit/$(UNIT)-$(VARIANT)
+PARAMS ?=
+empty :=
+space := $(empty) $(empty)
+UNIT_DIR = $(BUILD)/unit/$(UNIT)-$(VARIANT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(strip $(PARAMS))))
+UNIT_PARAMS = VERILOG_TOP_PARAMS="$(strip VARIANT $(VARIANT) $(PARAMS))"
 
 .PHONY: synth synth-unit pnr clean $(addprefix synth-,$(VARIANTS))
 .NOTPARALLEL:
@@ -40,10 +45,10 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 
 synth-unit:
 	rm -f $(UNIT_DIR)/summary.txt
-	$(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) synth
+	$(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) $(UNIT_PARAMS) synth
 	SYN_OUT=$(UNIT_DIR) $(ORFS) WORK_HOME=$(UNIT_DIR) DESIGN_NAME=$(UNIT) VARIANT=$(VARIANT) \
-	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
-	$(call check_summary,$(UNIT) variant $(VARIANT),$(UNIT_DIR))
+	  $(UNIT_PARAMS) RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
+	$(call check_summary,$(UNIT) variant $(VARIANT) $(PARAMS),$(UNIT_DIR))
 
 # layout pieces, each one unit or submodule with its parameters, longest first; fw_cond,
 # fw_codacc, fw_pred and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no
