@@ -879,7 +879,9 @@ adder behind the lane merge, shared by the two banks, and the drain adds the
 pending carry of a closed bank once, behind its zone multiplexer. The unit does
 at most two event adds per cycle, but in the total-body variant it holds 16
 zones of four sums in two banks. A RAM would need a read-modify-write per lane
-and zone in every cycle, which no 1R1W bank gives.
+and zone in every cycle, which no 1R1W bank gives. The clinical build of the
+unit has 14,899 cells (``make -C syn synth-unit UNIT=fw_codacc VARIANT=0``), and
+the total-body figures are given under Reduced sizes.
 
 ``fw_cond`` keeps the hold values and the state of each biquad section per
 zone in ``fw_ram_1r1w`` arrays that stay under the 4,096-bit macro threshold.
@@ -889,7 +891,8 @@ further, because they have up to 4,096 cycles per frame less the marker
 latency, but that has not been done.
 
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
-cells each, beside the row buffers of every context in flops.
+cells each, beside the row buffers of every context in flops. Storage under
+Breathing model gives the reasons why the row buffers are not in a RAM.
 
 ``fw_pred`` is the largest unit of the total-body variant, although it computes
 one prediction step per cycle. The operand banks of ``fw_pred_step`` are a
@@ -897,6 +900,90 @@ packed array in flops of ZONES contexts by 8 taps by 8 steps, because both
 operand lanes write them in one cycle, which the one write port of the
 register-file macro cannot take. Each tap reads one of its 128 entries through
 a 128:1 mux.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A layout piece past about 40,000 cells can be laid out at a reduced size that
+repeats less, with every datapath at its full width and every pipeline stage in
+place. ``fw_codacc`` takes a zone count (``ZONES``), ``fw_geom`` a lane count
+(``LANES``) and a zone count (``ZONES``), and ``fw_qr_ctx`` a context count
+(``CONTEXTS``). Each defaults to the value of the variant in ``fw_pkg``, so the
+block is built as before. ``PARAMS`` of ``make -C syn synth-unit`` sets them as
+name and value pairs, for example ``PARAMS="ZONES 4"``, and the run gets a
+folder of its own.
+
+The table gives the units at full size and at the size that would be laid out,
+and the submodules of ``fw_geom`` alone, each synthesized alone in the
+total-body variant. Every hold violation before clock tree synthesis ends at an
+address pin of a register-file macro, from an input port or a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Macros
+     - WC setup WNS (ps)
+     - BC hold WNS (ps)
+     - Measured by
+   * - ``fw_codacc``
+     - full size (16 zones, 2 lanes)
+     - 86,721
+     - 0
+     - 969.6
+     - 13.7
+     - ``make -C syn synth-unit UNIT=fw_codacc VARIANT=1``
+   * - ``fw_codacc``
+     - ``ZONES`` 4
+     - 26,892
+     - 0
+     - 1,166.9
+     - 13.7
+     - the same with ``PARAMS="ZONES 4"``
+   * - ``fw_geom``
+     - ``LANES`` 1
+     - 52,334
+     - 12
+     - 732.7
+     - -16.6
+     - ``make -C syn synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1"``
+   * - ``fw_geom_shift``
+     - one lane, no parameters
+     - 43,315
+     - 0
+     - 702.9
+     - 13.7
+     - ``make -C syn synth-unit UNIT=fw_geom_shift VARIANT=1``
+   * - ``fw_geom_table``
+     - ``ENTRY_W`` 16, ``ENTRIES`` 1024, ``READS`` 4 (ring table)
+     - 2,570
+     - 8
+     - 1,446.9
+     - -16.6
+     - ``make -C syn synth-unit UNIT=fw_geom_table VARIANT=1 PARAMS="ENTRY_W 16 ENTRIES 1024 READS 4"``
+   * - ``fw_qr_ctx``
+     - ``CONTEXTS`` 4
+     - 158,036
+     - 4
+     - 363.0
+     - -2.2
+     - ``make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4"``
+
+The full-size ``fw_geom`` (103,606 cells) is listed with the other units in the
+README. ``fw_qr_ctx`` has not been synthesized at its full size of 16 contexts.
+``VARIANT`` has no effect on ``fw_geom_shift`` and ``fw_geom_table``, which
+take no such parameter.
+
+The reduced ``fw_geom`` and ``fw_qr_ctx`` are still past 40,000 cells.
+``fw_geom`` with one lane keeps the TOF shift of that lane, and
+``fw_geom_shift`` alone is past 40,000 cells with no repetition left to
+remove, so the shift can only be laid out as it is. ``fw_qr_ctx`` keeps its
+three CORDIC pipelines at any context count. They are laid out as pieces of
+their own (``cordic_vec`` and ``cordic_rot``), so a piece of ``fw_qr_ctx``
+would also need them as macros or a shorter pipeline, and ``fw_qr_cordic`` has
+no parameter for its iteration count.
 
 Breathing model
 ---------------
