@@ -155,14 +155,18 @@ only while the block is disabled, so they never meet an event read.
 
 ``fw_codacc`` merges the lanes of one beat that hit the same zone, so every
 zone register takes at most one add per cycle. The 48-bit sums are split 24/24
-with a registered carry. The upper half settles one cycle after the last add,
-and drain requests reach the drain queue one cycle after the close, so a drain
-never reads a half-settled sum. At a close the open bank passes to the drain
-side, which sends ZONES requests to ``fw_div`` and clears the bank on the edge
-that loads its last zone. A second close in the same beat queues a zero frame
-behind the drain without a bank. On an abort the open bank is cleared and one
-abort item follows the earlier requests. Back-to-back aborts fold into one at
-the tail of the queue, which leaves the same state downstream.
+with a registered carry. Each zone sum has one adder, which serves whichever
+bank is open. In a closing beat, the lanes before the close go through the
+adder into the open bank, and the lanes behind it are loaded into the other
+bank. That bank is always empty at a close, because its credit returns only
+after it has been cleared. A closed bank is not written again until it is
+cleared, so the carry of its last add may still be pending there, and the drain
+adds it into the upper half of each sum that it reads. At a close the open bank
+passes to the drain side, which sends ZONES requests to ``fw_div`` and clears
+the bank on the edge that loads its last zone. A second close in the same beat
+queues a zero frame behind the drain without a bank. On an abort the open bank
+is cleared and one abort item follows the earlier requests. Back-to-back aborts
+fold into one at the tail of the queue, which leaves the same state downstream.
 
 ``fw_div`` is one restoring divider with one quotient bit per pipeline stage,
 fed round-robin by two requesters: center-of-distribution requests and, later,
@@ -896,12 +900,15 @@ The cells of each unit after synthesis are listed in the README, measured on
 each unit alone. Four units are large for the work they do per cycle.
 
 ``fw_codacc`` keeps the sums of every zone (count, axial and transaxial
-positions) in flops for both frame banks, each with its own carry-split 48-bit
-adder behind the lane merge, so that the two lanes of a beat can add into any
-zones in the same cycle. It does at most two event adds per cycle, but in the
-total-body variant it holds 16 zones of four sums in two banks. A RAM would
-need a read-modify-write per lane and zone in every cycle, which no 1R1W bank
-gives.
+positions) in flops for both frame banks, so that the two lanes of a beat can
+add into any zones in the same cycle. Each zone sum has one carry-split 48-bit
+adder behind the lane merge, shared by the two banks, and the drain adds the
+pending carry of a closed bank once, behind its zone multiplexer. The unit does
+at most two event adds per cycle, but in the total-body variant it holds 16
+zones of four sums in two banks. A RAM would need a read-modify-write per lane
+and zone in every cycle, which no 1R1W bank gives. The clinical build of the
+unit has 14,899 cells (``make -C syn synth-unit UNIT=fw_codacc VARIANT=0``), and
+the total-body figures are given under Reduced sizes.
 
 ``fw_cond`` keeps the hold values and the state of each biquad section per
 zone in ``fw_ram_1r1w`` arrays that stay under the 4,096-bit macro threshold.
@@ -911,7 +918,8 @@ further, because they have up to 4,096 cycles per frame less the marker
 latency, but that has not been done.
 
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
-cells each, beside the row buffers of every context in flops.
+cells each, beside the row buffers of every context in flops. Storage under
+Breathing model gives the reasons why the row buffers are not in a RAM.
 
 ``fw_pred`` is the largest unit of the total-body variant, although it computes
 one prediction step per cycle. The operand banks of ``fw_pred_step`` are a
@@ -919,6 +927,90 @@ packed array in flops of ZONES contexts by 8 taps by 8 steps, because both
 operand lanes write them in one cycle, which the one write port of the
 register-file macro cannot take. Each tap reads one of its 128 entries through
 a 128:1 mux.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A layout piece past about 40,000 cells can be laid out at a reduced size that
+repeats less, with every datapath at its full width and every pipeline stage in
+place. ``fw_codacc`` takes a zone count (``ZONES``), ``fw_geom`` a lane count
+(``LANES``) and a zone count (``ZONES``), and ``fw_qr_ctx`` a context count
+(``CONTEXTS``). Each defaults to the value of the variant in ``fw_pkg``, so the
+block is built as before. ``PARAMS`` of ``make -C syn synth-unit`` sets them as
+name and value pairs, for example ``PARAMS="ZONES 4"``, and the run gets a
+folder of its own.
+
+The table gives the units at full size and at the size that would be laid out,
+and the submodules of ``fw_geom`` alone, each synthesized alone in the
+total-body variant. Every hold violation before clock tree synthesis ends at an
+address pin of a register-file macro, from an input port or a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Macros
+     - WC setup WNS (ps)
+     - BC hold WNS (ps)
+     - Measured by
+   * - ``fw_codacc``
+     - full size (16 zones, 2 lanes)
+     - 86,721
+     - 0
+     - 969.6
+     - 13.7
+     - ``make -C syn synth-unit UNIT=fw_codacc VARIANT=1``
+   * - ``fw_codacc``
+     - ``ZONES`` 4
+     - 26,892
+     - 0
+     - 1,166.9
+     - 13.7
+     - the same with ``PARAMS="ZONES 4"``
+   * - ``fw_geom``
+     - ``LANES`` 1
+     - 52,334
+     - 12
+     - 732.7
+     - -16.6
+     - ``make -C syn synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1"``
+   * - ``fw_geom_shift``
+     - one lane, no parameters
+     - 43,315
+     - 0
+     - 702.9
+     - 13.7
+     - ``make -C syn synth-unit UNIT=fw_geom_shift VARIANT=1``
+   * - ``fw_geom_table``
+     - ``ENTRY_W`` 16, ``ENTRIES`` 1024, ``READS`` 4 (ring table)
+     - 2,570
+     - 8
+     - 1,446.9
+     - -16.6
+     - ``make -C syn synth-unit UNIT=fw_geom_table VARIANT=1 PARAMS="ENTRY_W 16 ENTRIES 1024 READS 4"``
+   * - ``fw_qr_ctx``
+     - ``CONTEXTS`` 4
+     - 158,036
+     - 4
+     - 363.0
+     - -2.2
+     - ``make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4"``
+
+The full-size ``fw_geom`` (103,606 cells) is listed with the other units in the
+README. ``fw_qr_ctx`` has not been synthesized at its full size of 16 contexts.
+``VARIANT`` has no effect on ``fw_geom_shift`` and ``fw_geom_table``, which
+take no such parameter.
+
+The reduced ``fw_geom`` and ``fw_qr_ctx`` are still past 40,000 cells.
+``fw_geom`` with one lane keeps the TOF shift of that lane, and
+``fw_geom_shift`` alone is past 40,000 cells with no repetition left to
+remove, so the shift can only be laid out as it is. ``fw_qr_ctx`` keeps its
+three CORDIC pipelines at any context count. They are laid out as pieces of
+their own (``cordic_vec`` and ``cordic_rot``), so a piece of ``fw_qr_ctx``
+would also need them as macros or a shorter pipeline, and ``fw_qr_cordic`` has
+no parameter for its iteration count.
 
 Breathing model
 ---------------
@@ -968,7 +1060,30 @@ S of the solve has the same layout in three more banks, so there are six 1R1W
 banks and each pipeline reads and writes only its own two. The diagonal banks
 hold ZONES x 8 words and the others ZONES x 32, all 40 bits wide. The row in
 flight of each context (x_1 .. x_8 and x_b, 9 x 40 bits) is kept in flops, read
-at issue and written by the pipeline outputs.
+in the cycle after issue and written by the pipeline outputs.
+
+The row buffer holds ZONES x 9 x 40 bits, 5,760 in the total-body variant, but
+it is not placed in ``fw_ram_1r1w``, for three reasons:
+
+* The three pipelines read it in the same cycle, because the vectoring of one
+  job overlaps the last rotation pair of the job before.
+* It has four write sources, the outputs of the three pipelines and the row
+  words from ``fw_qr_taps``. The two results of a rotation pair are written in
+  the same cycle, and the vectoring result of a row load can meet the last
+  pair of the job before.
+* A RAM read returns its data one cycle after the address, so the read would
+  have to be made in the issue cycle. That is the cycle in which the job it
+  depends on may write its last result, and the RAM returns the old word for
+  a read of the address being written. The job would have to issue one cycle
+  later, which changes the schedule and adds a cycle to every dependent job.
+
+A word is not tied to one pipeline either. A word that rotation pipeline A
+writes at one update level is read by pipeline B at the next, a word that B
+writes is read by A or by the vectoring pipeline, and a row load writes the
+words in reverse order. Splitting the buffer by pipeline therefore gives no
+bank with one reader and one writer. A RAM version would need a copy per read
+port and a way to merge four write ports, which the one write port of the
+register-file macro does not offer.
 
 A blank bit per row and context stands for the zeros of a reset. The reset row
 sets it, and the update and load operations of a blank row, as well as the
