@@ -1300,9 +1300,12 @@ The tap's sign applies in every case, so a negated y tap past the newest
 sample uses -yhat(t) (25-bit, no saturation). A tap whose lag is 0 (the reset
 value of ``TAP[i]``, outside the range of `Regressor`_) contributes 0 to every
 step. The history holds the samples that the context has taken, so a sample
-older than the context's last full reset reads as 0, as in `Regressor`_. The zone prediction is yhat_z =
-yhat(k+H). A zone whose context has taken no sample since its last full reset
-predicts yhat_z = 0 at every step.
+older than the context's last full reset reads as 0, as in `Regressor`_. The
+zone prediction is yhat_z = yhat(k+H). A zone whose context has taken no sample
+since its last full reset, or has taken no sample of frame k, predicts yhat_z =
+0 at every step. The second case arises in a new scan before the zone's first
+valid cod (see `Samples`_), when the newest sample in the history belongs to an
+earlier scan.
 
 The predicted combined signal and amplitude follow `Polarity and combination`_
 with yhat_z in place of y_z and the polarity, weights and zone enables of frame
