@@ -517,8 +517,9 @@ The beat behind is accepted in the first cycle in which neither holds and the
 tagger can take it. A beat is therefore accepted only in a cycle in which at
 most one frame is in process, not counting the frames that the beat itself
 closes, so at most 1 + LANES frames are in process at any time (two in the
-clinical variant, three in the total-body variant). The closing beat itself
-never waits for the count, only for a bank.
+clinical variant, three in the total-body variant). The frames of an accepted
+beat go on into the frame path at once and wait only for a bank, never for the
+count.
 
 The limit keeps the marker latency of `Tagger`_ for frames of every length. A
 frame has at most one frame ahead of it from an earlier beat, and in the
