@@ -4,7 +4,7 @@ module fw_cond
 #(
     parameter int VARIANT = VARIANT_CLINICAL,
     parameter int RES_SLOTS = 8,
-    localparam int ZONES = zones_of(VARIANT)
+    parameter int ZONES = zones_of(VARIANT)
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -43,12 +43,10 @@ module fw_cond
   localparam int SUM_W = COMBINE_SUM_W;
   localparam int SCALED_W = COMBINE_SCALED_W;
   localparam int PAD_W = 3;
-  localparam int PAD_DEPTH = 7;
   localparam int NET_SUM_W = ACC_W + 5;
   localparam logic [ACC_W-1:0] WEIGHT_LIMIT = '1;
 
   typedef logic [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] coef_set_t;
-  typedef logic [PAD_DEPTH-1:0][SAMPLE_W-1:0] line_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -121,9 +119,6 @@ module fw_cond
 
   // zone front end
   logic                                                  zone_busy;
-  logic                                                  first_valid;
-  logic          [         ZONE_IDX_W-1:0]               first_zone;
-  logic          [              ZONES-1:0][SAMPLE_W-1:0] transaxial;
   logic                                                  filter_busy;
   logic          [           CREDIT_W-1:0]               entry_count;
 
@@ -137,16 +132,12 @@ module fw_cond
   logic          [         ZONE_IDX_W-1:0]               filter_zone;
   logic                                                  filter_seen;
   logic signed   [           SAMPLE_W-1:0]               filter_y;
+  logic signed   [           SAMPLE_W-1:0]               filter_u;
   logic          [              PAD_W-1:0]               pad;
 
   // output, polarity and weight
-  line_t         [              ZONES-1:0]               line_r;
-  logic signed   [           SAMPLE_W-1:0]               padded;
-  logic                                                  pad_valid_r;
-  logic          [         ZONE_IDX_W-1:0]               pad_zone_r;
-  logic                                                  pad_seen_r;
-  logic signed   [           SAMPLE_W-1:0]               pad_y_r;
   logic signed   [           SAMPLE_W-1:0]               sign_y_r;
+  logic signed   [           SAMPLE_W-1:0]               sign_u_r;
   logic                                                  sign_valid_r;
   logic          [         ZONE_IDX_W-1:0]               sign_zone_r;
   logic          [             ZONE_W-1:0]               sign_zone_full;
@@ -385,15 +376,14 @@ module fw_cond
       .i_shift      (shift_r),
       .i_sections   (sections_r),
       .i_coef       (coef),
+      .i_pad        (pad),
       .i_clear      (clear_all),
       .o_busy       (zone_busy),
-      .o_first_valid(first_valid),
-      .o_first_zone (first_zone),
-      .o_transaxial (transaxial),
       .o_valid      (filter_valid),
       .o_zone       (filter_zone),
       .o_seen       (filter_seen),
       .o_y          (filter_y),
+      .o_u          (filter_u),
       .o_filter_busy(filter_busy),
       .o_entry_count(entry_count)
   );
@@ -417,45 +407,25 @@ module fw_cond
   // combination stage valids
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pad_valid_r <= 1'b0;
       sign_valid_r <= 1'b0;
       product_valid_r <= 1'b0;
     end else begin
-      pad_valid_r <= filter_valid;
-      sign_valid_r <= pad_valid_r;
+      sign_valid_r <= filter_valid;
       product_valid_r <= sign_valid_r;
     end
   end
 
-  // padding delay line, cleared at the first valid cod of the zone
-  assign padded = (pad == '0) ? filter_y : line_r[filter_zone][pad-1'b1];
-
-  always_ff @(posedge i_clk) begin
-    for (int z = 0; z < ZONES; z++) begin
-      if (clear_all || (first_valid && (first_zone == z[ZONE_IDX_W-1:0]))) begin
-        line_r[z] <= '0;
-      end else if (filter_valid && zone_enable_r[z] && (filter_zone == z[ZONE_IDX_W-1:0])) begin
-        line_r[z] <= line_t'({line_r[z][PAD_DEPTH-2:0], filter_y});
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pad_zone_r <= filter_zone;
-    pad_seen_r <= filter_seen;
-    pad_y_r    <= padded;
-  end
-
   // polarity, the negation saturates
-  assign s_value = polarize(pad_y_r, polarity_r[pad_zone_r]);
+  assign s_value = polarize(filter_y, polarity_r[filter_zone]);
 
   // disabled zones add nothing to the sum
   always_ff @(posedge i_clk) begin
-    sign_zone_r   <= pad_zone_r;
-    sign_seen_r   <= pad_seen_r;
-    sign_y_r      <= pad_y_r;
+    sign_zone_r   <= filter_zone;
+    sign_seen_r   <= filter_seen;
+    sign_y_r      <= filter_y;
+    sign_u_r      <= filter_u;
     sign_s_r      <= s_value;
-    sign_weight_r <= zone_enable_r[pad_zone_r] ? $signed(weight_r[pad_zone_r]) : '0;
+    sign_weight_r <= zone_enable_r[filter_zone] ? $signed(weight_r[filter_zone]) : '0;
   end
 
   // weight, the product in two halves of the sample
@@ -504,7 +474,7 @@ module fw_cond
           valid_sample: sign_seen_r,
           restart: restart_r[sign_zone_r],
           y: sign_y_r,
-          u: transaxial[sign_zone_r]
+          u: sign_u_r
       };
     end
   end

@@ -5,7 +5,8 @@ module fw_cond_biquad
     parameter int ZONES = 4,
     localparam int ZONE_IDX_W = $clog2(ZONES),
     localparam int VALUE_W = 32,
-    localparam int SECTION_W = $clog2(MAX_SECTIONS)
+    localparam int SECTION_W = $clog2(MAX_SECTIONS),
+    localparam int STATE_AW = ZONE_IDX_W + SECTION_W
 ) (
     input  logic                                                             i_clk,
     input  logic                                                             i_rst_n,
@@ -69,54 +70,56 @@ module fw_cond_biquad
   } state_t;
 
   // slot control per stage
-  logic                                             issue_valid;
-  slot_t                                            issue;
-  logic signed [     VALUE_W-1:0]                   issue_u;
-  logic        [      STAGES-1:0]                   valid_r;
-  slot_t                                            slot_r        [STAGES];
-  logic        [   SECTION_W-1:0]                   last_section;
-  logic                                             recirculate;
+  logic                                           issue_valid;
+  slot_t                                          issue;
+  logic signed [   VALUE_W-1:0]                   issue_u;
+  logic        [    STAGES-1:0]                   valid_r;
+  slot_t                                          slot_r        [STAGES];
+  logic        [ SECTION_W-1:0]                   last_section;
+  logic                                           recirculate;
 
   // section state
-  logic        [MAX_SECTIONS-1:0]                   ram_rd_en;
-  logic        [MAX_SECTIONS-1:0]                   ram_wr_en;
-  state_t      [MAX_SECTIONS-1:0]                   ram_rd_data;
-  state_t                                           ram_wr_data;
-  logic        [       ZONES-1:0][MAX_SECTIONS-1:0] state_valid_r;
-  state_t                                           state_sel;
-  coef_row_t                                        coef_sel;
+  logic                                           ram_rd_en;
+  logic                                           ram_wr_en;
+  logic        [  STATE_AW-1:0]                   ram_rd_addr;
+  logic        [  STATE_AW-1:0]                   ram_wr_addr;
+  state_t                                         ram_rd_data;
+  state_t                                         ram_wr_data;
+  logic        [     ZONES-1:0][MAX_SECTIONS-1:0] state_valid_r;
+  state_t                                         state_sel;
+  coef_row_t                                      coef_sel;
 
   // multiply and accumulate
-  logic signed [     VALUE_W-1:0]                   a_u_r;
-  logic signed [     VALUE_W-1:0]                   b_op_r        [  TAPS];
-  logic signed [  TAP_COEF_W-1:0]                   b_coef_r      [  TAPS];
-  logic signed [   PROD_HI_W-1:0]                   prod_hi       [  TAPS];
-  logic signed [   PROD_LO_W-1:0]                   prod_lo       [  TAPS];
-  logic signed [   PROD_HI_W-1:0]                   c_prod_hi_r   [  TAPS];
-  logic signed [   PROD_LO_W-1:0]                   c_prod_lo_r   [  TAPS];
-  logic signed [    SUM_HI_W-1:0]                   sum_hi;
-  logic signed [    SUM_LO_W-1:0]                   sum_lo;
-  logic signed [    SUM_HI_W-1:0]                   d_sum_hi_r;
-  logic signed [    SUM_LO_W-1:0]                   d_sum_lo_r;
-  logic signed [       MAC_W-1:0]                   mac;
-  logic signed [       MAC_W-1:0]                   e_mac_r;
-  logic signed [     ROUND_W-1:0]                   rounded;
-  logic signed [     VALUE_W-1:0]                   v;
+  logic signed [   VALUE_W-1:0]                   a_u_r;
+  logic signed [   VALUE_W-1:0]                   b_op_r        [  TAPS];
+  logic signed [TAP_COEF_W-1:0]                   b_coef_r      [  TAPS];
+  logic signed [ PROD_HI_W-1:0]                   prod_hi       [  TAPS];
+  logic signed [ PROD_LO_W-1:0]                   prod_lo       [  TAPS];
+  logic signed [ PROD_HI_W-1:0]                   c_prod_hi_r   [  TAPS];
+  logic signed [ PROD_LO_W-1:0]                   c_prod_lo_r   [  TAPS];
+  logic signed [  SUM_HI_W-1:0]                   sum_hi;
+  logic signed [  SUM_LO_W-1:0]                   sum_lo;
+  logic signed [  SUM_HI_W-1:0]                   d_sum_hi_r;
+  logic signed [  SUM_LO_W-1:0]                   d_sum_lo_r;
+  logic signed [     MAC_W-1:0]                   mac;
+  logic signed [     MAC_W-1:0]                   e_mac_r;
+  logic signed [   ROUND_W-1:0]                   rounded;
+  logic signed [   VALUE_W-1:0]                   v;
 
   // words carried to the write back
-  logic signed [     VALUE_W-1:0]                   c_u_r;
-  logic signed [     VALUE_W-1:0]                   c_u1_r;
-  logic signed [     VALUE_W-1:0]                   c_v1_r;
-  logic signed [     VALUE_W-1:0]                   d_u_r;
-  logic signed [     VALUE_W-1:0]                   d_u1_r;
-  logic signed [     VALUE_W-1:0]                   d_v1_r;
-  logic signed [     VALUE_W-1:0]                   e_u_r;
-  logic signed [     VALUE_W-1:0]                   e_u1_r;
-  logic signed [     VALUE_W-1:0]                   e_v1_r;
-  logic signed [     VALUE_W-1:0]                   x_v_r;
-  logic signed [     VALUE_W-1:0]                   x_u_r;
-  logic signed [     VALUE_W-1:0]                   x_u1_r;
-  logic signed [     VALUE_W-1:0]                   x_v1_r;
+  logic signed [   VALUE_W-1:0]                   c_u_r;
+  logic signed [   VALUE_W-1:0]                   c_u1_r;
+  logic signed [   VALUE_W-1:0]                   c_v1_r;
+  logic signed [   VALUE_W-1:0]                   d_u_r;
+  logic signed [   VALUE_W-1:0]                   d_u1_r;
+  logic signed [   VALUE_W-1:0]                   d_v1_r;
+  logic signed [   VALUE_W-1:0]                   e_u_r;
+  logic signed [   VALUE_W-1:0]                   e_u1_r;
+  logic signed [   VALUE_W-1:0]                   e_v1_r;
+  logic signed [   VALUE_W-1:0]                   x_v_r;
+  logic signed [   VALUE_W-1:0]                   x_u_r;
+  logic signed [   VALUE_W-1:0]                   x_u1_r;
+  logic signed [   VALUE_W-1:0]                   x_v1_r;
 
   // issue, a returning zone goes ahead of a new one
   assign last_section = (i_sections == '0) ? '0 : SECTION_W'(i_sections - 3'd1);
@@ -156,27 +159,25 @@ module fw_cond_biquad
     end
   end
 
-  // state read and write back, one ram per section
+  // state read and write back, one row per zone and section
   assign ram_wr_data = '{u1: x_u_r, u2: x_u1_r, v1: x_v_r, v2: x_v1_r};
+  assign ram_rd_en   = issue_valid && !issue.bypass;
+  assign ram_rd_addr = {issue.zone, issue.section};
+  assign ram_wr_en   = valid_r[STAGE_X] && !slot_r[STAGE_X].bypass;
+  assign ram_wr_addr = {slot_r[STAGE_X].zone, slot_r[STAGE_X].section};
 
-  for (genvar s = 0; s < MAX_SECTIONS; s++) begin : g_state
-    assign ram_rd_en[s] = issue_valid && !issue.bypass && (issue.section == s[SECTION_W-1:0]);
-    assign ram_wr_en[s] = valid_r[STAGE_X] && !slot_r[STAGE_X].bypass
-        && (slot_r[STAGE_X].section == s[SECTION_W-1:0]);
-
-    fw_ram_1r1w #(
-        .WIDTH(STATE_W),
-        .DEPTH(ZONES)
-    ) u_state (
-        .i_clk    (i_clk),
-        .i_wr_en  (ram_wr_en[s]),
-        .i_wr_addr(slot_r[STAGE_X].zone),
-        .i_wr_data(ram_wr_data),
-        .i_rd_en  (ram_rd_en[s]),
-        .i_rd_addr(issue.zone),
-        .o_rd_data(ram_rd_data[s])
-    );
-  end
+  fw_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(ZONES * MAX_SECTIONS)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rd_data(ram_rd_data)
+  );
 
   // states not yet written since the zone started read as zero
   always_ff @(posedge i_clk) begin
@@ -186,7 +187,7 @@ module fw_cond_biquad
       for (int z = 0; z < ZONES; z++) begin
         if (i_clear_all || (i_clear_zone && (i_clear_index == z[ZONE_IDX_W-1:0]))) begin
           state_valid_r[z] <= '0;
-        end else if ((ram_wr_en != '0) && (slot_r[STAGE_X].zone == z[ZONE_IDX_W-1:0])) begin
+        end else if (ram_wr_en && (slot_r[STAGE_X].zone == z[ZONE_IDX_W-1:0])) begin
           state_valid_r[z][slot_r[STAGE_X].section] <= 1'b1;
         end
       end
@@ -199,7 +200,7 @@ module fw_cond_biquad
   end
 
   assign state_sel = state_valid_r[slot_r[STAGE_A].zone][slot_r[STAGE_A].section]
-      ? ram_rd_data[slot_r[STAGE_A].section] : '0;
+      ? ram_rd_data : '0;
   assign coef_sel = i_coef[slot_r[STAGE_A].section];
 
   always_ff @(posedge i_clk) begin
@@ -300,7 +301,7 @@ module fw_cond_biquad
 
   state_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(((ram_rd_en & ram_wr_en) != '0) && (issue.zone == slot_r[STAGE_X].zone)));
+    !(ram_rd_en && ram_wr_en && (ram_rd_addr == ram_wr_addr)));
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ module fw_cond_zone
     parameter int ZONES = 4,
     parameter int ZONE_SLOTS = 8,
     localparam int ZONE_IDX_W = $clog2(ZONES),
-    localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1)
+    localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1),
+    localparam int PAD_W = 3
 ) (
     input  logic                                                             i_clk,
     input  logic                                                             i_rst_n,
@@ -18,15 +19,14 @@ module fw_cond_zone
     input  logic        [             3:0]                                   i_shift,
     input  logic        [             2:0]                                   i_sections,
     input  logic        [MAX_SECTIONS-1:0][COEF_PER_SECTION-1:0][COEF_W-1:0] i_coef,
+    input  logic        [       PAD_W-1:0]                                   i_pad,
     input  logic                                                             i_clear,
     output logic                                                             o_busy,
-    output logic                                                             o_first_valid,
-    output logic        [  ZONE_IDX_W-1:0]                                   o_first_zone,
-    output logic        [       ZONES-1:0][        SAMPLE_W-1:0]             o_transaxial,
     output logic                                                             o_valid,
     output logic        [  ZONE_IDX_W-1:0]                                   o_zone,
     output logic                                                             o_seen,
     output logic signed [    SAMPLE_W-1:0]                                   o_y,
+    output logic signed [    SAMPLE_W-1:0]                                   o_u,
     output logic                                                             o_filter_busy,
     output logic        [    CREDIT_W-1:0]                                   o_entry_count
 );
@@ -37,8 +37,18 @@ module fw_cond_zone
   localparam int DIFF_W = COD_W + 1;
   localparam int GUARD_BITS = 8;
   localparam int HOLD_W = 2 * (COD_W + BASE_W);
+  localparam int LINE_DEPTH = 7;
+  localparam int LINE_W = LINE_DEPTH * SAMPLE_W;
   localparam int ENTRY_W = ZONE_IDX_W + VALUE_W + 2;
   localparam int ROUNDED_W = VALUE_W - GUARD_BITS + 1;
+
+  typedef logic [LINE_DEPTH-1:0][SAMPLE_W-1:0] line_t;
+
+  typedef struct packed {
+    logic                       enabled;
+    logic signed [SAMPLE_W-1:0] delayed;
+    logic signed [SAMPLE_W-1:0] u;
+  } side_t;
 
   typedef struct packed {
     logic [ZONE_IDX_W-1:0]     zone;
@@ -67,78 +77,99 @@ module fw_cond_zone
   endfunction
 
   // load stage
-  logic                                       load_valid_r;
-  logic        [ZONE_IDX_W-1:0]               load_zone_r;
-  logic                                       load_enabled_r;
-  logic                                       load_below_r;
-  logic signed [     COD_W-1:0]               load_cod_r;
-  logic signed [     COD_W-1:0]               load_cod_y_r;
-  logic        [    HOLD_W-1:0]               hold_rd_data;
-  logic signed [     COD_W-1:0]               held;
-  logic signed [    BASE_W-1:0]               base;
-  logic signed [     COD_W-1:0]               held_y;
-  logic signed [    BASE_W-1:0]               base_y;
-  logic        [     ZONES-1:0]               seen_r;
-  logic                                       load_seen;
-  logic                                       load_first;
-  logic                                       load_keep;
-  logic signed [     COD_W-1:0]               load_x;
-  logic signed [    DIFF_W-1:0]               load_diff;
-  logic signed [     COD_W-1:0]               load_x_y;
-  logic signed [    DIFF_W-1:0]               load_diff_y;
+  logic                                          load_valid_r;
+  logic        [   ZONE_IDX_W-1:0]               load_zone_r;
+  logic                                          load_enabled_r;
+  logic                                          load_below_r;
+  logic signed [        COD_W-1:0]               load_cod_r;
+  logic signed [        COD_W-1:0]               load_cod_y_r;
+  logic        [       HOLD_W-1:0]               hold_rd_data;
+  line_t                                         line_rd_data;
+  logic        [HOLD_W+LINE_W-1:0]               hold_row;
+  logic signed [        COD_W-1:0]               held;
+  logic signed [       BASE_W-1:0]               base;
+  logic signed [        COD_W-1:0]               held_y;
+  logic signed [       BASE_W-1:0]               base_y;
+  logic        [        ZONES-1:0]               seen_r;
+  logic                                          load_seen;
+  logic                                          load_first;
+  logic                                          load_keep;
+  logic signed [        COD_W-1:0]               load_x;
+  logic signed [       DIFF_W-1:0]               load_diff;
+  logic signed [        COD_W-1:0]               load_x_y;
+  logic signed [       DIFF_W-1:0]               load_diff_y;
 
   // baseline step stage
-  logic                                       step_valid_r;
-  logic        [ZONE_IDX_W-1:0]               step_zone_r;
-  logic                                       step_enabled_r;
-  logic                                       step_first_r;
-  logic                                       step_keep_r;
-  logic signed [     COD_W-1:0]               step_x_r;
-  logic signed [    BASE_W-1:0]               step_base_r;
-  logic signed [    DIFF_W-1:0]               step_diff_r;
-  logic signed [     COD_W-1:0]               step_x_y_r;
-  logic signed [    BASE_W-1:0]               step_base_y_r;
-  logic signed [    DIFF_W-1:0]               step_diff_y_r;
-  logic signed [      BASE_W:0]               base_step;
-  logic signed [    BASE_W-1:0]               base_next;
-  logic signed [      BASE_W:0]               base_step_y;
-  logic signed [    BASE_W-1:0]               base_next_y;
-  logic signed [  SAMPLE_W-1:0]               diff_sat;
-  logic        [     ZONES-1:0][SAMPLE_W-1:0] transaxial_r;
+  logic                                          step_valid_r;
+  logic        [   ZONE_IDX_W-1:0]               step_zone_r;
+  logic                                          step_enabled_r;
+  logic                                          step_first_r;
+  logic                                          step_keep_r;
+  logic signed [        COD_W-1:0]               step_x_r;
+  logic signed [       BASE_W-1:0]               step_base_r;
+  logic signed [       DIFF_W-1:0]               step_diff_r;
+  logic signed [        COD_W-1:0]               step_x_y_r;
+  logic signed [       BASE_W-1:0]               step_base_y_r;
+  logic signed [       DIFF_W-1:0]               step_diff_y_r;
+  logic signed [         BASE_W:0]               base_step;
+  logic signed [       BASE_W-1:0]               base_next;
+  logic signed [         BASE_W:0]               base_step_y;
+  logic signed [       BASE_W-1:0]               base_next_y;
+  logic signed [     SAMPLE_W-1:0]               diff_sat;
+  logic signed [     SAMPLE_W-1:0]               transaxial;
+
+  // padding delay line
+  line_t                                         step_line_r;
+  logic        [        PAD_W-1:0]               step_fill_r;
+  line_t                                         line_next;
+  logic        [        PAD_W-1:0]               fill_next;
+  logic        [        ZONES-1:0][   PAD_W-1:0] fill_r;
+  logic        [        ZONES-1:0]               pending_r;
+  logic        [        ZONES-1:0][SAMPLE_W-1:0] last_w_r;
+  logic signed [     SAMPLE_W-1:0]               delayed;
+  side_t                                         side_in;
+  logic                                          side_ready;
+  logic                                          side_valid;
+  logic        [     CREDIT_W-1:0]               side_count;
+  side_t                                         side_out;
+  logic signed [     SAMPLE_W-1:0]               filter_w;
 
   // entry queue and filter
-  entry_t                                     entry_in;
-  logic                                       entry_push;
-  logic                                       entry_ready;
-  logic                                       entry_valid;
-  entry_t                                     entry_out;
-  logic                                       entry_pop;
-  logic                                       filter_valid;
-  logic        [ZONE_IDX_W-1:0]               filter_zone;
-  logic signed [   VALUE_W-1:0]               filter_v;
-  logic                                       filter_seen;
-  logic                                       filter_busy;
-  logic signed [ ROUNDED_W-1:0]               rounded;
+  entry_t                                        entry_in;
+  logic                                          entry_push;
+  logic                                          entry_ready;
+  logic                                          entry_valid;
+  entry_t                                        entry_out;
+  logic                                          entry_pop;
+  logic                                          filter_valid;
+  logic        [   ZONE_IDX_W-1:0]               filter_zone;
+  logic signed [      VALUE_W-1:0]               filter_v;
+  logic                                          filter_seen;
+  logic                                          filter_busy;
+  logic signed [    ROUNDED_W-1:0]               rounded;
 
   // output stage
-  logic                                       out_valid_r;
-  logic        [ZONE_IDX_W-1:0]               out_zone_r;
-  logic                                       out_seen_r;
-  logic signed [  SAMPLE_W-1:0]               out_y_r;
+  logic                                          out_valid_r;
+  logic        [   ZONE_IDX_W-1:0]               out_zone_r;
+  logic                                          out_seen_r;
+  logic signed [     SAMPLE_W-1:0]               out_y_r;
+  logic signed [     SAMPLE_W-1:0]               out_u_r;
 
-  // held value and baseline per zone
+  // held values, baselines and delay line per zone
   fw_ram_1r1w #(
-      .WIDTH(HOLD_W),
+      .WIDTH(HOLD_W + LINE_W),
       .DEPTH(ZONES)
   ) u_hold (
       .i_clk    (i_clk),
-      .i_wr_en  (step_valid_r && step_enabled_r && step_keep_r),
+      .i_wr_en  (step_valid_r && step_enabled_r),
       .i_wr_addr(step_zone_r),
-      .i_wr_data({step_x_r, base_next, step_x_y_r, base_next_y}),
+      .i_wr_data({step_x_r, base_next, step_x_y_r, base_next_y, line_next}),
       .i_rd_en  (i_valid),
       .i_rd_addr(i_zone),
-      .o_rd_data(hold_rd_data)
+      .o_rd_data(hold_row)
   );
+
+  assign {hold_rd_data, line_rd_data} = hold_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,9 +211,7 @@ module fw_cond_zone
     end
   end
 
-  assign o_first_valid = load_valid_r && load_enabled_r && load_first;
-  assign o_first_zone  = load_zone_r;
-  assign o_busy        = load_valid_r || step_valid_r;
+  assign o_busy = load_valid_r || step_valid_r;
 
   always_ff @(posedge i_clk) begin
     step_zone_r    <= load_zone_r;
@@ -195,6 +224,8 @@ module fw_cond_zone
     step_x_y_r     <= load_x_y;
     step_base_y_r  <= base_y;
     step_diff_y_r  <= load_diff_y;
+    step_line_r    <= line_rd_data;
+    step_fill_r    <= fill_r[load_zone_r];
   end
 
   // baseline step
@@ -208,16 +239,71 @@ module fw_cond_zone
   assign base_next_y = step_first_r ? (BASE_W'(step_x_y_r) <<< BASE_FRAC)
       : BASE_W'((BASE_W + 1)'(step_base_y_r) + base_step_y);
 
-  always_ff @(posedge i_clk) begin
-    if (step_valid_r) begin
-      transaxial_r[step_zone_r] <= (step_enabled_r && step_keep_r) ? sat_diff(step_diff_y_r) : '0;
+  assign transaxial = (step_enabled_r && step_keep_r) ? sat_diff(step_diff_y_r) : '0;
+
+  // delay line
+  // The output of the previous frame waits in last_w_r and joins the line here, so the row is
+  // written once per frame, by the step stage. A line restarts at the first valid cod and while
+  // its zone is disabled, and entries beyond the fill count read as zero.
+  always_comb begin
+    line_next = step_line_r;
+    fill_next = step_fill_r;
+    if (step_first_r) begin
+      fill_next = '0;
+    end else if (pending_r[step_zone_r]) begin
+      line_next = line_t'({step_line_r[LINE_DEPTH-2:0], last_w_r[step_zone_r]});
+      if (step_fill_r != PAD_W'(LINE_DEPTH)) begin
+        fill_next = step_fill_r + 1'b1;
+      end
     end
   end
 
-  assign o_transaxial = transaxial_r;
+  assign delayed = ((i_pad != '0) && (i_pad <= fill_next)) ? line_next[i_pad-1'b1] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r    <= '0;
+      pending_r <= '0;
+    end else if (i_clear) begin
+      fill_r    <= '0;
+      pending_r <= '0;
+    end else begin
+      if (step_valid_r) begin
+        fill_r[step_zone_r]    <= step_enabled_r ? fill_next : '0;
+        pending_r[step_zone_r] <= 1'b0;
+      end
+      if (filter_valid && side_out.enabled) begin
+        pending_r[filter_zone] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (filter_valid && side_out.enabled) begin
+      last_w_r[filter_zone] <= filter_w;
+    end
+  end
+
+  // delayed and transaxial values wait for the zone in order
+  assign side_in = '{enabled: step_enabled_r, delayed: delayed, u: transaxial};
+
+  fw_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(ZONE_SLOTS)
+  ) u_side_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(step_valid_r),
+      .i_data (side_in),
+      .o_ready(side_ready),
+      .o_valid(side_valid),
+      .o_data (side_out),
+      .i_ready(filter_valid),
+      .o_count(side_count)
+  );
 
   // disabled zones pass the filter as bypass entries to keep zone order
-  assign entry_push   = step_valid_r;
+  assign entry_push = step_valid_r;
 
   always_comb begin
     entry_in.zone = step_zone_r;
@@ -259,7 +345,7 @@ module fw_cond_zone
       .i_sections   (i_sections),
       .i_coef       (i_coef),
       .i_clear_all  (i_clear),
-      .i_clear_zone (o_first_valid),
+      .i_clear_zone (load_valid_r && load_enabled_r && load_first),
       .i_clear_index(load_zone_r),
       .o_valid      (filter_valid),
       .o_zone       (filter_zone),
@@ -272,6 +358,7 @@ module fw_cond_zone
 
   // guard bits off with rounding
   assign rounded = ROUNDED_W'(((VALUE_W + 1)'(filter_v) + (1 << (GUARD_BITS - 1))) >>> GUARD_BITS);
+  assign filter_w = sat_output(rounded);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -284,17 +371,28 @@ module fw_cond_zone
   always_ff @(posedge i_clk) begin
     out_zone_r <= filter_zone;
     out_seen_r <= filter_seen;
-    out_y_r    <= sat_output(rounded);
+    out_y_r    <= (i_pad == '0) ? filter_w : side_out.delayed;
+    out_u_r    <= side_out.u;
   end
 
   assign o_valid = out_valid_r;
   assign o_zone  = out_zone_r;
   assign o_seen  = out_seen_r;
   assign o_y     = out_y_r;
+  assign o_u     = out_u_r;
 
 `ifndef SYNTHESIS
   entry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_push |-> entry_ready);
+
+  side_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> side_ready);
+
+  side_covers_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_count >= o_entry_count);
+
+  side_with_zone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filter_valid |-> side_valid);
 
   zone_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (int'(i_zone) < ZONES));

@@ -1,0 +1,400 @@
+import copy
+import importlib.util
+import os
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from model.config import VARIANTS, FrameConfig
+from model.frame_path import FramePath, ZoneState, frame_weight, learned_state_zones
+from phantom import coefficients
+
+ROOT = Path(__file__).resolve().parents[3]
+_spec = importlib.util.spec_from_file_location("cond_packages", ROOT / "dv/unit/gate/packages.py")
+_packages = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(_packages)
+PACKAGES = _packages.Packages(ROOT / "rtl/pkg/fw_pkg.sv", ROOT / "rtl/pkg/fw_reg_pkg.sv")
+CONFIG = PACKAGES.layout("frame_cfg_t")
+RESULT = PACKAGES.layout("cod_res_t")
+SIDE = PACKAGES.layout("cod_side_t")
+ZONE = PACKAGES.layout("zone_sample_t")
+FRAME = PACKAGES.layout("frame_sample_t")
+
+RES_SLOTS = 8
+RATE_BINS = 16
+BIN_WORDS = 21
+PAD_WORD = 20
+SECTIONS = 4
+WATCHDOG = 200000
+VARIANT = int(os.environ.get("FW_COND_VARIANT", "0"))
+DESIGNS = ["butter_low", "butter_low_narrow", "butter_band", "cheby_low"]
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class CondBench:
+    """Drives center-of-distribution results into fw_cond and checks its zone and frame
+    samples against the conditioning steps of the transaction model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.zones = VARIANTS[VARIANT].zones
+        self.errors = []
+        self.cycle = 0
+        self.credits = RES_SLOTS
+        self.items = deque()
+        self.expected_zones = deque()
+        self.expected_frames = deque()
+        self.rate_bins = deque()
+        self.rate_due = None
+        self.zone_ready = 1.0
+        self.result_rate = 1.0
+        self.result_period = 1
+        self.frames_done = 0
+        self.first_in = {}
+        self.last_zone_out = {}
+        self.frame_out = {}
+        self.taken = 0
+        self.takes = 0
+
+        # reference state
+        self.path = FramePath(VARIANT, models=None)
+        self.active = FrameConfig(zones=self.zones)
+        self.pending = set()
+        self.enabled_before = 0
+        self.bin = 0
+        self.epoch = 0
+        self.coef = [[0] * 32 for _ in range(RATE_BINS)]
+
+    def fail(self, message):
+        if len(self.errors) < 20:
+            self.dut._log.error(message)
+        self.errors.append(message)
+
+    # setup
+
+    async def start(self):
+        dut = self.dut
+        for name, layout in (("i_frame_cfg", CONFIG), ("i_res", RESULT), ("i_side", SIDE),
+                             ("o_zone", ZONE), ("o_frame", FRAME)):
+            width = len(getattr(dut, name))
+            assert width == layout.width, f"{name} is {width} bits, package gives {layout.width}"
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_res_valid.value = 0
+        dut.i_res.value = 0
+        dut.i_side.value = 0
+        dut.i_frame_ready.value = 1
+        dut.i_zone_ready.value = 1
+        dut.i_rate_valid.value = 0
+        dut.i_rate_bin.value = 0
+        dut.i_frame_cfg.value = 0
+        dut.i_coef_wr_valid.value = 0
+        dut.i_coef_wr_addr.value = 0
+        dut.i_coef_wr_data.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        await RisingEdge(dut.i_clk)
+
+    async def write_coefficients(self, bins):
+        """Shadow bank writes of every rate bin, one word per cycle."""
+        dut = self.dut
+        for rate_bin, words in enumerate(bins):
+            for word in range(BIN_WORDS):
+                await FallingEdge(dut.i_clk)
+                dut.i_coef_wr_valid.value = 1
+                dut.i_coef_wr_addr.value = (rate_bin << 5) | word
+                dut.i_coef_wr_data.value = words[word] & ((1 << 18) - 1)
+        await FallingEdge(dut.i_clk)
+        dut.i_coef_wr_valid.value = 0
+        self.shadow_coef = [[wrap(w, 18) for w in words] + [0] * (32 - BIN_WORDS)
+                            for words in bins]
+
+    def coefficient_bins(self, pads=None):
+        bins = []
+        for rate_bin in range(RATE_BINS):
+            kind = DESIGNS[rate_bin % len(DESIGNS)]
+            words = coefficients.quantize(coefficients.design(kind, SECTIONS))
+            words += [0] * (PAD_WORD - len(words))
+            pad = pads[rate_bin] if pads else self.rng.randrange(8)
+            bins.append(words + [pad])
+        return bins
+
+    def random_config(self, sections=SECTIONS, enable=None, swap=False):
+        zones = self.zones
+        cfg = FrameConfig(zones=zones)
+        cfg.zone_enable = ((1 << zones) - 1) if enable is None else enable
+        cfg.baseline = self.rng.randrange(2, 9)
+        cfg.sections = sections
+        cfg.polarity = self.rng.getrandbits(zones)
+        cfg.weight = [self.rng.randrange(-0x4000, 0x4000) for _ in range(16)]
+        cfg.zone_lo = [self.rng.getrandbits(17) for _ in range(16)]
+        cfg.zone_hi = [self.rng.getrandbits(17) for _ in range(16)]
+        cfg.min_count = 0
+        cfg.coef_swap = swap
+        return cfg
+
+    def apply(self, cfg):
+        """Drive a frame group and return the epoch that stamps it."""
+        self.dut.i_frame_cfg.value = CONFIG.pack(dict(
+            zone_enable=cfg.zone_enable, zone_lo=cfg.zone_lo, zone_hi=cfg.zone_hi,
+            baseline_shift=cfg.baseline, sections=cfg.sections, coef_swap=int(cfg.coef_swap),
+            polarity=cfg.polarity, weight=cfg.weight))
+        self.epoch ^= 1
+        return self.epoch
+
+    # reference
+
+    def take(self, cfg):
+        self.takes += 1
+        self.pending |= learned_state_zones(self.active, cfg, self.zones)
+        if cfg.coef_swap:
+            self.coef = self.shadow_coef
+        self.active = cfg
+
+    def queue_abort(self, frame, cfg=None):
+        epoch = self.epoch
+        if cfg is not None:
+            epoch = self.apply(cfg)
+            self.take(cfg)
+        self.items.append((dict(hdr=dict(frame=frame, zone=0, last=1, epoch=epoch, abort=1)),
+                           0, frame))
+        self.path.abort()
+        self.enabled_before = 0
+        self.bin = 0
+        self.expected_zones.append(dict(frame=frame, abort=1))
+        self.expected_frames.append(dict(frame=frame, epoch=epoch, abort=1))
+
+    def queue_frame(self, frame, cfg=None, below_share=0.2, rate_bin=None):
+        """Results of one frame, and the samples the model gives for them."""
+        zones = self.zones
+        epoch = self.epoch
+        if cfg is not None:
+            epoch = self.apply(cfg)
+            self.take(cfg)
+        cfg = self.active
+        cfg_model = copy.copy(cfg)
+        cfg_model.coef = self.coef
+        enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
+        restart = self.pending
+        self.pending = set()
+        for z in range(zones):
+            if enabled[z] and not (self.enabled_before >> z) & 1:
+                self.path.state[z] = ZoneState()
+        self.enabled_before = cfg.zone_enable
+
+        path = self.path
+        net = []
+        ys, us, valid = [0] * zones, [0] * zones, [False] * zones
+        s = [0] * zones
+        below_all = []
+        for z in range(zones):
+            below = self.rng.random() < below_share
+            count = self.rng.randrange(0, 1 << 20)
+            net.append(-count if below and self.rng.random() < 0.3 else (0 if below else count))
+            cod = 0 if below else self.rng.randrange(-(1 << 24), 1 << 24)
+            cod_y = 0
+            if zones == 16 and not below:
+                cod_y = self.rng.randrange(-(1 << 24), 1 << 24)
+            below_all.append(below)
+            if enabled[z]:
+                _, ys[z] = path._condition(z, below, None if below else cod, cfg_model, self.bin)
+                us[z] = path._transaxial(z, below, cod_y, cfg_model)
+                s[z] = path._polarity(ys[z], z, cfg_model)
+                valid[z] = path.state[z].valid
+            result = dict(hdr=dict(frame=frame, zone=z, last=int(z == zones - 1), epoch=epoch,
+                                   abort=0), below=int(below), net=net[-1], cod=cod)
+            self.items.append((result, cod_y, frame))
+            self.expected_zones.append(dict(
+                frame=frame, zone=z, valid_sample=int(valid[z]), restart=int(z in restart),
+                y=ys[z] if enabled[z] else None, u=us[z] if enabled[z] else None))
+        combined, amplitude = path._combine(s, enabled, cfg_model)
+        low_count = all(below_all[z] for z in range(zones) if enabled[z])
+        self.expected_frames.append(dict(
+            frame=frame, epoch=epoch, abort=0, low_count=int(low_count),
+            clear_window=int(bool(restart)), weight=frame_weight(net, enabled),
+            combined=combined, amplitude=amplitude))
+        next_bin = self.rng.randrange(RATE_BINS) if rate_bin is None else rate_bin
+        self.rate_bins.append(next_bin)
+        self.bin = next_bin
+
+    # cycle loop
+
+    async def run(self):
+        dut = self.dut
+        current = None
+        while True:
+            await FallingEdge(dut.i_clk)
+            self.cycle += 1
+            if self.cycle > WATCHDOG:
+                self.fail(f"watchdog: {len(self.items)} results and "
+                          f"{len(self.expected_frames)} frames left")
+                return
+
+            # credits, taken groups
+            if int(dut.o_res_credit.value):
+                self.credits += 1
+            if int(dut.o_frame_taken.value):
+                self.taken += 1
+
+            # results
+            dut.i_res_valid.value = 0
+            offered = (self.cycle % self.result_period == 0
+                       and self.rng.random() < self.result_rate)
+            if self.items and self.credits and offered:
+                result, cod_y, frame = self.items.popleft()
+                dut.i_res_valid.value = 1
+                dut.i_res.value = RESULT.pack(result)
+                dut.i_side.value = SIDE.pack(dict(cod_y=cod_y))
+                self.credits -= 1
+                self.first_in.setdefault(frame, self.cycle)
+
+            # zone samples
+            ready = int(self.rng.random() < self.zone_ready)
+            dut.i_zone_ready.value = ready
+            if int(dut.o_zone_valid.value) and ready:
+                self.check_zone(ZONE.unpack(int(dut.o_zone.value)))
+
+            # frame samples and the rate bin that answers each
+            dut.i_rate_valid.value = 0
+            if self.rate_due is not None and self.cycle >= self.rate_due:
+                dut.i_rate_valid.value = 1
+                dut.i_rate_bin.value = self.rate_bins.popleft()
+                self.rate_due = None
+            if int(dut.o_frame_valid.value):
+                got = FRAME.unpack(int(dut.o_frame.value))
+                self.check_frame(got)
+                if not got["abort"]:
+                    self.rate_due = self.cycle + 3
+
+    def check_zone(self, got):
+        if not self.expected_zones:
+            self.fail(f"unexpected zone sample {got}")
+            return
+        want = self.expected_zones.popleft()
+        hdr = got["hdr"]
+        if want.get("abort"):
+            if not hdr["abort"] or hdr["frame"] != want["frame"]:
+                self.fail(f"zone sample {got}, expected the abort item of frame {want['frame']}")
+            return
+        self.last_zone_out[want["frame"]] = self.cycle
+        label = f"frame {want['frame']} zone {want['zone']}"
+        checks = [("frame", hdr["frame"], want["frame"]), ("zone", hdr["zone"], want["zone"]),
+                  ("abort", hdr["abort"], 0),
+                  ("last", hdr["last"], int(want["zone"] == self.zones - 1)),
+                  ("valid_sample", got["valid_sample"], want["valid_sample"]),
+                  ("restart", got["restart"], want["restart"])]
+        if want["y"] is not None:
+            checks += [("y", got["y"], want["y"]), ("u", got["u"], want["u"])]
+        for name, value, expected in checks:
+            if value != expected:
+                self.fail(f"{label}: {name} {value}, model {expected}")
+
+    def check_frame(self, got):
+        if not self.expected_frames:
+            self.fail(f"unexpected frame sample {got}")
+            return
+        want = self.expected_frames.popleft()
+        self.frame_out[want["frame"]] = self.cycle
+        self.frames_done += 1
+        for name, expected in want.items():
+            if got[name] != expected:
+                self.fail(f"frame {want['frame']}: {name} {got[name]}, model {expected}")
+
+    async def drain(self):
+        """Every queued result in and every sample out, every group taken, and the coefficient
+        fetch of the next rate bin given time to finish."""
+        while (self.items or self.expected_frames or self.expected_zones
+               or self.taken < self.takes):
+            await RisingEdge(self.dut.i_clk)
+            if self.errors and self.errors[0].startswith("watchdog"):
+                break
+        for _ in range(50):
+            await RisingEdge(self.dut.i_clk)
+
+    def latencies(self, frames):
+        return [(self.last_zone_out[f] - self.first_in[f], self.frame_out[f] - self.first_in[f])
+                for f in frames]
+
+
+async def first_group(bench, cfg):
+    """Coefficients into the shadow bank, then the first frame carries the swap."""
+    await bench.write_coefficients(bench.coefficient_bins())
+    cfg.coef_swap = True
+    return cfg
+
+
+@cocotb.test()
+async def test_conditioning_latency(dut):
+    """Frames of every zone enabled at 4 sections, results offered back to back and every third
+    cycle (the total-body divider rate), checked against the model. Prints the cycles
+    from the first result of a frame to its last zone sample and to its frame sample."""
+    bench = CondBench(dut, 11)
+    await bench.start()
+    cfg = await first_group(bench, bench.random_config())
+    cocotb.start_soon(bench.run())
+
+    frames = 12
+    bench.queue_frame(0, cfg, below_share=0.0)
+    await bench.drain()
+    for period, label in ((1, "back to back"), (3, "one result every third cycle")):
+        bench.result_period = period
+        measured = []
+        for frame in range(100 * period + 1, 100 * period + frames):
+            bench.queue_frame(frame, below_share=0.1)
+            await bench.drain()
+            measured.append(frame)
+        results = bench.latencies(measured)
+        zone_worst = max(r[0] for r in results)
+        frame_worst = max(r[1] for r in results)
+        dut._log.info(f"{bench.zones} zones, {SECTIONS} sections, results {label}: first result "
+                      f"to last zone sample {zone_worst} cycles, to frame sample "
+                      f"{frame_worst} cycles (worst of {len(results)} frames)")
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == 2 * frames - 1
+
+
+@cocotb.test()
+async def test_reconfig_and_backpressure(dut):
+    """Frame groups that change the sections, zones, polarity, weights and coefficient bank,
+    aborts, below-threshold zones and back-pressure on both outputs, against the model."""
+    bench = CondBench(dut, 23)
+    await bench.start()
+    cfg = await first_group(bench, bench.random_config())
+    cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg)
+    await bench.drain()
+
+    rng = bench.rng
+    frame = 1
+    for step in range(40):
+        bench.zone_ready = rng.choice([1.0, 0.5, 0.2])
+        bench.dut.i_frame_ready.value = 1
+        bench.result_rate = rng.choice([1.0, 0.5])
+        roll = rng.random()
+        if roll < 0.08:
+            bench.queue_abort(frame, bench.random_config(sections=rng.randrange(5))
+                              if rng.random() < 0.5 else None)
+        elif roll < 0.25:
+            enable = rng.getrandbits(bench.zones) | 1
+            new = bench.random_config(sections=rng.randrange(5), enable=enable)
+            if rng.random() < 0.3:
+                await bench.drain()
+                await bench.write_coefficients(bench.coefficient_bins())
+                new.coef_swap = True
+            bench.queue_frame(frame, new, below_share=rng.choice([0.0, 0.3, 0.8]))
+        else:
+            bench.queue_frame(frame, below_share=rng.choice([0.0, 0.3, 0.8, 1.0]))
+        frame += 1
+        await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == frame
