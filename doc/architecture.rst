@@ -175,19 +175,56 @@ overflow check that selects saturation sit in stages ahead of the 32 divide
 stages. A port without a free result credit steps aside, so a waiting port is
 served within two cycles and results leave each port in request order.
 
-``fw_cond`` keeps per-zone hold values, baselines and biquad states, and runs
-one section per cycle. The per-zone front end (hold RAM, baseline stages,
-transaxial signal, entry FIFO, biquad cascade and output rounding) is the
-submodule ``fw_cond_zone``, which hands each filtered zone value to ``fw_cond``
-under a credit. ``fw_cond`` keeps the coefficient cache, padding delay,
-polarity, weight and the combined sum. It sends one frame sample to ``fw_gate`` per closed
-frame and, for the QR array, one zone sample per zone, which ``fw_qrarr``
-takes as described under Breathing model. ``fw_gate`` updates the learning
-window, finds the frame's thresholds, computes the amplitude gates, the
-hysteresis and the reject decision, and sends one marker request and one frame
-result per
-closed frame. Abort items reset the scan state in ``fw_cond`` and ``fw_gate``
-and produce no marker.
+``fw_cond`` conditions the zones of a frame one after another and sends one
+frame sample to ``fw_gate`` per closed frame and, for the QR array, one zone
+sample per zone, which ``fw_qrarr`` takes as described under Breathing model.
+``fw_gate`` updates the learning window, finds the frame's thresholds, computes
+the amplitude gates, the hysteresis and the reject decision, and sends one
+marker request and one frame result per closed frame. Abort items reset the
+scan state in ``fw_cond`` and ``fw_gate`` and produce no marker.
+
+Conditioning
+~~~~~~~~~~~~
+
+``fw_cond`` takes the center-of-distribution results of a frame from its
+result FIFO in zone order, at most one per cycle, and returns a credit to
+``fw_div`` for each. A frame starts only after the previous one has left the
+filter and the weight stages, so a zone's state is never read before the
+previous frame has written it. The per-zone work is done in ``fw_cond_zone``:
+
+1. The zone RAM is read as the result enters. Its row holds the held cod, the
+   baseline, the transaxial held value and baseline, and the seven older biquad
+   outputs of the padding delay line.
+2. The load stage picks the held or new cod and forms its difference from the
+   baseline. The step stage forms the next baselines, the transaxial signal and
+   the delay line of the frame, writes the row back and picks the delayed
+   output for the padding delay of the current rate bin.
+3. An entry FIFO feeds ``fw_cond_biquad``, which issues one section per cycle
+   into a six-stage loop. A zone re-enters the loop after each section, ahead
+   of new zones, and leaves after its last one, so zones leave in order. The
+   state of section s of zone z (u1, u2, v1, v2) is row 4z + s of the state RAM,
+   read at issue and written back by the last stage.
+4. The delayed output and the transaxial signal wait for their zone in an
+   in-order side FIFO. The rounded biquad output, or the delayed one when the
+   padding delay is not 0, goes to ``fw_cond``, which applies polarity and
+   weight and adds the zone into the combined sum.
+
+The output of a zone in frame k is kept in a register of its own until the
+step stage of the zone's next frame moves it into the line, so each row is
+written once per frame, by one stage. A fill count per zone (0 to 7) counts the
+line entries written since the zone's first valid cod or since it was enabled,
+and entries beyond it read as 0. The biquad state has a valid bit per zone and
+section, and the hold values are used only after the zone's first valid cod.
+Reset and abort items clear these bits and counts, so no RAM content is used
+before it was written.
+
+``fw_cond`` holds the active zone enables, polarities, weights and zone bounds
+to find the zones whose learned state a new frame group changes, and takes
+its zone count as the parameter ``ZONES`` (by default the variant's). With 16
+zones and 4 sections, the last zone sample of a frame leaves 90 cycles after
+the frame's first result when the results arrive back to back, and 91 cycles
+after it when they arrive every third cycle, as the total-body divider sends
+them (``cond_total_body::test_conditioning_latency``, ``make test``).
 
 Histogram engine
 ~~~~~~~~~~~~~~~~
@@ -821,6 +858,14 @@ RAMs
    * - coefficient table
      - ``fw_cond``
      - 2 banks x 16 rate bins x 4 sections x 5 coefficients x 18, 1R1W
+   * - biquad state
+     - ``fw_cond``
+     - ZONES x 4 sections x 128, 1R1W, two 128 x 64 macros in the total-body
+       variant and flops in the clinical variant
+   * - zone RAM
+     - ``fw_cond``
+     - ZONES x 328 (hold values, baselines, delay line), 1R1W, six 128 x 64
+       macros in the total-body variant and flops in the clinical variant
    * - transaxial coordinate table
      - ``fw_geom``
      - 1024 x 32 packed as 512 x 64, one 1R1W copy per read (4), four

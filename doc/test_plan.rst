@@ -5,8 +5,8 @@ Fireweed-DDG is tested mainly at the top level. A cocotb testbench drives
 ``fw_ddg`` in both variants and compares each output beat, gate marker,
 register response, register read and interrupt level with one
 transaction-level reference model, written from the interface specification.
-The divider, the gate, the trace writer, the QR array, the prediction step and
-the TOF shift also have testbenches of their own, because their exact values
+The divider, the conditioning unit, the gate, the trace writer, the QR array,
+the prediction step and the TOF shift also have testbenches of their own, because their exact values
 and corner cases are easier to reach at their ports than through the frame
 path. Expected values come from the model, from
 arithmetic written out in the test, or from NumPy and SciPy, and never from the
@@ -1377,6 +1377,43 @@ simulation time limit.
      - Requests before any epoch swap use the reset values of the active copy,
        whatever the shadow holds.
      - Reset
+
+Conditioning testbench
+----------------------
+
+The conditioning testbench (``dv/unit/cond``) drives ``fw_cond`` alone in both
+variants (suites ``cond_clinical`` and ``cond_total_body``). It sends
+center-of-distribution results under the 8 result credits, answers every frame
+sample with a rate bin three cycles later, writes all 16 rate bins of
+quantized Butterworth and Chebyshev sets with random padding delays into the
+shadow bank, and swaps banks with the frame group of the first frame. Every
+zone sample (frame, zone, last, valid sample, restart, and y and u of enabled
+zones) and every frame sample is compared with the hold, baseline, filter,
+padding, transaxial, polarity and combination steps of the model's frame
+path, which gets the same results and rate bins.
+
+.. list-table:: ``dv/unit/cond/test_cond.py``
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Drives and checks
+     - Covers
+   * - ``test_conditioning_latency``
+     - All zones enabled at 4 sections, 10% of the zones below threshold, a
+       new rate bin every frame, frames one at a time, results back to back
+       and then every third cycle. Every sample must equal the model. The log
+       gives the worst number of cycles from the first result of a frame to
+       its last zone sample and to its frame sample.
+     - Conditioning latency
+   * - ``test_reconfig_and_backpressure``
+     - 40 frames and aborts with frame groups that change the sections (0 to
+       4), zone enables, polarities, weights and zone bounds, bank swaps after
+       new coefficient writes, up to all zones below threshold, and random
+       ready on the zone output. Every sample must equal the model, so
+       restarts, held zones, delay lines of zones enabled again and the rate
+       bin reset at an abort are checked.
+     - Hold, padding delay, reconfiguration
 
 Ingress testbench
 -----------------

@@ -30,7 +30,7 @@ module fw_cond_biquad
 
   localparam int TAPS = COEF_PER_SECTION;
   localparam int HALF_W = VALUE_W / 2;
-  localparam int TAP_COEF_W = COEF_W + 1;
+  localparam int TAP_COEF_W = COEF_W;
   localparam int PROD_HI_W = HALF_W + TAP_COEF_W;
   localparam int PROD_LO_W = HALF_W + 1 + TAP_COEF_W;
   localparam int SUM_HI_W = PROD_HI_W + 3;
@@ -212,8 +212,8 @@ module fw_cond_biquad
     b_coef_r[TAP_U] <= TAP_COEF_W'($signed(coef_sel[0]));
     b_coef_r[TAP_U1] <= TAP_COEF_W'($signed(coef_sel[1]));
     b_coef_r[TAP_U2] <= TAP_COEF_W'($signed(coef_sel[2]));
-    b_coef_r[TAP_V1] <= -TAP_COEF_W'($signed(coef_sel[3]));
-    b_coef_r[TAP_V2] <= -TAP_COEF_W'($signed(coef_sel[4]));
+    b_coef_r[TAP_V1] <= TAP_COEF_W'($signed(coef_sel[3]));
+    b_coef_r[TAP_V2] <= TAP_COEF_W'($signed(coef_sel[4]));
   end
 
   // stage b: each 32 x 19 product as two 16-bit halves
@@ -232,13 +232,18 @@ module fw_cond_biquad
     c_v1_r <= b_op_r[TAP_V1];
   end
 
-  // stage c: sums of the halves
+  // stage c: sums of the halves, feedback products subtracted
   always_comb begin
     sum_hi = '0;
     sum_lo = '0;
     for (int t = 0; t < TAPS; t++) begin
-      sum_hi = sum_hi + SUM_HI_W'(c_prod_hi_r[t]);
-      sum_lo = sum_lo + SUM_LO_W'(c_prod_lo_r[t]);
+      if (t >= TAP_V1) begin
+        sum_hi = sum_hi - SUM_HI_W'(c_prod_hi_r[t]);
+        sum_lo = sum_lo - SUM_LO_W'(c_prod_lo_r[t]);
+      end else begin
+        sum_hi = sum_hi + SUM_HI_W'(c_prod_hi_r[t]);
+        sum_lo = sum_lo + SUM_LO_W'(c_prod_lo_r[t]);
+      end
     end
   end
 
