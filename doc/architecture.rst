@@ -921,12 +921,67 @@ total-body variant it holds 16 zones of four sums in two banks. A RAM would
 need a read-modify-write per lane and zone in every cycle, which no 1R1W bank
 gives.
 
-``fw_cond`` keeps the hold values and the state of each biquad section per
-zone in ``fw_ram_1r1w`` arrays that stay under the 4,096-bit macro threshold.
-They are therefore flops with 16:1 read muxes, while the unit computes one
-biquad section per cycle. The frame-rate units could share their datapaths
-further, because they have up to 4,096 cycles per frame less the marker
-latency, but that has not been done.
+``fw_cond`` computes one biquad section per cycle. When its per-zone state was
+kept in flops it had 126,738 cells in the total-body variant. A synthesis of
+the unit with its hierarchy kept (the same flow with ``SYNTH_HIERARCHICAL=1``)
+gave the parts below, before and after the state moved into the two RAMs
+described under Conditioning.
+
+.. list-table:: ``fw_cond`` cells by part, total-body variant, hierarchy kept
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Part
+     - Flops before
+     - Cells before
+     - Cells after
+   * - biquad state, four arrays of 16 x 128 in flops, then one RAM of 64 x
+       128 on two macros
+     - 8,704
+     - 44,154
+     - 418
+   * - hold RAM of 16 x 160 in flops, then the zone RAM of 16 x 328 on six
+       macros
+     - 2,720
+     - 13,656
+     - 1,066
+   * - ``fw_cond`` itself: delay lines (16 x 7 x 24 flops before), active
+       frame group copies, polarity, weight and sum stages, zone FIFO
+     - 4,545
+     - 32,163
+     - 13,791
+   * - ``fw_cond_biquad`` datapath: five taps of two 16 x 19 (after, 16 x 18)
+       multipliers, sums and rounding, six stages
+     - 1,280
+     - 24,930
+     - 23,358
+   * - ``fw_cond_zone``: load and step stages, entry FIFO, and after the
+       change the side FIFO, last outputs and fill counts
+     - 988
+     - 5,734
+     - 10,169
+   * - result FIFO, 8 x 136
+     - 1,101
+     - 5,399
+     - 5,399
+   * - coefficient banks (six macros) and cache
+     - 456
+     - 1,947
+     - 1,947
+   * - total
+     - 19,794
+     - 127,983
+     - 56,148
+
+The flat synthesis of ``make -C syn synth-unit UNIT=fw_cond VARIANT=1`` gives
+55,259 cells with 14 macros (126,738 with 6 before), against a budget of
+40,000, and a setup slack of +492.8 ps at the slow corner before placement.
+Its hold slack at the fast corner is -2.3 ps on 192 paths, each from a
+register straight into a write data pin of the state macro, with ideal clocks. What is left is mostly the biquad datapath (23,358 cells),
+whose five multiply-adds per cycle the rate of one section per cycle needs,
+and the 8-entry FIFOs in flops. The budget is not met. A layout piece can set
+``ZONES`` below the variant's count, which shrinks only the per-zone flops
+and RAM rows, so the datapath stays at its full size.
 
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
 cells each, beside the row buffers of every context in flops.
