@@ -977,7 +977,10 @@ The flat synthesis of ``make -C syn synth-unit UNIT=fw_cond VARIANT=1`` gives
 55,259 cells with 14 macros (126,738 with 6 before), against a budget of
 40,000, and a setup slack of +492.8 ps at the slow corner before placement.
 Its hold slack at the fast corner is -2.3 ps on 192 paths, each from a
-register straight into a write data pin of the state macro, with ideal clocks. What is left is mostly the biquad datapath (23,358 cells),
+register straight into a write data pin of the state macro, with ideal clocks.
+The clinical variant (``VARIANT=0``) gives 65,189 cells with 6 macros
+(64,580 before), because at 4 zones both RAMs stay under the macro threshold
+and the side FIFO and the last outputs are added. What is left is mostly the biquad datapath (23,358 cells),
 whose five multiply-adds per cycle the rate of one section per cycle needs,
 and the 8-entry FIFOs in flops. The budget is not met. A layout piece can set
 ``ZONES`` below the variant's count, which shrinks only the per-zone flops
