@@ -982,9 +982,11 @@ The clinical variant (``VARIANT=0``) gives 65,189 cells with 6 macros
 (64,580 before), because at 4 zones both RAMs stay under the macro threshold
 and the side FIFO and the last outputs are added. What is left is mostly the biquad datapath (23,358 cells),
 whose five multiply-adds per cycle the rate of one section per cycle needs,
-and the 8-entry FIFOs in flops. The budget is not met. A layout piece can set
-``ZONES`` below the variant's count, which shrinks only the per-zone flops
-and RAM rows, so the datapath stays at its full size.
+and the 8-entry FIFOs in flops. The budget is not met. ``ZONES`` can be set below the
+variant's count for a layout piece, but fewer zones do not make the unit
+smaller. At ``VARIANT 1 ZONES 8`` both RAMs fall under the macro threshold
+again, and the flow's synthesis step reports 85,304 cells with the 6
+coefficient macros.
 
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
 cells each, beside the row buffers of every context in flops.
