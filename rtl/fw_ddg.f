@@ -33,6 +33,7 @@ fw_qr_ctx.sv
 fw_qrarr.sv
 fw_pred_solve.sv
 fw_pred_rate.sv
+fw_pred_mac.sv
 fw_pred_step.sv
 fw_pred.sv
 fw_gate_hist.sv

@@ -150,6 +150,7 @@ module fw_ddg
   logic                          mframe_valid;
   model_frame_t                  mframe;
   logic                          mframe_ready;
+  logic          [           1:0] pred_half_busy;
   logic          [PRED_LANES-1:0] operand_valid;
   pred_operand_t [PRED_LANES-1:0] operand;
   logic                          pair_valid;
@@ -402,6 +403,7 @@ module fw_ddg
     .i_mframe_valid     (mframe_valid),
     .i_mframe           (mframe),
     .o_mframe_ready     (mframe_ready),
+    .o_half_busy        (pred_half_busy),
     .i_operand_valid    (operand_valid),
     .i_operand          (operand),
     .i_pair_valid       (pair_valid),
@@ -515,6 +517,7 @@ module fw_ddg
     .o_mframe_valid     (mframe_valid),
     .o_mframe           (mframe),
     .i_mframe_ready     (mframe_ready),
+    .i_pred_half_busy   (pred_half_busy),
     .i_model_rd_valid   (model_rd_valid),
     .i_model_rd_addr    (MODEL_ADDR_W'(model_rd_addr)),
     .o_model_rd_valid   (array_rd_valid),

@@ -27,6 +27,7 @@ module fw_pred
     input  logic                           i_mframe_valid,
     input  model_frame_t                   i_mframe,
     output logic                           o_mframe_ready,
+    output logic          [           1:0] o_half_busy,
     input  logic          [PRED_LANES-1:0] i_operand_valid,
     input  pred_operand_t [PRED_LANES-1:0] i_operand,
     input  logic                           i_pair_valid,
@@ -60,11 +61,7 @@ module fw_pred
 );
 
   localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
-  localparam int STEP_LATENCY = 9;
-  localparam int ROUND_LEN = (ZONES > STEP_LATENCY - 1) ? ZONES : STEP_LATENCY - 1;
-  localparam int SLOT_W = $clog2(ROUND_LEN);
-  localparam int OUTSTANDING_W = $clog2(ZONES * MAX_HORIZON + 1);
-  localparam int COMBINE_LEN = ZONES + 3;
+  localparam int COMBINE_LEN = 3;
   localparam int COMBINE_W = $clog2(COMBINE_LEN + 1);
   localparam int SPLIT_W = SAMPLE_W / 2;
   localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
@@ -72,11 +69,12 @@ module fw_pred
   localparam int SUM_W = COMBINE_SUM_W;
   localparam int SCALED_W = COMBINE_SCALED_W;
 
+  typedef logic [MAX_ORDER-1:0][THETA_W-1:0] theta_vec_t;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_MODEL,
     ST_ISSUE,
-    ST_DRAIN,
     ST_COMBINE,
     ST_RESULT,
     ST_FLAG,
@@ -111,36 +109,43 @@ module fw_pred
   logic          [      PERIOD_W-1:0]                   period_r;
   logic          [    RATE_BIN_W-1:0]                   bin_r;
 
-  // step issue
-  logic          [         ZONES-1:0]                   predict_r;
-  logic          [ PRED_STEP_W-1:0]                     round_r;
-  logic          [        SLOT_W-1:0]                   slot_r;
-  logic                                                 issue_valid;
-  logic          [     CTX_IDX_W-1:0]                   issue_ctx;
-  logic                                                 issue_done;
+  // model frames, one per operand bank half
+  model_frame_t                                         mframe_r      [2];
+  logic          [               1:0]                   half_busy_r;
+  logic                                                 head_half_r;
   logic                                                 mframe_take;
-  logic          [ OUTSTANDING_W-1:0]                   outstanding_r;
-  logic          [     MAX_ORDER-1:0][     THETA_W-1:0] theta_rd;
+  logic                                                 head_ready;
+  logic                                                 release_half;
+  logic                                                 fill_half_r;
+
+  // theta of the frame in prediction, kept by the solve until the half is released
+  logic                                                 theta_rd_en;
+  logic                                                 theta_rd_half;
+  logic          [     CTX_IDX_W-1:0]                   theta_rd_ctx;
+  theta_vec_t                                           theta_rd_data;
+
+  // steps
+  logic          [         ZONES-1:0]                   predict_r;
+  logic                                                 step_start;
+  logic                                                 step_busy;
+  logic                                                 step_done;
   logic                                                 result_valid;
   logic          [     CTX_IDX_W-1:0]                   result_ctx;
   logic          [   PRED_STEP_W-1:0]                   result_step;
   logic signed   [      SAMPLE_W-1:0]                   result;
-  logic          [         ZONES-1:0][    SAMPLE_W-1:0] first_r;
-  logic          [         ZONES-1:0][    SAMPLE_W-1:0] last_r;
 
   // combination of the zone predictions
   logic          [     COMBINE_W-1:0]                   combine_r;
-  logic          [     CTX_IDX_W-1:0]                   combine_zone;
-  logic                                                 combine_valid;
   logic                                                 sel_valid_r;
-  logic signed   [      SAMPLE_W-1:0]                   sel_last_r;
-  logic signed   [      SAMPLE_W-1:0]                   sel_first_r;
+  logic                                                 sel_first_r;
+  logic                                                 sel_last_r;
+  logic signed   [      SAMPLE_W-1:0]                   sel_value_r;
   logic signed   [      WEIGHT_W-1:0]                   sel_weight_r;
   logic                                                 prod_valid_r;
-  logic signed   [     PART_HI_W-1:0]                   prod_last_hi_r;
-  logic signed   [     PART_LO_W-1:0]                   prod_last_lo_r;
-  logic signed   [     PART_HI_W-1:0]                   prod_first_hi_r;
-  logic signed   [     PART_LO_W-1:0]                   prod_first_lo_r;
+  logic                                                 prod_first_r;
+  logic                                                 prod_last_r;
+  logic signed   [     PART_HI_W-1:0]                   prod_hi_r;
+  logic signed   [     PART_LO_W-1:0]                   prod_lo_r;
   logic signed   [         SUM_W-1:0]                   sum_last_r;
   logic signed   [         SUM_W-1:0]                   sum_first_r;
   logic signed   [      SAMPLE_W-1:0]                   chat;
@@ -171,17 +176,12 @@ module fw_pred
           end
         end
         ST_MODEL: begin
-          if (i_mframe_valid) begin
+          if (head_ready) begin
             state_r <= frame_r.abort ? ST_OUT : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          if (issue_done) begin
-            state_r <= ST_DRAIN;
-          end
-        end
-        ST_DRAIN: begin
-          if (outstanding_r == '0) begin
+          if (step_done) begin
             state_r <= ST_COMBINE;
           end
         end
@@ -275,34 +275,46 @@ module fw_pred
   assign o_rate_valid = rate_valid;
   assign o_rate_bin = rate_bin;
 
-  // step issue, round by round so a step sees the step before written back
-  assign issue_ctx = slot_r[CTX_IDX_W-1:0];
-  assign issue_valid = (state_r == ST_ISSUE) && (int'(slot_r) < ZONES) && predict_r[issue_ctx];
-  assign issue_done = (state_r == ST_ISSUE) && (int'(slot_r) == ROUND_LEN - 1)
-      && (round_r == last_step_r);
-  assign mframe_take = ((state_r == ST_MODEL) && i_mframe_valid && frame_r.abort) || issue_done;
-  assign o_mframe_ready = mframe_take;
+  // Model frames are taken into the half they name while that half is free, so the array can
+  // fill one half while the other is predicted.
+  assign o_mframe_ready = !half_busy_r[i_mframe.half];
+  assign mframe_take = i_mframe_valid && o_mframe_ready;
+  assign head_ready = half_busy_r[head_half_r];
+  assign release_half = ((state_r == ST_MODEL) && head_ready && frame_r.abort) || step_done;
+  assign step_start = (state_r == ST_MODEL) && head_ready && !frame_r.abort;
+  assign o_half_busy = half_busy_r;
 
+  // Operands carry no half. They go to the half after that of the last model frame taken,
+  // which is the half the array fills.
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_MODEL) begin
-      predict_r <= zone_enable_r & i_mframe.fresh[ZONES-1:0];
-      round_r   <= '0;
-      slot_r    <= '0;
-    end else if (state_r == ST_ISSUE) begin
-      if (int'(slot_r) == ROUND_LEN - 1) begin
-        slot_r  <= '0;
-        round_r <= round_r + 1'b1;
-      end else begin
-        slot_r <= slot_r + 1'b1;
+    if (!i_rst_n) begin
+      half_busy_r <= '0;
+      head_half_r <= 1'b0;
+      fill_half_r <= 1'b0;
+    end else begin
+      if (mframe_take) begin
+        fill_half_r <= !i_mframe.half;
+      end
+      if (mframe_take) begin
+        half_busy_r[i_mframe.half] <= 1'b1;
+      end
+      if (release_half) begin
+        half_busy_r[head_half_r] <= 1'b0;
+        head_half_r <= !head_half_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      outstanding_r <= '0;
-    end else begin
-      outstanding_r <= outstanding_r + OUTSTANDING_W'(issue_valid) - OUTSTANDING_W'(result_valid);
+    if (mframe_take) begin
+      mframe_r[i_mframe.half] <= i_mframe;
+    end
+  end
+
+  // steps of every context, the results of contexts with nothing to predict are dropped
+  always_ff @(posedge i_clk) begin
+    if (step_start) begin
+      predict_r <= zone_enable_r & mframe_r[head_half_r].fresh[ZONES-1:0];
     end
   end
 
@@ -313,31 +325,22 @@ module fw_pred
       .i_rst_n        (i_rst_n),
       .i_operand_valid(i_operand_valid),
       .i_operand      (i_operand),
-      .i_clear        (mframe_take),
-      .i_issue_valid  (issue_valid),
-      .i_issue_ctx    (issue_ctx),
-      .i_issue_step   (round_r),
-      .i_theta        (theta_rd),
+      .i_operand_half (fill_half_r),
+      .o_theta_rd_en  (theta_rd_en),
+      .o_theta_rd_half(theta_rd_half),
+      .o_theta_rd_ctx (theta_rd_ctx),
+      .i_theta_rd_data(theta_rd_data),
+      .i_release      (release_half),
+      .i_release_half (head_half_r),
+      .i_start        (step_start),
+      .i_half         (head_half_r),
+      .o_busy         (step_busy),
+      .o_done         (step_done),
       .o_result_valid (result_valid),
       .o_result_ctx   (result_ctx),
       .o_result_step  (result_step),
       .o_result       (result)
   );
-
-  // first and last step of every zone, zero where nothing was predicted
-  always_ff @(posedge i_clk) begin
-    if ((state_r == ST_MODEL) && i_mframe_valid) begin
-      first_r <= '0;
-      last_r  <= '0;
-    end else if (result_valid) begin
-      if (result_step == '0) begin
-        first_r[result_ctx] <= result;
-      end
-      if (result_step == last_step_r) begin
-        last_r[result_ctx] <= result;
-      end
-    end
-  end
 
   // theta store and solve
   fw_pred_solve #(
@@ -361,18 +364,22 @@ module fw_pred
       .o_div_res_credit  (o_div_res_credit),
       .o_pivot_valid     (o_pivot_valid),
       .o_pivot_ctx       (o_pivot_ctx),
-      .i_theta_rd_ctx    (issue_ctx),
-      .o_theta_rd        (theta_rd),
+      .i_snap            (mframe_take),
+      .i_snap_half       (i_mframe.half),
+      .i_release         (release_half),
+      .i_release_half    (head_half_r),
+      .i_pred_rd_en      (theta_rd_en),
+      .i_pred_rd_half    (theta_rd_half),
+      .i_pred_rd_ctx     (theta_rd_ctx),
+      .o_pred_rd_data    (theta_rd_data),
       .i_host_rd_valid   (i_host_rd_valid),
       .i_host_rd_addr    (i_host_rd_addr),
       .o_host_rd_valid   (o_host_rd_valid),
       .o_host_rd_data    (o_host_rd_data)
   );
 
-  // combination: select and polarity, weight products, sums
-  assign combine_zone = CTX_IDX_W'(combine_r);
-  assign combine_valid = (state_r == ST_COMBINE) && (int'(combine_r) < ZONES);
-
+  // The first and the last step of every predicted zone are weighted and summed as they come
+  // out, in any zone order. A zone with nothing to predict adds zero.
   always_ff @(posedge i_clk) begin
     if (state_r != ST_COMBINE) begin
       combine_r <= '0;
@@ -386,35 +393,37 @@ module fw_pred
       sel_valid_r  <= 1'b0;
       prod_valid_r <= 1'b0;
     end else begin
-      sel_valid_r  <= combine_valid;
+      sel_valid_r  <= result_valid && predict_r[result_ctx]
+          && ((result_step == '0) || (result_step == last_step_r));
       prod_valid_r <= sel_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sel_last_r   <= polarize(last_r[combine_zone], polarity_r[combine_zone]);
-    sel_first_r  <= polarize(first_r[combine_zone], polarity_r[combine_zone]);
-    sel_weight_r <= zone_enable_r[combine_zone] ? $signed(weight_r[combine_zone]) : '0;
+    sel_first_r  <= (result_step == '0);
+    sel_last_r   <= (result_step == last_step_r);
+    sel_value_r  <= polarize(result, polarity_r[result_ctx]);
+    sel_weight_r <= $signed(weight_r[result_ctx]);
   end
 
   always_ff @(posedge i_clk) begin
-    prod_last_hi_r <= PART_HI_W'($signed(sel_last_r[SAMPLE_W-1:SPLIT_W])) * PART_HI_W'(sel_weight_r);
-    prod_last_lo_r <= PART_LO_W'($signed({1'b0, sel_last_r[SPLIT_W-1:0]}))
-        * PART_LO_W'(sel_weight_r);
-    prod_first_hi_r <= PART_HI_W'($signed(sel_first_r[SAMPLE_W-1:SPLIT_W]))
-        * PART_HI_W'(sel_weight_r);
-    prod_first_lo_r <= PART_LO_W'($signed({1'b0, sel_first_r[SPLIT_W-1:0]}))
-        * PART_LO_W'(sel_weight_r);
+    prod_first_r <= sel_first_r;
+    prod_last_r  <= sel_last_r;
+    prod_hi_r    <= PART_HI_W'($signed(sel_value_r[SAMPLE_W-1:SPLIT_W])) * PART_HI_W'(sel_weight_r);
+    prod_lo_r    <= PART_LO_W'($signed({1'b0, sel_value_r[SPLIT_W-1:0]})) * PART_LO_W'(sel_weight_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r != ST_COMBINE) begin
+    if (step_start) begin
       sum_last_r  <= '0;
       sum_first_r <= '0;
     end else if (prod_valid_r) begin
-      sum_last_r  <= sum_last_r + (SUM_W'(prod_last_hi_r) <<< SPLIT_W) + SUM_W'(prod_last_lo_r);
-      sum_first_r <= sum_first_r + (SUM_W'(prod_first_hi_r) <<< SPLIT_W)
-          + SUM_W'(prod_first_lo_r);
+      if (prod_last_r) begin
+        sum_last_r <= sum_last_r + (SUM_W'(prod_hi_r) <<< SPLIT_W) + SUM_W'(prod_lo_r);
+      end
+      if (prod_first_r) begin
+        sum_first_r <= sum_first_r + (SUM_W'(prod_hi_r) <<< SPLIT_W) + SUM_W'(prod_lo_r);
+      end
     end
   end
 
@@ -425,7 +434,7 @@ module fw_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chat1_valid_r <= 1'b0;
-    end else if ((state_r == ST_MODEL) && i_mframe_valid && frame_r.abort) begin
+    end else if ((state_r == ST_MODEL) && head_ready && frame_r.abort) begin
       chat1_valid_r <= 1'b0;
     end else if (state_r == ST_RESULT) begin
       chat1_valid_r <= 1'b1;
@@ -469,30 +478,30 @@ module fw_pred
 `ifndef SYNTHESIS
   mframe_matches_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mframe_take |-> (i_mframe.frame == frame_r.frame) && (i_mframe.abort == frame_r.abort));
+    (state_r == ST_MODEL) && head_ready |-> (mframe_r[head_half_r].frame == frame_r.frame)
+        && (mframe_r[head_half_r].abort == frame_r.abort));
 
-  mframe_taken_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mframe_take |-> i_mframe_valid);
-
-  no_operand_during_issue :
+  no_operand_to_busy_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_ISSUE) |-> (i_operand_valid == '0));
+    (i_operand_valid != '0) |-> !half_busy_r[fill_half_r]);
+
+  mframe_in_fill_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mframe_take |-> (i_mframe.half == fill_half_r));
+
+  halves_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mframe_take && (half_busy_r != '0) |-> (i_mframe.half != head_half_r));
+
+  step_only_in_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_busy |-> (state_r == ST_ISSUE));
 
   rate_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_OUT) && !frame_r.abort |-> !rate_go_r);
 
-  results_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_COMBINE) |-> (outstanding_r == '0) && !result_valid);
-
   frame_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_valid && !i_frame_ready |=> o_frame_valid && $stable(o_frame) && $stable(o_pred));
-
-  no_result_without_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_valid |-> (outstanding_r != '0));
 `endif
 
 endmodule

@@ -19,10 +19,12 @@ module fw_qr_taps
     output logic                                o_idle,
     output logic                                o_quiet,
 
-    // deferred operand fetch, configuration of the context it is about to serve
+    // deferred operand fetch, configuration of the context it is about to serve, held while
+    // the prediction still reads the bank half it would fill
     output logic        [       CTX_IDX_W-1:0]  o_fetch_ctx,
     input  logic        [      QR_LEVEL_W-1:0]  i_fetch_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_fetch_taps,
+    input  logic                                i_fetch_hold,
 
     // history clear of a full reset
     input logic                 i_clear,
@@ -135,7 +137,7 @@ module fw_qr_taps
   end
 
   assign o_fetch_ctx = fetch_ctx;
-  assign fetch_go = fetch_any && !(i_clear && i_clear_ctx == fetch_ctx);
+  assign fetch_go = fetch_any && !i_fetch_hold && !(i_clear && i_clear_ctx == fetch_ctx);
 
   // Row taps are read before the insert, so lag 32 still finds its sample. A fetch reads one tap
   // at steps 2p and 2p + 1, whose slots are neighbours or the same slot, so the two lanes never
@@ -361,6 +363,10 @@ module fw_qr_taps
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r == PH_PRED && lane_on[1]
         |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
+
+  fetch_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (phase_r == PH_PRED) || back_pred_r |-> !i_fetch_hold);
 
   operand_lanes_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

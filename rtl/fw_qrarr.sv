@@ -50,6 +50,7 @@ module fw_qrarr
     output logic                           o_mframe_valid,
     output model_frame_t                   o_mframe,
     input  logic                           i_mframe_ready,
+    input  logic          [           1:0] i_pred_half_busy,
 
     // model window read
     input  logic                    i_model_rd_valid,
@@ -156,6 +157,8 @@ module fw_qrarr
   logic                                         host_take;
   logic                                         mframe_valid_r;
   logic                                         mframe_last_r;
+  logic                                         fill_half_r;
+  logic                                         fill_busy;
 
   // taps
   logic                                         row_valid;
@@ -466,7 +469,7 @@ module fw_qrarr
           end
         end
         FD_DRAIN: begin
-          if (taps_quiet && !row_done && (solving == '0) && !sched_start) begin
+          if (taps_quiet && !row_done && (solving == '0) && !sched_start && !fill_busy) begin
             feed_r <= FD_FRAME;
             mframe_valid_r <= 1'b1;
           end
@@ -508,12 +511,25 @@ module fw_qrarr
     end
   end
 
+  // The operands of a frame go to the bank half that the prediction is not reading. The array
+  // waits for that half only when both halves hold frames not yet predicted.
+  assign fill_busy = i_pred_half_busy[fill_half_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_half_r <= 1'b0;
+    end else if (mframe_valid_r && i_mframe_ready) begin
+      fill_half_r <= !fill_half_r;
+    end
+  end
+
   assign o_mframe_valid = mframe_valid_r;
   always_comb begin
     o_mframe = '0;
     o_mframe.frame = frame_r;
     o_mframe.abort = abort_r;
     o_mframe.fresh = MAX_ZONES'(sampled_r);
+    o_mframe.half = fill_half_r;
   end
 
   // regressor history and taps
@@ -534,6 +550,7 @@ module fw_qrarr
       .o_fetch_ctx    (fetch_ctx),
       .i_fetch_order  (ctx_order[fetch_ctx]),
       .i_fetch_taps   (cfg_of(took_r[fetch_ctx]).taps),
+      .i_fetch_hold   (fill_busy),
       .i_clear        (full_start || (theta_take && theta_full)),
       .i_clear_ctx    (full_start ? full_ctx : theta_ctx),
       .o_row_valid    (row_valid),

@@ -353,8 +353,10 @@ package fw_pkg;
     logic signed [SAMPLE_W:0]   value;
   } pred_operand_t;
 
-  // fw_qrarr to fw_pred, every context has taken the samples of one frame
+  // fw_qrarr to fw_pred, every context has taken the samples of one frame, and its operands are
+  // in one half of the operand banks
   typedef struct packed {
+    logic                       half;
     logic [FRAME_W-1:0]         frame;
     logic                       abort;
     logic [MAX_ZONES-1:0]       fresh;

@@ -4,6 +4,8 @@ SUITES = [
         toplevel="fw_pred_step",
         sources=[
             "rtl/pkg/fw_pkg.sv",
+            "rtl/common/fw_ram_1r1w.sv",
+            "rtl/fw_pred_mac.sv",
             "rtl/fw_pred_step.sv",
         ],
         parameters={"ZONES": 16},

@@ -9,7 +9,6 @@ MAX_ORDER = 8
 MAX_HORIZON = 8
 THETA_W = 32
 SAMPLE_W = 24
-STEP_SPACING = 8
 WATCHDOG_CYCLES = 5000
 
 OPERAND_FIELDS = [("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3),
@@ -70,14 +69,14 @@ class Context:
             yhat[k + h] = int(np.clip((acc + (1 << 23)) >> 24, SAMPLE_MIN, SAMPLE_MAX))
         return [yhat[k + h] for h in range(1, horizon + 1)]
 
-    def operands(self, ctx, horizon):
+    def operands(self, ctx, horizon, half=0):
         """Bank writes as the tap unit forms them: a value, or a pointer to an earlier step."""
         k = self.k
         writes = []
         for h in range(1, horizon + 1):
             for i, (lag, src_u, negate) in enumerate(self.taps):
                 t = k + h - lag
-                entry = dict(ctx=ctx, tap=i, step=h - 1, negate=negate)
+                entry = dict(ctx=ctx, half=half, tap=i, step=h - 1, negate=negate)
                 if lag == 0 and src_u:
                     entry.update(value=0)
                 elif not src_u and t > k:
@@ -92,8 +91,9 @@ class Context:
 class StepBench:
     def __init__(self, dut):
         self.dut = dut
-        self.theta_by_ctx = {}
         self.results = []
+        self.run_cycles = None
+        self.theta = {}
 
     async def start(self):
         dut = self.dut
@@ -101,16 +101,18 @@ class StepBench:
         dut.i_rst_n.value = 0
         dut.i_operand_valid.value = 0
         dut.i_operand.value = 0
-        dut.i_clear.value = 0
-        dut.i_issue_valid.value = 0
-        dut.i_issue_ctx.value = 0
-        dut.i_issue_step.value = 0
-        dut.i_theta.value = 0
+        dut.i_operand_half.value = 0
+        dut.i_theta_rd_data.value = 0
+        dut.i_release.value = 0
+        dut.i_release_half.value = 0
+        dut.i_start.value = 0
+        dut.i_half.value = 0
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
         await RisingEdge(dut.i_clk)
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.serve_theta())
 
     async def monitor(self):
         dut = self.dut
@@ -121,57 +123,71 @@ class StepBench:
                 self.results.append((int(dut.o_result_ctx.value), int(dut.o_result_step.value),
                                      signed(int(dut.o_result.value), SAMPLE_W)))
 
+    async def serve_theta(self):
+        """The theta store: a read returns the snapshot of its half and context in the next
+        cycle, and the data holds until the next read."""
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            request = None
+            if dut.o_theta_rd_en.value:
+                request = (int(dut.o_theta_rd_half.value), int(dut.o_theta_rd_ctx.value))
+            await RisingEdge(dut.i_clk)
+            if request is not None:
+                dut.i_theta_rd_data.value = theta_word(self.theta.get(request, [0] * MAX_ORDER))
+
     async def write_operands(self, writes):
         """Each operand goes on the lane of its step's lowest bit, one write per lane and
-        cycle, so the even and odd steps of a frame are written side by side."""
+        cycle, so the even and odd steps of a frame are written side by side, tap by tap as
+        the tap unit fetches them."""
         dut = self.dut
-        lanes = [[e for e in writes if e["step"] % OPERAND_LANES == lane]
-                 for lane in range(OPERAND_LANES)]
-        for cycle in range(max(len(queue) for queue in lanes)):
+        cycles = {}
+        for entry in writes:
+            key = (entry["ctx"], entry["step"] // OPERAND_LANES, entry["tap"])
+            cycles.setdefault(key, {})[entry["step"] % OPERAND_LANES] = entry
+        for key in sorted(cycles):
+            dut.i_operand_half.value = next(iter(cycles[key].values()))["half"]
             valid = 0
             word = 0
-            for lane, queue in enumerate(lanes):
-                if cycle < len(queue):
-                    valid |= 1 << lane
-                    word |= pack(OPERAND_FIELDS, queue[cycle]) << (lane * OPERAND_W)
+            for lane, entry in cycles[key].items():
+                valid |= 1 << lane
+                word |= pack(OPERAND_FIELDS, entry) << (lane * OPERAND_W)
             dut.i_operand_valid.value = valid
             dut.i_operand.value = word
             await RisingEdge(dut.i_clk)
         dut.i_operand_valid.value = 0
 
-    async def clear(self):
-        self.dut.i_clear.value = 1
+    async def write_theta(self, contexts, half):
+        """The theta snapshot of every context of the frame, as taken at its hand-over."""
+        for ctx, context in sorted(contexts.items()):
+            self.theta[(half, ctx)] = list(context.theta)
         await RisingEdge(self.dut.i_clk)
-        self.dut.i_clear.value = 0
 
-    async def predict(self, contexts, horizon):
-        """Issues every step of every context, one per cycle, a round per step. theta follows the
-        issue by one cycle, as from the theta store."""
+    async def release(self, half):
+        self.dut.i_release.value = 1
+        self.dut.i_release_half.value = half
+        await RisingEdge(self.dut.i_clk)
+        self.dut.i_release.value = 0
+
+    async def predict(self, half, during=None):
+        """Runs every step of every context from one half. `during` runs alongside, as the
+        fetch of the next frame into the other half does."""
         dut = self.dut
         self.results = []
-        schedule = []
-        for h in range(horizon):
-            row = [(ctx, h) for ctx in sorted(contexts)]
-            row += [None] * max(0, STEP_SPACING - len(row))
-            schedule += row
-        previous = None
-        for slot in schedule + [None]:
-            if slot is None:
-                dut.i_issue_valid.value = 0
-            else:
-                dut.i_issue_valid.value = 1
-                dut.i_issue_ctx.value = slot[0]
-                dut.i_issue_step.value = slot[1]
-            if previous is not None:
-                dut.i_theta.value = theta_word(contexts[previous[0]].theta)
-            previous = slot
-            await RisingEdge(dut.i_clk)
-        dut.i_issue_valid.value = 0
-        expected_count = len(contexts) * horizon
-        for _ in range(WATCHDOG_CYCLES):
-            if len(self.results) >= expected_count:
+        dut.i_start.value = 1
+        dut.i_half.value = half
+        await RisingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        if during is not None:
+            await during
+        for cycle in range(1, WATCHDOG_CYCLES):
+            await ReadOnly()
+            if dut.o_done.value:
+                self.run_cycles = cycle
                 break
             await RisingEdge(dut.i_clk)
+        else:
+            assert False, "prediction did not finish"
         await RisingEdge(dut.i_clk)
         return self.results
 
@@ -184,8 +200,12 @@ def theta_word(theta):
 
 
 def check(dut, contexts, horizon, results):
-    expected = {(ctx, h): value for ctx, c in contexts.items()
-                for h, value in enumerate(c.expected(horizon))}
+    """Every step of every context comes out once. Steps past the horizon and contexts with
+    no operands in the half read only zero operands, so they predict 0."""
+    expected = {(ctx, step): 0 for ctx in range(ZONES) for step in range(MAX_HORIZON)}
+    for ctx, c in contexts.items():
+        for h, value in enumerate(c.expected(horizon)):
+            expected[(ctx, h)] = value
     seen = {(ctx, step): value for ctx, step, value in results}
     assert len(results) == len(expected), f"{len(results)} results, expected {len(expected)}"
     misses = [(key, expected[key], seen.get(key)) for key in sorted(expected)
@@ -195,13 +215,14 @@ def check(dut, contexts, horizon, results):
     assert not misses, f"{len(misses)} of {len(expected)} predictions differ"
 
 
-async def run_frame(bench, contexts, horizon):
+async def run_frame(bench, contexts, horizon, half=0):
     writes = []
     for ctx, context in contexts.items():
-        writes += context.operands(ctx, horizon)
+        writes += context.operands(ctx, horizon, half)
     await bench.write_operands(writes)
-    results = await bench.predict(contexts, horizon)
-    await bench.clear()
+    await bench.write_theta(contexts, half)
+    results = await bench.predict(half)
+    await bench.release(half)
     check(bench.dut, contexts, horizon, results)
 
 
@@ -273,12 +294,13 @@ async def test_saturation_and_short_history(dut):
 
 @cocotb.test()
 async def test_random_frames(dut):
-    """Random orders, taps, horizons and subsets of contexts over several frames. Taps above a
-    frame's order were written in an earlier frame and must read as zero after the clear."""
+    """Random orders, taps, horizons and subsets of contexts over several frames, in both halves
+    in turn. Taps above a frame's order were written in an earlier frame of the half and must
+    read as zero once the half has been emptied."""
     bench = StepBench(dut)
     await bench.start()
     rng = np.random.default_rng(13)
-    for _ in range(12):
+    for frame in range(12):
         horizon = int(rng.integers(1, MAX_HORIZON + 1))
         active = sorted(int(c) for c in rng.choice(ZONES, size=int(rng.integers(1, ZONES + 1)),
                                                    replace=False))
@@ -292,7 +314,7 @@ async def test_random_frames(dut):
             us = random_history(rng, length, 1 << 22)
             theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
             contexts[ctx] = Context(ys, us, taps, theta)
-        await run_frame(bench, contexts, horizon)
+        await run_frame(bench, contexts, horizon, frame % 2)
 
 
 @cocotb.test()
@@ -306,3 +328,53 @@ async def test_lag_zero(dut):
     operands = contexts[5].operands(5, 4)
     assert any(e.get("use_pred") and e["src_step"] == e["step"] for e in operands)
     await run_frame(bench, contexts, 4)
+
+
+def random_contexts(rng, active, horizon_taps=MAX_ORDER):
+    contexts = {}
+    for ctx in active:
+        order = int(rng.integers(1, horizon_taps + 1))
+        taps = [(int(rng.integers(1, 33)), int(rng.integers(0, 2)), int(rng.integers(0, 2)))
+                for _ in range(order)]
+        length = int(rng.integers(1, 48))
+        ys = random_history(rng, length, 1 << 22)
+        us = random_history(rng, length, 1 << 22)
+        theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
+        contexts[ctx] = Context(ys, us, taps, theta)
+    return contexts
+
+
+@cocotb.test()
+async def test_fetch_overlaps_prediction(dut):
+    """The operands and theta of frame k + 1 are written into the other half while frame k is
+    predicted, and frame k keeps its own operands and theta. Prints the cycles of a run."""
+    bench = StepBench(dut)
+    await bench.start()
+    rng = np.random.default_rng(14)
+    frames = [random_contexts(rng, range(ZONES)) for _ in range(4)]
+    half = 0
+    writes = []
+    for ctx, context in frames[0].items():
+        writes += context.operands(ctx, MAX_HORIZON, half)
+    await bench.write_operands(writes)
+    await bench.write_theta(frames[0], half)
+    for index, contexts in enumerate(frames):
+        during = None
+        if index + 1 < len(frames):
+            following = frames[index + 1]
+            writes = []
+            for ctx, context in following.items():
+                writes += context.operands(ctx, MAX_HORIZON, 1 - half)
+
+            async def fill(writes=writes, following=following, other=1 - half):
+                await bench.write_theta(following, other)
+                await bench.write_operands(writes)
+
+            during = cocotb.start_soon(fill())
+        results = await bench.predict(half, during)
+        await bench.release(half)
+        check(dut, contexts, MAX_HORIZON, results)
+        half = 1 - half
+    dut._log.info(f"prediction of {ZONES} contexts, {MAX_HORIZON} steps, {MAX_ORDER} taps: "
+                  f"{bench.run_cycles} cycles from start to done")
+    assert bench.run_cycles is not None

@@ -3,7 +3,8 @@ module fw_qrarr_tb
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    parameter int VARIANT = VARIANT_CLINICAL
+    parameter int VARIANT = VARIANT_CLINICAL,
+    parameter int PRED_HOLD = 320
 ) (
     input logic clk,
     input logic rst_n,
@@ -73,6 +74,7 @@ module fw_qrarr_tb
     output logic [  PRED_LANES-1:0][     SAMPLE_W:0] operand_value,
 
     output logic                    mframe_valid,
+    output logic                    mframe_half,
     output logic [     FRAME_W-1:0] mframe_frame,
     output logic                    mframe_abort,
     output logic [   MAX_ZONES-1:0] mframe_fresh,
@@ -91,6 +93,8 @@ module fw_qrarr_tb
   theta_ret_t    theta_load;
   pred_operand_t [PRED_LANES-1:0] operand;
   model_frame_t  mframe;
+  logic [1:0]    half_busy;
+  int            half_count[2];
 
   // zone item
   always_comb begin
@@ -168,11 +172,33 @@ module fw_qrarr_tb
       .o_mframe_valid    (mframe_valid),
       .o_mframe          (mframe),
       .i_mframe_ready    (mframe_ready),
+      .i_pred_half_busy  (half_busy),
       .i_model_rd_valid  (rd_valid),
       .i_model_rd_addr   (rd_addr),
       .o_model_rd_valid  (rd_data_valid),
       .o_model_rd_data   (rd_data)
   );
+
+  // the prediction holds the operand half of each frame it takes for PRED_HOLD cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_busy <= '0;
+      half_count[0] <= 0;
+      half_count[1] <= 0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (mframe_valid && mframe_ready && (mframe.half == 1'(h))) begin
+          half_busy[h] <= 1'b1;
+          half_count[h] <= PRED_HOLD;
+        end else if (half_count[h] > 1) begin
+          half_count[h] <= half_count[h] - 1;
+        end else begin
+          half_busy[h] <= 1'b0;
+          half_count[h] <= 0;
+        end
+      end
+    end
+  end
 
   // outputs
   assign pair_ctx         = pair.ctx;
@@ -182,6 +208,7 @@ module fw_qrarr_tb
   assign pair_pivot       = pair.pivot;
   assign pair_floor       = pair.floor;
   assign theta_load_ctx   = theta_load.ctx;
+  assign mframe_half      = mframe.half;
   assign mframe_frame     = mframe.frame;
   assign mframe_abort     = mframe.abort;
   assign mframe_fresh     = mframe.fresh;

@@ -56,6 +56,7 @@ module qrarr_smoke_top
   logic        th_rd_valid;
   logic [31:0] th_rd_data;
   frame_cfg_t  frame_cfg;
+  logic [MAX_ORDER*THETA_W-1:0] theta_now[zones_of(VARIANT)];
 
   fw_qrarr #(
       .VARIANT(VARIANT)
@@ -91,6 +92,7 @@ module qrarr_smoke_top
       .o_mframe_valid    (o_mframe_valid),
       .o_mframe          (o_mframe),
       .i_mframe_ready    (i_mframe_ready),
+      .i_pred_half_busy  (2'b00),
       .i_model_rd_valid  (i_model_rd_valid),
       .i_model_rd_addr   (i_model_rd_addr),
       .o_model_rd_valid  (qr_rd_valid),
@@ -118,8 +120,14 @@ module qrarr_smoke_top
       .o_div_res_credit  (div_credit),
       .o_pivot_valid     (o_pivot_valid),
       .o_pivot_ctx       (o_pivot_ctx),
-      .i_theta_rd_ctx    (i_theta_rd_ctx[CTX_IDX_W-1:0]),
-      .o_theta_rd        (o_theta_rd),
+      .i_snap            (1'b0),
+      .i_snap_half       (1'b0),
+      .i_release         (1'b0),
+      .i_release_half    (1'b0),
+      .i_pred_rd_en      (1'b0),
+      .i_pred_rd_half    (1'b0),
+      .i_pred_rd_ctx     ('0),
+      .o_pred_rd_data    (),
       .i_host_rd_valid   (i_model_rd_valid),
       .i_host_rd_addr    (i_model_rd_addr),
       .o_host_rd_valid   (th_rd_valid),
@@ -127,6 +135,17 @@ module qrarr_smoke_top
   );
 
   assign frame_cfg = '0;
+
+  // current theta of every context, as loaded at a full reset and returned at a block end
+  always_ff @(posedge i_clk) begin
+    if (load_valid) begin
+      theta_now[CTX_IDX_W'(load.ctx)] <= load.theta;
+    end
+    if (o_theta_valid && theta_ready) begin
+      theta_now[CTX_IDX_W'(theta.ctx)] <= theta.theta;
+    end
+    o_theta_rd <= theta_now[i_theta_rd_ctx[CTX_IDX_W-1:0]];
+  end
 
   fw_div u_div (
       .i_clk             (i_clk),
