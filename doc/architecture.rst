@@ -59,9 +59,9 @@ Units
        solve pass
      - one vectoring and two rotations per cycle
    * - ``fw_pred``
-     - solve ratios, theta return, multi-step prediction, residual, rate
-       estimate
-     - one prediction step per cycle
+     - solve ratios, theta store and return, multi-step prediction, residual,
+       rate estimate
+     - four prediction multiply-adds per cycle
    * - ``fw_trace``
      - per-frame records to a host ring buffer over ``m_axi``
      - one record per frame
@@ -366,7 +366,9 @@ valid and ready both high, and valid is held with its data until then.
        and taps 0 to n-1 of every context that took a sample. Always accepted.
        Lane 0 carries the even values of ``step`` and lane 1 the odd ones.
        Lane 1 is valid only beside lane 0, with the same context and tap and
-       the next step. An operand that needs the
+       the next step. The taps of one step pair come in order in consecutive
+       cycles. They go to the bank half after that of the last ``mframe``
+       taken, which must not be busy. An operand that needs the
        prediction of step h - L_i has ``use_pred`` set, that step minus one in
        ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
        other operand is the signed value itself, negation applied.
@@ -375,10 +377,17 @@ valid and ready both high, and valid is held with its data until then.
      - ``model_frame_t``
      - One per frame or abort, when every context has taken the frame's
        sample, its operands have been written, and any solve that the frame
-       started has returned its theta. ``fresh[z]`` is set when context z has taken a sample since its last
-       full reset. ``fw_pred`` accepts it only after it has read the
-       operands of that frame, because the next frame's operands overwrite
-       them.
+       started has returned its theta. ``fresh[z]`` is set when context z has
+       taken a sample since its last full reset. ``half`` names the bank half
+       that holds the frame's operands, and the halves alternate. ``fw_pred``
+       accepts it whenever that half is not busy.
+   * - ``fw_pred`` to ``fw_qrarr``
+     - ``half_busy``
+     - 2 bits
+     - Bit h is set from the ``mframe`` that names half h until the
+       prediction of that frame has read its operands and theta. The tap unit
+       starts no fetch into a busy half, and the feeder offers no ``mframe``
+       for it.
    * - ``fw_pred`` to ``fw_div``
      - ``solve``
      - ``div_req_t``, ``div_res_t``
@@ -467,6 +476,9 @@ of every context.
    * - ``o_mframe_valid``, ``o_mframe``, ``i_mframe_ready``
      - out
      - Frame completion (``model_frame_t``).
+   * - ``i_pred_half_busy``
+     - in
+     - Operand bank halves still read by the prediction.
    * - ``i_model_rd_valid``, ``i_model_rd_addr``
      - in
      - Model window read, context in the upper bits and byte offset in the
@@ -496,20 +508,30 @@ of every context.
      - Ratio requests to the ``fw_div`` solve port, den made non-negative.
    * - ``i_div_res_valid``, ``i_div_res``, ``o_div_res_credit``
      - in
-     - Ratio results, always taken. One credit pulse per result.
+     - Ratio results into the four result slots that the divider reserves.
+       One credit pulse when a result has been taken from its slot.
    * - ``o_pivot_valid``, ``o_pivot_ctx``
      - out
      - One-cycle pulse per solve with a pivot below the floor.
-   * - ``i_theta_rd_ctx``, ``o_theta_rd``
+   * - ``i_snap``, ``i_snap_half``
+     - in
+     - An ``mframe`` was taken. The current theta of every context becomes
+       the theta of that half.
+   * - ``i_release``, ``i_release_half``
+     - in
+     - The prediction has read the half.
+   * - ``i_pred_rd_en``, ``i_pred_rd_half``, ``i_pred_rd_ctx``,
+       ``o_pred_rd_data``
      - in, out
-     - Prediction read. ``o_theta_rd`` holds the 8 parameters of the
-       context given one cycle earlier.
+     - Prediction read of the 8 parameters of a context in a half, with the
+       data one cycle later. It always gets the read port.
    * - ``i_host_rd_valid``, ``i_host_rd_addr``
      - in
      - Model window read, same request as ``fw_qrarr`` gets.
    * - ``o_host_rd_valid``, ``o_host_rd_data``
      - out
-     - Answer one cycle later to reads of offsets 0x180 to 0x19F only.
+     - Answer two or more cycles later, when the read port is free, to reads
+       of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
 delay, prediction enable, residual limit, rate registers, polarity and weights
@@ -796,12 +818,12 @@ horizon of 8 at a block end, the worst case.
      - 1,400
    * - parameter divisions (128) and theta return
      - 200
-   * - prediction, 16 contexts x 8 steps
-     - 150
+   * - prediction, 16 contexts x 8 steps x 8 taps on four multipliers
+     - 310
    * - histogram update, thresholds, gate decision and marker insertion
      - 180
    * - total
-     - about 2,750
+     - about 2,900
 
 ``test_latency_order8`` of the gating tests measures the real figure.
 
@@ -836,8 +858,12 @@ RAMs
      - ZONES x 32 lags x (y, u) x 24 in two 1R1W banks, even and odd slots
    * - prediction operand banks
      - ``fw_pred``
-     - 8 banks x ZONES x 8 steps x 30, flops, even steps written from operand
-       lane 0 and odd steps from lane 1
+     - 4 banks (step modulo 4) x 2 halves x ZONES x 4 tap pairs x 2 steps x
+       52 (two taps of 26), 1R1W, two 128 x 64 macros per total-body bank
+   * - theta store
+     - ``fw_pred``
+     - 4 versions x ZONES x 256 (8 parameters of 32), 1R1W, four 128 x 64
+       macros in the total-body variant
    * - histogram (Fenwick tree)
      - ``fw_gate``
      - 256 nodes x 58, 1R1W, a valid bit per node in flops
@@ -886,12 +912,14 @@ latency, but that has not been done.
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
 cells each, beside the row buffers of every context in flops.
 
-``fw_pred`` is the largest unit of the total-body variant, although it computes
-one prediction step per cycle. The operand banks of ``fw_pred_step`` are a
-packed array in flops of ZONES contexts by 8 taps by 8 steps, because both
-operand lanes write them in one cycle, which the one write port of the
-register-file macro cannot take. Each tap reads one of its 128 entries through
-a 128:1 mux.
+``fw_pred`` keeps its operands and theta in register-file macros and computes
+with four multipliers. ``make -C syn synth-unit UNIT=fw_pred`` gives
+CELLS_TB cells with MACROS_TB macros in the total-body variant and CELLS_CL
+cells with MACROS_CL macros in the clinical one. The four multiply-accumulate
+lanes are most of it, and the predictions of earlier steps (ZONES x 7 x 24
+bits) are flops, because four lanes read them in every cycle. In the clinical
+variant the operand banks and the theta store are under the macro threshold
+and are flops.
 
 Breathing model
 ---------------
@@ -1092,19 +1120,19 @@ within the horizon, so the two steps of one cycle read neighbouring slots of
 the ring or the same slot. The history (ZONES x 32 x (y, u)) is therefore held
 in two 1R1W RAMs, one for the even slots and one for the odd slots, and the two
 reads of a cycle never need different words of one RAM. A row read uses the
-RAM of its slot. ``fw_pred_step`` writes lane 0 into the operand entries of
-even steps and lane 1 into those of odd steps, so every entry has one write
-source and a prediction step still reads all its operands in one cycle.
+RAM of its slot. A fetch starts only while the bank half it fills is not busy
+(see Prediction), so the fetches of frame k+1 overlap the prediction of frame k.
 
 A feeder in front of ``fw_qr_taps`` takes,
 in order of priority, the full resets pending after reset, idle contexts that
 take a model commit, host samples and zone items. A zone item waits while its
 context is busy. After the last item of a frame the feeder waits until every
 operand of the frame has been fetched and no context is in a solve or waiting
-for theta, and then offers ``mframe``. Updates that do not end a block may
-still be running, because the prediction needs only the operands and theta. It takes no item of the next frame
-before ``fw_pred`` has accepted ``mframe``, so the operands of frame k stay in
-the prediction banks until then.
+for theta, and then offers ``mframe`` once its bank half is not busy. Updates
+that do not end a block may still be running, because the prediction needs
+only the operands and theta. It takes no item of the next frame before
+``fw_pred`` has accepted ``mframe``, and the halves change at that handshake in
+both units.
 
 Model group
 ~~~~~~~~~~~
@@ -1127,6 +1155,87 @@ A read of an [R | b] element stops new jobs from starting. In the first cycle
 without an operation the element's bank is read, and the answer follows two
 cycles later. Reads of the status word answer in the same way, and reads of
 theta are answered by ``fw_pred_solve``.
+
+Prediction
+----------
+
+``fw_pred`` predicts every context of a frame from the operands that the tap
+unit has fetched and from the theta that was current when ``fw_qrarr`` handed
+the frame over. ``fw_pred_step`` holds the operands and runs the steps on four
+``fw_pred_mac`` lanes, and ``fw_pred_solve`` holds theta. The arithmetic is
+that of the interface specification and is exact.
+
+Operand banks
+~~~~~~~~~~~~~
+
+The operands sit in four 1R1W banks. Bank b holds the steps s with s mod 4 =
+b, so banks 0 and 2 are written only from operand lane 0 and banks 1 and 3
+only from lane 1, and multiplier m reads only bank m. An entry is 26 bits: a
+reference flag and either the signed operand or, for a reference, the negate
+bit and the source step. A bank word holds the entries of an even and an odd
+tap. The even tap is written with a zero partner and rewritten together with
+the odd tap in the next cycle, because the macro has no write mask. The last
+tap of an odd order therefore leaves its partner zero. The word address is
+{half, context, tap / 2, step / 4}.
+
+Each bank has two halves. The array fills the half after that of the last
+``mframe`` taken, while the prediction reads the other. A half is busy from the
+``mframe`` that names it until the prediction of that frame has read it, and
+the tap unit starts no fetch into a busy half. The array therefore waits only
+when both halves hold frames that are not yet predicted. For each half and
+context, flops hold the written extent (a written flag, the highest tap and
+the highest step), which is cleared when the half is released. An operand
+outside the extent reads as zero, as an unwritten entry must.
+
+Schedule
+~~~~~~~~
+
+Multiplier m computes step m and then step m + 4 of every context in context
+order, one tap per cycle, so a step takes 8 cycles. It starts 14 cycles after
+multiplier m - 1, and its second round starts max(8 ZONES, 56) cycles after
+its first. From the first operand read of a step to the cycle in which a later
+step can read its prediction takes 13 cycles, so every step finds the
+predictions of the earlier steps of its context written. The schedule is
+fixed. Every context and every step is computed, and the results of contexts
+with nothing to predict and of steps past the horizon are dropped. A run takes
+3 x 14 + 128 + 128 + 8 = 306 cycles in the total-body variant and 3 x 14 + 56
++ 32 + 8 = 138 in the clinical one, from the start to the done pulse
+(``pred_step::test_fetch_overlaps_prediction`` prints it).
+
+Because the lanes start 14 cycles apart, they start and finish their steps on
+different cycles modulo 8, so one theta read and one prediction write per
+cycle serve all four. At any cycle the four lanes also work on contexts that
+differ modulo 8. The predictions of earlier steps are therefore kept in flops
+in eight banks by context modulo 8, each read by at most one lane in a cycle.
+
+A lane takes the theta vector of its context at the start of a step. Each
+product is formed as radix-4 Booth rows reduced to a sum and a carry row, which
+are added to the running sum. The sum starts from the rounding half 2^23, so
+the result needs only the shift by 24 and the saturation.
+
+The first and the last step of every predicted zone are weighted and summed
+as they come out, so Chat and Chat1 are ready a few cycles after the run.
+
+Theta versions
+~~~~~~~~~~~~~~
+
+``fw_pred_solve`` keeps up to four versions of the theta of each context in
+one 1R1W RAM of 4 x ZONES words of 256 bits: the current version, the version
+of each frame in prediction and the version that a solve is building. When an
+``mframe`` is taken, the current version of every context is recorded for its
+half, and no write goes to a recorded version until the half is released. A
+solve builds its version by a read-modify-write for each quotient, starting
+from the current version, and makes it current with its last quotient unless a
+pivot was below the floor. A full reset writes ``THETA0`` into a free version
+and makes it current. The prediction of frame k therefore reads the theta of
+frame k even when the solve of frame k+1 or a full reset has already replaced
+it, and an assertion checks that no write hits a recorded version.
+
+The read port serves, in order, the prediction (one read per step start), the
+quotients, the theta return and host reads. Ratio results wait in the four
+slots that the divider reserves, and each credit goes back when its result has
+been taken. A full reset takes the write port in its cycle, and a quotient
+write waits for the next.
 
 Trace
 -----

@@ -1551,6 +1551,40 @@ divisions and theta return).
        the pair and frame outputs and theta returns delayed by up to 40
        cycles.
 
+Prediction step testbench
+-------------------------
+
+The prediction step testbench (``dv/unit/pred``) drives ``fw_pred_step`` at 16
+contexts. It writes the operands as the tap unit forms them, two steps of one
+tap per cycle, each into the half of its frame, and plays the theta store,
+which answers a read with the theta of the half and context one cycle later.
+Every step of every context is compared with the prediction rule written out
+in NumPy. Steps past the horizon and contexts without operands in the half
+must predict 0.
+
+.. list-table:: ``dv/unit/pred/test_pred_step.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_u_taps_past_newest``
+     - y lags 1 and 2 and a u lag of 1 at H = 3, and a model of one u tap
+       whose steps repeat u(k).
+   * - ``test_eight_long_taps_horizon_eight``
+     - Eight taps with lags up to 32 at H = 8, full-scale samples and theta.
+   * - ``test_saturation_and_short_history``
+     - Saturation at both limits and a history shorter than the lags.
+   * - ``test_random_frames``
+     - Twelve frames of random orders, taps, horizons and contexts in both
+       halves in turn. Taps above a frame's order were written in an earlier
+       frame of the half and must read as zero.
+   * - ``test_lag_zero``
+     - Taps of lag 0, which read as zero.
+   * - ``test_fetch_overlaps_prediction``
+     - Four frames at H = 8, the operands and theta of each next frame written
+       into the other half during the run. Prints the cycles of a run.
+
 Cover points
 ------------
 
@@ -1763,7 +1797,8 @@ bin must stay unhit.
      - Verilator evaluates them at elaboration, so their bodies never run in
        simulation.
    * - The default arm of the ``fw_pred`` state machine
-     - The state enum has eight values in three bits, each with its own arm.
+     - The state enum has seven values in three bits, each with its own arm,
+       and the eighth code is never entered.
    * - The default arm of the host register read mux in ``fw_csr_host``
      - The read slot has two bits, and all four host slots have their own
        arm.
@@ -2677,8 +2712,9 @@ for a case was not written, the row says so.
        returns. The scheduler bound with the theta wait is proved in a reduced
        configuration (see `Formal proofs`_) and asserted in every simulation.
    * - DR-11
-     - The tap unit prefetches prediction operands into per-tap banks while
-       the array runs.
+     - The tap unit prefetches prediction operands into the operand banks of
+       ``fw_pred`` while the array runs, and a prediction step reads one
+       operand per cycle on each of four multipliers.
      - ``test_latency_order8``. The planned name
        ``test_marker_latency_order8`` was not used.
    * - DR-12

@@ -29,19 +29,16 @@ module fw_pred_mac
     output logic signed [SAMPLE_W-1:0] o_result
 );
 
-  localparam int THETA_HALF_W = THETA_W / 2;
-  localparam int PHI_LO_W = 12;
-  localparam int PHI_HI_W = PHI_W - PHI_LO_W;
-  localparam int HH_W = THETA_HALF_W + PHI_HI_W;
-  localparam int HL_W = THETA_HALF_W + PHI_LO_W + 1;
-  localparam int LH_W = THETA_HALF_W + 1 + PHI_HI_W;
-  localparam int LL_W = THETA_HALF_W + PHI_LO_W;
   localparam int PROD_W = THETA_W + PHI_W;
-  localparam int CROSS_W = LH_W + PHI_LO_W + 2;
   localparam int SUM_W = PROD_W + $clog2(MAX_ORDER);
   localparam int SHIFTED_W = SUM_W - THETA_FRAC;
-  localparam int STAGES = 4;
+  localparam int STAGES = 3;
+  localparam int ROWS = (PHI_W + 1) / 2;
+  localparam int ROW_W = THETA_W + 1;
+  localparam int ADDENDS = ROWS + 2;
+  localparam int LEVELS = reduce_levels(ADDENDS);
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (THETA_FRAC - 1);
+  localparam logic [SUM_W-1:0] ROW_BIAS = row_bias();
 
   typedef struct packed {
     logic                   first;
@@ -49,6 +46,39 @@ module fw_pred_mac
     logic [CTX_IDX_W-1:0]   ctx;
     logic [PRED_STEP_W-1:0] step;
   } tag_t;
+
+  // rows left after the given number of carry-save levels
+  function automatic int rows_after(int levels);
+    int rows;
+    rows = ADDENDS;
+    for (int level = 0; level < levels; level++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int reduce_levels(int addends);
+    int rows;
+    int levels;
+    rows = addends;
+    levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  // Each Booth row has its sign bit inverted, which adds 2^32 to the row, so the sum of those
+  // offsets is taken off once.
+  function automatic logic [SUM_W-1:0] row_bias();
+    logic [SUM_W-1:0] bias;
+    bias = '0;
+    for (int i = 0; i < ROWS; i++) begin
+      bias = bias - (SUM_W'(1) << (ROW_W - 1 + 2 * i));
+    end
+    return bias;
+  endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] sat_sample(
       input logic signed [SHIFTED_W-1:0] value);
@@ -80,12 +110,9 @@ module fw_pred_mac
   tag_t                                     tag_r         [STAGES];
   logic signed [      PHI_W-1:0]            b_phi_r;
   logic signed [    THETA_W-1:0]            b_theta_r;
-  logic signed [       HH_W-1:0]            c_hh_r;
-  logic signed [       HL_W-1:0]            c_hl_r;
-  logic signed [       LH_W-1:0]            c_lh_r;
-  logic        [       LL_W-1:0]            c_ll_r;
-  logic signed [     PROD_W-1:0]            d_whole_r;
-  logic signed [    CROSS_W-1:0]            d_cross_r;
+  logic        [      SUM_W-1:0]            tree          [LEVELS+1][ADDENDS];
+  logic        [      SUM_W-1:0]            c_sum_r;
+  logic        [      SUM_W-1:0]            c_carry_r;
   logic signed [      SUM_W-1:0]            acc_r;
 
   always_ff @(posedge i_clk) begin
@@ -154,29 +181,61 @@ module fw_pred_mac
     b_theta_r <= $signed(theta_r[op_tap_r]);
   end
 
-  // four partial products of each 32 x 25 product
-  always_ff @(posedge i_clk) begin
-    c_hh_r <= HH_W'($signed(b_theta_r[THETA_W-1:THETA_HALF_W]))
-        * HH_W'($signed(b_phi_r[PHI_W-1:PHI_LO_W]));
-    c_hl_r <= HL_W'($signed(b_theta_r[THETA_W-1:THETA_HALF_W]))
-        * HL_W'($signed({1'b0, b_phi_r[PHI_LO_W-1:0]}));
-    c_lh_r <= LH_W'($signed({1'b0, b_theta_r[THETA_HALF_W-1:0]}))
-        * LH_W'($signed(b_phi_r[PHI_W-1:PHI_LO_W]));
-    c_ll_r <= LL_W'(b_theta_r[THETA_HALF_W-1:0]) * LL_W'(b_phi_r[PHI_LO_W-1:0]);
+  // Radix-4 Booth rows of theta times phi, reduced to a sum and a carry row
+  always_comb begin
+    logic [PHI_W+1:0] bits;
+    logic [ROW_W-1:0] theta_once;
+    logic [ROW_W-1:0] theta_twice;
+    logic [SUM_W-1:0] negates;
+    bits = {b_phi_r[PHI_W-1], b_phi_r, 1'b0};
+    theta_once = {b_theta_r[THETA_W-1], b_theta_r};
+    theta_twice = {b_theta_r, 1'b0};
+    negates = '0;
+    for (int level = 0; level <= LEVELS; level++) begin
+      for (int k = 0; k < ADDENDS; k++) begin
+        tree[level][k] = '0;
+      end
+    end
+    for (int i = 0; i < ROWS; i++) begin
+      logic             once;
+      logic             twice;
+      logic             negate_row;
+      logic [ROW_W-1:0] row;
+      once = bits[2*i+1] ^ bits[2*i];
+      twice = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i])
+          || (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
+      negate_row = bits[2*i+2] && !(bits[2*i+1] && bits[2*i]);
+      row = once ? theta_once : (twice ? theta_twice : '0);
+      row = row ^ {ROW_W{negate_row}};
+      tree[0][i] = SUM_W'({!row[ROW_W-1], row[ROW_W-2:0]}) << (2 * i);
+      negates[2*i] = negate_row;
+    end
+    tree[0][ROWS] = negates;
+    tree[0][ROWS+1] = ROW_BIAS;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int g = 0; g < rows_after(level) / 3; g++) begin
+        tree[level+1][2*g] = tree[level][3*g] ^ tree[level][3*g+1] ^ tree[level][3*g+2];
+        tree[level+1][2*g+1] = ((tree[level][3*g] & tree[level][3*g+1])
+            | (tree[level][3*g] & tree[level][3*g+2])
+            | (tree[level][3*g+1] & tree[level][3*g+2])) << 1;
+      end
+      for (int k = 3 * (rows_after(level) / 3); k < rows_after(level); k++) begin
+        tree[level+1][k-rows_after(level)/3] = tree[level][k];
+      end
+    end
   end
 
-  // the outer products do not overlap, so they join without an add
   always_ff @(posedge i_clk) begin
-    d_whole_r <= {c_hh_r, c_ll_r};
-    d_cross_r <= (CROSS_W'(c_hl_r) <<< (THETA_HALF_W - PHI_LO_W)) + CROSS_W'(c_lh_r);
+    c_sum_r   <= tree[LEVELS][0];
+    c_carry_r <= tree[LEVELS][1];
   end
 
   // The product joins the sum in carry-save form. The sum starts from the rounding half, so the
   // result needs only the shift and saturation.
   always_ff @(posedge i_clk) begin
     if (valid_r[STAGES-2]) begin
-      acc_r <= (tag_r[STAGES-2].first ? ROUND_HALF : acc_r) + SUM_W'(d_whole_r)
-          + (SUM_W'(d_cross_r) <<< PHI_LO_W);
+      acc_r <= (tag_r[STAGES-2].first ? ROUND_HALF : acc_r) + signed'(c_sum_r)
+          + signed'(c_carry_r);
     end
   end
 

@@ -9,7 +9,7 @@ module fw_pred_step
     localparam int GROUP_GAP = (SPAN > (MULTS - 1) * SKEW + SKEW)
         ? SPAN : (MULTS - 1) * SKEW + SKEW,
     localparam int RUN_CYCLES = (MULTS - 1) * SKEW + GROUP_GAP + SPAN,
-    localparam int DONE_TICK = RUN_CYCLES + 8
+    localparam int DONE_TICK = RUN_CYCLES + 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
