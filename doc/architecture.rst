@@ -858,12 +858,13 @@ RAMs
      - ZONES x 32 lags x (y, u) x 24 in two 1R1W banks, even and odd slots
    * - prediction operand banks
      - ``fw_pred``
-     - 4 banks (step modulo 4) x 2 halves x ZONES x 4 tap pairs x 2 steps x
-       52 (two taps of 26), 1R1W, two 128 x 64 macros per total-body bank
+     - 4 banks (step modulo 4) x 2 halves x max(ZONES, 8) x 4 tap pairs x 2
+       steps x 52 (two taps of 26), 1R1W, two 128 x 64 macros per total-body
+       bank and one per clinical bank
    * - theta store
      - ``fw_pred``
-     - 4 versions x ZONES x 256 (8 parameters of 32), 1R1W, four 128 x 64
-       macros in the total-body variant
+     - 4 versions x max(ZONES, 8) x 256 (8 parameters of 32), 1R1W, four
+       128 x 64 macros
    * - histogram (Fenwick tree)
      - ``fw_gate``
      - 256 nodes x 58, 1R1W, a valid bit per node in flops
@@ -913,13 +914,17 @@ latency, but that has not been done.
 cells each, beside the row buffers of every context in flops.
 
 ``fw_pred`` keeps its operands and theta in register-file macros and computes
-with four multipliers. ``make -C syn synth-unit UNIT=fw_pred`` gives
-CELLS_TB cells with MACROS_TB macros in the total-body variant and CELLS_CL
-cells with MACROS_CL macros in the clinical one. The four multiply-accumulate
-lanes are most of it, and the predictions of earlier steps (ZONES x 7 x 24
-bits) are flops, because four lanes read them in every cycle. In the clinical
-variant the operand banks and the theta store are under the macro threshold
-and are flops.
+with four multipliers. ``make -C syn synth-unit UNIT=fw_pred`` gives 62,247
+cells with 12 macros in the total-body variant and CELLS_CL cells with
+MACROS_CL macros in the clinical one. Synthesized alone the same way, each
+multiply-accumulate lane (``fw_pred_mac`` at 16 contexts) is 6,267 cells, about
+25,000 for the four, and ``fw_pred_solve`` is 8,072 cells with its four
+macros. Most of the rest is the
+predictions of earlier steps (ZONES x 7 x 24 bits), which stay in flops
+because the four lanes read them in every cycle, and the theta vector that
+each lane holds for its step. The operand banks and the theta store are sized
+for at least 8 contexts, so that the clinical variant also keeps them in
+macros rather than in flops.
 
 Breathing model
 ---------------

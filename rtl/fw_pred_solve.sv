@@ -59,6 +59,9 @@ module fw_pred_solve
   localparam int RES_SLOTS = 4;
   localparam int VERSIONS = 4;
   localparam int VERSION_W = 2;
+  // the store fills its macros in small variants too, rather than falling back to flops
+  localparam int STORE_CTX = (ZONES < 8) ? 8 : ZONES;
+  localparam int STORE_CTX_W = $clog2(STORE_CTX);
   localparam int THETA_VEC_W = MAX_ORDER * THETA_W;
   localparam logic [MODEL_OFFSET_W-1:0] THETA_OFFSET = MODEL_OFFSET_W'('h180);
   localparam logic signed [DIV_NUM_W-1:0] NUM_ZERO = '0;
@@ -269,14 +272,14 @@ module fw_pred_solve
 
   fw_ram_1r1w #(
       .WIDTH(THETA_VEC_W),
-      .DEPTH(VERSIONS * ZONES)
+      .DEPTH(VERSIONS * STORE_CTX)
   ) u_store (
       .i_clk    (i_clk),
       .i_wr_en  (wr_en),
-      .i_wr_addr({wr_version, wr_ctx}),
+      .i_wr_addr({wr_version, STORE_CTX_W'(wr_ctx)}),
       .i_wr_data(THETA_VEC_W'(wr_theta)),
       .i_rd_en  (reader != RD_NONE),
-      .i_rd_addr({rd_version, rd_ctx}),
+      .i_rd_addr({rd_version, STORE_CTX_W'(rd_ctx)}),
       .o_rd_data(rd_word)
   );
 

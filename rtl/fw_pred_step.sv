@@ -46,7 +46,10 @@ module fw_pred_step
   localparam int ENTRY_W = PHI_W + 1;
   localparam int PAIR_W = 2 * ENTRY_W;
   localparam int STEP_HI_W = PRED_STEP_W - 2;
-  localparam int BANK_DEPTH = 2 * ZONES * (MAX_ORDER / 2) * (MAX_HORIZON / MULTS);
+  // a bank fills at least one register-file macro, so small variants do not fall back to flops
+  localparam int BANK_CTX = (ZONES < 8) ? 8 : ZONES;
+  localparam int BANK_CTX_W = $clog2(BANK_CTX);
+  localparam int BANK_DEPTH = 2 * BANK_CTX * (MAX_ORDER / 2) * (MAX_HORIZON / MULTS);
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int TICK_W = $clog2(DONE_TICK + 1);
   localparam int YHAT_BANKS = (ZONES > 8) ? 8 : ZONES;
@@ -184,7 +187,7 @@ module fw_pred_step
           && (i_operand[lane].step[PRED_STEP_W-2] == 1'(b / PRED_LANES));
       bank_wr_addr[b] = {
         i_operand_half,
-        i_operand[lane].ctx[CTX_IDX_W-1:0],
+        BANK_CTX_W'(i_operand[lane].ctx[CTX_IDX_W-1:0]),
         i_operand[lane].tap[TAP_IDX_W-1:1],
         i_operand[lane].step[PRED_STEP_W-1:PRED_STEP_W-STEP_HI_W]
       };
@@ -276,7 +279,7 @@ module fw_pred_step
       bank_rd_en[m] = iss_valid[m] && !iss_tap[m][0];
       bank_rd_addr[m] = {
         half_r,
-        iss_ctx[m],
+        BANK_CTX_W'(iss_ctx[m]),
         iss_tap[m][TAP_IDX_W-1:1],
         iss_step[m][PRED_STEP_W-1:PRED_STEP_W-STEP_HI_W]
       };
