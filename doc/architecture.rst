@@ -915,7 +915,8 @@ cells each, beside the row buffers of every context in flops.
 
 ``fw_pred`` keeps its operands and theta in register-file macros and computes
 with four multipliers. ``make -C syn synth-unit UNIT=fw_pred`` gives 62,247
-cells with 12 macros in the total-body variant. Synthesized alone the same way, each
+cells with 12 macros in the total-body variant and 45,224 cells with 8 macros
+in the clinical one. Synthesized alone the same way, each
 multiply-accumulate lane (``fw_pred_mac`` at 16 contexts) is 6,267 cells, about
 25,000 for the four, and ``fw_pred_solve`` is 8,072 cells with its four
 macros. Most of the rest is the
