@@ -572,6 +572,42 @@ module fw_qr_sched
   wait_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(wait_count_r) <= CONTEXTS);
+
+  // slot grants in queue order
+  grant_new_only_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_new |-> wait_count_r == '0);
+
+  wait_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_push |-> 32'(wait_count_r) < CONTEXTS);
+
+  wait_head_is_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_count_r != '0 |-> ready[wait_ctx_r[wait_head_r]]
+        && kind_r[wait_ctx_r[wait_head_r]] == QR_PLACE && !granted_r[wait_ctx_r[wait_head_r]]);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_grant
+    granted_only_ready_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      granted_r[c] |-> ready[c] && kind_r[c] == QR_PLACE);
+
+    wait_head_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready[c] && kind_r[c] == QR_PLACE && !granted_r[c]
+          |-> wait_count_r != '0 && slot_cycles_r[wait_ctx_r[wait_head_r]] >= slot_cycles_r[c]);
+  end
+
+  // deep waits
+  wait_two_deep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_count_r) >= 2);
+
+  wait_head_wraps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_head && wait_head_r == CTX_IDX_W'(CONTEXTS - 1));
+
+  grant_head_with_push :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant_head && wait_push);
 `endif
 
 endmodule
