@@ -1541,6 +1541,15 @@ architecture's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
 divisions and theta return).
 
+``test_pair_stall_waits`` reads the wait queue depth, a head wrap and a grant
+from the queue in the cycle of a push on extra wrapper outputs, which only
+confirm that deep waits took place. The frame budget is not checked in that
+test, because it assumes that ``fw_pred`` takes pairs at the rate of the
+divider, whereas the test takes at most 3 pairs after each stall of up to 39
+cycles. The scheduler bounds of ``fw_qr_sched`` are asserted there as in every
+simulation. In the clinical variant no place waited in this test, so the
+wait checks apply to the total-body variant only.
+
 .. list-table:: ``dv/unit/qrarr/test_qrarr.py``
    :header-rows: 1
    :widths: 24 76
@@ -1575,6 +1584,14 @@ divisions and theta return).
      - Six random groups with host and frame contexts mixed, backpressure on
        the pair and frame outputs and theta returns delayed by up to 40
        cycles.
+   * - ``test_pair_stall_waits``
+     - Order 8, every context ending its blocks in the same frame, and
+       ``pair_ready`` held low for 1 to 39 cycles at a time with 1 to 3
+       cycles high between. A hardware reset and a model commit with a new
+       order are each made while at least two places wait for a pair slot,
+       and [R | b] is compared after each. In the total-body variant the wait
+       queue must reach a depth of two, its head must wrap and a grant from
+       the queue must meet a push. The frame budget is not checked.
 
 Cover points
 ------------
@@ -2050,6 +2067,22 @@ simulation, at the unit's own sizes and latency: ``slot_within_bound``,
 which the proof assumes, is asserted there. The take time T_take, which the
 proof also assumes, is not asserted. It follows from ``fw_pred_solve`` and the
 solve credits of ``fw_div`` (see Scheduling bound in the specification).
+
+Further assertions of ``fw_qr_sched`` check that slots are granted in queue
+order: a newly ready place takes a slot only with the queue empty
+(``grant_new_only_empty``), a place joins the queue only when it has room
+(``wait_push_has_room``), a context holds a grant only while its place is
+ready (``granted_only_ready_place``), the head of a non-empty queue is a
+waiting place (``wait_head_is_waiting``), and the head has waited at least
+as long as every other waiting place (``wait_head_oldest``). The cover
+properties ``wait_two_deep``, ``wait_head_wraps`` and ``grant_head_with_push``
+mark a queue two deep, a head pointer wrap and a grant from the queue in the
+cycle of a push. Verilator counts cover properties only with
+``--coverage-user``, which the simulation builds do not use, so the wait
+checks of ``test_pair_stall_waits`` stand in for them. A planted fault that
+lets a newly ready place take a slot ahead of the queue is caught by
+``grant_new_only_empty`` alone, in ``qrarr_smoke_total_body`` and in
+``test_pair_stall_waits``, because the place that overtakes never waits.
 
 Mutants
 -------

@@ -81,7 +81,12 @@ module fw_qrarr_tb
     input  logic                    rd_valid,
     input  logic [MODEL_ADDR_W-1:0] rd_addr,
     output logic                    rd_data_valid,
-    output logic [            31:0] rd_data
+    output logic [            31:0] rd_data,
+
+    // wait queue of the scheduler, observed only to confirm deep waits were reached
+    output logic [             4:0] sched_wait_count,
+    output logic                    sched_head_wrap,
+    output logic                    sched_grant_push
 );
 
   zone_sample_t  zone;
@@ -185,6 +190,11 @@ module fw_qrarr_tb
   assign mframe_frame     = mframe.frame;
   assign mframe_abort     = mframe.abort;
   assign mframe_fresh     = mframe.fresh;
+
+  assign sched_wait_count = 5'(dut.u_sched.wait_count_r);
+  assign sched_head_wrap = dut.u_sched.grant_head
+      && 32'(dut.u_sched.wait_head_r) == zones_of(VARIANT) - 1;
+  assign sched_grant_push = dut.u_sched.grant_head && dut.u_sched.wait_push;
 
   always_comb begin
     for (int i = 0; i < MAX_ORDER; i++) begin

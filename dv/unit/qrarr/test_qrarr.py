@@ -56,6 +56,12 @@ class QrarrBench:
         self.cycle = 0
         self.errors = []
         self.pair_ready_rate = 1.0
+        self.pair_stall = 0
+        self.pair_stall_low = False
+        self.pair_stall_end = 0
+        self.waits = dict(deepest=0, wraps=0, grant_push=0)
+        self.commit_waits = 0
+        self.frame_budget = True
         self.mframe_ready_rate = 1.0
         self.theta_delay = (0, 8)
         self.scanning = 0
@@ -210,6 +216,7 @@ class QrarrBench:
             self.drive_cfg(group)
             self.group = group
             self.block.commit(group, self.idle)
+            self.commit_waits = int(dut.sched_wait_count.value)
             self.committed = True
             self.pending = True
             self.pending_low = 0
@@ -217,7 +224,15 @@ class QrarrBench:
         dut.scanning.value = self.scanning
         dut.zone_enable.value = self.zone_enable
 
-        dut.pair_ready.value = int(rng.random() < self.pair_ready_rate)
+        if self.pair_stall:
+            if self.cycle >= self.pair_stall_end:
+                self.pair_stall_low = not self.pair_stall_low
+                length = rng.randint(1, self.pair_stall) if self.pair_stall_low else \
+                    rng.randint(1, 3)
+                self.pair_stall_end = self.cycle + length
+            dut.pair_ready.value = int(not self.pair_stall_low)
+        else:
+            dut.pair_ready.value = int(rng.random() < self.pair_ready_rate)
         dut.mframe_ready.value = int(rng.random() < self.mframe_ready_rate)
 
         if self.theta_current is None and self.theta_queue and \
@@ -241,6 +256,10 @@ class QrarrBench:
 
     def sample(self):
         dut = self.dut
+        depth = int(dut.sched_wait_count.value)
+        self.waits["deepest"] = max(self.waits["deepest"], depth)
+        self.waits["wraps"] += int(dut.sched_head_wrap.value)
+        self.waits["grant_push"] += int(dut.sched_grant_push.value)
         if self.zone_current is not None and int(dut.zone_ready.value):
             self.take_item(self.zone_current)
             self.zone_current = None
@@ -608,13 +627,14 @@ class QrarrBench:
             self.dut._log.info(f"{label}: context {context} block end done at most "
                                f"{max(values)} cycles after its frame closed ({len(values)} "
                                f"block ends)")
-            self.check(max(values) <= BLOCK_END_BOUND,
+            self.check(not self.frame_budget or max(values) <= BLOCK_END_BOUND,
                        f"context {context}: block end took {max(values)} cycles, bound "
                        f"{BLOCK_END_BOUND}")
-        self.check(not self.latency["update"] or max(self.latency["update"]) <= UPDATE_BOUND,
+        self.check(not self.frame_budget or not self.latency["update"]
+                   or max(self.latency["update"]) <= UPDATE_BOUND,
                    f"frame update took {max(self.latency['update'] or [0])} cycles, bound "
                    f"{UPDATE_BOUND}")
-        self.check(not self.latency["block_end"]
+        self.check(not self.frame_budget or not self.latency["block_end"]
                    or max(self.latency["block_end"]) <= BLOCK_END_BOUND,
                    f"block end took {max(self.latency['block_end'] or [0])} cycles, bound "
                    f"{BLOCK_END_BOUND}")
@@ -872,3 +892,80 @@ async def test_random_sweep(dut):
                     f"trial {trial}: commit still pending after four blocks of samples")
         await bench.compare_state()
     bench.finish("random sweep")
+
+
+@cocotb.test()
+async def test_pair_stall_waits(dut):
+    """Every context ends its block in the same frame at order 8 while the pair consumer
+    holds its ready low for up to 39 cycles at a time, one cycle short of T_take, so places
+    queue for the pair slots. A hardware reset and a model commit each meet several waiting
+    places, and the state is compared with the model after each."""
+    bench = await setup(dut, 19)
+    rng = bench.rng
+
+    # The frame budget assumes fw_pred takes pairs at the rate of its divider, far faster than
+    # a take every T_take cycles, so only the scheduler bound of the assertions applies here.
+    bench.frame_budget = False
+    bench.pair_stall = 39
+    bench.theta_delay = (0, 40)
+
+    # no place waited with four contexts, so the wait checks apply to 16 only
+    deep = ZONES == 16
+
+    group = random_group(rng, order=MAX_ORDER, block_len=4, forget=False)
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+
+    async def deep_wait():
+        start = bench.cycle
+        while int(dut.sched_wait_count.value) < 2 and bench.cycle - start < 4_000:
+            await bench.cycles(1)
+        bench.progress = bench.cycle
+        return int(dut.sched_wait_count.value)
+
+    def frames(first, count):
+        for frame in range(first, first + count):
+            bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+
+    # block ends only
+    frames(0, 3 * group.block_len)
+    await bench.drain(limit=200_000)
+    await bench.compare_state()
+
+    # hardware reset among waiting places
+    frames(100, group.block_len)
+    waiting = await deep_wait()
+    bench.check(not deep or waiting >= 2, f"{waiting} places waited at the hardware reset")
+    bench.scanning = 0
+    await bench.hardware_reset()
+    await bench.drain(limit=200_000)
+    group = random_group(rng, order=MAX_ORDER, block_len=4, forget=True)
+    bench.check(await bench.commit(group), "commit after reset not taken")
+    bench.scanning = 1
+    frames(200, 2 * group.block_len)
+    await bench.drain(limit=200_000)
+    await bench.compare_state()
+
+    # model commit among waiting places, with a new order at the block end
+    frames(300, group.block_len)
+    await deep_wait()
+    bench.commit_request = replace(group, order=MAX_ORDER - 2, sigma0=group.sigma0 // 2 + 1)
+    await bench.cycles(8)
+    bench.check(bench.commit_request is None, "commit not presented")
+    bench.check(not deep or bench.commit_waits >= 2,
+                f"commit presented with {bench.commit_waits} places waiting")
+    frames(400, 2 * group.block_len)
+    await bench.drain(limit=200_000)
+    await bench.finish_blocks(500)
+    bench.check(not bench.pending, "commit still pending after every block end")
+    await bench.compare_state()
+
+    waits = bench.waits
+    dut._log.info(f"pair stall waits: deepest queue {waits['deepest']}, head wraps "
+                  f"{waits['wraps']}, grants with a push {waits['grant_push']}")
+    if deep:
+        bench.check(waits["deepest"] >= 2, f"deepest wait queue {waits['deepest']}")
+        bench.check(waits["wraps"] > 0, "the wait queue head never wrapped")
+        bench.check(waits["grant_push"] > 0, "no grant from the queue met a push")
+    bench.finish("pair stall waits")
