@@ -435,10 +435,7 @@ module fw_qr_sched
   localparam int JOB_BOUND = qr_job_bound(CONTEXTS, ORDER_MAX, RET_LATENCY);
   localparam int SEQ_W = 20;
 
-  // fw_pred takes the pair at the head of the FIFO within 40 cycles, because its one request
-  // waits at most for the oldest solve credit to come back from the divider
-  localparam int PAIR_TAKE = 40;
-  localparam int PAIR_WAIT = qr_pair_wait(CONTEXTS, ORDER_MAX, RET_LATENCY, PAIR_TAKE);
+  localparam int PAIR_WAIT = qr_pair_wait(CONTEXTS, ORDER_MAX, RET_LATENCY, QR_PAIR_TAKE);
 
   // cycles of the running sequence; the order of the sequence is the larger of the one it
   // started with and the current one, because a model commit taken at the block end changes

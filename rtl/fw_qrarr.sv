@@ -773,6 +773,21 @@ module fw_qrarr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pair_valid && !i_pair_ready |=> o_pair_valid && $stable(o_pair));
 
+  // the scheduling bound assumes the head pair is taken within QR_PAIR_TAKE cycles
+  logic [$clog2(QR_PAIR_TAKE + 1)-1:0] pair_head_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_pair_valid || i_pair_ready) begin
+      pair_head_cycles_r <= '0;
+    end else if (32'(pair_head_cycles_r) < QR_PAIR_TAKE) begin
+      pair_head_cycles_r <= pair_head_cycles_r + 1'b1;
+    end
+  end
+
+  pair_head_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(pair_head_cycles_r) < QR_PAIR_TAKE);
+
   mframe_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mframe_valid && !i_mframe_ready |=> o_mframe_valid && $stable(o_mframe));

@@ -390,6 +390,11 @@ package fw_pkg;
     logic                  slot;
   } qr_op_t;
 
+  // fw_pred takes the solve pair at the head of the array's FIFO within this many cycles,
+  // because its one request waits at most for the oldest solve credit to come back from the
+  // divider
+  localparam int QR_PAIR_TAKE = 40;
+
   // cycles from the moment a job may issue until it has left the pipelines, with model window
   // reads at any rate
   function automatic int qr_job_bound(int contexts, int order_max, int latency);
