@@ -326,7 +326,9 @@ module fw_pred_solve
   // A full reset takes the write port in its cycle, and a quotient waits for the next.
   assign load_write = i_theta_load_valid;
   assign load_ctx = CTX_IDX_W'(i_theta_load.ctx);
-  assign load_free = free_version(load_ctx, 1'b1);
+  // A stage left behind by a kept theta is free again, so a load may reuse it. Counting it as
+  // taken can leave no free version and overwrite a snapshot.
+  assign load_free = free_version(load_ctx, staging_r[load_ctx]);
   assign write_go = write_r && !load_write;
   assign write_ctx = CTX_IDX_W'(write_tag_ctx_r);
   assign commit = write_go && write_last_r;

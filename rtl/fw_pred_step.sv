@@ -225,6 +225,13 @@ module fw_pred_step
       extent_nxt.top_step = wr_step;
     end
     extent_nxt.written = 1'b1;
+
+    // Every fetch starts at tap 0 of step 0. A second fetch of a context into the same half
+    // starts a new extent, so taps above a lowered order read as zero again.
+    if ((i_operand[0].tap == '0) && (i_operand[0].step == '0)) begin
+      extent_nxt.top_tap  = '0;
+      extent_nxt.top_step = wr_step;
+    end
   end
 
   // Written extent of each half. The lanes of one cycle carry one tap of one context, and lane 1
