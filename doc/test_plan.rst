@@ -1731,6 +1731,36 @@ must predict 0.
    * - ``test_fetch_overlaps_prediction``
      - Four frames at H = 8, the operands and theta of each next frame written
        into the other half during the run. Prints the cycles of a run.
+   * - ``test_second_fetch_lower_order``
+     - One context fetched twice into half 0, at order 4 with operands of 1000
+       and then at order 2 with operands of 10, every theta word at 1.0. Steps
+       1 and 2 must predict 20, so taps 2 and 3 of the first fetch read as
+       zero.
+
+Prediction solve testbench
+--------------------------
+
+The prediction solve testbench (``dv/unit/pred``) drives ``fw_pred_solve`` of
+the clinical variant. It plays the divider results, the theta loads of a full
+reset, the hand-over and release of each half and the prediction and host
+reads. Expected theta follows from the loaded values and quotients of the
+sequence. The assertions of the module are enabled, and a failed one stops the
+run.
+
+.. list-table:: ``dv/unit/pred/test_pred_solve.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_load_after_kept_theta``
+     - Context 0 is loaded with 0x100 in every word and handed over in half 0.
+       A block end solves word 0 to 0x111, the frame is handed over in half 1
+       and two more block ends follow, the second with its pivot below the
+       floor. A full reset with 0x999 must then leave half 1 at 0x111 in word
+       0 and half 0 at 0x100, and a host read must return 0x999. The returned
+       theta and the kept flag of each block end and the pivot report are
+       checked as well.
 
 Cover points
 ------------

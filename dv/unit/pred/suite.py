@@ -10,5 +10,18 @@ SUITES = [
         ],
         parameters={"ZONES": 16},
         test_module="test_pred_step",
-    )
+    ),
+    dict(
+        name="pred_solve",
+        toplevel="fw_pred_solve",
+        sources=[
+            "rtl/pkg/fw_pkg.sv",
+            "rtl/common/fw_ram_1r1w.sv",
+            "rtl/common/fw_ram_1r1w_macro.sv",
+            "rtl/common/fw_fifo.sv",
+            "rtl/fw_pred_solve.sv",
+        ],
+        parameters={"VARIANT": 0},
+        test_module="test_pred_solve",
+    ),
 ]

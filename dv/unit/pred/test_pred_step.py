@@ -378,3 +378,26 @@ async def test_fetch_overlaps_prediction(dut):
     dut._log.info(f"prediction of {ZONES} contexts, {MAX_HORIZON} steps, {MAX_ORDER} taps: "
                   f"{bench.run_cycles} cycles from start to done")
     assert bench.run_cycles is not None
+
+
+@cocotb.test()
+async def test_second_fetch_lower_order(dut):
+    """A host sample context fetched twice into one half, at order 4 and then at order 2 with
+    every theta word at 1.0. Taps 2 and 3 of the first fetch must read as zero."""
+    bench = StepBench(dut)
+    await bench.start()
+    one = theta_fixed([1.0] * MAX_ORDER)
+    first = Context([0] * 4, [1000] * 4, [(lag, 1, 0) for lag in range(1, 5)], one)
+    second = Context([0] * 2, [10] * 2, [(1, 1, 0), (2, 1, 0)], one)
+    assert second.expected(2) == [20, 20]
+
+    # fetches
+    await bench.write_operands(first.operands(0, 2))
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+    await bench.write_operands(second.operands(0, 2))
+    await bench.write_theta({0: second}, 0)
+
+    results = await bench.predict(0)
+    await bench.release(0)
+    check(dut, {0: second}, 2, results)
