@@ -483,16 +483,22 @@ class FramePath:
         for z in range(self.zones):
             if not enabled[z]:
                 models.idle(z)
+        sampled = [False] * self.zones
         for z in range(self.zones):
             if enabled[z] and self.state[z].valid:
                 external = self.zones == 16 and models.external(z)
                 models.sample(z, y[z], v[z] if external else self.host_u(z))
+                sampled[z] = True
         models.frame_done(frame)
         horizon = 1 + cfg.delay
         final = [0] * self.zones
         first = [0] * self.zones
         for z in range(self.zones):
             if enabled[z]:
+                # a frame-path context with no sample of this frame predicts 0, as its
+                # newest sample may belong to an earlier scan
+                if not sampled[z] and not models.host_sampled(z):
+                    continue
                 steps = models.predict(z, horizon)
                 if steps is None:
                     return None
@@ -743,6 +749,9 @@ class BreathingModels:
     def external(self, zone):
         return (self.contexts[zone].group.ext_source >> zone) & 1
 
+    def host_sampled(self, zone):
+        return (self.contexts[zone].group.host_sample >> zone) & 1
+
     def predict(self, zone, horizon):
         context = self.contexts[zone]
         if legal_taps(context.group):
@@ -816,6 +825,9 @@ class FloatModels(BreathingModels):
 
     def external(self, zone):
         return (self.groups[zone].ext_source >> zone) & 1
+
+    def host_sampled(self, zone):
+        return (self.groups[zone].host_sample >> zone) & 1
 
     def predict(self, zone, horizon):
         return self.float_contexts[zone].predict(horizon, self.groups[zone])
