@@ -544,10 +544,26 @@ class test_latency_short_frames(test_frames_in_flight_paired_tags):
         limit.check(bench, "short frames")
         self.log.info(f"{len(markers)} markers, largest latency {worst[0]} cycles (frame "
                       f"{worst[1]}), {len(late)} over {LATENCY_LIMIT}, {limit.describe()}")
+        self.log_queues(markers)
         assert len(markers) == len(frames), f"{len(markers)} markers for {len(frames)} frames"
         assert overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped"
         assert not late, f"{len(late)} markers later than {LATENCY_LIMIT} cycles, (latency, " \
             f"frame) {late[:6]}, largest {worst[0]}"
+
+    def log_queues(self, markers):
+        """Each late marker with the frames in process at its closing beat. A frame is in
+        process from its closing beat up to the cycle after its marker left."""
+        for marker, cycle in markers:
+            close = marker.close_cycle
+            if cycle - close <= LATENCY_LIMIT:
+                continue
+            queue = [f"frame {other.closed} closed {other.close_cycle - close:+d}, "
+                     f"left {left - close:+d}"
+                     for other, left in markers
+                     if other is not marker and other.close_cycle <= close <= left + 1]
+            self.log.info(f"frame {marker.closed} closed at cycle {close}, left after "
+                          f"{cycle - close} cycles, in process at its close: "
+                          f"{'; '.join(queue) or 'none'}")
 
 
 def block_end_frames(bench, frame):
