@@ -1495,6 +1495,33 @@ bank while no credit is held. In every cycle the testbench checks that:
        closing beats are taken with one frame in process and at least 20
        close items wait for a bank.
      - Input hold
+   * - ``test_disable_during_bank_wait``
+     - Single-tag beats with markers back 4 cycles and credits 80 cycles
+       after a close item leaves, so the second close waits for a bank
+       alone. ``i_enable`` is cleared 20 cycles into that wait.
+       ``o_scanning`` must be low in the next cycle, the item must leave in
+       the first cycle with a credit held, ``o_s_axis_tready`` must stay low
+       in that cycle and follow the rule exactly after it, and the beats
+       taken while disabled close nothing. The stall increments must count
+       the extra cycle.
+     - Input hold, disable
+   * - ``test_disable_during_count_hold``
+     - Credits back 4 cycles and markers 150 cycles after a close item
+       leaves, so the beat behind the second close waits for the count
+       alone. ``i_enable`` is cleared 30 cycles into that hold.
+       ``o_s_axis_tready`` must stay low until the marker of the frame
+       ahead allows the beat, with no extra cycle.
+     - Input hold, disable
+   * - ``test_reset_during_wait``
+     - Credits back 80 and markers 150 cycles after a close item leaves, so
+       the beat behind the second close waits for both. ``i_rst_n`` is held
+       low for 4 cycles 20 cycles into the wait with the beat presented.
+       ``o_s_axis_tready`` must be low in reset and in the first cycle after
+       it, and the new scan must start with no frame in process and a free
+       bank, which the exact rule checks on the beats that follow. A stall
+       pulse of the last cycles before reset is not checked, because reset
+       clears the counter.
+     - Input hold, reset
 
 Trace writer testbench
 ----------------------
@@ -2609,12 +2636,6 @@ in ``dv`` is expected to pass.
 
    * - Suites
      - Failing tests
-   * - ``top_trace_clinical``, ``top_trace_total_body``
-     - ``test_limit_wait_disable``, at stimulus seeds 1, 2 and 3. In the new
-       scan after the disable, with no commit between the scans, the
-       predictions of the block differ from those of the model, which keeps
-       the theta and history of every context across a scan end. The input
-       hold checks of the test pass.
    * - ``top_trace_total_body``
      - ``test_latency_short_frames`` and ``test_two_closes_after_block_end``,
        at stimulus seeds 1, 2 and 3. With the input hold at one frame in

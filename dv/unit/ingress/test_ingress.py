@@ -51,6 +51,11 @@ class FramePathModel:
     def busy(self):
         return bool(self.markers)
 
+    def clear(self):
+        self.credits.clear()
+        self.markers.clear()
+        self.last_marker = 0
+
 
 def make_beats(lanes, count, rng, p_event, p_empty_lane):
     """Tags and events. With frame length 1 every tag after the first closes a one-tag frame,
@@ -94,6 +99,9 @@ class HoldBench:
         self.markers_seen = 0
         self.pending = deque()
         self.started = False
+        self.enabled = True
+        self.discarded = 0
+        self.action = None
 
         # what was reached
         self.cycle = 0
@@ -107,6 +115,9 @@ class HoldBench:
         self.stalls = 0
         self.frames_counted = 0
         self.released = 0
+        self.disables = []
+        self.extra_waits = 0
+        self.resets = 0
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -155,7 +166,8 @@ class HoldBench:
         while index < len(beats) or self.model.busy() or self.pending:
             if self.cycle >= WATCHDOG:
                 raise AssertionError(f"watchdog: {index} of {len(beats)} beats in "
-                                     f"{self.cycle} cycles")
+                                     f"{self.cycle} cycles, {len(self.pending)} close items "
+                                     f"waiting, first error: {self.errors[:1]}")
             self.cycle += 1
 
             # a pulse counts from the cycle after it, and a frame is in process up to and
@@ -164,6 +176,8 @@ class HoldBench:
                 self.credit += 1
             if marker_now:
                 self.markers_seen += 1
+            if self.action is not None and await self.action(self):
+                presented = False
             credit_now, marker_now = self.model.pulses(self.cycle)
             dut.i_bank_credit.value = int(credit_now)
             dut.i_marker_sent.value = int(marker_now)
@@ -183,7 +197,7 @@ class HoldBench:
             if in_process < 0:
                 self.error(f"marker pulse for a frame not in process ({in_process})")
             self.peak = max(self.peak, in_process)
-            bank_wait = bool(self.pending) and self.credit == 0
+            bank_wait = bool(self.pending) and (self.credit == 0 or self.pending[0][2] > 0)
             count_hold = in_process > FRAME_LIMIT
             blocked = bank_wait or count_hold
             ready = int(dut.o_s_tready.value)
@@ -200,24 +214,25 @@ class HoldBench:
             # the close item goes on as soon as a bank is free, whatever the count
             closes = self.item_closes()
             if self.pending and self.credit > 0:
-                want, waited = self.pending[0]
+                want, waited, extra = self.pending[0]
                 if closes != want:
                     self.error(f"close item of {want} frames not sent with a free bank "
                                f"({in_process} frames in process), item carries {closes}")
                 else:
                     self.pending.popleft()
+                    self.extra_waits += extra
                     self.bank_waited_items += waited
                     self.model.release(self.cycle, closes)
                     self.released += closes
                     self.credit -= 1
             elif closes:
                 self.error(f"close item of {closes} frames sent with credit {self.credit}")
-            if bank_wait:
-                self.pending[0] = (self.pending[0][0], 1)
+            if bank_wait and self.pending:
+                self.pending[0] = (self.pending[0][0], 1, self.pending[0][2])
 
             # every accepted beat, with the frames in process before its own closes
             if presented and ready:
-                tags = beats[index][2]
+                tags = beats[index][2] if self.enabled else 0
                 beat_closes = tags - (0 if self.started or tags == 0 else 1)
                 self.started = self.started or tags > 0
                 if in_process > FRAME_LIMIT:
@@ -226,7 +241,7 @@ class HoldBench:
                     if in_process == FRAME_LIMIT:
                         self.at_limit += 1
                     self.closed += beat_closes
-                    self.pending.append((beat_closes, 0))
+                    self.pending.append((beat_closes, 0, 0))
                 self.accepted += 1
                 index += 1
                 presented = False
@@ -240,6 +255,54 @@ class HoldBench:
             self.sample_stats()
             await FallingEdge(dut.i_clk)
 
+    def disable(self):
+        """Clear the enable in this cycle. A close item waiting for a bank still leaves in the
+        first cycle with a credit held, but the beats behind it wait one cycle more."""
+        self.dut.i_enable.value = 0
+        self.enabled = False
+        self.started = False
+        waiting = bool(self.pending) and self.credit == 0
+        if waiting:
+            want, waited, _ = self.pending[0]
+            self.pending[0] = (want, waited, 1)
+        self.disables.append((self.cycle, waiting, self.closed - self.markers_seen))
+
+    def enable(self):
+        self.dut.i_enable.value = 1
+        self.enabled = True
+
+    async def reset_during_run(self, cycles=4):
+        """Reset with a beat presented. tready must be low in reset and in the first cycle
+        after it, and the frame path starts over with no frame in process."""
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_enable.value = 0
+        dut.i_bank_credit.value = 0
+        dut.i_marker_sent.value = 0
+        for step in range(cycles + 1):
+            if step == cycles:
+                dut.i_rst_n.value = 1
+                dut.i_enable.value = 1
+            await ReadOnly()
+            if int(dut.o_s_tready.value):
+                where = "in reset" if step < cycles else "in the first cycle after reset"
+                self.error(f"tready high {where}")
+            if step == cycles:
+                self.sample_stats()
+            await FallingEdge(dut.i_clk)
+            self.cycle += 1
+        # a stall pulse of the cycles just before reset may be lost with the counters, which
+        # reset clears anyway, so the stall tally starts over here
+        self.blocked_valid = self.stalls
+        self.discarded += sum(item[0] for item in self.pending)
+        self.pending.clear()
+        self.model.clear()
+        self.markers_seen = self.closed
+        self.credit = 1
+        self.started = False
+        self.enabled = True
+        self.resets += 1
+
     def check_ready(self, ready, blocked, tagger_free, in_process):
         if ready and blocked:
             self.error(f"tready high with {in_process} frames in process, credit {self.credit}, "
@@ -248,7 +311,7 @@ class HoldBench:
             self.error(f"tready low with {in_process} frames in process, credit {self.credit}, "
                        f"nothing waiting and the tagger free")
 
-    def finish(self, min_at_limit, min_bank_waits):
+    def finish(self, min_at_limit, min_bank_waits, reach=True):
         dut = self.dut
         dut._log.info(
             f"{self.accepted} beats, {self.closed} frames closed in {self.cycle} cycles, "
@@ -259,11 +322,14 @@ class HoldBench:
         for message in self.errors[:10]:
             dut._log.error(message)
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
-        assert self.released == self.closed, f"{self.released} of {self.closed} closes left"
+        assert self.released + self.discarded == self.closed, \
+            f"{self.released} of {self.closed} closes left, {self.discarded} discarded in reset"
         assert self.frames_counted == self.closed, \
             f"{self.frames_counted} frames counted for {self.closed} closed"
         assert self.stalls == self.blocked_valid, \
             f"{self.stalls} stall pulses for {self.blocked_valid} held cycles"
+        if not reach:
+            return
         assert self.peak == FRAME_LIMIT + self.lanes, \
             f"peak of {self.peak} frames in process, {FRAME_LIMIT + self.lanes} reachable"
         assert self.at_limit >= min_at_limit, \
@@ -300,3 +366,91 @@ async def test_frames_in_process_backpressure(dut):
     beats = make_beats(bench.lanes, 300, rng, p_event=0.3, p_empty_lane=0.1)
     await bench.run(beats, p_valid=0.7, p_ready=0.6)
     bench.finish(min_at_limit=40, min_bank_waits=20)
+
+
+def single_tag_beats(lanes, count):
+    return [([tag_word(tag)] + [0] * (lanes - 1), 0xFF, 1) for tag in range(count)]
+
+
+def waiting_action(trigger, act, resume):
+    """Acts once in the cycle in which trigger(bench) first holds, checks that the scan ended
+    by the next cycle after a disable, and enables again once resume(bench) holds."""
+    state = dict(done=None)
+
+    async def action(bench):
+        if state["done"] is None and trigger(bench):
+            state["done"] = bench.cycle
+            return await act(bench)
+        if state["done"] == bench.cycle - 1 and not bench.enabled:
+            if int(bench.dut.o_scanning.value):
+                bench.error("still scanning in the cycle after the disable")
+        if state["done"] is not None and not bench.enabled and resume(bench):
+            bench.enable()
+        return False
+
+    return action
+
+
+async def disable_now(bench):
+    bench.disable()
+    return False
+
+
+async def reset_now(bench):
+    await bench.reset_during_run()
+    return True
+
+
+@cocotb.test()
+async def test_disable_during_bank_wait(dut):
+    """Single-tag beats with markers back 4 cycles and credits 80 cycles after a close item
+    leaves, so the second close waits for a bank alone. The enable is cleared 20 cycles into
+    that wait. The item must leave in the first cycle with a credit held, tready must stay low
+    in that cycle and rise in the next, and the beats behind close nothing until the enable is
+    set again."""
+    rng = random.Random(83)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (80, 80), (4, 4)), exact=True)
+    await bench.reset()
+    bench.action = waiting_action(
+        lambda b: b.bank_wait_cycles >= 20 and b.closed - b.markers_seen <= FRAME_LIMIT,
+        disable_now, lambda b: not b.pending)
+    await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=1, reach=False)
+    assert bench.disables and bench.disables[0][1], "no disable during a bank wait"
+    assert bench.extra_waits == 1, f"{bench.extra_waits} extra bank wait cycles"
+
+
+@cocotb.test()
+async def test_disable_during_count_hold(dut):
+    """Single-tag beats with credits back 4 cycles and markers 150 cycles after a close item
+    leaves, so the beat behind the second close waits for the count alone. The enable is
+    cleared 30 cycles into that hold. tready must stay low until the marker of the frame ahead
+    allows the beat, exactly as without the disable."""
+    rng = random.Random(89)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 150)), exact=True)
+    await bench.reset()
+    bench.action = waiting_action(
+        lambda b: b.count_holds >= 30 and not b.pending,
+        disable_now, lambda b: b.closed - b.markers_seen <= FRAME_LIMIT and not b.pending)
+    await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    assert bench.disables and bench.disables[0][2] > FRAME_LIMIT, \
+        f"no disable during a count hold ({bench.disables})"
+    assert bench.extra_waits == 0, f"{bench.extra_waits} extra wait cycles after the disable"
+
+
+@cocotb.test()
+async def test_reset_during_wait(dut):
+    """Single-tag beats with credits 80 and markers 150 cycles after a close item leaves, so
+    the beat behind the second close waits for both. Reset is asserted for 4 cycles 20 cycles
+    into the wait with the beat still presented. tready must be low in reset and in the first
+    cycle after it, and the new scan must start with no frame in process and a free bank."""
+    rng = random.Random(97)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (80, 80), (150, 150)), exact=True)
+    await bench.reset()
+    bench.action = waiting_action(lambda b: b.bank_wait_cycles >= 20, reset_now,
+                                  lambda b: False)
+    await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=1, min_bank_waits=1, reach=False)
+    assert bench.resets == 1, f"{bench.resets} resets"
+    assert bench.discarded == 1, f"{bench.discarded} closes discarded in reset"
