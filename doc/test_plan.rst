@@ -2335,9 +2335,12 @@ earlier test had stopped the simulator were not counted. Row 18 keeps
 ``test_cod_sums_exact`` before it. A row with a proof or a waiver names a
 short test that runs the faulty line, to show that the fault survives it. The
 build takes most of a row's time, so a unit testbench is preferred over a
-top-level suite wherever it catches the fault.
+top-level suite wherever it catches the fault. Row 26 names
+``test_trace_records`` because no test of ``top_gating_clinical`` compares the
+residual with the model, and its fault changes only the residual and the
+irregular flag.
 
-.. list-table:: Mutant rows and the last full run
+.. list-table:: Mutant rows and their last runs
    :header-rows: 1
    :widths: 7 10 10 45 14 14
 
@@ -2370,19 +2373,19 @@ top-level suite wherever it catches the fault.
      - control
      - ``top_stream_clinical::test_reset_mid_traffic``
      - killed
-     - 260
+     - 109
    * - 5
      - ``fw_ingress``
      - control
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 257
+     - 90
    * - 6
      - ``fw_ingress``
      - data
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 258
+     - 104
    * - 8
      - ``fw_tag``
      - data
@@ -2412,49 +2415,49 @@ top-level suite wherever it catches the fault.
      - control
      - ``geom_clinical::test_bin_width_epoch``
      - killed
-     - 85
+     - 27
    * - 13
      - ``fw_geom``
      - data
      - ``geom_total_body::test_bin_width_epoch``
      - waived
-     - 99
+     - 32
    * - 14
      - ``fw_codacc``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 277
+     - 105
    * - 15
      - ``fw_codacc``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 286
+     - 99
    * - 16
      - ``fw_codacc``
      - data
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 280
+     - 96
    * - 17
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 278
+     - 100
    * - 18
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_below_threshold``
      - killed
-     - 279
+     - 101
    * - 19
      - ``fw_cond_biquad``
      - data
      - ``top_frame_clinical::test_filter_vs_sosfilt``
      - proved
-     - 563
+     - 206
    * - 21
      - ``fw_gate``
      - data
@@ -2472,25 +2475,19 @@ top-level suite wherever it catches the fault.
      - control
      - ``qrarr_smoke::model_commit``
      - killed
-     - 133
+     - 86
    * - 24
      - ``fw_qrarr``
      - control
      - ``qrarr_smoke::model_window_and_norm``
      - killed
-     - 114
+     - 86
    * - 26
      - ``fw_pred``
      - control
-     - ``top_gating_clinical::test_u_taps_past_newest``
+     - ``top_trace_clinical::test_trace_records``
      - killed
-     - 258
-   * - 27
-     - ``fw_pred_step``
-     - data
-     - ``pred_step::test_eight_long_taps_horizon_eight``
-     - proved
-     - 569
+     - 108
    * - 28
      - ``fw_gate_hist``
      - control
@@ -2526,7 +2523,13 @@ top-level suite wherever it catches the fault.
      - control
      - ``qrarr_smoke::model_commit``
      - killed
-     - 90
+     - 79
+   * - 34
+     - ``fw_pred_solve``
+     - control
+     - ``pred_solve::test_load_after_kept_theta``
+     - waived
+     - 22
 
 .. list-table:: Rows with an equivalence proof or a waiver
    :header-rows: 1
@@ -2547,14 +2550,6 @@ top-level suite wherever it catches the fault.
      - Equivalent. ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at
        ZONES = 16, every register in one partition, with the sby strategy
        (bitwuzla, depth 2) on every partition.
-   * - 27
-     - A loop bound of ``fw_pred_step`` becomes ``t <= MAX_ORDER``.
-     - Equivalent. The extra iteration writes an element beyond the array.
-       ``dv/mutants/m27.eqy`` proves it at ZONES = 2, since the loop runs
-       over the taps of one step and not over the zones. Every register
-       forms one partition and the small stage arrays are mapped to flops.
-       The stage e registers and the operand banks are proved with the sby
-       strategy (bitwuzla), and the rest with the SAT strategy.
    * - 28
      - The learning flag of ``fw_gate_hist`` is updated in every state except
        the last, instead of only in the last.
@@ -2571,6 +2566,16 @@ top-level suite wherever it catches the fault.
        itself. ``dv/mutants/m32.eqy`` puts every register in one partition
        and maps the seed table to logic, so the SAT strategy proves every
        partition.
+   * - 34
+     - The version that ``free_version`` of ``fw_pred_solve`` returns when
+       none is free becomes 3 instead of 0.
+     - Waived. A result excludes the current version and the two snapshots,
+       so one of the four versions is always free for it. A load also
+       excludes the stage, but only while its context is staging, and the
+       assertion ``load_not_while_staging`` shows that a load never meets a
+       solve of its context. The default is therefore never returned. A
+       proof would need that assertion as an assumption on the inputs of
+       ``fw_pred_solve``, and none has been written.
 
 Row 28 changes ``o_learning`` of ``fw_gate_hist`` between requests, so it is
 proved in ``fw_gate``. ``dv/mutants/m28.sby`` is a miter
@@ -2592,16 +2597,23 @@ proves every other output equal, with the sby strategy (bitwuzla, depth 2) on
 every partition. The row counts as proved only when both pass.
 
 Each proof was checked against a fault that does change behaviour on the same
-line: the loop stopping one element early (rows 19 and 27), the clamp moved up
-by one (row 32) and, for row 28, the flag taken in the state that reads the
-request, before the frame's admission. eqy fails on the first three. On the
-row 28 fault the k-induction of ``m28.sby`` fails, and a bounded run of the
-same miter to depth 45 finds a counterexample at step 38 in which ``fw_gate``
-passes a frame on with the two flags different. ``m28.eqy`` fails when the done
-pulse is moved to another state. The SAT strategy passed the early loop stop
-of row 27, which leaves one register unwritten, and it passed the moved done
-pulse of ``fw_gate_hist`` as well, so the partitions that such faults write go
-to the sby strategy.
+line: the loop stopping one element early (row 19, and the former row 27), the
+clamp moved up by one (row 32) and, for row 28, the flag taken in the state
+that reads the request, before the frame's admission. eqy fails on the first
+three. On the row 28 fault the k-induction of ``m28.sby`` fails, and a bounded
+run of the same miter to depth 45 finds a counterexample at step 38 in which
+``fw_gate`` passes a frame on with the two flags different. ``m28.eqy`` fails
+when the done pulse is moved to another state. The SAT strategy passed the
+early loop stop of the former row 27, which left one register unwritten, and
+it passed the moved done pulse of ``fw_gate_hist`` as well, so the partitions
+that such faults write go to the sby strategy.
+
+Since ``fw_cond_biquad`` keeps its state in one RAM, the row 19 proof still
+passes, but its check no longer ends in a counterexample. On the early loop
+stop, and on a copy of stage A into every later stage, eqy stops while
+partitioning with conflicting matches for an unnamed gold wire. Either fault
+therefore fails the proof, but the check has not been redone with a fault that
+eqy partitions.
 
 Earlier attempts at row 28 used eqy on ``fw_gate`` with the flag unmatched,
 and ``abc pdr`` on the partition that registers the reject flags. Both
@@ -2609,16 +2621,29 @@ returned counterexamples from sequencer states the design cannot reach,
 because a partition sees the sequencer state as a free input. The miter keeps
 the whole sequencer and input stage and states the invariants instead.
 
-The table holds 30 rows (ids 1 to 33, ids 7, 20 and 25 having left it because
-their lines are gone). The last full run of ``make mutants``, on the final
-sources with 8 jobs, killed 25 rows, proved rows 19, 27, 28 and 32 equivalent
-and reported row 13 as waived, so it passed. It took 14 minutes while other
-runs kept the 8-core machine busy (load average about 40 to 50). The seconds
-in the table above were measured in that run, each including the row's build.
-An earlier full run of the same table, with the rows started in table order,
-took 17 minutes.
-The run has not been timed on an idle machine. With the rest of ``.ci/run``,
-which takes about 16 minutes, CI comes to about half an hour at that load.
+The table holds 30 rows (ids 1 to 34), 20 in control logic and 10 in data.
+Ids 7, 20, 25 and 27 have left it because their lines are gone. Row 27's line
+went when ``fw_pred_step`` was rewritten, and its proof went with it. Row 34
+was drawn in its place with ``scripts/mutants.py draw --count 1`` on
+``fw_pred_step``, ``fw_pred_mac`` and ``fw_pred_solve``. A draw of one row
+takes it from the control lines, so the table holds more control rows than
+data rows. Rows 13 and 34 hold the two waivers.
+
+The last full run of ``make mutants``, with 8 jobs, killed 25 rows, proved
+rows 19, 27, 28 and 32 equivalent and reported row 13 as waived. It took 14
+minutes while other runs kept the 8-core machine busy (load average about 40
+to 50). The run has not been timed on an idle machine. With the rest of
+``.ci/run``, which takes about 16 minutes, CI comes to about half an hour at
+that load.
+
+After later changes to ``fw_ingress``, ``fw_codacc``, ``fw_geom``,
+``fw_cond``, ``fw_cond_biquad``, ``fw_qrarr`` and the prediction files, rows 4
+to 6, 12 to 19, 23, 24, 26, 33 and 34 were run again with ``--ids`` on the
+current sources, one to three rows at a time, at a load average of about 40.
+Their seconds in the table come from those runs, each including the row's
+build. Every one of them was killed, proved or waived. Rows 1 to 3, 8 to 11,
+21, 22 and 28 to 32 were not run again, and their results and seconds are
+those of the full run. The whole table has not been run since.
 
 Gate-level simulation
 ---------------------
