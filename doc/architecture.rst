@@ -223,6 +223,18 @@ section, and the hold values are used only after the zone's first valid cod.
 Reset and abort items clear these bits and counts, so no RAM content is used
 before it was written.
 
+The biquad does not form its five products (b0 u, b1 u1, b2 u2, a1 v1 and
+a2 v2) one by one. Each coefficient is radix-4 Booth encoded into nine rows of
+its 32-bit operand, and the digits of the two feedback taps are negated, so
+they are subtracted. All 45 rows, the five rows of negation bits and one
+constant row are reduced in carry-save form within one stage. The constant
+holds the rounding half and takes off the offsets of the inverted row sign
+bits. The next stage does the only carry-propagate add, and the one after it
+scales back and saturates, so the loop keeps its six stages. The weight
+product in ``fw_cond_weight`` is built in the same way from eight Booth rows of
+the weight, and its sum and carry rows are merged with the zone sum by one
+carry-save level ahead of the add.
+
 ``fw_cond`` holds the active zone enables, polarities, weights and zone bounds
 to find the zones whose learned state a new frame group changes, and takes
 its zone count as the parameter ``ZONES`` (by default the variant's). With 16
@@ -1008,19 +1020,22 @@ described under Conditioning.
      - 56,148
 
 The flat synthesis of ``make -C syn synth-unit UNIT=fw_cond VARIANT=1`` gives
-55,259 cells with 14 macros (126,738 with 6 before), against a budget of
-40,000, and a setup slack of +492.8 ps at the slow corner before placement.
-Its hold slack at the fast corner is -2.3 ps on 192 paths, each from a
-register straight into a write data pin of the state macro, with ideal clocks.
-The clinical variant (``VARIANT=0``) gives 65,189 cells with 6 macros
-(64,580 before), because at 4 zones both RAMs stay under the macro threshold
-and the side FIFO and the last outputs are added. What is left is mostly the biquad datapath (23,358 cells),
-whose five multiply-adds per cycle the rate of one section per cycle needs,
-and the 8-entry FIFOs in flops. The budget is not met. ``ZONES`` can be set below the
+45,737 cells with 14 macros (126,738 with 6 before the RAMs), against a budget
+of 40,000, and a setup slack of +953.4 ps at the slow corner before placement.
+The table was taken before the biquad and weight products were reduced in
+carry-save form (see Conditioning). With the separate multipliers the flat
+count was 55,259 cells, and the biquad change alone brought it to 46,209. The
+hold slack at the fast corner is -2.3 ps on 191 paths, each from a register
+straight into a write data pin of the state macro, with ideal clocks. The
+clinical variant (``VARIANT=0``) gave 65,189 cells with 6 macros before the
+carry-save change and has not been synthesized since. At 4 zones both RAMs
+stay under the macro threshold, and the side FIFO and the last outputs are
+added. What is left is mostly ``fw_cond`` itself, ``fw_cond_zone`` and the
+8-entry FIFOs in flops. The budget is not met. ``ZONES`` can be set below the
 variant's count for a layout piece, but fewer zones do not make the unit
 smaller. At ``VARIANT 1 ZONES 8`` both RAMs fall under the macro threshold
-again, and the flow's synthesis step reports 85,304 cells with the 6
-coefficient macros.
+again, and the flow's synthesis step reported 85,304 cells with the 6
+coefficient macros before the carry-save change.
 
 ``fw_qrarr`` holds three 24-stage CORDIC pipelines of 48 bits, about 35,000
 cells each, beside the row buffers of every context in flops. Storage under

@@ -37,9 +37,6 @@ module fw_cond
   localparam int ZONE_SLOTS = 8;
   localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1);
   localparam int FLIGHT_W = $clog2(ZONES + 1);
-  localparam int SPLIT_W = SAMPLE_W / 2;
-  localparam int PART_HI_W = SPLIT_W + WEIGHT_W;
-  localparam int PART_LO_W = SPLIT_W + 1 + WEIGHT_W;
   localparam int SUM_W = COMBINE_SUM_W;
   localparam int SCALED_W = COMBINE_SCALED_W;
   localparam int PAD_W = 3;
@@ -146,9 +143,7 @@ module fw_cond
   logic signed   [           WEIGHT_W-1:0]               sign_weight_r;
   logic signed   [           SAMPLE_W-1:0]               s_value;
   logic                                                  product_valid_r;
-  logic signed   [          PART_HI_W-1:0]               product_hi_r;
-  logic signed   [          PART_LO_W-1:0]               product_lo_r;
-  logic signed   [              SUM_W-1:0]               sum_r;
+  logic signed   [              SUM_W-1:0]               weighted_sum;
   logic signed   [           SAMPLE_W-1:0]               combined;
   logic signed   [              AMP_W-1:0]               amplitude;
 
@@ -428,22 +423,17 @@ module fw_cond
     sign_weight_r <= zone_enable_r[filter_zone] ? $signed(weight_r[filter_zone]) : '0;
   end
 
-  // weight, the product in two halves of the sample
-  always_ff @(posedge i_clk) begin
-    product_hi_r <= PART_HI_W'($signed(sign_s_r[SAMPLE_W-1:SPLIT_W])) * PART_HI_W'(sign_weight_r);
-    product_lo_r <= PART_LO_W'($signed({1'b0, sign_s_r[SPLIT_W-1:0]})) * PART_LO_W'(sign_weight_r);
-  end
+  // weight and zone sum
+  fw_cond_weight u_weight (
+      .i_clk   (i_clk),
+      .i_clear (state_r == ST_IDLE),
+      .i_sample(sign_s_r),
+      .i_weight(sign_weight_r),
+      .i_add   (product_valid_r),
+      .o_sum   (weighted_sum)
+  );
 
-  // zone sum
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE) begin
-      sum_r <= '0;
-    end else if (product_valid_r) begin
-      sum_r <= sum_r + (SUM_W'(product_hi_r) <<< SPLIT_W) + SUM_W'(product_lo_r);
-    end
-  end
-
-  assign combined  = sat_combined(SCALED_W'(sum_r >>> WEIGHT_FRAC));
+  assign combined  = sat_combined(SCALED_W'(weighted_sum >>> WEIGHT_FRAC));
   assign amplitude = sat_amplitude((SAMPLE_W - AMP_SHIFT)'(combined >>> AMP_SHIFT));
 
   // zone samples

@@ -29,13 +29,12 @@ module fw_cond_biquad
 );
 
   localparam int TAPS = COEF_PER_SECTION;
-  localparam int HALF_W = VALUE_W / 2;
   localparam int TAP_COEF_W = COEF_W;
-  localparam int PROD_HI_W = HALF_W + TAP_COEF_W;
-  localparam int PROD_LO_W = HALF_W + 1 + TAP_COEF_W;
-  localparam int SUM_HI_W = PROD_HI_W + 3;
-  localparam int SUM_LO_W = PROD_LO_W + 3;
-  localparam int MAC_W = SUM_HI_W + HALF_W + 1;
+  localparam int MAC_W = VALUE_W + TAP_COEF_W + 5;
+  localparam int BOOTH_ROWS = (TAP_COEF_W + 1) / 2;
+  localparam int ROW_W = VALUE_W + 1;
+  localparam int ADDENDS = TAPS * BOOTH_ROWS + TAPS + 1;
+  localparam int LEVELS = reduce_levels(ADDENDS);
   localparam int ROUND_W = MAC_W - COEF_FRAC;
   localparam int STATE_W = 4 * VALUE_W;
   localparam int TAP_U = 0;
@@ -44,6 +43,7 @@ module fw_cond_biquad
   localparam int TAP_V1 = 3;
   localparam int TAP_V2 = 4;
   localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
+  localparam logic [MAC_W-1:0] ROW_BIAS = row_bias();
 
   localparam int STAGES = 6;
   localparam int STAGE_A = 0;
@@ -53,6 +53,41 @@ module fw_cond_biquad
   localparam logic signed [ROUND_W-1:0] VALUE_MIN = -(ROUND_W'(1) <<< (VALUE_W - 1));
 
   typedef logic [COEF_PER_SECTION-1:0][COEF_W-1:0] coef_row_t;
+
+  // rows left after the given number of carry-save levels
+  function automatic int rows_after(int levels);
+    int rows;
+    rows = ADDENDS;
+    for (int level = 0; level < levels; level++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int reduce_levels(int addends);
+    int rows;
+    int levels;
+    rows = addends;
+    levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  // Every Booth row has its sign bit inverted, which adds 2^32 at the row's weight, so the sum
+  // of those offsets is taken off once, together with the rounding half.
+  function automatic logic [MAC_W-1:0] row_bias();
+    logic [MAC_W-1:0] bias;
+    bias = ROUND_HALF;
+    for (int t = 0; t < TAPS; t++) begin
+      for (int i = 0; i < BOOTH_ROWS; i++) begin
+        bias = bias - (MAC_W'(1) << (ROW_W - 1 + 2 * i));
+      end
+    end
+    return bias;
+  endfunction
 
   typedef struct packed {
     logic [ZONE_IDX_W-1:0] zone;
@@ -93,17 +128,12 @@ module fw_cond_biquad
   logic signed [   VALUE_W-1:0]                   a_u_r;
   logic signed [   VALUE_W-1:0]                   b_op_r        [  TAPS];
   logic signed [TAP_COEF_W-1:0]                   b_coef_r      [  TAPS];
-  logic signed [ PROD_HI_W-1:0]                   prod_hi       [  TAPS];
-  logic signed [ PROD_LO_W-1:0]                   prod_lo       [  TAPS];
-  logic signed [ PROD_HI_W-1:0]                   c_prod_hi_r   [  TAPS];
-  logic signed [ PROD_LO_W-1:0]                   c_prod_lo_r   [  TAPS];
-  logic signed [  SUM_HI_W-1:0]                   sum_hi;
-  logic signed [  SUM_LO_W-1:0]                   sum_lo;
-  logic signed [  SUM_HI_W-1:0]                   d_sum_hi_r;
-  logic signed [  SUM_LO_W-1:0]                   d_sum_lo_r;
-  logic signed [     MAC_W-1:0]                   mac;
-  logic signed [     MAC_W-1:0]                   e_mac_r;
+  logic        [     MAC_W-1:0]                   tree          [LEVELS+1][ADDENDS];
+  logic        [     MAC_W-1:0]                   c_sum_r;
+  logic        [     MAC_W-1:0]                   c_carry_r;
+  logic signed [     MAC_W-1:0]                   d_mac_r;
   logic signed [   ROUND_W-1:0]                   rounded;
+  logic signed [   VALUE_W-1:0]                   e_v_r;
   logic signed [   VALUE_W-1:0]                   v;
 
   // words carried to the write back
@@ -216,69 +246,93 @@ module fw_cond_biquad
     b_coef_r[TAP_V2] <= TAP_COEF_W'($signed(coef_sel[4]));
   end
 
-  // stage b: each 32 x 19 product as two 16-bit halves
-  for (genvar t = 0; t < TAPS; t++) begin : g_tap
-    assign prod_hi[t] = PROD_HI_W'($signed(b_op_r[t][VALUE_W-1:HALF_W])) * PROD_HI_W'(b_coef_r[t]);
-    assign prod_lo[t] = PROD_LO_W'($signed(
-        {1'b0, b_op_r[t][HALF_W-1:0]}
-    )) * PROD_LO_W'(b_coef_r[t]);
-  end
-
-  always_ff @(posedge i_clk) begin
-    c_prod_hi_r <= prod_hi;
-    c_prod_lo_r <= prod_lo;
-    c_u_r <= b_op_r[TAP_U];
-    c_u1_r <= b_op_r[TAP_U1];
-    c_v1_r <= b_op_r[TAP_V1];
-  end
-
-  // stage c: sums of the halves, feedback products subtracted
+  // stage b: Booth rows of all five products reduced to one sum and one carry row
   always_comb begin
-    sum_hi = '0;
-    sum_lo = '0;
+    logic [MAC_W-1:0] negates[TAPS];
+    for (int level = 0; level <= LEVELS; level++) begin
+      for (int k = 0; k < ADDENDS; k++) begin
+        tree[level][k] = '0;
+      end
+    end
     for (int t = 0; t < TAPS; t++) begin
-      if (t >= TAP_V1) begin
-        sum_hi = sum_hi - SUM_HI_W'(c_prod_hi_r[t]);
-        sum_lo = sum_lo - SUM_LO_W'(c_prod_lo_r[t]);
-      end else begin
-        sum_hi = sum_hi + SUM_HI_W'(c_prod_hi_r[t]);
-        sum_lo = sum_lo + SUM_LO_W'(c_prod_lo_r[t]);
+      logic [TAP_COEF_W+1:0] bits;
+      logic [     ROW_W-1:0] once_row;
+      logic [     ROW_W-1:0] twice_row;
+      bits = {b_coef_r[t][TAP_COEF_W-1], b_coef_r[t], 1'b0};
+      once_row = {b_op_r[t][VALUE_W-1], b_op_r[t]};
+      twice_row = {b_op_r[t], 1'b0};
+      negates[t] = '0;
+      for (int i = 0; i < BOOTH_ROWS; i++) begin
+        logic             once;
+        logic             twice;
+        logic             negate_row;
+        logic [ROW_W-1:0] row;
+        once = bits[2*i+1] ^ bits[2*i];
+        twice = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i])
+            || (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
+        negate_row = bits[2*i+2] && !(bits[2*i+1] && bits[2*i]);
+
+        // feedback taps are subtracted by negating their digits
+        if (t >= TAP_V1) begin
+          negate_row = !negate_row;
+        end
+
+        row = once ? once_row : (twice ? twice_row : '0);
+        row = row ^ {ROW_W{negate_row}};
+        tree[0][t*BOOTH_ROWS+i] = MAC_W'({!row[ROW_W-1], row[ROW_W-2:0]}) << (2 * i);
+        negates[t][2*i] = negate_row;
+      end
+      tree[0][TAPS*BOOTH_ROWS+t] = negates[t];
+    end
+    tree[0][ADDENDS-1] = ROW_BIAS;
+
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int g = 0; g < rows_after(level) / 3; g++) begin
+        tree[level+1][2*g] = tree[level][3*g] ^ tree[level][3*g+1] ^ tree[level][3*g+2];
+        tree[level+1][2*g+1] = ((tree[level][3*g] & tree[level][3*g+1])
+            | (tree[level][3*g] & tree[level][3*g+2])
+            | (tree[level][3*g+1] & tree[level][3*g+2])) << 1;
+      end
+      for (int k = 3 * (rows_after(level) / 3); k < rows_after(level); k++) begin
+        tree[level+1][k-rows_after(level)/3] = tree[level][k];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    d_sum_hi_r <= sum_hi;
-    d_sum_lo_r <= sum_lo;
+    c_sum_r <= tree[LEVELS][0];
+    c_carry_r <= tree[LEVELS][1];
+    c_u_r <= b_op_r[TAP_U];
+    c_u1_r <= b_op_r[TAP_U1];
+    c_v1_r <= b_op_r[TAP_V1];
+  end
+
+  // stage c: the one carry-propagate add
+  always_ff @(posedge i_clk) begin
+    d_mac_r <= signed'(c_sum_r) + signed'(c_carry_r);
     d_u_r <= c_u_r;
     d_u1_r <= c_u1_r;
     d_v1_r <= c_v1_r;
   end
 
-  // stage d: full accumulator with the rounding half
-  assign mac = (MAC_W'(d_sum_hi_r) <<< HALF_W) + MAC_W'(d_sum_lo_r) + ROUND_HALF;
+  // stage d: scale back and saturate
+  assign rounded = ROUND_W'(d_mac_r >>> COEF_FRAC);
 
   always_ff @(posedge i_clk) begin
-    e_mac_r <= mac;
-    e_u_r   <= d_u_r;
-    e_u1_r  <= d_u1_r;
-    e_v1_r  <= d_v1_r;
-  end
-
-  // stage e: scale back and saturate, or pass the input through
-  assign rounded = ROUND_W'(e_mac_r >>> COEF_FRAC);
-
-  always_comb begin
-    if (slot_r[STAGE_E].bypass) begin
-      v = e_u_r;
-    end else if (rounded > VALUE_MAX) begin
-      v = VALUE_W'(VALUE_MAX);
+    if (rounded > VALUE_MAX) begin
+      e_v_r <= VALUE_W'(VALUE_MAX);
     end else if (rounded < VALUE_MIN) begin
-      v = VALUE_W'(VALUE_MIN);
+      e_v_r <= VALUE_W'(VALUE_MIN);
     end else begin
-      v = VALUE_W'(rounded);
+      e_v_r <= VALUE_W'(rounded);
     end
+    e_u_r  <= d_u_r;
+    e_u1_r <= d_u1_r;
+    e_v1_r <= d_v1_r;
   end
+
+  // stage e: bypass select
+  assign v = slot_r[STAGE_E].bypass ? e_u_r : e_v_r;
 
   always_ff @(posedge i_clk) begin
     x_v_r  <= v;

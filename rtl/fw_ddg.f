@@ -22,6 +22,7 @@ fw_codacc.sv
 fw_div.sv
 fw_cond_coef.sv
 fw_cond_biquad.sv
+fw_cond_weight.sv
 fw_cond_zone.sv
 fw_cond.sv
 fw_qr_scale.sv
