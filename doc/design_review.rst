@@ -6,7 +6,12 @@ by working concrete cases through it. Every finding was accepted and its fix is
 part of the architecture and the interface specification. A second review of
 the same architecture added the cases SR-1 to SR-5. The two-lane operand fetch
 and the input hold at 8 frames in process were reviewed the same way when they
-were added, which gave the cases AR-1 and AR-2.
+were added, which gave the cases AR-1 and AR-2. The frame limit taken from the
+latency budget and the double-buffered prediction were reviewed before their
+design began (DR-16 to DR-19). Each later change, the input hold at one frame
+in process, the pair slot queue of the scheduler, the shared accumulator
+adders, the conditioning state in RAM and the rebuilt prediction, was then
+reviewed on its own by a reviewer who had no part in it (CR-1 to CR-13).
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -217,21 +222,169 @@ case only where it passes. A case with no passing test is marked not covered.
        total-body variant), so markers queue and leave later than 4,096
        cycles after their closing tag although ``m_axis.tready`` is high.
      - medium
-     - None in this release. The input hold keeps the queue bounded and
-       nothing is lost, but the marker latency of the specification is met
-       only for frames longer than the frame path's time per frame. The miss
-       is in the known-issues list.
-     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, failing in
-       both variants.
+     - The frame limit of the input hold is one frame in process (DR-16,
+       DR-17), and the prediction overlaps the array with four multipliers
+       (DR-18, DR-19). The clinical variant meets the figure. The total-body
+       variant still misses it, and the miss is in the known-issues list.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in the
+       clinical variant and failing in the total-body variant.
    * - AR-2
      - The bank credits hold the input before the frame path holds 8 frames,
        so no traffic at the ports reaches the frame limit of the input hold,
        and a fault in the hold could pass every top-level test.
      - low
-     - No design change. The hold is checked against its rule in every cycle
-       by the ingress testbench, with credits and markers returned by a
-       model of the frame path, and by assertions in every simulation.
-     - ``dv/unit/ingress/test_ingress.py`` ``test_frames_in_process_limit``.
-       ``dv/top/test_trace.py`` ``test_frames_in_flight_hold`` and
-       ``test_frames_in_flight_paired_tags`` fail in both variants on their
-       stimulus condition.
+     - The limit is now one frame in process, which one-tag frames at the
+       ports reach at most of their closing beats. The ingress testbench still checks the
+       rule in every cycle.
+     - ``dv/top/test_trace.py`` ``test_frames_in_flight_hold`` and
+       ``test_frames_in_flight_paired_tags``, and
+       ``dv/unit/ingress/test_ingress.py`` ``test_frames_in_process_limit``.
+   * - DR-16
+     - Frame limit F = 0 with the close item held in ingress until the count
+       allows it: the first close never reaches the accumulator and the count
+       never falls. With F = 1, a total-body beat with closing tags in both
+       lanes needs two free places forever.
+     - hang
+     - The close item goes on at once and waits only for a bank. Each close
+       counts from its beat's acceptance, and the beats behind wait while more
+       than one frame is in process.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames`` (no watchdog
+       expiry, every marker and record against the model) and
+       ``test_frames_in_flight_paired_tags``, both variants.
+   * - DR-17
+     - F = 1 with a held close item: a beat closes frame k two cycles after a
+       block-end frame. Its item waits about 3,000 cycles for that frame's
+       marker, then frame k takes its own latency, 4,420 cycles in all.
+     - missed figure
+     - The same fix as DR-16, so the hold falls on the beats behind.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in the
+       clinical variant and failing in the total-body variant (CR-4).
+   * - DR-18
+     - Operand banks that hold one frame: the fetch for frame k overwrites
+       the operands that the prediction of the frame ahead still reads, or the
+       array waits and update and prediction run in series.
+     - data corruption or missed figure
+     - Operand banks in two halves by frame parity, with a busy flag per half
+       towards the array. The prediction of a frame reads a theta version
+       recorded when its model frame was taken, so a later solve cannot
+       overwrite it.
+     - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end`` (every
+       marker, inline gate and record against the model, both variants),
+       ``dv/unit/pred/test_pred_step.py``
+       ``test_fetch_overlaps_prediction`` and the assertion
+       ``snapshot_not_written`` of ``fw_pred_solve``.
+   * - DR-19
+     - Two prediction multipliers take about 550 cycles a frame, so the
+       second frame of a two-close beat behind a block end leaves after about
+       4,200 cycles.
+     - missed figure
+     - Four multiply-accumulate lanes, each reading its own operand bank. A
+       prediction takes 306 cycles at 16 contexts, H = 8 and eight taps.
+     - ``dv/unit/pred/test_pred_step.py`` ``test_fetch_overlaps_prediction``
+       for the prediction time, and ``dv/top/test_trace.py``
+       ``test_two_closes_after_block_end``, passing in the clinical variant
+       and failing in the total-body variant (CR-4).
+   * - CR-1
+     - Nothing in simulation checks that a freed pair slot goes to the oldest
+       waiting place. A fault that lets a newly ready place take it first
+       passes the array tests.
+     - low
+     - Assertions in ``fw_qr_sched`` that a new place is granted only with
+       an empty queue, that the queue never overflows, that a grant is held
+       only by a ready place and that the head has waited longest.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_pair_stall_waits`` (the fault
+       fires ``grant_new_only_empty``), and the proofs of ``make formal``.
+   * - CR-2
+     - The array tests reach the pair slot queue only a few times, never more
+       than one place deep, and never with a reset or a model commit while a
+       place waits.
+     - low
+     - A test with every context ending a block together and the pair
+       consumer stalled for up to 39 cycles at a time, with a reset and a
+       model commit while places wait. The clinical variant, with 4
+       contexts, reaches no wait.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_pair_stall_waits``
+       (total-body, queue up to 13 deep).
+   * - CR-3
+     - The proof of the scheduling bound assumes that the head solve pair is
+       taken within 40 cycles, and no simulation checks it.
+     - low
+     - The take time is a package constant used by the scheduler's bound, and
+       an assertion in ``fw_qrarr`` checks it in every simulation.
+     - The assertion ``pair_head_taken``, in every array and top-level test.
+   * - CR-4
+     - One-tag frames with every tag doubled at order 8, blocks of 4, H = 8
+       and 16 zones: the second frame of a closing beat leaves up to 4,468
+       cycles after its beat, and behind a block end of every context 4,177,
+       because each frame behind another adds about 690 cycles to the array
+       and prediction, not the 600 of the budget.
+     - missed figure
+     - Not fixed in this release. The known-issues list gives the figures.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames`` and
+       ``test_two_closes_after_block_end``, failing in the total-body variant.
+   * - CR-5
+     - The top-level hold and stall tests still expected the limit of 8, so
+       their checks could not fail with the new limit.
+     - medium
+     - The tests take the limit from the model's configuration and check the
+       count at every accepted beat.
+     - ``dv/top/test_trace.py`` ``test_frames_in_flight_hold``,
+       ``test_frames_in_flight_paired_tags`` and ``dv/top/test_counters.py``
+       ``test_stall_count_exact``, both variants.
+   * - CR-6
+     - The specification said that a closing beat never waits for the count,
+       yet the beat itself waits whenever it is the beat behind another.
+     - low
+     - The text says that the frames of an accepted beat go on at once.
+     - Text only.
+   * - CR-7
+     - No test disables the block or resets it while the input waits.
+     - low
+     - Directed ingress tests, cycle by cycle against the rule.
+     - ``dv/unit/ingress/test_ingress.py`` ``test_disable_during_bank_wait``,
+       ``test_disable_during_count_hold`` and ``test_reset_during_wait``.
+   * - CR-8
+     - The accumulator change moved the lines of three mutant rows, so the
+       mutant run failed on them.
+     - low
+     - The rows were moved to their lines.
+     - ``make mutants``.
+   * - CR-9
+     - The new zone, lane and context count parameters of ``fw_codacc``,
+       ``fw_geom`` and ``fw_qr_ctx`` have no bound check, so a zone count
+       above 16 would wrap silently in a layout piece.
+     - low
+     - None. ``fw_ddg`` passes only ``VARIANT``, so no built block is
+       affected.
+     - Not covered.
+   * - CR-10
+     - A full reset of a context after a block end whose pivot was below the
+       floor, while both frame halves hold a theta snapshot, finds no free
+       theta version and overwrites the snapshot of a frame that is still to
+       be predicted.
+     - data corruption
+     - A stage version left by a kept theta counts as free for the load.
+     - ``dv/unit/pred/test_pred_solve.py`` ``test_load_after_kept_theta``.
+   * - CR-11
+     - A host-sample context fetched twice into one frame half, the second
+       time at a lower order, keeps the first fetch's operands for the taps
+       above the new order, so the prediction sums taps that the
+       specification leaves out.
+     - data corruption
+     - Every fetch starts at tap 0 of step 0, which starts a new written
+       extent for the context.
+     - ``dv/unit/pred/test_pred_step.py`` ``test_second_fetch_lower_order``.
+   * - CR-12
+     - The conditioning tests never use coefficients at the 18-bit extremes,
+       cods past 2^24, baselines outside 2 to 8, or a reset in mid-frame.
+     - low
+     - Directed conditioning tests.
+     - ``dv/unit/cond/test_cond.py`` ``test_extremes`` and
+       ``test_reset_mid_frame``.
+   * - CR-13
+     - The conditioning tests never hold the frame sample output back, so the
+       paths that wait for the prediction unit are not run at unit level.
+     - low
+     - None in this release.
+     - Not covered at unit level. Whether a top-level test holds the frame
+       sample back was not checked.

@@ -64,6 +64,7 @@ class CondBench:
         self.frame_out = {}
         self.taken = 0
         self.takes = 0
+        self.cod_bits = 24
 
         # reference state
         self.path = FramePath(VARIANT, models=None)
@@ -133,7 +134,7 @@ class CondBench:
         zones = self.zones
         cfg = FrameConfig(zones=zones)
         cfg.zone_enable = ((1 << zones) - 1) if enable is None else enable
-        cfg.baseline = self.rng.randrange(2, 9)
+        cfg.baseline = self.rng.randrange(2, 9) if self.cod_bits == 24 else self.rng.randrange(16)
         cfg.sections = sections
         cfg.polarity = self.rng.getrandbits(zones)
         cfg.weight = [self.rng.randrange(-0x4000, 0x4000) for _ in range(16)]
@@ -201,10 +202,10 @@ class CondBench:
             below = self.rng.random() < below_share
             count = self.rng.randrange(0, 1 << 20)
             net.append(-count if below and self.rng.random() < 0.3 else (0 if below else count))
-            cod = 0 if below else self.rng.randrange(-(1 << 24), 1 << 24)
+            cod = 0 if below else self.rng.randrange(-(1 << self.cod_bits), 1 << self.cod_bits)
             cod_y = 0
             if zones == 16 and not below:
-                cod_y = self.rng.randrange(-(1 << 24), 1 << 24)
+                cod_y = self.rng.randrange(-(1 << self.cod_bits), 1 << self.cod_bits)
             below_all.append(below)
             if enabled[z]:
                 _, ys[z] = path._condition(z, below, None if below else cod, cfg_model, self.bin)
@@ -398,3 +399,82 @@ async def test_reconfig_and_backpressure(dut):
         await bench.drain()
     assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
     assert bench.frames_done == frame
+
+
+@cocotb.test()
+async def test_extremes(dut):
+    """Coefficient words at the 18-bit extremes (a1 = -2^17, a2 = -2^17 or 2^17 - 1) so the
+    feedback saturates, cods over 2^31, every baseline length, long holds, random pads per bin
+    and zones toggled."""
+    bench = CondBench(dut, 77)
+    bench.cod_bits = 31
+    await bench.start()
+    rng = bench.rng
+    bins = []
+    for rate_bin in range(RATE_BINS):
+        words = []
+        for s in range(SECTIONS):
+            words += [rng.choice([-(1 << 17), (1 << 17) - 1, rng.randrange(-(1 << 17), 1 << 17)])
+                      for _ in range(3)]
+            words += [-(1 << 17), rng.choice([-(1 << 17), (1 << 17) - 1, 0])]
+        bins.append(words + [rng.randrange(8) | (rng.getrandbits(15) << 3)])
+    await bench.write_coefficients(bins)
+    cfg = bench.random_config()
+    cfg.coef_swap = True
+    cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg, below_share=0.0)
+    await bench.drain()
+    frame = 1
+    for step in range(80):
+        bench.zone_ready = rng.choice([1.0, 0.3])
+        roll = rng.random()
+        if roll < 0.1:
+            enable = rng.getrandbits(bench.zones)
+            new = bench.random_config(sections=rng.randrange(5), enable=enable)
+            bench.queue_frame(frame, new, below_share=rng.choice([0.0, 0.5, 1.0]))
+        elif roll < 0.14:
+            bench.queue_abort(frame)
+        else:
+            bench.queue_frame(frame, below_share=rng.choice([0.0, 0.9, 1.0]))
+        frame += 1
+        await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == frame
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset while a frame is halfway through the zone pipeline, with every RAM row holding live
+    state, then a new scan against a fresh model."""
+    bench = CondBench(dut, 91)
+    await bench.start()
+    cfg = await first_group(bench, bench.random_config())
+    task = cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg, below_share=0.0)
+    await bench.drain()
+    for frame in range(1, 6):
+        bench.queue_frame(frame, below_share=0.0)
+        await bench.drain()
+    assert not bench.errors, bench.errors[0]
+    bench.queue_frame(6, below_share=0.0)
+    for _ in range(bench.zones // 2 + 8):
+        await RisingEdge(dut.i_clk)
+    task.cancel()
+    dut.i_rst_n.value = 0
+    dut.i_res_valid.value = 0
+    dut.i_rate_valid.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await RisingEdge(dut.i_clk)
+    fresh = CondBench(dut, 92)
+    fresh.epoch = 0
+    cfg = await first_group(fresh, fresh.random_config())
+    cocotb.start_soon(fresh.run())
+    fresh.queue_frame(0, cfg, below_share=0.3)
+    await fresh.drain()
+    for frame in range(1, 12):
+        fresh.queue_frame(frame, below_share=0.3)
+        await fresh.drain()
+    assert not fresh.errors, f"{len(fresh.errors)} mismatches, first: {fresh.errors[0]}"
+    assert fresh.frames_done == 12
