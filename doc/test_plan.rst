@@ -2373,19 +2373,19 @@ irregular flag.
      - control
      - ``top_stream_clinical::test_reset_mid_traffic``
      - killed
-     - 109
+     - 95
    * - 5
      - ``fw_ingress``
      - control
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 90
+     - 95
    * - 6
      - ``fw_ingress``
      - data
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 104
+     - 91
    * - 8
      - ``fw_tag``
      - data
@@ -2427,37 +2427,37 @@ irregular flag.
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 105
+     - 69
    * - 15
      - ``fw_codacc``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 99
+     - 71
    * - 16
      - ``fw_codacc``
      - data
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 96
+     - 70
    * - 17
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 100
+     - 86
    * - 18
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_below_threshold``
      - killed
-     - 101
+     - 87
    * - 19
      - ``fw_cond_biquad``
      - data
      - ``top_frame_clinical::test_filter_vs_sosfilt``
-     - proved
-     - 206
+     - survived
+     - 269
    * - 21
      - ``fw_gate``
      - data
@@ -2487,7 +2487,7 @@ irregular flag.
      - control
      - ``top_trace_clinical::test_trace_records``
      - killed
-     - 108
+     - 50
    * - 28
      - ``fw_gate_hist``
      - control
@@ -2547,9 +2547,10 @@ irregular flag.
        position, so no event is kept either way.
    * - 19
      - A loop bound of ``fw_cond_biquad`` becomes ``i <= STAGES``.
-     - Equivalent. ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at
-       ZONES = 16, every register in one partition, with the sby strategy
-       (bitwuzla, depth 2) on every partition.
+     - Not proved on the current ``fw_cond_biquad`` (see below).
+       ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at ZONES = 16,
+       every register in one partition, with the sby strategy (bitwuzla,
+       depth 2) on every partition.
    * - 28
      - The learning flag of ``fw_gate_hist`` is updated in every state except
        the last, instead of only in the last.
@@ -2608,12 +2609,16 @@ early loop stop of the former row 27, which left one register unwritten, and
 it passed the moved done pulse of ``fw_gate_hist`` as well, so the partitions
 that such faults write go to the sby strategy.
 
-Since ``fw_cond_biquad`` keeps its state in one RAM, the row 19 proof still
-passes, but its check no longer ends in a counterexample. On the early loop
-stop, and on a copy of stage A into every later stage, eqy stops while
-partitioning with conflicting matches for an unnamed gold wire. Either fault
-therefore fails the proof, but the check has not been redone with a fault that
-eqy partitions.
+The proof of row 19 passed while ``fw_cond_biquad`` kept its state in one RAM
+with the products formed as before. In that version its check no longer ended
+in a counterexample, because eqy stopped while partitioning with conflicting
+matches for an unnamed gold wire, both on the early loop stop and on a copy of
+stage A into every later stage. Since the biquad forms its products as Booth
+rows in one carry-save tree, ``m19.eqy`` fails on the row itself. Three of 49
+partitions are reported not equivalent (``tree``, ``c_u_r`` and ``c_u1_r``),
+and the last two each have one gold and one gate input left unmatched, which
+points to the proof setup rather than to the fault. Row 19 fails the mutant
+run until the proof is set up again for the new structure or a test kills it.
 
 Earlier attempts at row 28 used eqy on ``fw_gate`` with the flag unmatched,
 and ``abc pdr`` on the partition that registers the reject flags. Both
@@ -2641,9 +2646,10 @@ After later changes to ``fw_ingress``, ``fw_codacc``, ``fw_geom``,
 to 6, 12 to 19, 23, 24, 26, 33 and 34 were run again with ``--ids`` on the
 current sources, one to three rows at a time, at a load average of about 40.
 Their seconds in the table come from those runs, each including the row's
-build. Every one of them was killed, proved or waived. Rows 1 to 3, 8 to 11,
-21, 22 and 28 to 32 were not run again, and their results and seconds are
-those of the full run. The whole table has not been run since.
+build. Every one of them was killed or waived, except row 19, whose proof
+fails. Rows 1 to 3, 8 to 11, 21, 22 and 28 to 32 were not run again, and
+their results and seconds are those of the full run. The whole table has not
+been run since, and it does not pass while row 19 fails.
 
 Gate-level simulation
 ---------------------
