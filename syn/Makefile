@@ -51,13 +51,12 @@ synth-unit:
 	$(call check_summary,$(UNIT) variant $(VARIANT) $(PARAMS),$(UNIT_DIR))
 
 # layout pieces, each one unit or submodule with its parameters, longest first; fw_cond,
-# fw_codacc, fw_pred and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no
-# piece
+# fw_pred and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no piece
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cordic_rot trace cordic_vec gate div csr qr_sched ingress qr_taps geom_table tag
+PIECES := cordic_rot trace cordic_vec gate div csr codacc qr_sched ingress qr_taps geom_table tag
 
 cordic_vec_UNIT := fw_qr_cordic
 cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
@@ -69,6 +68,8 @@ qr_taps_UNIT := fw_qr_taps
 qr_taps_PARAMS := CONTEXTS 16
 geom_table_UNIT := fw_geom_table
 geom_table_PARAMS := ENTRY_W 16 ENTRIES 1024 READS 4
+codacc_UNIT := fw_codacc
+codacc_PARAMS := VARIANT 1 ZONES 4
 $(foreach unit,ingress div gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
