@@ -931,7 +931,8 @@ RAMs
      - six 1R1W banks of 40 bits, two of ZONES x 8 and four of ZONES x 32
    * - regressor history
      - ``fw_qrarr``
-     - ZONES x 32 lags x (y, u) x 24 in two 1R1W banks, even and odd slots
+     - ZONES x 32 lags x (y, u) x 24, held twice: two 1R1W banks of even and
+       odd slots for the operand fetch and one 1R1W RAM for the rows
    * - prediction operand banks
      - ``fw_pred``
      - 4 banks (step modulo 4) x 2 halves x max(ZONES, 8) x 4 tap pairs x 2
@@ -1327,8 +1328,8 @@ The bound is loose because it charges every job with a full round of other
 contexts and every place with the longest slot wait. In the unit smoke test at
 order 8 with 16 contexts and H = 8 (``block_end_latency`` of the
 ``qrarr_smoke_total_body`` suite, ``make test``), a frame in which every
-context ends its block takes 2,316 cycles from its first zone item to the model
-frame, and any other frame 690 cycles, most of it the operand fetch.
+context ends its block takes 2,323 cycles from its first zone item to the model
+frame, and any other frame 540 cycles, most of it the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -1352,7 +1353,7 @@ budgets are those of the latency budget above.
      - Measured, cycles
      - Budget, cycles
    * - without a block end (QR update)
-     - 540
+     - 390
      - 600
    * - with a block end in every context (update, solve, theta return)
      - 2,106
@@ -1377,13 +1378,18 @@ proof.
 Taps and samples
 ~~~~~~~~~~~~~~~~
 
-One sample at a time passes through ``fw_qr_taps``. It reads the n tap values
-from the history, one per cycle, before the new sample is stored, so a lag of
-32 still finds its sample, writes the row into the row buffer, and starts the
-update. It then stores the sample and marks the context for an operand fetch.
-A fetch starts only when no sample is waiting, lowest context first, and runs
-to its end. The fetches of a frame therefore mostly follow its rows and
-overlap the updates in the array.
+One sample at a time passes through the row sequencer of ``fw_qr_taps``. It
+reads the n tap values from the history, one per cycle, before the new sample
+is stored, so a lag of 32 still finds its sample, writes the row into the row
+buffer, and starts the update. It then stores the sample and marks the context
+for an operand fetch.
+
+The fetch sequencer runs beside the row sequencer, lowest marked context first,
+and each fetch runs to its end. The fetches of a frame therefore overlap its
+rows as well as the updates in the array. A context's history must not move
+under its fetch, so the feeder treats the context being fetched as busy and
+starts no row or full reset for it, and a fetch waits while a row of its own
+context is read.
 
 A fetch reads the H x n prediction operands of one context, H being 1 plus
 ``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is
@@ -1394,9 +1400,11 @@ the sample L - s - 1 places behind the newest, or the newest sample once L is
 within the horizon, so the two steps of one cycle read neighbouring slots of
 the ring or the same slot. The history (ZONES x 32 x (y, u)) is therefore held
 in two 1R1W RAMs, one for the even slots and one for the odd slots, and the two
-reads of a cycle never need different words of one RAM. A row read uses the
-RAM of its slot. A fetch starts only while the bank half it fills is not busy
-(see Prediction), so the fetches of frame k+1 overlap the prediction of frame k.
+reads of a cycle never need different words of one RAM. The rows read a third
+1R1W RAM with the same contents, written with the other two at every insert,
+so a row never waits for a read port. A fetch starts only while the bank half
+it fills is not busy (see Prediction), so the fetches of frame k+1 overlap the
+prediction of frame k.
 
 A feeder in front of ``fw_qr_taps`` takes,
 in order of priority, the full resets pending after reset, idle contexts that

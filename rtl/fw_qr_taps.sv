@@ -18,6 +18,7 @@ module fw_qr_taps
     input  logic        [     PRED_STEP_W-1:0]  i_last_step,
     output logic                                o_idle,
     output logic                                o_quiet,
+    output logic        [        CONTEXTS-1:0]  o_fetching,
 
     // deferred operand fetch, configuration of the context it is about to serve, held while
     // the prediction still reads the bank half it would fill
@@ -53,39 +54,49 @@ module fw_qr_taps
   localparam int PAIR_W = PRED_STEP_W - 1;
 
   typedef enum logic [1:0] {
-    PH_IDLE,
-    PH_ROW,
-    PH_INSERT,
-    PH_PRED
-  } phase_e;
+    RW_IDLE,
+    RW_ROW,
+    RW_INSERT
+  } row_phase_e;
 
   // per-context ring of the last 32 samples
-  logic        [   SLOT_W-1:0]               head_r      [CONTEXTS];
-  logic        [   FILL_W-1:0]               fill_r      [CONTEXTS];
+  logic        [   SLOT_W-1:0]               head_r          [CONTEXTS];
+  logic        [   FILL_W-1:0]               fill_r          [CONTEXTS];
 
   // sample in progress
-  phase_e                                    phase_r;
-  logic        [CTX_IDX_W-1:0]               ctx_r;
+  row_phase_e                                row_phase_r;
+  logic        [CTX_IDX_W-1:0]               row_ctx_r;
   logic signed [ SAMPLE_W-1:0]               y_r;
   logic signed [ SAMPLE_W-1:0]               u_r;
-  logic        [QR_LEVEL_W-1:0]              order_r;
-  tap_t        [MAX_ORDER-1:0]               taps_r;
-  logic        [TAP_IDX_W-1:0]               tap_r;
+  logic        [QR_LEVEL_W-1:0]              row_order_r;
+  tap_t        [MAX_ORDER-1:0]               row_taps_r;
+  logic        [TAP_IDX_W-1:0]               row_tap_r;
+  logic        [   SLOT_W-1:0]               row_head;
+  logic        [   FILL_W-1:0]               row_fill;
+  tap_t                                      row_tap;
+  logic                                      row_last_tap;
+
+  // operand fetch in progress
+  logic                                      fetch_active_r;
+  logic        [CTX_IDX_W-1:0]               fetch_ctx_r;
+  logic        [QR_LEVEL_W-1:0]              fetch_order_r;
+  tap_t        [MAX_ORDER-1:0]               fetch_taps_r;
+  logic        [TAP_IDX_W-1:0]               fetch_tap_r;
   logic        [   PAIR_W-1:0]               pair_r;
   logic        [PRED_STEP_W-1:0]             last_step_r;
   logic                                      last_pair;
-  logic        [   SLOT_W-1:0]               head;
-  logic        [   FILL_W-1:0]               fill;
-  tap_t                                      tap;
-  logic                                      last_tap;
+  logic        [   SLOT_W-1:0]               fetch_head;
+  logic        [   FILL_W-1:0]               fetch_fill;
+  tap_t                                      fetch_tap;
+  logic                                      fetch_last_tap;
   logic        [ CONTEXTS-1:0]               fetch_r;
   logic                                      fetch_any;
   logic        [CTX_IDX_W-1:0]               fetch_ctx;
   logic                                      fetch_go;
 
-  // history reads, lane 0 also reads the row taps
-  logic                                      rd_en;
-  logic        [TAP_LAG_W-1:0]               lag;
+  // history reads
+  logic        [   SLOT_W-1:0]               row_rd_slot;
+  logic                                      row_lag_ok;
   logic        [PRED_STEP_W-1:0]             step          [PRED_LANES];
   logic        [   SLOT_W-1:0]               rd_slot       [PRED_LANES];
   logic        [TAP_LAG_W-1:0]               pred_back     [PRED_LANES];
@@ -95,12 +106,22 @@ module fw_qr_taps
   logic        [    BANKS-1:0]               bank_rd_en;
   logic        [BANK_SLOT_W-1:0]             bank_rd_slot  [BANKS];
   logic        [   HIST_W-1:0]               bank_rd_data  [BANKS];
+  logic        [   HIST_W-1:0]               row_rd_data;
   logic                                      wr_en;
   logic        [   HIST_W-1:0]               wr_data;
   logic        [   SLOT_W-1:0]               wr_slot;
 
-  // read result stage
+  // row read result stage
   logic                                      back_row_r;
+  logic                                      back_row_ok_r;
+  logic                                      back_row_src_u_r;
+  logic                                      back_row_negate_r;
+  logic        [TAP_IDX_W-1:0]               back_row_index_r;
+  logic                                      back_row_last_r;
+  logic signed [ SAMPLE_W-1:0]               back_row_value;
+  logic signed [    PHI_W-1:0]               back_row_phi;
+
+  // fetch read result stage
   logic                                      back_pred_r;
   logic        [PRED_LANES-1:0]              back_ok_r;
   logic        [PRED_LANES-1:0]              back_use_pred_r;
@@ -111,18 +132,31 @@ module fw_qr_taps
   logic        [TAP_IDX_W-1:0]               back_index_r;
   logic        [   PAIR_W-1:0]               back_pair_r;
   logic        [PRED_STEP_W-1:0]             back_src_step_r [PRED_LANES];
-  logic                                      back_last_r;
   logic        [   HIST_W-1:0]               back_data     [PRED_LANES];
   logic signed [ SAMPLE_W-1:0]               back_value    [PRED_LANES];
   logic signed [    PHI_W-1:0]               back_phi      [PRED_LANES];
 
-  assign head = head_r[ctx_r];
-  assign fill = fill_r[ctx_r];
-  assign tap = taps_r[tap_r];
-  assign last_tap = (QR_LEVEL_W'(tap_r) + QR_LEVEL_W'(1)) >= order_r;
+  assign row_head = head_r[row_ctx_r];
+  assign row_fill = fill_r[row_ctx_r];
+  assign row_tap = row_taps_r[row_tap_r];
+  assign row_last_tap = (QR_LEVEL_W'(row_tap_r) + QR_LEVEL_W'(1)) >= row_order_r;
+  assign fetch_head = head_r[fetch_ctx_r];
+  assign fetch_fill = fill_r[fetch_ctx_r];
+  assign fetch_tap = fetch_taps_r[fetch_tap_r];
+  assign fetch_last_tap = (QR_LEVEL_W'(fetch_tap_r) + QR_LEVEL_W'(1)) >= fetch_order_r;
   assign last_pair = (pair_r == last_step_r[PRED_STEP_W-1:1]);
-  assign o_idle = (phase_r == PH_IDLE) && !back_row_r;
-  assign o_quiet = o_idle && !back_pred_r && !fetch_any;
+  assign o_idle = (row_phase_r == RW_IDLE) && !back_row_r;
+  assign o_quiet = o_idle && !fetch_active_r && !back_pred_r && !fetch_any;
+
+  // The row and the fetch run side by side on their own history copies. A context's history
+  // must not move under its fetch, so the feeder holds a context while it is fetched, and a
+  // fetch waits for a row of its own context to be inserted.
+  always_comb begin
+    o_fetching = '0;
+    if (fetch_active_r) begin
+      o_fetching[fetch_ctx_r] = 1'b1;
+    end
+  end
 
   // operands are fetched after the rows of waiting samples, lowest context first
   always_comb begin
@@ -137,42 +171,45 @@ module fw_qr_taps
   end
 
   assign o_fetch_ctx = fetch_ctx;
-  assign fetch_go = fetch_any && !i_fetch_hold && !(i_clear && i_clear_ctx == fetch_ctx);
+  assign fetch_go = !fetch_active_r && fetch_any && !i_fetch_hold
+      && !(i_clear && i_clear_ctx == fetch_ctx)
+      && !((row_phase_r != RW_IDLE) && (row_ctx_r == fetch_ctx))
+      && !(i_start && (i_ctx == fetch_ctx));
 
-  // Row taps are read before the insert, so lag 32 still finds its sample. A fetch reads one tap
-  // at steps 2p and 2p + 1, whose slots are neighbours or the same slot, so the two lanes never
-  // need different words of one bank.
+  // Row taps are read before the insert, so lag 32 still finds its sample
   always_comb begin
-    lag = tap.lag;
-    rd_en = (phase_r == PH_ROW) || (phase_r == PH_PRED);
+    row_rd_slot = row_head - SLOT_W'(row_tap.lag - 1'b1);
+    row_lag_ok = (FILL_W'(row_tap.lag) <= row_fill) && (row_tap.lag != '0);
+  end
+
+  // A fetch reads one tap at steps 2p and 2p + 1, whose slots are neighbours or the same slot,
+  // so the two lanes never need different words of one bank.
+  always_comb begin
     for (int l = 0; l < PRED_LANES; l++) begin
       step[l] = {pair_r, 1'(l)};
       pred_back[l] = '0;
       use_pred[l] = 1'b0;
-      rd_slot[l] = head;
+      rd_slot[l] = fetch_head;
       lag_ok[l] = 1'b0;
-      lane_on[l] = (l == 0) || ((phase_r == PH_PRED) && (step[l] <= last_step_r));
-      if (phase_r == PH_ROW) begin
-        rd_slot[l] = head - SLOT_W'(lag - 1'b1);
-        lag_ok[l] = (FILL_W'(lag) <= fill) && (lag != '0);
-      end else if (lag > TAP_LAG_W'(step[l])) begin
-        pred_back[l] = lag - TAP_LAG_W'(step[l]) - 1'b1;
-        rd_slot[l] = head - SLOT_W'(pred_back[l]);
-        lag_ok[l] = FILL_W'(pred_back[l]) < fill;
+      lane_on[l] = (l == 0) || (step[l] <= last_step_r);
+      if (fetch_tap.lag > TAP_LAG_W'(step[l])) begin
+        pred_back[l] = fetch_tap.lag - TAP_LAG_W'(step[l]) - 1'b1;
+        rd_slot[l] = fetch_head - SLOT_W'(pred_back[l]);
+        lag_ok[l] = FILL_W'(pred_back[l]) < fetch_fill;
       end else begin
-        use_pred[l] = !tap.src_u;
+        use_pred[l] = !fetch_tap.src_u;
         lag_ok[l] = 1'b1;
       end
     end
   end
 
-  // history banks by slot parity
+  // fetch history banks by slot parity
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_rd_en[b] = 1'b0;
       bank_rd_slot[b] = rd_slot[0][SLOT_W-1:1];
       for (int l = PRED_LANES - 1; l >= 0; l--) begin
-        if (rd_en && lane_on[l] && (rd_slot[l][0] == 1'(b))) begin
+        if (fetch_active_r && lane_on[l] && (rd_slot[l][0] == 1'(b))) begin
           bank_rd_en[b] = 1'b1;
           bank_rd_slot[b] = rd_slot[l][SLOT_W-1:1];
         end
@@ -180,84 +217,115 @@ module fw_qr_taps
     end
   end
 
-  // sample sequencing
+  // row sequencing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= PH_IDLE;
-      tap_r <= '0;
-      pair_r <= '0;
-      fetch_r <= '0;
+      row_phase_r <= RW_IDLE;
+      row_tap_r <= '0;
       for (int c = 0; c < CONTEXTS; c++) begin
         head_r[c] <= '0;
         fill_r[c] <= '0;
       end
     end else begin
-      case (phase_r)
-        PH_IDLE: begin
-          tap_r <= '0;
-          pair_r <= '0;
+      case (row_phase_r)
+        RW_IDLE: begin
+          row_tap_r <= '0;
           if (i_start) begin
-            phase_r <= PH_ROW;
-          end else if (fetch_go) begin
-            phase_r <= PH_PRED;
-            fetch_r[fetch_ctx] <= 1'b0;
+            row_phase_r <= RW_ROW;
           end
         end
-        PH_ROW: begin
-          if (last_tap) begin
-            phase_r <= PH_INSERT;
-            tap_r <= '0;
+        RW_ROW: begin
+          if (row_last_tap) begin
+            row_phase_r <= RW_INSERT;
+            row_tap_r <= '0;
           end else begin
-            tap_r <= tap_r + 1'b1;
-          end
-        end
-        PH_INSERT: begin
-          phase_r <= PH_IDLE;
-          fetch_r[ctx_r] <= 1'b1;
-          head_r[ctx_r] <= head + 1'b1;
-          if (fill != FILL_W'(HIST_DEPTH)) begin
-            fill_r[ctx_r] <= fill + 1'b1;
+            row_tap_r <= row_tap_r + 1'b1;
           end
         end
         default: begin
-          if (last_tap) begin
-            tap_r <= '0;
-            if (last_pair) begin
-              phase_r <= PH_IDLE;
-            end else begin
-              pair_r <= pair_r + 1'b1;
-            end
-          end else begin
-            tap_r <= tap_r + 1'b1;
+          row_phase_r <= RW_IDLE;
+          head_r[row_ctx_r] <= row_head + 1'b1;
+          if (row_fill != FILL_W'(HIST_DEPTH)) begin
+            fill_r[row_ctx_r] <= row_fill + 1'b1;
           end
         end
       endcase
       if (i_clear) begin
         fill_r[i_clear_ctx] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_phase_r == RW_IDLE && i_start) begin
+      row_ctx_r <= i_ctx;
+      y_r <= i_y;
+      u_r <= i_u;
+      row_order_r <= i_order;
+      row_taps_r <= i_taps;
+    end
+  end
+
+  // fetch sequencing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_active_r <= 1'b0;
+      fetch_tap_r <= '0;
+      pair_r <= '0;
+      fetch_r <= '0;
+    end else begin
+      if (fetch_go) begin
+        fetch_active_r <= 1'b1;
+        fetch_tap_r <= '0;
+        pair_r <= '0;
+        fetch_r[fetch_ctx] <= 1'b0;
+      end else if (fetch_active_r) begin
+        if (fetch_last_tap) begin
+          fetch_tap_r <= '0;
+          if (last_pair) begin
+            fetch_active_r <= 1'b0;
+          end else begin
+            pair_r <= pair_r + 1'b1;
+          end
+        end else begin
+          fetch_tap_r <= fetch_tap_r + 1'b1;
+        end
+      end
+      if (row_phase_r == RW_INSERT) begin
+        fetch_r[row_ctx_r] <= 1'b1;
+      end
+      if (i_clear) begin
         fetch_r[i_clear_ctx] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_IDLE && i_start) begin
-      ctx_r <= i_ctx;
-      y_r <= i_y;
-      u_r <= i_u;
-      order_r <= i_order;
-      taps_r <= i_taps;
-    end else if (phase_r == PH_IDLE && fetch_go) begin
+    if (fetch_go) begin
       last_step_r <= i_last_step;
-      ctx_r <= fetch_ctx;
-      order_r <= i_fetch_order;
-      taps_r <= i_fetch_taps;
+      fetch_ctx_r <= fetch_ctx;
+      fetch_order_r <= i_fetch_order;
+      fetch_taps_r <= i_fetch_taps;
     end
   end
 
-  // history RAMs, y in the upper half
-  assign wr_en = (phase_r == PH_INSERT);
+  // history RAMs, y in the upper half, one copy for rows and one for fetches
+  assign wr_en = (row_phase_r == RW_INSERT);
   assign wr_data = {y_r, u_r};
-  assign wr_slot = head + 1'b1;
+  assign wr_slot = row_head + 1'b1;
+
+  fw_ram_1r1w #(
+      .WIDTH(HIST_W),
+      .DEPTH(CONTEXTS * HIST_DEPTH)
+  ) u_row_history (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en),
+      .i_wr_addr({row_ctx_r, wr_slot}),
+      .i_wr_data(wr_data),
+      .i_rd_en  (row_phase_r == RW_ROW),
+      .i_rd_addr({row_ctx_r, row_rd_slot}),
+      .o_rd_data(row_rd_data)
+  );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     fw_ram_1r1w #(
@@ -266,10 +334,10 @@ module fw_qr_taps
     ) u_history (
         .i_clk    (i_clk),
         .i_wr_en  (wr_en && (wr_slot[0] == 1'(b))),
-        .i_wr_addr({ctx_r, wr_slot[SLOT_W-1:1]}),
+        .i_wr_addr({row_ctx_r, wr_slot[SLOT_W-1:1]}),
         .i_wr_data(wr_data),
         .i_rd_en  (bank_rd_en[b]),
-        .i_rd_addr({ctx_r, bank_rd_slot[b]}),
+        .i_rd_addr({fetch_ctx_r, bank_rd_slot[b]}),
         .o_rd_data(bank_rd_data[b])
     );
   end
@@ -279,27 +347,41 @@ module fw_qr_taps
       back_row_r  <= 1'b0;
       back_pred_r <= 1'b0;
     end else begin
-      back_row_r  <= (phase_r == PH_ROW);
-      back_pred_r <= (phase_r == PH_PRED);
+      back_row_r  <= (row_phase_r == RW_ROW);
+      back_pred_r <= fetch_active_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    back_row_ok_r <= row_lag_ok;
+    back_row_src_u_r <= row_tap.src_u;
+    back_row_negate_r <= row_tap.negate;
+    back_row_index_r <= row_tap_r;
+    back_row_last_r <= row_last_tap;
   end
 
   always_ff @(posedge i_clk) begin
     back_ok_r <= lag_ok;
     back_use_pred_r <= use_pred;
     back_lane_on_r <= lane_on;
-    back_src_u_r <= tap.src_u;
-    back_negate_r <= tap.negate;
-    back_index_r <= tap_r;
+    back_src_u_r <= fetch_tap.src_u;
+    back_negate_r <= fetch_tap.negate;
+    back_index_r <= fetch_tap_r;
     back_pair_r <= pair_r;
-    back_last_r <= last_tap;
     for (int l = 0; l < PRED_LANES; l++) begin
       back_bank_r[l] <= rd_slot[l][0];
-      back_src_step_r[l] <= PRED_STEP_W'(TAP_LAG_W'(step[l]) - lag);
+      back_src_step_r[l] <= PRED_STEP_W'(TAP_LAG_W'(step[l]) - fetch_tap.lag);
     end
   end
 
   // signed tap values
+  always_comb begin
+    back_row_value = !back_row_ok_r ? '0
+        : back_row_src_u_r ? signed'(row_rd_data[SAMPLE_W-1:0])
+        : signed'(row_rd_data[HIST_W-1:SAMPLE_W]);
+    back_row_phi = back_row_negate_r ? -PHI_W'(back_row_value) : PHI_W'(back_row_value);
+  end
+
   always_comb begin
     for (int l = 0; l < PRED_LANES; l++) begin
       back_data[l] = bank_rd_data[back_bank_r[l]];
@@ -317,27 +399,27 @@ module fw_qr_taps
       o_row_done <= 1'b0;
       o_operand_valid <= '0;
     end else begin
-      o_row_valid <= (phase_r == PH_IDLE && i_start) || back_row_r;
-      o_row_done <= back_row_r && back_last_r;
+      o_row_valid <= (row_phase_r == RW_IDLE && i_start) || back_row_r;
+      o_row_done <= back_row_r && back_row_last_r;
       o_operand_valid <= {PRED_LANES{back_pred_r}} & back_lane_on_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_IDLE && i_start) begin
+    if (row_phase_r == RW_IDLE && i_start) begin
       o_row_ctx <= i_ctx;
       o_row_index <= QR_LEVEL_W'(MAX_ORDER);
       o_row_value <= ARRAY_W'(i_y) <<< ARRAY_FRAC;
     end else begin
-      o_row_ctx <= ctx_r;
-      o_row_index <= QR_LEVEL_W'(back_index_r);
-      o_row_value <= ARRAY_W'(back_phi[0]) <<< ARRAY_FRAC;
+      o_row_ctx <= row_ctx_r;
+      o_row_index <= QR_LEVEL_W'(back_row_index_r);
+      o_row_value <= ARRAY_W'(back_row_phi) <<< ARRAY_FRAC;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < PRED_LANES; l++) begin
-      o_operand[l].ctx <= CTX_W'(ctx_r);
+      o_operand[l].ctx <= CTX_W'(fetch_ctx_r);
       o_operand[l].tap <= back_index_r;
       o_operand[l].step <= {back_pair_r, 1'(l)};
       o_operand[l].use_pred <= back_use_pred_r[l];
@@ -351,22 +433,35 @@ module fw_qr_taps
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
 
+  start_not_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> !(fetch_active_r && (i_ctx == fetch_ctx_r)));
+
+  fetch_not_under_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_active_r |-> (row_phase_r == RW_IDLE) || (row_ctx_r != fetch_ctx_r));
+
   clear_not_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> (phase_r != PH_ROW && phase_r != PH_INSERT) || (i_clear_ctx != ctx_r));
+    i_clear |-> (row_phase_r == RW_IDLE) || (i_clear_ctx != row_ctx_r));
 
   order_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_r != PH_IDLE |-> order_r >= QR_LEVEL_W'(1) && order_r <= QR_LEVEL_W'(MAX_ORDER));
+    row_phase_r != RW_IDLE |-> row_order_r >= QR_LEVEL_W'(1)
+        && row_order_r <= QR_LEVEL_W'(MAX_ORDER));
+
+  fetch_order_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_active_r |-> fetch_order_r >= QR_LEVEL_W'(1) && fetch_order_r <= QR_LEVEL_W'(MAX_ORDER));
 
   fetch_lanes_share_no_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_r == PH_PRED && lane_on[1]
+    fetch_active_r && lane_on[1]
         |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
 
   fetch_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (phase_r == PH_PRED) || back_pred_r |-> !i_fetch_hold);
+    fetch_active_r || back_pred_r |-> !i_fetch_hold);
 
   operand_lanes_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

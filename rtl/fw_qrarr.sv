@@ -151,6 +151,7 @@ module fw_qrarr
   logic                                         tap_after;
   logic                                         taps_idle;
   logic                                         taps_quiet;
+  logic        [ZONES-1:0]                      fetching;
   logic        [CTX_IDX_W-1:0]                  fetch_ctx;
   logic                                         zone_take;
   logic                                         zone_skip;
@@ -359,7 +360,7 @@ module fw_qrarr
 
   // a context whose row has just been written is busy from the next cycle
   always_comb begin
-    engaged = busy;
+    engaged = busy | fetching;
     if (row_done) begin
       engaged[row_ctx] = 1'b1;
     end
@@ -547,6 +548,7 @@ module fw_qrarr
       .i_last_step    (PRED_STEP_W'(MAX_HORIZON - 1) - i_fetch_skip),
       .o_idle         (taps_idle),
       .o_quiet        (taps_quiet),
+      .o_fetching     (fetching),
       .o_fetch_ctx    (fetch_ctx),
       .i_fetch_order  (ctx_order[fetch_ctx]),
       .i_fetch_taps   (cfg_of(took_r[fetch_ctx]).taps),
