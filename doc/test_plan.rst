@@ -2547,10 +2547,11 @@ irregular flag.
        position, so no event is kept either way.
    * - 19
      - A loop bound of ``fw_cond_biquad`` becomes ``i <= STAGES``.
-     - Not proved on the current ``fw_cond_biquad`` (see below).
-       ``dv/mutants/m19.eqy`` compares ``fw_cond_biquad`` at ZONES = 16,
-       every register in one partition, with the sby strategy (bitwuzla,
-       depth 2) on every partition.
+     - Equivalent. The fault writes one element past the end of the stage
+       array, which elaboration drops. ``dv/mutants/m19.ys`` reads both copies
+       of ``fw_cond_biquad`` at ZONES = 16 and proves every cell of the two
+       netlists equal with ``equiv_make``, ``equiv_simple`` and
+       ``equiv_induct`` (two cycles), closing with ``equiv_status -assert``.
    * - 28
      - The learning flag of ``fw_gate_hist`` is updated in every state except
        the last, instead of only in the last.
@@ -2609,16 +2610,12 @@ early loop stop of the former row 27, which left one register unwritten, and
 it passed the moved done pulse of ``fw_gate_hist`` as well, so the partitions
 that such faults write go to the sby strategy.
 
-The proof of row 19 passed while ``fw_cond_biquad`` kept its state in one RAM
-with the products formed as before. In that version its check no longer ended
-in a counterexample, because eqy stopped while partitioning with conflicting
-matches for an unnamed gold wire, both on the early loop stop and on a copy of
-stage A into every later stage. Since the biquad forms its products as Booth
-rows in one carry-save tree, ``m19.eqy`` fails on the row itself. Three of 49
-partitions are reported not equivalent (``tree``, ``c_u_r`` and ``c_u1_r``),
-and the last two each have one gold and one gate input left unmatched, which
-points to the proof setup rather than to the fault. Row 19 fails the mutant
-run until the proof is set up again for the new structure or a test kills it.
+Row 19 was proved with eqy until the biquad formed its products as Booth rows
+in one carry-save tree. eqy then left one gold and one gate input of two
+partitions unmatched, because they are unnamed wires, and reported them not
+equivalent. The Yosys equivalence script that replaces it needs no names. It
+fails with 9 unproven cells when the loop instead starts at 2, so stage 1 is
+no longer loaded.
 
 Earlier attempts at row 28 used eqy on ``fw_gate`` with the flag unmatched,
 and ``abc pdr`` on the partition that registers the reject flags. Both

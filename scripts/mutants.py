@@ -10,9 +10,9 @@ run: each row is applied to a copy of rtl/ and its test is run on that copy unde
 limit. Only a failure of the named test (of any test of the suite, for a row that names a suite)
 kills the mutant. A line that no longer holds the old text, a copy that does not build, a named
 test that did not run, a known failure, a time-out and a test that passes all fail the run. A
-survivor passes only if every proof its row names ("equivalent: FILE ...", eqy or SymbiYosys)
-succeeds again on the copy, or if it carries one of at most two written waivers
-("waived: REASON").
+survivor passes only if every proof its row names ("equivalent: FILE ...", eqy, SymbiYosys or a
+Yosys script that ends in equiv_status -assert) succeeds again on the copy, or if it carries one
+of at most two written waivers ("waived: REASON").
 
 narrow: moves each row's line number to where its old text now stands, when that text is unique,
 and names the first failing test of each killed row from the logs of the last run. Its changes
@@ -281,17 +281,25 @@ def prove_equivalent(row, work):
                  mutants=TABLE.parent)
     for number, name in enumerate(files):
         template = ROOT / name
-        if template.suffix not in (".eqy", ".sby") or not template.exists():
+        if template.suffix not in (".eqy", ".sby", ".ys") or not template.exists():
             return "no proof"
         config = work / f"proof{number}{template.suffix}"
         config.write_text(template.read_text().format(**names))
-        tool = "eqy" if template.suffix == ".eqy" else "sby"
-        code, output = run_limited([tool, "-f", str(config), "-d", str(work / f"proof{number}")],
-                                   PROOF_LIMIT, work / f"proof{number}.log", cwd=work)
+        if template.suffix == ".ys":
+            # a Yosys equivalence script passes only through its closing equiv_status -assert
+            if "equiv_status -assert" not in config.read_text():
+                return "no proof"
+            command = ["yosys", "-q", "-s", str(config)]
+        else:
+            tool = "eqy" if template.suffix == ".eqy" else "sby"
+            command = [tool, "-f", str(config), "-d", str(work / f"proof{number}")]
+        code, output = run_limited(command, PROOF_LIMIT, work / f"proof{number}.log", cwd=work)
         shutil.rmtree(work / f"proof{number}", ignore_errors=True)
         if code is None:
             return "proof time-out"
-        if code != 0 or "DONE (PASS, rc=0)" not in output:
+        if code != 0:
+            return "survived"
+        if template.suffix != ".ys" and "DONE (PASS, rc=0)" not in output:
             return "survived"
     return "proved"
 

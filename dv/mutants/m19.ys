@@ -1,0 +1,23 @@
+# The fault writes one element past the end of the stage array, which elaboration drops, so the
+# two netlists must prove equal cell by cell.
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {gold}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
+prep -top fw_cond_biquad
+memory_map
+opt_clean
+rename fw_cond_biquad gold
+design -stash gold
+
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {gate}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
+prep -top fw_cond_biquad
+memory_map
+opt_clean
+rename fw_cond_biquad gate
+design -stash gate
+
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
