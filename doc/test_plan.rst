@@ -1482,6 +1482,17 @@ path, which gets the same results and rate bins.
        restarts, held zones, delay lines of zones enabled again and the rate
        bin reset at an abort are checked.
      - Hold, padding delay, reconfiguration
+   * - ``test_extremes``
+     - Coefficient words at the 18-bit extremes (a1 = -2^17, a2 = -2^17 or
+       2^17 - 1) so the feedback saturates, cods up to 2^31, baselines of 0
+       to 15 frames, random padding delays, 80 frames with enables toggled,
+       aborts and zone ready at 30%. Every sample must equal the model.
+     - Biquad saturation, baseline lengths
+   * - ``test_reset_mid_frame``
+     - Reset while a frame is halfway through the zone pipeline with live
+       state in every RAM row, then 12 frames of a new scan with 30% of the
+       zones below threshold against a fresh model.
+     - Reset, RAM contents after reset
 
 Ingress testbench
 -----------------

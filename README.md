@@ -43,20 +43,25 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
   transaxial centers from a transaxial table with the LOR position shifted along the LOR by the
   TOF offset (reciprocal square root pipeline with a constant seed table and Newton steps). The
   coordinate tables are packed several entries to a 64-bit word.
-- Per-zone 48-bit sums in two frame banks with exclusive ownership and bank credits. Input ready
-  comes from flops and the output-ready pass-through only.
+- Per-zone 48-bit sums in two frame banks with exclusive ownership and bank credits, one
+  carry-split adder per zone sum shared by whichever bank is open. Input ready comes from flops
+  and the output-ready pass-through only, and the input is held while more than one frame is in
+  process, so a marker has at most one frame ahead of it from an earlier beat.
 - One shared pipelined divider for centers of distribution and the model's solve ratios.
-- Conditioning per zone: hold, baseline removal, up to four biquads with the coefficient set
-  chosen by the breathing-rate bin, a per-set padding delay, polarity and the weighted
-  combination into one amplitude.
+- Conditioning per zone on one shared datapath with its state in register files: hold, baseline
+  removal, up to four biquads with the coefficient set chosen by the breathing-rate bin, a per-set
+  padding delay, polarity and the weighted combination into one amplitude.
 - QR-RLS breathing model per zone (`fw_qrarr`): one vectoring and two rotation CORDIC pipelines
   of 24 iterations with constant gain compensation, six context RAM banks, order 1 to 8, blocks of
   4 to 1,024 samples, optional forgetting, covariance resetting to [sigma0 I | sigma0 theta],
   up to eight regressor taps (y or u, lag 1 to 32, negate), the solve by a second triangular pass
-  and theta by the divider, with a pivot floor for rank-deficient blocks. Host-sample mode and
-  read-back of theta, R and b through the register window.
-- Multi-step prediction up to 8 frames ahead from per-tap operand banks, residual rejection of
-  irregular breathing and a breathing-rate estimate from upward zero crossings.
+  and theta by the divider, with a pivot floor for rank-deficient blocks. A scheduler whose pair
+  slot wait is bounded by a queue, with its bound proved at two and three contexts. Host-sample
+  mode and read-back of theta, R and b through the register window.
+- Multi-step prediction up to 8 frames ahead on four multiply-accumulate lanes, from operand banks
+  in register files that are double-buffered by frame, with a theta version kept for each frame
+  still to be predicted. Residual rejection of irregular breathing and a breathing-rate estimate
+  from upward zero crossings.
 - Gating by fixed thresholds, by equal-count thresholds (2 to 16 gates) or by one quiescent gate
   from a 256-bin histogram over a learning window of up to 1,024 frames, kept as a Fenwick tree
   with fixed-depth descents. Hysteresis, a reject gate, and the inline gate from the predicted
