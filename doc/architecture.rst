@@ -345,7 +345,19 @@ the first frame of the beat gives the same total (1,150 + 2,200 + 600 cycles),
 because the frame ahead then skips the 1,600 cycles of solve pass and
 parameter divisions that the block-end frame adds. The clinical variant, with
 one close per beat and 4 contexts, stays well below. The measured figures come
-from ``test_latency_short_frames`` and ``test_latency_order8`` (``make test``).
+from ``test_latency_short_frames``, ``test_two_closes_after_block_end`` and
+``test_latency_order8`` (``make test``).
+
+Measured, a frame behind another adds about 540 cycles in the total-body
+variant, and the two frames of a beat right behind a block end of every context
+leave within the limit. The derivation above still misses one case. With every
+tag doubled and a block of 4 frames, the block-end frame can itself be the
+second frame of a beat, so its update starts only after the frame ahead of it,
+and the beat behind it is accepted as soon as that earlier frame's marker has
+left. The second frame of that beat then waits for the rest of the block end
+and for two updates, and ``test_latency_short_frames`` measures it above 4,096
+cycles. A limit that also holds the beats behind a two-close beat until no
+frame is in process would remove that case. It is not built.
 
 Bank waits remain reachable under the limit. With one-tag frames the beat
 right behind a closing beat is accepted while the frame ahead still drains its
