@@ -1416,7 +1416,12 @@ and each fetch runs to its end. The fetches of a frame therefore overlap its
 rows as well as the updates in the array. A context's history must not move
 under its fetch, so the feeder treats the context being fetched as busy and
 starts no row or full reset for it, and a fetch waits while a row of its own
-context is read.
+context is read. The one exception is the full reset that a theta take starts
+at a block end. It can clear the history under a fetch, but the same take
+clears the context's sampled flag, so the prediction of that frame is 0 as
+after any full reset. The rows of the next frame still wait until every fetch
+of the frame before has ended, because the feeder waits for the tap unit to be
+quiet before it offers the model frame.
 
 A fetch reads the H x n prediction operands of one context, H being 1 plus
 ``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is

@@ -10,8 +10,9 @@ were added, which gave the cases AR-1 and AR-2. The frame limit taken from the
 latency budget and the double-buffered prediction were reviewed before their
 design began (DR-16 to DR-19). Each later change, the input hold at one frame
 in process, the pair slot queue of the scheduler, the shared accumulator
-adders, the conditioning state in RAM and the rebuilt prediction, was then
-reviewed on its own by a reviewer who had no part in it (CR-1 to CR-13).
+adders, the conditioning state in RAM, the rebuilt prediction and the tap unit
+with separate row and fetch sequencers, was then
+reviewed on its own by a reviewer who had no part in it (CR-1 to CR-15).
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -282,8 +283,8 @@ case only where it passes. A case with no passing test is marked not covered.
        prediction takes 306 cycles at 16 contexts, H = 8 and eight taps.
      - ``dv/unit/pred/test_pred_step.py`` ``test_fetch_overlaps_prediction``
        for the prediction time, and ``dv/top/test_trace.py``
-       ``test_two_closes_after_block_end``, passing in the clinical variant
-       and failing in the total-body variant (CR-4).
+       ``test_two_closes_after_block_end`` (largest 3,837 cycles in the
+       total-body variant).
    * - CR-1
      - Nothing in simulation checks that a freed pair slot goes to the oldest
        waiting place. A fault that lets a newly ready place take it first
@@ -319,9 +320,33 @@ case only where it passes. A case with no passing test is marked not covered.
        because each frame behind another adds about 690 cycles to the array
        and prediction, not the 600 of the budget.
      - missed figure
-     - Not fixed in this release. The known-issues list gives the figures.
-     - ``dv/top/test_trace.py`` ``test_latency_short_frames`` and
-       ``test_two_closes_after_block_end``, failing in the total-body variant.
+     - The update rows of the tap unit no longer wait for the operand fetch
+       of other contexts, so a frame behind another adds about 540 cycles and
+       the two frames behind a block end leave within 3,837 cycles. The short
+       frames still reach 4,318 cycles, when the block-end frame ahead is
+       itself the second frame of its beat. That miss is in the known-issues
+       list.
+     - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end``, passing,
+       and ``test_latency_short_frames``, failing in the total-body variant.
+   * - CR-14
+     - A full reset at a block end clears the history of a context while its
+       operand fetch runs, although the architecture description said that no
+       row or full reset starts under a fetch.
+     - low
+     - None. The same theta take clears the context's sampled flag, so the
+       prediction of that frame is 0 as the specification requires after a
+       full reset. The description names the exception.
+     - Not reached by a test.
+   * - CR-15
+     - The rows of frame k+1 still wait for every fetch of frame k, because
+       the feeder waits for the tap unit to be quiet, and a pending fetch does
+       not hold back a sample insert of its context. A later change that lets
+       the rows of the next frame start early would let the prediction of
+       frame k read y(k+1).
+     - low
+     - None in this release. The overlap is only between contexts of one
+       frame.
+     - Not covered.
    * - CR-5
      - The top-level hold and stall tests still expected the limit of 8, so
        their checks could not fail with the new limit.

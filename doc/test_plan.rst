@@ -2811,12 +2811,11 @@ in ``dv`` is expected to pass.
    * - Suites
      - Failing tests
    * - ``top_trace_total_body``
-     - ``test_latency_short_frames`` and ``test_two_closes_after_block_end``,
-       at stimulus seeds 1, 2 and 3. With the input hold at one frame in
-       process and the prediction unit with four multipliers, 38 of 81
-       markers of the short frames leave later than 4,096 cycles (largest
-       4,468 cycles), and the second of two frames closed behind a block end
-       of every context leaves after 4,177 cycles.
+     - ``test_latency_short_frames`` at stimulus seeds 1, 2 and 3. With the
+       input hold at one frame in process, the four-lane prediction and the
+       update rows freed from the operand fetch, 38 of 81 markers of the
+       short frames leave later than 4,096 cycles at seed 1 (largest 4,318
+       cycles).
 
 Acceptance targets
 ------------------
@@ -3019,8 +3018,8 @@ for a case was not written, the row says so.
      - ``test_two_closes_after_block_end`` in both variants.
    * - DR-19
      - Four prediction multipliers.
-     - ``test_two_closes_after_block_end``. The prediction time per frame is
-       not measured by a test.
+     - ``test_two_closes_after_block_end``, and the prediction time per
+       frame printed by ``pred_step::test_fetch_overlaps_prediction``.
 
 Not verified
 ------------
