@@ -12,7 +12,7 @@ design began (DR-16 to DR-19). Each later change, the input hold at one frame
 in process, the pair slot queue of the scheduler, the shared accumulator
 adders, the conditioning state in RAM, the rebuilt prediction and the tap unit
 with separate row and fetch sequencers, was then
-reviewed on its own by a reviewer who had no part in it (CR-1 to CR-15).
+reviewed on its own by a reviewer who had no part in it (CR-1 to CR-17).
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -413,3 +413,16 @@ case only where it passes. A case with no passing test is marked not covered.
      - None in this release.
      - Not covered at unit level. Whether a top-level test holds the frame
        sample back was not checked.
+   * - CR-16
+     - The tap unit change moved three lines of ``fw_qrarr`` that mutant rows
+       23, 24 and 33 name, so the mutant run failed on them.
+     - medium
+     - The rows were moved to their lines by hand, because the text of row 33
+       stands three times in the file.
+     - ``make mutants``.
+   * - CR-17
+     - A test listed as a known failure that passes is reported as a plain
+       pass, so the list can go out of date without notice.
+     - low
+     - None in this release.
+     - Not covered.
