@@ -126,44 +126,49 @@ beside it.
 
 ## Measured results
 
-Figures on an 8-core machine, from the current sources unless the text below the table says otherwise. Targets are the specification's.
+Figures on an 8-core machine, from the current sources unless the text below the table says
+otherwise. Targets are the specification's.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 337 of 355, 18 known failures (`test_frames_in_flight_hold`, `test_frames_in_flight_paired_tags` and `test_latency_short_frames`, each in both variants at three seeds) | | all | `make test` (58 minutes with 8 jobs on a machine loaded by two layouts; the suites without the extra seeds took about 10 minutes on an idle one) |
-| stream, trace, gating and counter tests at stimulus seeds 1, 2 and 3, alone | run in `make test` above | | all | `make test-seeds` |
-| line coverage of the RTL, both variants and all suites merged | 99.8% (3,794 of 3,803 lines) | | at least 90% | `make coverage` |
-| branch coverage of the RTL, merged the same way | 99.4% (1,073 of 1,079 arms) | | at least 90% | `make coverage` |
-| cover point bins hit, all suites merged | 406 of 406, and 1 bin excluded (`top.stream.frame_limit_hold`) | | all | `make coverage` |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 403 of 406, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (39 minutes with 8 jobs in the last `.ci/run`, on a machine loaded by one layout and a unit synthesis) |
+| line coverage of the RTL, both variants and all suites merged | 98.7% (4,178 of 4,233 lines) | | at least 90% | `make coverage` |
+| branch coverage of the RTL, merged the same way | 99.5% (1,215 of 1,221 arms) | | at least 90% | `make coverage` |
+| cover point bins hit, all suites merged | 407 of 407, none excluded | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
-| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends | 1,980 cycles (4 zones) | 2,687 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
-| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 540 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
+| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 2,049 cycles (4 zones) | 2,833 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 4,318, 4,350 and 4,345 cycles, 38 of 81 markers over the limit | 4,096 cycles | `make test` (`test_latency_short_frames`) |
+| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,972, 2,117 and 446 cycles (two-tag beats sent as consecutive beats) | 2,756, 3,296 and 3,837 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
+| prediction of one frame, 16 contexts, H = 8, eight taps | | 306 cycles | about 300 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
+| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 17 of 17 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 30 of 30 (25 killed, 4 proved, 1 waived) | | all 30 | `make mutants` |
-| cells after synthesis | 490,300 (23 macros) | 1,003,018 (72 macros) | | `make synth` (`synth-clinical`, `synth-total_body`) |
-| worst setup slack at the slow corner, 450 MHz, before placement | +28.3 ps (TNS 0) | +39.3 ps (TNS 0) | 0 ps or more | `make synth` |
-| worst hold slack at the fast corner, ideal clocks, before placement | -1.9 ps (145 endpoints) | -1.5 ps (4 endpoints) | 0 ps or more after layout | `make synth` |
-| synthesized netlist started from X in Icarus, 11 control outputs known through a reset of one cycle and 200 cycles after | passes | passes | all known | `make gls` |
-| synthesized netlist in Icarus, `test_event_and_tag_same_beat` | passes, 3,731 cycles in 9 minutes | not run | passes | `make gls` (`gls-clinical`) |
+| formal proofs and cover checks | 18 of 18 tasks | | all | `make formal` |
+| mutants killed, proved equivalent or waived | 30 of 30 (25 killed, 3 proved, 2 waived), 449 s with 8 jobs | | all 30 | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
-model tests run in both variants and print the same figures to the precision shown. The clinical
-synthesis and gate-level figures come from commit ded51b7, before the two-lane operand fetch and the
-input hold at 8 frames in process. The total-body ones come from commit 8e71536, before the single
-CORDIC module, the faster array scheduler, the frame-order model commit, the conditioning split and
-the reset fix of the QR array. On that commit the clinical variant gave 489,000 cells and +99.5 ps.
-Every hold violation is a flop that drives a register-file macro pin directly (48 ps clock to output
-against a 50 ps hold time). They are left to the hold repair of the layout flow after clock tree
-synthesis, which has not been run. No memory over 4,096 bits is inferred outside `fw_ram_1r1w`, and
-the macro counts match the RAM plan of the architecture description.
+model tests run in both variants and print the same figures to the precision shown. The filter,
+plant and norm figures are those of the earlier full run, since the array and conditioning stayed
+bit-exact, and were not read again from the last run's logs. The array update figure counts from
+the last zone sample of a frame. The update rows of one context no longer wait for the operand
+fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
+total-body variant (`test_two_closes_after_block_end`).
+
+Full-block synthesis and the gate-level runs were not repeated on the current sources, because
+the machine was taken by layouts and tests. The last figures are from earlier commits: clinical
+490,300 cells (23 macros), WC setup WNS +28.3 ps and BC hold -1.9 ps (145 endpoints) on ded51b7,
+and total-body 1,003,018 cells (72 macros), +39.3 ps and -1.5 ps (4 endpoints) on 8e71536, all from
+`make synth`. On ded51b7 the clinical netlist passed the start from X and
+`test_event_and_tag_same_beat` (`make gls`), and on 8e71536 the total-body netlist passed the start
+from X. Those hold violations were flops driving register-file macro pins directly. On
+`geom_table`, the one laid-out piece with macros (Layout), the flow's hold repair closes them.
 
 ## Layout
 
@@ -175,13 +180,16 @@ routed, the detailed router reports no DRC violation, the worst setup slack at t
 (WC) and the worst hold slack at the fast corner (BC) are not negative, all at 450 MHz. The
 script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
 runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), `PNR_CORES` the
-threads of each run, and `RTL_DIR` another source tree.
+threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization
+in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
+default 40%).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
-cells is laid out as submodules, each at its full size, because no unit has a parameter that
-shrinks only its repetition (zones, contexts, lanes or CORDIC iterations all follow `VARIANT` or
-package constants).
+cells is laid out as submodules or at a reduced size that shrinks repetition only. `fw_codacc`
+(`ZONES`), `fw_geom` (`LANES`, `ZONES`), `fw_qr_ctx` (`CONTEXTS`) and `fw_cond` (`ZONES`) have
+such parameters, each defaulting to the value of the variant. `make -C syn synth-unit` takes them
+in `PARAMS` (for example `PARAMS="ZONES 4"`).
 
 A unit alone is timed against the one 2,222 ps clock. A port whose neighbour registers its side
 gets 200 ps for that flop and the wire. A port that the neighbour drives or reads through logic
@@ -202,6 +210,7 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
+| `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
 | `tag` | `fw_tag`, VARIANT 1 | whole unit |
 | `csr` | `fw_csr`, VARIANT 1 | whole unit |
@@ -209,81 +218,108 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
 
-Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>`. Cells after
-layout leave out tap, filler and decap cells, and utilization is that of the standard cells and
-macros in the core.
+Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>` on the commit
+named. Cells after layout leave out tap, filler and decap cells, and utilization is that of the
+standard cells and macros in the core.
 
 | piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` |
+| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` (earlier commit, no change to `fw_tag` since) |
+| `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
+| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
+| `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
-the same config and constraints. The clinical build of `fw_gate` is the total-body build, because
-the unit has no variant. The units measured on commit ded51b7 have no logic change up to commit
-4b2da3b, only comments and an elaboration check. The clinical units add up to 551,440 cells against
-490,300 for the whole clinical block, because a unit synthesized alone keeps logic that only
-constants or unread outputs at its ports would remove.
+the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
+total-body build, because the unit has no variant. A unit synthesized alone keeps logic that
+only constants or unread outputs at its ports would remove.
 
 | unit | clinical cells | total-body cells | macros (clinical, total-body) | measured by |
 | --- | --- | --- | --- | --- |
-| `fw_ingress` | 2,413 | 4,191 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on 4b2da3b |
+| `fw_ingress` | 2,397 | 4,206 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on cb6244b |
 | `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
-| `fw_codacc` | 14,831 | 139,353 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on ded51b7 |
+| `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
-| `fw_cond` | 64,580 | 126,738 | 6, 6 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1` on ded51b7 |
-| `fw_qrarr` | 187,916 | 198,480 | 4, 22 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1` on 4b2da3b |
-| `fw_pred` | 130,610 | 343,625 | 0, 0 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 4b2da3b |
+| `fw_cond` | 65,189 (before the Booth products) | 45,737 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1`, total-body on d1ccc7e, clinical on 3827a64 |
+| `fw_qrarr` | 187,916 (4b2da3b, before the pair slot queue and the third history copy) | 203,505 | 4, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, total-body on cb6244b |
+| `fw_pred` | 45,169 | 62,589 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on cb6244b |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
-| `fw_trace` | 31,888 | 38,301 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on ded51b7 |
+| `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
 | `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
 
-The architecture description gives the reasons for the units that are large for their work
-(Area).
+Reduced sizes and submodules in the total-body variant, from `make -C syn synth-unit` with
+`PARAMS`: `fw_codacc` at 4 zones 26,892 cells, `fw_geom` at one lane 52,334 cells (12 macros),
+`fw_geom_shift` (one lane's TOF shift) 43,315, `fw_geom_table` 2,570 (8 macros), `fw_qr_ctx` at 4
+contexts 158,036 (4 macros, its three CORDIC pipelines included), and `fw_cond` at 8 zones
+85,304 before the Booth products, larger than at 16 zones because its RAMs then fall under the
+macro threshold. The architecture description gives the reasons for the units that are large for
+their work (Area).
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
 their failing case in `dv/known_failures.txt`, so `make test` reports them as known.
 
-- Mutants: row 13 of the mutant table is waived by the reasoning given in the table and has no
-  proof. The eqy proofs of rows 27 and 32 leave some partitions to the SAT strategy, which passed a
-  changed register of `fw_gate_hist` when the proof of row 28 was checked. Each of the two still
-  fails on a real fault at its own line.
-- The full mutant run took 616 s with 8 jobs in the last `.ci/run`, and the whole `.ci/run` (lint,
-  elab, formal, mutants, test at three stimulus seeds and coverage) took about 80 minutes, on an
-  8-core machine that two layouts were loading. Neither has been timed on an idle machine, so the
-  half hour that CI aims at is not shown.
-- The scheduler bound of the specification, including the theta wait of a block end, is proved by
-  k-induction only at two contexts of order 1 and 2 (depth 10) and at three contexts of order 1 to 3
-  (depth 13), with model window reads and model commits at any cycle. The proofs replace the CORDIC
-  pipelines by a 2-cycle return delay and assume that each solve pair is taken two cycles after its
-  place, so that no place waits for a pair slot there, and that theta is offered within T_theta (229
-  and 330 cycles at those sizes). At the unit's own sizes the bound, the pair slot wait W and
-  T_theta are checked only by concurrent assertions in simulation, which count every cycle. W counts
-  one solve of every other context ahead of a waiting place, which does not hold for a host-sample
-  context that completes another block while the place waits. W and T_theta at 16 contexts (5,642
-  and 13,235 cycles) are loose, so the assertions would catch a starved place or a late theta only
-  long after the marker deadline of 4,096 cycles.
-- Marker latency with frames shorter than the frame path: at order 8 with H = 8 and every zone, the
-  frame path takes a frame in about 1,600 cycles in the total-body variant (81 frames in about
-  132,500 cycles of that test's scan). One-tag frames close far faster than that, so their markers
-  queue behind the frame path, and `test_latency_short_frames` measures markers up to 6,327 cycles
-  (clinical) and 8,428 cycles (total-body) after their closing tags against the specification's
-  4,096, with `m_axis.tready` high throughout. Nothing is lost, and the input waits as the input
-  hold rule states. The longer frames of `test_latency_order8` meet the limit. The test is listed in
-  `dv/known_failures.txt`.
-- The scheduler proof at three contexts without window reads fails k-induction at depth 13 on a
-  place that has waited 117 cycles for a pair slot, because the round-robin pick passes over a place
-  whenever no slot is free. The state is believed unreachable but has not been shown so. The proofs
-  in `make formal` avoid it with four pair slots and a consumer that takes each pair two cycles
-  after its place, so the slot wait is checked only by the simulation assertions.
+- Marker latency in the total-body variant with one-tag frames: `test_latency_short_frames` (every
+  tag doubled, order 8, blocks of 4, H = 8, 16 zones, `m_axis.tready` high) measures up to 4,350 cycles at stimulus seeds 1 to 3 (38 of 81 markers late)
+  against the specification's 4,096 cycles. The second frame of a closing beat waits for the frame
+  ahead, its own beat's first frame and a block end every fourth frame, and each frame behind
+  another still adds about 540 cycles of array update and fetch. Two attempts were made: the input
+  hold at one frame in process with the four-lane prediction (4,468 cycles), and the update rows
+  freed from the operand fetch (4,318). Nothing is lost, and the clinical variant meets the figure.
+- `fw_pred` is 62,589 cells in the total-body variant (45,169 clinical) against its budget of
+  40,000. Each of the four exact 32 x 25 multiply-accumulate lanes is about 6,300 cells, and the
+  predictions of earlier steps (16 contexts x 7 steps x 24 bits) and the theta that each lane
+  holds stay in flops because every lane reads them every cycle. Splitting each step's eight taps
+  across the lanes, so that they share one theta read and one set of earlier predictions, would
+  be needed and has not been built. One attempt was made.
+- `fw_cond` is 45,737 cells in the total-body variant against its budget of 40,000, after two
+  attempts (state in register files, 55,259 cells, then the biquad and weight products as Booth
+  rows in carry-save trees). The rest is mostly the unit's per-zone configuration copies and its
+  two 8-entry FIFOs in flops, which were not trimmed.
+- The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
+  all three pipelines read it in the same cycle and it has four write sources. The architecture
+  description gives the reasons (Storage).
+- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched` and `ingress` pass. `cordic_rot`
+  was stopped in its first detailed routing iteration (2,567 violations at 60%) after 3 hours, and
+  `cordic_vec`, `div`, `csr`, `gate`, `trace`, `qr_taps` and `codacc` were not laid out for lack of
+  machine time. `fw_geom` at one lane (52,334 cells), `fw_geom_shift` (43,315), `fw_qr_ctx` at 4
+  contexts (158,036, three CORDIC pipelines inside), `fw_pred` and `fw_cond` are still past 40,000
+  cells and have no piece. A smaller `fw_qr_ctx` piece needs a CORDIC iteration count parameter.
+  The zone, lane and context count parameters have no bound check at elaboration.
+- Full-block synthesis (`make synth`) and the gate-level runs (`make gls`) were not repeated on the
+  current sources. The last figures are from commits ded51b7 and 8e71536 (Measured results).
+- The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
+  contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
+  pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
+  replaced by a 2-cycle return delay. At 16 contexts W is 2,912 cycles, below the marker deadline,
+  but T_theta (13,235) and the whole bound B (45,111) are not, because one theta register serves
+  every context's block reset in turn. The marker deadline rests on the latency tests, not on B.
+  The cover points of `fw_qr_sched` are not collected, because the simulation builds count line
+  coverage only, and the clinical variant with 4 contexts never queues a place in its tests.
+- `test_pair_stall_waits` does not check the array's 2,200-cycle block end: with the pair consumer
+  stalled for up to 39 cycles at a time, contexts 12 to 15 took 2,219 to 2,261 cycles.
+- Mutant table: 20 rows are in control logic and 10 in data, because the row that replaced the
+  one whose line is gone was drawn as control, and rows never leave for balance. Rows 13 and 34 are
+  waived with the reasoning in the table and have no proof. The eqy proof of row 32 leaves some
+  partitions to the SAT strategy, which passed a changed register of `fw_gate_hist` when the proof
+  of row 28 was checked.
 - The array testbench leaves the fetch skip input of `fw_qrarr` unconnected, so the unit tests
   compare prediction operands at H = 8 only. Other horizons are compared at the top level
   (`test_u_taps_past_newest` at H = 3) and by the gating tests.
-- The operand banks of `fw_pred` are flops (343,625 cells for the unit in the total-body variant),
-  and `fw_codacc` and `fw_cond` are large for their work per cycle. The architecture description
-  gives the reasons (Area). No datapath has been shared across the frame-rate work to reduce them.
+- No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
+  unit and record tests.
+- The specification now says that a context with no sample of frame k predicts 0. It does not say
+  how that applies to a host-sample context, whose samples do not belong to frames. By its fetch
+  rule the design predicts 0 for a host-sample context that took no sample since the previous
+  frame's prediction, and the model keeps its earlier prediction rule for such contexts. Whether a
+  test reaches the case was not checked.
+- A host read of theta through the model window answers in 2 or more cycles (1 before the theta
+  versions).
+- The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
+  within the few beats of the next frame. The specification gives no lower bound on processing
+  time.
 - The specification does not say whether a model commit written in the cycle of a closing tag counts
   the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of that
@@ -291,47 +327,16 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The host memory model of the trace tests uses the `SparseMemory` store of cocotbext-axi with its
   own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not have
   and can only answer SLVERR.
-- `o_s_axis_tready` comes from flops, `i_rst_n` and `i_m_axis_tready` through the register slices. A
-  closing beat with no free bank, or at the limit of frames in process, is taken into the ingress
-  output register and the input waits behind it. These paths are constrained in
-  `syn/constraint.sdc`.
-- The total-body variant was synthesized on the sources of commit 8e71536, where setup is met. The
-  later RTL changes listed under the table above have been synthesized only in the clinical variant,
-  because total-body synthesis takes more than two hours here.
-- `make pnr` has run only in part. Of the pieces in the Layout section only `tag` has completed and
-  passes. `cordic_vec` and `div` had reached detailed routing with no setup or hold violation left
-  after clock tree synthesis and global routing (44 ps and 616 ps of setup slack at WC on estimated
-  parasitics), and have no routed result yet. The other pieces have not been laid out for lack of
-  machine time, so hold at the register-file pins after the flow's hold repair (48 ps clock to
-  output against a 50 ps hold time before the clock tree) is not yet checked on a routed piece.
-  `qr_taps` and `geom_table` are the small pieces with macros that check it.
-- `fw_geom` (103,606 cells in total-body), `fw_cond` (126,738, and 64,580 in the clinical variant),
-  `fw_codacc` (139,353), `fw_pred` (343,625) and `fw_qrarr` outside its CORDIC pipelines, scheduler
-  and tap unit are past 40,000 cells and have no layout piece. None of them has a parameter that
-  shrinks only its repetition: zones, contexts and lanes follow `VARIANT` through `fw_pkg`, and the
-  CORDIC iteration count is a package constant. A reduced layout needs a zone or context count
-  parameter in `fw_codacc`, `fw_cond`, `fw_geom` and `fw_qr_ctx`, a lane count in `fw_geom` and an
-  iteration count in `fw_qr_cordic`. Submodules that could be pieces as they are: `fw_cond_zone` at
-  ZONES 4 (89,158 cells at 16 zones), `fw_pred_step` at a reduced ZONES, `fw_geom_shift` (43,315
-  cells, one lane's TOF shift) and the transaxial table of `fw_geom`. Their port budgets have not
-  been derived, so they are not in the piece list.
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
   margin for the wire. A path split between two units is timed only as two halves, one in each
   unit's layout, and no layout times the whole of it.
-- The total-body netlist in `make gls` is that of commit 8e71536, and the top-level test has not
-  been run on it (it would take about an hour in Icarus). On that commit the clinical netlist,
-  started from X with a reset of one cycle, left `o_m_axis_tvalid` unknown, because `fw_qrarr`
-  copied its model group from `fw_csr` in reset while `fw_csr` was still unknown on that edge. The
-  array now copies the group in the first cycle after reset, and the final clinical netlist passes.
+- The Booth rows and carry-save reduction are written out three times, in `fw_pred_mac`,
+  `fw_cond_weight` and `fw_cond_biquad`, with the same row-count functions. One shared module
+  would serve all three and has not been factored out.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- Ingress holds the input at 8 frames in process, which bounds the trace writer's close queue and
-  record staging by construction. The bound is checked by assertions and by the ingress unit test,
-  not by a proof. No top-level test reaches the limit: in `test_frames_in_flight_hold` and
-  `test_frames_in_flight_paired_tags` (one-tag frames, order 8, H = 8, 30% output backpressure) the
-  closing beats wait for a bank credit first, and at most 5 frames (clinical) and 3 or 4 frames
-  (total-body) were in process at a closing beat. Both tests fail on that stimulus condition and are
-  listed as known failures, and the cover bin `top.stream.frame_limit_hold` is excluded. The limit
-  itself is checked at every accepted beat of both tests.
+- The last `.ci/run` (lint, elab, 18 formal tasks, 30 mutant rows, test at three stimulus seeds and
+  coverage) took 58 minutes on an 8-core machine loaded by one layout and a unit synthesis. It has
+  not been timed on an idle machine, so the half hour that CI aims at is not shown.
