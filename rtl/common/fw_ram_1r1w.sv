@@ -1,6 +1,9 @@
 module fw_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 16,
+    // Without HOLD the read data is defined only in the cycle after the read, which saves the
+    // hold register of a macro.
+    parameter bit HOLD = 1'b1,
     localparam int AW = (DEPTH > 2) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -24,7 +27,8 @@ module fw_ram_1r1w #(
 `ifdef FW_ASAP7_MACROS
     fw_ram_1r1w_macro #(
         .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .HOLD (HOLD)
     ) u_macro (
         .i_clk    (i_clk),
         .i_wr_en  (i_wr_en),
@@ -49,7 +53,18 @@ module fw_ram_1r1w #(
       end
     end
 
+`ifndef SYNTHESIS
+    // a read of the data after its cycle sees X, as it would on the macro
+    logic rd_fresh_r;
+
+    always_ff @(posedge i_clk) begin
+      rd_fresh_r <= i_rd_en;
+    end
+
+    assign o_rd_data = (HOLD || rd_fresh_r) ? rd_data_r : 'x;
+`else
     assign o_rd_data = rd_data_r;
+`endif
   end
 
 endmodule

@@ -1,6 +1,7 @@
 module fw_ram_1r1w_macro #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 16,
+    parameter bit HOLD = 1'b1,
     localparam int AW = (DEPTH > 2) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -31,8 +32,6 @@ module fw_ram_1r1w_macro #(
   logic [PADDED_W-1:0] rd_data_row      [ROWS];
   logic [   WIDTH-1:0] rd_data_selected;
   logic [   ROW_W-1:0] rd_row_r;
-  logic                rd_fresh_r;
-  logic [   WIDTH-1:0] rd_hold_r;
 
   // address split into macro row and word
   if (AW > MACRO_AW) begin : g_rows
@@ -87,16 +86,26 @@ module fw_ram_1r1w_macro #(
     if (i_rd_en) begin
       rd_row_r <= rd_row;
     end
-    rd_fresh_r <= i_rd_en;
-    if (rd_fresh_r) begin
-      rd_hold_r <= rd_data_selected;
-    end
   end
 
   assign rd_data_selected = rd_data_row[rd_row_r][WIDTH-1:0];
 
   // the liberty view leaves the macro output undefined after a cycle without ren_in, so the last
-  // word read is held here
-  assign o_rd_data = rd_fresh_r ? rd_data_selected : rd_hold_r;
+  // word read is held here unless the user reads only in the cycle after each read
+  if (HOLD) begin : g_hold
+    logic             rd_fresh_r;
+    logic [WIDTH-1:0] rd_hold_r;
+
+    always_ff @(posedge i_clk) begin
+      rd_fresh_r <= i_rd_en;
+      if (rd_fresh_r) begin
+        rd_hold_r <= rd_data_selected;
+      end
+    end
+
+    assign o_rd_data = rd_fresh_r ? rd_data_selected : rd_hold_r;
+  end else begin : g_no_hold
+    assign o_rd_data = rd_data_selected;
+  end
 
 endmodule
