@@ -54,6 +54,7 @@ elab:
 	  mkdir -p $(BUILD)/elab; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$v.log -p "read_slang -DSYNTHESIS -F rtl/fw_ddg_$$v.f --top fw_ddg; script scripts/elab.ys" || exit 1; \
 	done
+	bash scripts/elab_bounds.sh $(BUILD)/elab/bounds
 
 formal:
 	bash formal/run.sh

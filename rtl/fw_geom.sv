@@ -2,11 +2,12 @@ module fw_geom
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    parameter  int VARIANT  = VARIANT_CLINICAL,
-    parameter  int LANES    = lanes_of(VARIANT),
-    parameter  int ZONES    = zones_of(VARIANT),
-    localparam int RINGS    = rings_of(VARIANT),
-    localparam int CRYSTALS = 1 << XTAL_W
+    parameter  int VARIANT      = VARIANT_CLINICAL,
+    parameter  int LANES        = lanes_of(VARIANT),
+    parameter  int ZONES        = zones_of(VARIANT),
+    parameter  int NEWTON_STEPS = RSQRT_STEPS,
+    localparam int RINGS        = rings_of(VARIANT),
+    localparam int CRYSTALS     = 1 << XTAL_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,11 +41,20 @@ module fw_geom
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // parameter bounds
+  if (LANES < 1 || LANES > lanes_of(VARIANT)) begin : g_lanes_check
+    $error("fw_geom: LANES must be 1 to %0d, not %0d", lanes_of(VARIANT), LANES);
+  end
+
+  if (ZONES < 1 || ZONES > zones_of(VARIANT)) begin : g_zones_check
+    $error("fw_geom: ZONES must be 1 to %0d, not %0d", zones_of(VARIANT), ZONES);
+  end
+
   localparam bit TRANSAXIAL = (VARIANT == VARIANT_TOTAL_BODY);
   localparam int RING_ADDR_W = $clog2(RINGS);
   localparam int DIFF_W = COORD_W + 1;
   localparam int OFFSET_W = TOF_W + COORD_W;
-  localparam int SHIFT_LATENCY = 28;
+  localparam int SHIFT_LATENCY = shift_latency(NEWTON_STEPS);
   localparam int LATENCY = TRANSAXIAL ? 2 + SHIFT_LATENCY + 2 : 4;
 
   typedef struct packed {
@@ -285,7 +295,9 @@ module fw_geom
 
     // TOF shift along the LOR
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      fw_geom_shift u_shift (
+      fw_geom_shift #(
+          .NEWTON_STEPS(NEWTON_STEPS)
+      ) u_shift (
           .i_clk   (i_clk),
           .i_sum_z (sum_z_r[l]),
           .i_sum_x (sum_x_r[l]),

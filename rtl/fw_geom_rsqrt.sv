@@ -1,4 +1,7 @@
-module fw_geom_rsqrt #(
+module fw_geom_rsqrt
+  import fw_pkg::*;
+#(
+    parameter  int NEWTON_STEPS = RSQRT_STEPS,
     localparam int S_W = 34,
     localparam int E_W = 5,
     localparam int M_W = 24,
@@ -12,12 +15,16 @@ module fw_geom_rsqrt #(
     output logic [E_W-1:0] o_exponent
 );
 
-  localparam int NEWTON_STEPS = 2;
   localparam int STEP_STAGES = 7;
   localparam int T1_W = Y_W;
   localparam int T2_W = 22;
   localparam int T3_W = 22;
   localparam logic [T3_W-1:0] THREE = T3_W'(3) << 20;
+
+  // parameter bounds
+  if (NEWTON_STEPS < 1 || NEWTON_STEPS > RSQRT_STEPS) begin : g_steps_check
+    $error("fw_geom_rsqrt: NEWTON_STEPS must be 1 to %0d, not %0d", RSQRT_STEPS, NEWTON_STEPS);
+  end
 
   // operands that ride beside the multipliers
   typedef struct packed {
@@ -171,7 +178,7 @@ module fw_geom_rsqrt #(
 `ifndef SYNTHESIS
   // The pipeline has no reset, so the checks start once it holds only real operands. The
   // counter is simulation-only and its initial value is the one exception to reset.
-  localparam int FILL = 3 + NEWTON_STEPS * STEP_STAGES;
+  localparam int FILL = rsqrt_latency(NEWTON_STEPS);
   /* verilator lint_off PROCASSINIT */
   int filled_r = 0;
   /* verilator lint_on PROCASSINIT */

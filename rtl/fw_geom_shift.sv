@@ -1,8 +1,9 @@
 module fw_geom_shift
   import fw_pkg::*;
 #(
-    localparam int DIFF_W   = COORD_W + 1,
-    localparam int OFFSET_W = TOF_W + COORD_W
+    parameter  int NEWTON_STEPS = RSQRT_STEPS,
+    localparam int DIFF_W       = COORD_W + 1,
+    localparam int OFFSET_W     = TOF_W + COORD_W
 ) (
     input logic i_clk,
 
@@ -15,7 +16,7 @@ module fw_geom_shift
     input logic signed [  DIFF_W-1:0] i_diff_y,
     input logic signed [OFFSET_W-1:0] i_offset,
 
-    // shifted positions, LATENCY cycles later
+    // shifted positions, shift_latency(NEWTON_STEPS) cycles later
     output logic        [   POS_W-1:0] o_pos_z,
     output logic signed [XY_POS_W-1:0] o_pos_x,
     output logic signed [XY_POS_W-1:0] o_pos_y
@@ -27,7 +28,7 @@ module fw_geom_shift
   localparam int NORM_W = 34;
   localparam int ROOT_W = 21;
   localparam int EXP_W = 5;
-  localparam int RSQRT_LATENCY = 17;
+  localparam int RSQRT_LATENCY = rsqrt_latency(NEWTON_STEPS);
   localparam int COS_FRAC = 20;
   localparam int COS_W = COS_FRAC + 2;
   localparam int DIR_W = DIFF_W + ROOT_W + 1;
@@ -123,7 +124,9 @@ module fw_geom_shift
   end
 
   // reciprocal length, root * 2^-exponent / 2^20
-  fw_geom_rsqrt u_rsqrt (
+  fw_geom_rsqrt #(
+      .NEWTON_STEPS(NEWTON_STEPS)
+  ) u_rsqrt (
       .i_clk     (i_clk),
       .i_square  (length_sq_r),
       .o_root    (root),

@@ -1,6 +1,8 @@
 module fw_qr_comp
   import fw_pkg::*;
-(
+#(
+    parameter logic [CORDIC_KINV_W-1:0] KINV = CORDIC_KINV
+) (
     input logic i_clk,
 
     input  logic signed [CORDIC_W-1:0] i_value,
@@ -31,9 +33,9 @@ module fw_qr_comp
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < PARTS; i++) begin
       if (i == PARTS - 1) begin
-        part_r[i] <= PROD_W'($signed(i_value[i*PART_W+:PART_W]) * $signed({1'b0, CORDIC_KINV}));
+        part_r[i] <= PROD_W'($signed(i_value[i*PART_W+:PART_W]) * $signed({1'b0, KINV}));
       end else begin
-        part_r[i] <= PROD_W'($signed({1'b0, i_value[i*PART_W+:PART_W]}) * $signed({1'b0, CORDIC_KINV}));
+        part_r[i] <= PROD_W'($signed({1'b0, i_value[i*PART_W+:PART_W]}) * $signed({1'b0, KINV}));
       end
     end
     pass_r[0] <= i_pass;

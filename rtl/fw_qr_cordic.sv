@@ -5,8 +5,9 @@ module fw_qr_cordic
     parameter int META_W = 8,
     parameter int SLOTS = 2,
     parameter int RETIRE_LEAD = 0,
+    parameter int ITERATIONS = CORDIC_ITER,
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
-    localparam int DIR_W = CORDIC_ITER + 1
+    localparam int DIR_W = ITERATIONS + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,7 +22,7 @@ module fw_qr_cordic
     input logic                       i_wide,
     input logic signed [ ARRAY_W-1:0] i_x,
 
-    // direction records, bit CORDIC_ITER holds the pre-rotation
+    // direction records, bit ITERATIONS holds the pre-rotation
     // a vectoring pipeline ignores i_dir, and a rotation pipeline drives o_dir low
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [SLOTS-1:0][DIR_W-1:0] i_dir,
@@ -42,6 +43,19 @@ module fw_qr_cordic
   localparam int COMP_STAGES = 4;
   localparam int W = CORDIC_W;
 
+  // A shortened pipeline has a smaller gain, so its compensation constant is computed for its own
+  // iteration count. At CORDIC_ITER the computed constant must equal the specified one.
+  localparam logic [CORDIC_KINV_W-1:0] KINV = cordic_kinv(ITERATIONS);
+
+  if (ITERATIONS < 1 || ITERATIONS > CORDIC_ITER) begin : g_iterations_check
+    $error("fw_qr_cordic: ITERATIONS must be 1 to %0d, not %0d", CORDIC_ITER, ITERATIONS);
+  end
+
+  if (cordic_kinv(CORDIC_ITER) != CORDIC_KINV) begin : g_kinv_check
+    $error("fw_qr_cordic: cordic_kinv(%0d) is %0d, not CORDIC_KINV", CORDIC_ITER,
+           cordic_kinv(CORDIC_ITER));
+  end
+
   typedef struct packed {
     logic              valid;
     logic              pass;
@@ -53,13 +67,13 @@ module fw_qr_cordic
   logic signed [ARRAY_W-1:0]  x_r     [SCALE_STAGES];
   logic signed [ARRAY_W-1:0]  scaled;
 
-  ctl_t                       ctl_r   [CORDIC_ITER+1];
-  logic signed [      W-1:0]  a_r     [CORDIC_ITER+1];
-  logic signed [      W-1:0]  xs_r    [CORDIC_ITER+1];
+  ctl_t                       ctl_r   [ITERATIONS+1];
+  logic signed [      W-1:0]  a_r     [ITERATIONS+1];
+  logic signed [      W-1:0]  xs_r    [ITERATIONS+1];
   logic signed [      W-1:0]  a_pre;
   logic signed [      W-1:0]  x_pre;
   logic                       pre_negate;
-  logic        [CORDIC_ITER-1:0] up;
+  logic        [ITERATIONS-1:0] up;
 
   ctl_t                       back_r  [COMP_STAGES];
 
@@ -106,18 +120,18 @@ module fw_qr_cordic
   if (VECTORING) begin : g_pre_vec
     assign pre_negate = a_pre[W-1] && !front_r[SCALE_STAGES-1].pass;
   end else begin : g_pre_rot
-    assign pre_negate = i_dir[front_r[SCALE_STAGES-1].slot][CORDIC_ITER]
+    assign pre_negate = i_dir[front_r[SCALE_STAGES-1].slot][ITERATIONS]
         && !front_r[SCALE_STAGES-1].pass;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k <= CORDIC_ITER; k++) begin
+      for (int k = 0; k <= ITERATIONS; k++) begin
         ctl_r[k].valid <= 1'b0;
       end
     end else begin
       ctl_r[0].valid <= front_r[SCALE_STAGES-1].valid;
-      for (int k = 1; k <= CORDIC_ITER; k++) begin
+      for (int k = 1; k <= ITERATIONS; k++) begin
         ctl_r[k].valid <= ctl_r[k-1].valid;
       end
     end
@@ -132,7 +146,7 @@ module fw_qr_cordic
   end
 
   // one iteration per stage, a pass operation keeps its value
-  for (genvar k = 0; k < CORDIC_ITER; k++) begin : g_iter
+  for (genvar k = 0; k < ITERATIONS; k++) begin : g_iter
     logic signed [W-1:0] a_shift;
     logic signed [W-1:0] x_shift;
     logic signed [W-1:0] a_step;
@@ -166,9 +180,9 @@ module fw_qr_cordic
       for (int s = 0; s < SLOTS; s++) begin
         if (front_r[SCALE_STAGES-1].valid && !front_r[SCALE_STAGES-1].pass
             && (front_r[SCALE_STAGES-1].slot == SLOT_W'(s))) begin
-          dir_r[s][CORDIC_ITER] <= pre_negate;
+          dir_r[s][ITERATIONS] <= pre_negate;
         end
-        for (int k = 0; k < CORDIC_ITER; k++) begin
+        for (int k = 0; k < ITERATIONS; k++) begin
           if (ctl_r[k].valid && !ctl_r[k].pass && (ctl_r[k].slot == SLOT_W'(s))) begin
             dir_r[s][k] <= up[k];
           end
@@ -182,20 +196,24 @@ module fw_qr_cordic
   end
 
   // gain compensation, the zeroed element of a vectoring is dropped
-  fw_qr_comp u_comp_r (
+  fw_qr_comp #(
+      .KINV(KINV)
+  ) u_comp_r (
       .i_clk  (i_clk),
-      .i_value(a_r[CORDIC_ITER]),
-      .i_pass (ctl_r[CORDIC_ITER].pass),
+      .i_value(a_r[ITERATIONS]),
+      .i_pass (ctl_r[ITERATIONS].pass),
       .o_value(o_value)
   );
 
   if (VECTORING) begin : g_x_vec
     assign o_x = '0;
   end else begin : g_x_rot
-    fw_qr_comp u_comp_v (
+    fw_qr_comp #(
+        .KINV(KINV)
+    ) u_comp_v (
         .i_clk  (i_clk),
-        .i_value(xs_r[CORDIC_ITER]),
-        .i_pass (ctl_r[CORDIC_ITER].pass),
+        .i_value(xs_r[ITERATIONS]),
+        .i_pass (ctl_r[ITERATIONS].pass),
         .o_value(o_x)
     );
   end
@@ -206,7 +224,7 @@ module fw_qr_cordic
         back_r[s].valid <= 1'b0;
       end
     end else begin
-      back_r[0].valid <= ctl_r[CORDIC_ITER].valid;
+      back_r[0].valid <= ctl_r[ITERATIONS].valid;
       for (int s = 1; s < COMP_STAGES; s++) begin
         back_r[s].valid <= back_r[s-1].valid;
       end
@@ -214,9 +232,9 @@ module fw_qr_cordic
   end
 
   always_ff @(posedge i_clk) begin
-    back_r[0].pass <= ctl_r[CORDIC_ITER].pass;
-    back_r[0].slot <= ctl_r[CORDIC_ITER].slot;
-    back_r[0].meta <= ctl_r[CORDIC_ITER].meta;
+    back_r[0].pass <= ctl_r[ITERATIONS].pass;
+    back_r[0].slot <= ctl_r[ITERATIONS].slot;
+    back_r[0].meta <= ctl_r[ITERATIONS].meta;
     for (int s = 1; s < COMP_STAGES; s++) begin
       back_r[s].pass <= back_r[s-1].pass;
       back_r[s].slot <= back_r[s-1].slot;
@@ -232,8 +250,8 @@ module fw_qr_cordic
 `ifndef SYNTHESIS
   pass_keeps_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctl_r[CORDIC_ITER].valid && ctl_r[CORDIC_ITER].pass
-        |-> a_r[CORDIC_ITER][CORDIC_GUARD-1:0] == '0);
+    ctl_r[ITERATIONS].valid && ctl_r[ITERATIONS].pass
+        |-> a_r[ITERATIONS][CORDIC_GUARD-1:0] == '0);
 
   if (VECTORING) begin : g_vec_checks
     boundary_non_negative :

@@ -2,9 +2,10 @@ module fw_qr_ctx
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    parameter  int VARIANT   = VARIANT_CLINICAL,
-    parameter  int CONTEXTS  = zones_of(VARIANT),
-    localparam int CTX_IDX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    parameter  int VARIANT           = VARIANT_CLINICAL,
+    parameter  int CONTEXTS          = zones_of(VARIANT),
+    parameter  int CORDIC_ITERATIONS = CORDIC_ITER,
+    localparam int CTX_IDX_W         = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,6 +44,11 @@ module fw_qr_ctx
     output logic                        o_pair_push,
     output solve_pair_t                 o_pair
 );
+
+  // parameter bounds
+  if (CONTEXTS < 2 || CONTEXTS > zones_of(VARIANT)) begin : g_contexts_check
+    $error("fw_qr_ctx: CONTEXTS must be 2 to %0d, not %0d", zones_of(VARIANT), CONTEXTS);
+  end
 
   localparam int DIAG_DEPTH = CONTEXTS * MAX_ORDER;
   localparam int OFF_DEPTH = CONTEXTS * MAX_ORDER * 4;
@@ -113,10 +119,10 @@ module fw_qr_ctx
   logic                                                       bank_rd_rb  [3];
 
   // pipelines
-  logic        [           1:0][CORDIC_ITER:0]                dir;
+  logic        [           1:0][CORDIC_ITERATIONS:0]          dir;
   // only the vectoring pipeline records directions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [           2:0][          1:0][CORDIC_ITER:0] dir_out;
+  logic        [           2:0][          1:0][CORDIC_ITERATIONS:0] dir_out;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       out_valid   [3];
   meta_t                                                      out_meta    [3];
@@ -365,7 +371,8 @@ module fw_qr_ctx
         .VECTORING  (p == 0),
         .META_W     ($bits(meta_t)),
         .SLOTS      (2),
-        .RETIRE_LEAD(RETIRE_LEAD)
+        .RETIRE_LEAD(RETIRE_LEAD),
+        .ITERATIONS (CORDIC_ITERATIONS)
     ) u_cordic (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),

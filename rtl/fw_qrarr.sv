@@ -3,6 +3,7 @@ module fw_qrarr
   import fw_reg_pkg::*;
 #(
     parameter int VARIANT = VARIANT_CLINICAL,
+    parameter int CORDIC_ITERATIONS = CORDIC_ITER,
     localparam int ZONES = zones_of(VARIANT)
 ) (
     input logic i_clk,
@@ -61,7 +62,7 @@ module fw_qrarr
 
   localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int PAIR_SLOTS = 4;
-  localparam int PIPE_LATENCY = 32;
+  localparam int PIPE_LATENCY = CORDIC_ITERATIONS + 8;
   localparam int RET_LATENCY = PIPE_LATENCY;
 
   typedef enum logic [1:0] {
@@ -638,7 +639,8 @@ module fw_qrarr
 
   // context banks, row buffer and pipelines
   fw_qr_ctx #(
-      .VARIANT(VARIANT)
+      .VARIANT          (VARIANT),
+      .CORDIC_ITERATIONS(CORDIC_ITERATIONS)
   ) u_ctx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -116,6 +116,17 @@ package fw_pkg;
   localparam int DIV_QUO_W = 32;
   localparam int DIV_TAG_W = 16;
 
+  // TOF shift, Newton steps of its reciprocal square root and the latencies they set
+  localparam int RSQRT_STEPS = 2;
+
+  function automatic int rsqrt_latency(int steps);
+    return 3 + 7 * steps;
+  endfunction
+
+  function automatic int shift_latency(int steps);
+    return rsqrt_latency(steps) + 11;
+  endfunction
+
   // signal limits, polarity and the weighted zone combination, shared by the measured and the
   // predicted amplitude
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = signed'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
@@ -309,6 +320,19 @@ package fw_pkg;
   localparam int CORDIC_KINV_W = 24;
   localparam logic [CORDIC_KINV_W-1:0] CORDIC_KINV = 24'd10188014;
   localparam int CORDIC_COMP_SHIFT = CORDIC_KINV_W + CORDIC_GUARD;
+
+  // round(2^24 / K) of a CORDIC of the given iteration count, CORDIC_KINV at CORDIC_ITER
+  function automatic logic [CORDIC_KINV_W-1:0] cordic_kinv(int iterations);
+    real gain;
+    real step;
+    gain = 1.0;
+    step = 1.0;
+    for (int k = 0; k < iterations; k++) begin
+      gain = gain * $sqrt(1.0 + step);
+      step = step / 4.0;
+    end
+    return CORDIC_KINV_W'($rtoi(real'(1 << CORDIC_KINV_W) / gain + 0.5));
+  endfunction
   localparam int RB_WORDS = MAX_ORDER * (MAX_ORDER + 3) / 2;
   localparam int BLOCK_CNT_W = 11;
   localparam int RESID_W = SAMPLE_W + 1;
