@@ -6,6 +6,7 @@ common/fw_ram_1r1w.sv
 common/fw_ram_1rw.sv
 common/fw_fifo.sv
 common/fw_reg_slice.sv
+common/fw_booth_csa.sv
 fw_csr_axil.sv
 fw_csr_decode.sv
 fw_csr_counters.sv
@@ -34,7 +35,6 @@ fw_qr_ctx.sv
 fw_qrarr.sv
 fw_pred_solve.sv
 fw_pred_rate.sv
-fw_pred_mac.sv
 fw_pred_step.sv
 fw_pred.sv
 fw_gate_hist.sv

@@ -503,6 +503,11 @@ module fw_pred_solve
   load_not_while_staging :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_write |-> !staging_r[load_ctx]);
 
+  // nor the first result of one, which would take the same free version
+  load_not_with_first_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_write && res_pop |-> (load_ctx != res_ctx));
+
   // the snapshot of a frame in prediction is never overwritten
   for (genvar h = 0; h < 2; h++) begin : g_snap_check
     snapshot_not_written :

@@ -4,12 +4,14 @@ module fw_pred_step
     parameter int ZONES = 4,
     localparam int CTX_IDX_W = (ZONES > 1) ? $clog2(ZONES) : 1,
     localparam int MULTS = 4,
-    localparam int SKEW = 14,
-    localparam int SPAN = ZONES * MAX_ORDER,
-    localparam int GROUP_GAP = (SPAN > (MULTS - 1) * SKEW + SKEW)
-        ? SPAN : (MULTS - 1) * SKEW + SKEW,
-    localparam int RUN_CYCLES = (MULTS - 1) * SKEW + GROUP_GAP + SPAN,
-    localparam int DONE_TICK = RUN_CYCLES + 7
+    localparam int PHASES = MAX_ORDER / MULTS,
+    localparam int GROUP = (ZONES < 4) ? ZONES : 4,
+    localparam int GROUPS = ZONES / GROUP,
+    // the read stage of a step sees the prediction of a step issued 5 or more cycles before it
+    localparam int MIN_ROUND = 5,
+    localparam int ROUND = (PHASES * GROUP < MIN_ROUND) ? MIN_ROUND : PHASES * GROUP,
+    localparam int LAST_ISSUE = GROUPS * MAX_HORIZON * ROUND - ROUND + PHASES * GROUP - 1,
+    localparam int DONE_TICK = LAST_ISSUE + 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +25,7 @@ module fw_pred_step
     // theta of the frame in prediction, data one cycle after the read
     output logic                              o_theta_rd_en,
     output logic                              o_theta_rd_half,
-    output logic [             CTX_IDX_W-1:0] o_theta_rd_ctx,
+    output logic [CTX_IDX_W-1:0]              o_theta_rd_ctx,
     input  logic [MAX_ORDER-1:0][THETA_W-1:0] i_theta_rd_data,
 
     // a half is emptied once its prediction has read it
@@ -36,25 +38,30 @@ module fw_pred_step
     output logic o_busy,
     output logic o_done,
 
-    output logic                       o_result_valid,
-    output logic [      CTX_IDX_W-1:0] o_result_ctx,
-    output logic [    PRED_STEP_W-1:0] o_result_step,
-    output logic signed [SAMPLE_W-1:0] o_result
+    output logic                          o_result_valid,
+    output logic        [  CTX_IDX_W-1:0] o_result_ctx,
+    output logic        [PRED_STEP_W-1:0] o_result_step,
+    output logic signed [   SAMPLE_W-1:0] o_result
 );
 
   localparam int PHI_W = SAMPLE_W + 1;
   localparam int ENTRY_W = PHI_W + 1;
-  localparam int PAIR_W = 2 * ENTRY_W;
-  localparam int STEP_HI_W = PRED_STEP_W - 2;
-  // a bank fills at least one register-file macro, so small variants do not fall back to flops
+  localparam int QUAD_W = MULTS * ENTRY_W;
+  localparam int MULT_IDX_W = $clog2(MULTS);
+  // rows for 8 contexts at least, so a piece of 2 zones or fewer still maps to a macro
   localparam int BANK_CTX = (ZONES < 8) ? 8 : ZONES;
   localparam int BANK_CTX_W = $clog2(BANK_CTX);
-  localparam int BANK_DEPTH = 2 * BANK_CTX * (MAX_ORDER / 2) * (MAX_HORIZON / MULTS);
+  localparam int BANK_DEPTH = 2 * BANK_CTX * (MAX_HORIZON / PRED_LANES) * PHASES;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int TICK_W = $clog2(DONE_TICK + 1);
-  localparam int YHAT_BANKS = (ZONES > 8) ? 8 : ZONES;
-  localparam int YHAT_BANK_W = (YHAT_BANKS > 1) ? $clog2(YHAT_BANKS) : 1;
+  localparam int ROUND_W = $clog2(ROUND);
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int SLOT_W = (GROUP > 1) ? $clog2(GROUP) : 1;
   localparam int YHAT_STEPS = MAX_HORIZON - 1;
+  localparam int PROD_W = THETA_W + PHI_W;
+  localparam int SUM_W = PROD_W + $clog2(MAX_ORDER);
+  localparam int SHIFTED_W = SUM_W - THETA_FRAC;
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (THETA_FRAC - 1);
 
   // per half and context, the taps and steps written since the half was last emptied
   typedef struct packed {
@@ -63,73 +70,96 @@ module fw_pred_step
     logic [PRED_STEP_W-1:0] top_step;
   } extent_t;
 
+  typedef logic [MULTS-1:0][ENTRY_W-1:0] quad_t;
+
+  typedef struct packed {
+    logic                   phase;
+    logic [CTX_IDX_W-1:0]   ctx;
+    logic [PRED_STEP_W-1:0] step;
+  } tag_t;
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_sample(
+      input logic signed [SHIFTED_W-1:0] value);
+    if (value > SHIFTED_W'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < SHIFTED_W'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  // context slot of the group in flight, which keeps its earlier predictions
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [CTX_IDX_W-1:0] ctx);
+    return SLOT_W'(32'(ctx) % GROUP);
+  endfunction
+
   // run control
-  logic                                   running_r;
-  logic        [          TICK_W-1:0]     tick_r;
-  logic                                   half_r;
+  logic                                        running_r;
+  logic        [     TICK_W-1:0]               tick_r;
+  logic                                        half_r;
+  logic                                        issuing_r;
+  logic        [    ROUND_W-1:0]               round_pos_r;
+  logic        [PRED_STEP_W-1:0]               issue_step_r;
+  logic        [    GROUP_W-1:0]               group_r;
 
-  // operand writes, two taps to a word
-  logic        [         ENTRY_W-1:0]     wr_entry       [PRED_LANES];
-  logic        [         ENTRY_W-1:0]     even_r         [PRED_LANES];
-  logic        [           MULTS-1:0]     bank_wr_en;
-  logic        [         BANK_AW-1:0]     bank_wr_addr   [MULTS];
-  logic        [          PAIR_W-1:0]     bank_wr_data   [MULTS];
-  extent_t     [           ZONES-1:0]     extent_r       [2];
-  logic                                   wr_half;
-  logic        [       CTX_IDX_W-1:0]     wr_ctx;
-  logic        [     PRED_STEP_W-1:0]     wr_step;
-  extent_t                                extent_nxt;
+  // operand writes, four taps to a word
+  logic        [    ENTRY_W-1:0]               wr_entry       [PRED_LANES];
+  logic        [      MULTS-2:0][ ENTRY_W-1:0] quad_r         [PRED_LANES];
+  logic        [ PRED_LANES-1:0]               bank_wr_en;
+  logic        [    BANK_AW-1:0]               bank_wr_addr   [PRED_LANES];
+  logic        [     QUAD_W-1:0]               bank_wr_data   [PRED_LANES];
+  extent_t     [      ZONES-1:0]               extent_r       [         2];
+  logic                                        wr_half;
+  logic        [  CTX_IDX_W-1:0]               wr_ctx;
+  logic        [PRED_STEP_W-1:0]               wr_step;
+  extent_t                                     extent_nxt;
 
-  // issue, one tap per multiplier and cycle
-  logic        [           MULTS-1:0]     iss_valid;
-  logic        [       CTX_IDX_W-1:0]     iss_ctx        [MULTS];
-  logic        [       TAP_IDX_W-1:0]     iss_tap        [MULTS];
-  logic        [     PRED_STEP_W-1:0]     iss_step       [MULTS];
-  logic        [           MULTS-1:0]     iss_live;
-  logic        [           MULTS-1:0]     bank_rd_en;
-  logic        [         BANK_AW-1:0]     bank_rd_addr   [MULTS];
-  logic        [          PAIR_W-1:0]     bank_rd_data   [MULTS];
-  logic                                   theta_rd_en;
-  logic        [       CTX_IDX_W-1:0]     theta_rd_ctx;
+  // issue, four taps of one step per cycle
+  logic                                        iss_valid;
+  tag_t                                        iss_tag;
+  logic        [      MULTS-1:0]               iss_live;
+  logic        [ PRED_LANES-1:0]               bank_rd_en;
+  logic        [    BANK_AW-1:0]               bank_rd_addr;
+  logic        [     QUAD_W-1:0]               bank_rd_data   [PRED_LANES];
 
   // read stage
-  logic        [           MULTS-1:0]     rd_valid_r;
-  logic        [       CTX_IDX_W-1:0]     rd_ctx_r       [MULTS];
-  logic        [       TAP_IDX_W-1:0]     rd_tap_r       [MULTS];
-  logic        [     PRED_STEP_W-1:0]     rd_step_r      [MULTS];
-  logic        [           MULTS-1:0]     rd_live_r;
+  logic                                        rd_valid_r;
+  tag_t                                        rd_tag_r;
+  logic        [      MULTS-1:0]               rd_live_r;
 
-  // entry stage, with the earlier prediction it may point at
-  logic        [           MULTS-1:0]     en_valid_r;
-  logic        [       CTX_IDX_W-1:0]     en_ctx_r       [MULTS];
-  logic        [       TAP_IDX_W-1:0]     en_tap_r       [MULTS];
-  logic        [     PRED_STEP_W-1:0]     en_step_r      [MULTS];
-  logic        [           MULTS-1:0]     en_live_r;
-  logic        [         ENTRY_W-1:0]     en_entry_r     [MULTS];
-  logic        [     YHAT_BANK_W-1:0]     en_bank        [MULTS];
-  logic        [     PRED_STEP_W-1:0]     en_src         [MULTS];
-  logic signed [        SAMPLE_W-1:0]     en_yhat        [MULTS];
+  // operands of the read stage, with the earlier predictions they may point at
+  quad_t                                       rd_quad;
+  logic        [ YHAT_STEPS-1:0][SAMPLE_W-1:0] rd_row;
+  logic signed [      PHI_W-1:0]               rd_phi         [     MULTS];
+  logic        [      MULTS-1:0][ THETA_W-1:0] theta_hi_r;
 
-  // predictions of the current frame, banked by context so that the multipliers, which are
-  // always on different banks, each read one
-  logic        [        SAMPLE_W-1:0]     yhat_r         [ZONES][YHAT_STEPS];
-  logic        [       CTX_IDX_W-1:0]     yhat_bank_row  [YHAT_BANKS];
-  logic        [     PRED_STEP_W-1:0]     yhat_bank_src  [YHAT_BANKS];
-  logic        [        SAMPLE_W-1:0]     yhat_bank_data [YHAT_BANKS];
+  // predictions of the group of contexts in flight
+  logic        [ YHAT_STEPS-1:0][SAMPLE_W-1:0] yhat_r         [     GROUP];
+
+  // product stage
+  logic                                        b_valid_r;
+  tag_t                                        b_tag_r;
+  logic        [      MULTS-1:0][   PHI_W-1:0] b_phi_r;
+  logic        [      MULTS-1:0][ THETA_W-1:0] b_theta;
+  logic        [      SUM_W-1:0]               b_sum;
+  logic        [      SUM_W-1:0]               b_carry;
+
+  // accumulate stage
+  logic                                        c_valid_r;
+  tag_t                                        c_tag_r;
+  logic        [      SUM_W-1:0]               c_sum_r;
+  logic        [      SUM_W-1:0]               c_carry_r;
+  logic signed [      SUM_W-1:0]               acc_r;
+  logic                                        done_valid_r;
+  logic        [  CTX_IDX_W-1:0]               done_ctx_r;
+  logic        [PRED_STEP_W-1:0]               done_step_r;
+  logic signed [   SAMPLE_W-1:0]               done_result;
 
   // results
-  logic        [           MULTS-1:0]     mac_valid;
-  logic        [       CTX_IDX_W-1:0]     mac_ctx        [MULTS];
-  logic        [     PRED_STEP_W-1:0]     mac_step       [MULTS];
-  logic signed [        SAMPLE_W-1:0]     mac_result     [MULTS];
-  logic                                   done_valid;
-  logic        [       CTX_IDX_W-1:0]     done_ctx;
-  logic        [     PRED_STEP_W-1:0]     done_step;
-  logic signed [        SAMPLE_W-1:0]     done_result;
-  logic                                   result_valid_r;
-  logic        [       CTX_IDX_W-1:0]     result_ctx_r;
-  logic        [     PRED_STEP_W-1:0]     result_step_r;
-  logic signed [        SAMPLE_W-1:0]     result_r;
+  logic                                        result_valid_r;
+  logic        [  CTX_IDX_W-1:0]               result_ctx_r;
+  logic        [PRED_STEP_W-1:0]               result_step_r;
+  logic signed [   SAMPLE_W-1:0]               result_r;
 
   // run counter
   always_ff @(posedge i_clk) begin
@@ -168,46 +198,52 @@ module fw_pred_step
     end
   end
 
-  // An even tap is written with a zero partner and rewritten with the odd tap of the next cycle,
-  // so the last tap of an odd order leaves its partner zero.
+  // The taps of a step arrive in order, so the word of a tap is rewritten with each later tap of
+  // its four, and the taps above the order stay zero.
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < PRED_LANES; l++) begin
-      if (i_operand_valid[l] && !i_operand[l].tap[0]) begin
-        even_r[l] <= wr_entry[l];
+      if (i_operand_valid[l] && (i_operand[l].tap[MULT_IDX_W-1:0] != '1)) begin
+        quad_r[l][i_operand[l].tap[MULT_IDX_W-1:0]] <= wr_entry[l];
       end
     end
   end
 
-  // bank b holds the steps of b modulo 4, so its one writer is lane b modulo 2
+  // bank l holds the steps whose lowest bit is l, so its one writer is lane l
   always_comb begin
-    for (int b = 0; b < MULTS; b++) begin
-      int lane;
-      lane = b % PRED_LANES;
-      bank_wr_en[b] = i_operand_valid[lane]
-          && (i_operand[lane].step[PRED_STEP_W-2] == 1'(b / PRED_LANES));
-      bank_wr_addr[b] = {
+    for (int l = 0; l < PRED_LANES; l++) begin
+      logic [MULT_IDX_W-1:0] position;
+      position = i_operand[l].tap[MULT_IDX_W-1:0];
+      bank_wr_en[l] = i_operand_valid[l];
+      bank_wr_addr[l] = {
         i_operand_half,
-        BANK_CTX_W'(i_operand[lane].ctx[CTX_IDX_W-1:0]),
-        i_operand[lane].tap[TAP_IDX_W-1:1],
-        i_operand[lane].step[PRED_STEP_W-1:PRED_STEP_W-STEP_HI_W]
+        BANK_CTX_W'(i_operand[l].ctx[CTX_IDX_W-1:0]),
+        i_operand[l].step[PRED_STEP_W-1:1],
+        i_operand[l].tap[TAP_IDX_W-1:MULT_IDX_W]
       };
-      bank_wr_data[b] = i_operand[lane].tap[0] ? {wr_entry[lane], even_r[lane]}
-          : {{ENTRY_W{1'b0}}, wr_entry[lane]};
+      bank_wr_data[l] = '0;
+      for (int m = 0; m < MULTS; m++) begin
+        if (MULT_IDX_W'(m) < position) begin
+          bank_wr_data[l][m*ENTRY_W+:ENTRY_W] = quad_r[l][m];
+        end else if (MULT_IDX_W'(m) == position) begin
+          bank_wr_data[l][m*ENTRY_W+:ENTRY_W] = wr_entry[l];
+        end
+      end
     end
   end
 
-  for (genvar b = 0; b < MULTS; b++) begin : g_bank
+  for (genvar l = 0; l < PRED_LANES; l++) begin : g_bank
     fw_ram_1r1w #(
-        .WIDTH(PAIR_W),
-        .DEPTH(BANK_DEPTH)
+        .WIDTH(QUAD_W),
+        .DEPTH(BANK_DEPTH),
+        .HOLD (1'b0)
     ) u_operands (
         .i_clk    (i_clk),
-        .i_wr_en  (bank_wr_en[b]),
-        .i_wr_addr(bank_wr_addr[b]),
-        .i_wr_data(bank_wr_data[b]),
-        .i_rd_en  (bank_rd_en[b]),
-        .i_rd_addr(bank_rd_addr[b]),
-        .o_rd_data(bank_rd_data[b])
+        .i_wr_en  (bank_wr_en[l]),
+        .i_wr_addr(bank_wr_addr[l]),
+        .i_wr_data(bank_wr_data[l]),
+        .i_rd_en  (bank_rd_en[l]),
+        .i_rd_addr(bank_rd_addr),
+        .o_rd_data(bank_rd_data[l])
     );
   end
 
@@ -251,164 +287,173 @@ module fw_pred_step
     end
   end
 
-  // Fixed schedule. Multiplier m takes steps m and m + 4 of every context in turn, one tap per
-  // cycle, SKEW cycles behind multiplier m - 1, so a step reads the step before it in time.
-  always_comb begin
-    for (int m = 0; m < MULTS; m++) begin
-      logic [TICK_W-1:0] local_tick;
-      logic [TICK_W-1:0] position;
-      local_tick = tick_r - TICK_W'(m * SKEW);
-      iss_valid[m] = 1'b0;
-      iss_step[m] = PRED_STEP_W'(m);
-      position = local_tick;
-      if (running_r && (tick_r >= TICK_W'(m * SKEW))) begin
-        if (local_tick < TICK_W'(SPAN)) begin
-          iss_valid[m] = 1'b1;
-        end else if ((local_tick >= TICK_W'(GROUP_GAP))
-            && (local_tick < TICK_W'(GROUP_GAP + SPAN))) begin
-          iss_valid[m] = 1'b1;
-          iss_step[m] = PRED_STEP_W'(m + MULTS);
-          position = local_tick - TICK_W'(GROUP_GAP);
+  // Fixed schedule. The contexts go in groups of four, and a group takes step 0 of each of its
+  // contexts, then step 1 of each, and so on, two cycles a step, so a step comes ROUND cycles
+  // after the step before it of its context and finds that prediction written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issuing_r <= 1'b0;
+    end else if (i_start) begin
+      issuing_r <= 1'b1;
+    end else if (issuing_r && (round_pos_r == ROUND_W'(ROUND - 1))
+        && (issue_step_r == PRED_STEP_W'(MAX_HORIZON - 1))
+        && (group_r == GROUP_W'(GROUPS - 1))) begin
+      issuing_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      round_pos_r <= '0;
+      issue_step_r <= '0;
+      group_r <= '0;
+    end else if (issuing_r) begin
+      round_pos_r <= round_pos_r + 1'b1;
+      if (round_pos_r == ROUND_W'(ROUND - 1)) begin
+        round_pos_r  <= '0;
+        issue_step_r <= issue_step_r + 1'b1;
+        if (issue_step_r == PRED_STEP_W'(MAX_HORIZON - 1)) begin
+          group_r <= group_r + 1'b1;
         end
       end
-      iss_ctx[m] = CTX_IDX_W'(position >> TAP_IDX_W);
-      iss_tap[m] = position[TAP_IDX_W-1:0];
     end
   end
 
   // unwritten operands read as zero
   always_comb begin
+    extent_t extent;
+    iss_valid = issuing_r && (32'(round_pos_r) < PHASES * GROUP);
+    iss_tag.phase = round_pos_r[0];
+    iss_tag.ctx = CTX_IDX_W'(32'(group_r) * GROUP + 32'(round_pos_r >> 1));
+    iss_tag.step = issue_step_r;
+    extent = extent_r[half_r][iss_tag.ctx];
     for (int m = 0; m < MULTS; m++) begin
-      extent_t extent;
-      extent = extent_r[half_r][iss_ctx[m]];
-      iss_live[m] = extent.written && (iss_tap[m] <= extent.top_tap)
-          && (iss_step[m] <= extent.top_step);
-      bank_rd_en[m] = iss_valid[m] && !iss_tap[m][0];
-      bank_rd_addr[m] = {
-        half_r,
-        BANK_CTX_W'(iss_ctx[m]),
-        iss_tap[m][TAP_IDX_W-1:1],
-        iss_step[m][PRED_STEP_W-1:PRED_STEP_W-STEP_HI_W]
-      };
+      iss_live[m] = extent.written && ({iss_tag.phase, MULT_IDX_W'(m)} <= extent.top_tap)
+          && (iss_tag.step <= extent.top_step);
     end
+    for (int l = 0; l < PRED_LANES; l++) begin
+      bank_rd_en[l] = iss_valid && (iss_tag.step[0] == 1'(l));
+    end
+    bank_rd_addr = {half_r, BANK_CTX_W'(iss_tag.ctx), iss_tag.step[PRED_STEP_W-1:1], iss_tag.phase};
   end
 
-  // theta of a context, one read per step start, and the four multipliers start their steps on
-  // different cycles
-  always_comb begin
-    theta_rd_en = 1'b0;
-    theta_rd_ctx = '0;
-    for (int m = 0; m < MULTS; m++) begin
-      if (iss_valid[m] && (iss_tap[m] == TAP_IDX_W'(1))) begin
-        theta_rd_en = 1'b1;
-        theta_rd_ctx = iss_ctx[m];
-      end
+  // stage valids
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      b_valid_r  <= 1'b0;
+      c_valid_r  <= 1'b0;
+    end else begin
+      rd_valid_r <= iss_valid;
+      b_valid_r  <= rd_valid_r;
+      c_valid_r  <= b_valid_r;
     end
   end
-
-  assign o_theta_rd_en = theta_rd_en;
-  assign o_theta_rd_half = half_r;
-  assign o_theta_rd_ctx = theta_rd_ctx;
 
   // read stage
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_valid_r <= '0;
-      en_valid_r <= '0;
-    end else begin
-      rd_valid_r <= iss_valid;
-      en_valid_r <= rd_valid_r;
-    end
+    rd_tag_r  <= iss_tag;
+    rd_live_r <= iss_live;
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < MULTS; m++) begin
-      rd_ctx_r[m] <= iss_ctx[m];
-      rd_tap_r[m] <= iss_tap[m];
-      rd_step_r[m] <= iss_step[m];
-      rd_live_r[m] <= iss_live[m];
-    end
-  end
+  // theta of the step, read in the read stage of its first half so the data meets the products
+  assign o_theta_rd_en = rd_valid_r && !rd_tag_r.phase;
+  assign o_theta_rd_half = half_r;
+  assign o_theta_rd_ctx = rd_tag_r.ctx;
 
-  // entry stage
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < MULTS; m++) begin
-      en_ctx_r[m] <= rd_ctx_r[m];
-      en_tap_r[m] <= rd_tap_r[m];
-      en_step_r[m] <= rd_step_r[m];
-      en_live_r[m] <= rd_live_r[m];
-      en_entry_r[m] <= rd_tap_r[m][0] ? bank_rd_data[m][PAIR_W-1:ENTRY_W]
-          : bank_rd_data[m][ENTRY_W-1:0];
-    end
-  end
+  // A reference entry holds the negate bit and source step in its low bits. A tap of lag 0
+  // points at its own step and reads as zero.
+  assign rd_quad = quad_t'(bank_rd_data[rd_tag_r.step[0]]);
+  assign rd_row = yhat_r[slot_of(rd_tag_r.ctx)];
 
-  // earlier predictions, each bank addressed by the one multiplier on it
   always_comb begin
     for (int m = 0; m < MULTS; m++) begin
-      en_bank[m] = en_ctx_r[m][YHAT_BANK_W-1:0];
-      en_src[m] = en_entry_r[m][PRED_STEP_W-1:0];
+      logic                   use_pred;
+      logic                   negate;
+      logic [PRED_STEP_W-1:0] src_step;
+      logic [   SAMPLE_W-1:0] yhat;
+      use_pred = rd_quad[m][ENTRY_W-1];
+      negate = rd_quad[m][PRED_STEP_W];
+      src_step = rd_quad[m][PRED_STEP_W-1:0];
+      yhat = (int'(src_step) < YHAT_STEPS) ? rd_row[src_step] : '0;
+      if (!rd_live_r[m] || (use_pred && (src_step >= rd_tag_r.step))) begin
+        rd_phi[m] = '0;
+      end else if (use_pred) begin
+        rd_phi[m] = negate ? -PHI_W'(signed'(yhat)) : PHI_W'(signed'(yhat));
+      end else begin
+        rd_phi[m] = signed'(rd_quad[m][PHI_W-1:0]);
+      end
     end
-    for (int b = 0; b < YHAT_BANKS; b++) begin
-      yhat_bank_row[b] = '0;
-      yhat_bank_src[b] = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_tag_r <= rd_tag_r;
+    for (int m = 0; m < MULTS; m++) begin
+      b_phi_r[m] <= rd_phi[m];
+    end
+  end
+
+  // The theta words go to the products straight from the store, and the upper four are held for
+  // the second half.
+  always_comb begin
+    for (int m = 0; m < MULTS; m++) begin
+      b_theta[m] = b_tag_r.phase ? theta_hi_r[m] : i_theta_rd_data[m];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r && !b_tag_r.phase) begin
       for (int m = 0; m < MULTS; m++) begin
-        if (en_valid_r[m] && (en_bank[m] == YHAT_BANK_W'(b))) begin
-          yhat_bank_row[b] = CTX_IDX_W'(32'(en_ctx_r[m]) >> YHAT_BANK_W);
-          yhat_bank_src[b] = en_src[m];
-        end
+        theta_hi_r[m] <= i_theta_rd_data[MULTS+m];
       end
-      yhat_bank_data[b] = '0;
-      if (int'(yhat_bank_src[b]) < YHAT_STEPS) begin
-        yhat_bank_data[b] = yhat_r[CTX_IDX_W'(int'(yhat_bank_row[b]) * YHAT_BANKS + b)][
-            yhat_bank_src[b]];
-      end
-    end
-    for (int m = 0; m < MULTS; m++) begin
-      en_yhat[m] = signed'(yhat_bank_data[en_bank[m]]);
     end
   end
 
-  for (genvar m = 0; m < MULTS; m++) begin : g_mac
-    fw_pred_mac #(
-        .ZONES(ZONES)
-    ) u_mac (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_theta_load(rd_valid_r[m] && (rd_tap_r[m] == TAP_IDX_W'(1))),
-        .i_theta     (i_theta_rd_data),
-        .i_valid     (en_valid_r[m]),
-        .i_ctx       (en_ctx_r[m]),
-        .i_step      (en_step_r[m]),
-        .i_tap       (en_tap_r[m]),
-        .i_live      (en_live_r[m]),
-        .i_entry     (en_entry_r[m]),
-        .i_yhat      (en_yhat[m]),
-        .o_valid     (mac_valid[m]),
-        .o_ctx       (mac_ctx[m]),
-        .o_step      (mac_step[m]),
-        .o_result    (mac_result[m])
-    );
+  // four products as Booth rows, reduced to a sum and a carry row
+  fw_booth_csa #(
+      .TERMS(MULTS),
+      .A_W  (THETA_W),
+      .B_W  (PHI_W),
+      .OUT_W(SUM_W)
+  ) u_products (
+      .i_a    (b_theta),
+      .i_b    (b_phi_r),
+      .o_sum  (b_sum),
+      .o_carry(b_carry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    c_tag_r   <= b_tag_r;
+    c_sum_r   <= b_sum;
+    c_carry_r <= b_carry;
   end
 
-  // the multipliers finish their steps on different cycles
-  always_comb begin
-    done_valid = 1'b0;
-    done_ctx = '0;
-    done_step = '0;
-    done_result = '0;
-    for (int m = 0; m < MULTS; m++) begin
-      if (mac_valid[m]) begin
-        done_valid = 1'b1;
-        done_ctx = mac_ctx[m];
-        done_step = mac_step[m];
-        done_result = mac_result[m];
-      end
+  // The first half starts the sum from the rounding half, so the result needs only the shift and
+  // saturation.
+  always_ff @(posedge i_clk) begin
+    if (c_valid_r) begin
+      acc_r <= (c_tag_r.phase ? acc_r : ROUND_HALF) + signed'(c_sum_r) + signed'(c_carry_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_valid && (int'(done_step) < YHAT_STEPS)) begin
-      yhat_r[done_ctx][done_step] <= done_result;
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= c_valid_r && c_tag_r.phase;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_ctx_r  <= c_tag_r.ctx;
+    done_step_r <= c_tag_r.step;
+  end
+
+  assign done_result = sat_sample(SHIFTED_W'(acc_r >>> THETA_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r && (int'(done_step_r) < YHAT_STEPS)) begin
+      yhat_r[slot_of(done_ctx_r)][done_step_r] <= done_result;
     end
   end
 
@@ -416,13 +461,13 @@ module fw_pred_step
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
     end else begin
-      result_valid_r <= done_valid;
+      result_valid_r <= done_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    result_ctx_r  <= done_ctx;
-    result_step_r <= done_step;
+    result_ctx_r  <= done_ctx_r;
+    result_step_r <= done_step_r;
     result_r      <= done_result;
   end
 
@@ -431,6 +476,11 @@ module fw_pred_step
   assign o_result_step = result_step_r;
   assign o_result = result_r;
 
+  // the schedule has no partial group
+  if ((ZONES % GROUP) != 0) begin : g_zones_check
+    $error("fw_pred_step needs a whole number of context groups");
+  end
+
 `ifndef SYNTHESIS
   // prediction of each step of the run, to check that a step finds the steps it reads
   logic [ZONES-1:0][YHAT_STEPS-1:0] yhat_fresh_r;
@@ -438,10 +488,16 @@ module fw_pred_step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       yhat_fresh_r <= '0;
-    end else if (done_valid && (int'(done_step) < YHAT_STEPS)) begin
-      yhat_fresh_r[done_ctx][done_step] <= 1'b1;
+    end else if (done_valid_r && (int'(done_step_r) < YHAT_STEPS)) begin
+      yhat_fresh_r[done_ctx_r][done_step_r] <= 1'b1;
     end
   end
+
+  // a fetch starts at tap 0 of step 0, which opens the context's extent in its half
+  fetch_starts_at_first_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_operand_valid[0] && !((i_operand[0].tap == '0) && (i_operand[0].step == '0))
+        |-> extent_r[wr_half][wr_ctx].written);
 
   for (genvar l = 0; l < PRED_LANES; l++) begin : g_lane_check
     operand_ctx_in_range :
@@ -452,12 +508,19 @@ module fw_pred_step
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_operand_valid[l] |-> (i_operand[l].step[0] == 1'(l)));
 
-    odd_tap_follows_even :
+    later_tap_follows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_operand_valid[l] && i_operand[l].tap[0] |-> $past(i_operand_valid[l])
-          && ($past(i_operand[l].tap) == i_operand[l].tap - 1'b1)
-          && ($past(i_operand[l].step) == i_operand[l].step)
-          && ($past(i_operand[l].ctx) == i_operand[l].ctx) && $stable(i_operand_half));
+      i_operand_valid[l] && (i_operand[l].tap[MULT_IDX_W-1:0] != '0) |-> $past(
+        i_operand_valid[l]
+    ) && ($past(
+        i_operand[l].tap
+    ) == i_operand[l].tap - 1'b1) && ($past(
+        i_operand[l].step
+    ) == i_operand[l].step) && ($past(
+        i_operand[l].ctx
+    ) == i_operand[l].ctx) && $stable(
+        i_operand_half
+    ));
   end
 
   lanes_share_tap :
@@ -473,29 +536,52 @@ module fw_pred_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release && (i_operand_valid != '0) |-> (i_operand_half != i_release_half));
 
-  one_theta_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(iss_valid & {iss_tap[3] == 3'd1, iss_tap[2] == 3'd1, iss_tap[1] == 3'd1,
-        iss_tap[0] == 3'd1}) <= 1);
+  // the second half of a step follows the first, so the held theta words are its own
+  halves_in_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r && b_tag_r.phase |-> $past(
+      b_valid_r
+  ) && !$past(
+      b_tag_r.phase
+  ) && ($past(
+      b_tag_r.ctx
+  ) == b_tag_r.ctx) && ($past(
+      b_tag_r.step
+  ) == b_tag_r.step));
 
-  one_result_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(mac_valid) <= 1);
+  sum_starts_at_first_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_tag_r.phase |-> $past(
+      c_valid_r
+  ) && !$past(
+      c_tag_r.phase
+  ));
+
+  // A step reads the row of its group slot, which must hold every earlier step of its own
+  // context and no step of the context that had the slot before it.
+  logic [CTX_IDX_W-1:0] yhat_owner_r[GROUP][YHAT_STEPS];
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r && (int'(done_step_r) < YHAT_STEPS)) begin
+      yhat_owner_r[slot_of(done_ctx_r)][done_step_r] <= done_ctx_r;
+    end
+  end
 
   for (genvar m = 0; m < MULTS; m++) begin : g_mult_check
-    for (genvar n = m + 1; n < MULTS; n++) begin : g_other
-      multipliers_on_different_banks :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        en_valid_r[m] && en_valid_r[n] |-> (en_bank[m] != en_bank[n]));
-    end
-
     earlier_step_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      en_valid_r[m] && en_entry_r[m][ENTRY_W-1] && (en_src[m] < en_step_r[m])
-          |-> yhat_fresh_r[en_ctx_r[m]][en_src[m]]);
+      rd_valid_r && rd_live_r[m] && rd_quad[m][ENTRY_W-1]
+          && (rd_quad[m][PRED_STEP_W-1:0] < rd_tag_r.step)
+          |-> yhat_fresh_r[rd_tag_r.ctx][rd_quad[m][PRED_STEP_W-1:0]]
+          && (yhat_owner_r[slot_of(
+        rd_tag_r.ctx
+    )][rd_quad[m][PRED_STEP_W-1:0]] == rd_tag_r.ctx));
   end
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r);
+
+  issue_ends_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !issuing_r && !rd_valid_r
+      && !b_valid_r && !c_valid_r);
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ SUITES = [
         sources=[
             "rtl/pkg/fw_pkg.sv",
             "rtl/common/fw_ram_1r1w.sv",
-            "rtl/fw_pred_mac.sv",
+            "rtl/common/fw_booth_csa.sv",
             "rtl/fw_pred_step.sv",
         ],
         parameters={"ZONES": 16},

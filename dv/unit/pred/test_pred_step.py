@@ -94,6 +94,7 @@ class StepBench:
         self.results = []
         self.run_cycles = None
         self.theta = {}
+        self.theta_noise = None
 
     async def start(self):
         dut = self.dut
@@ -125,7 +126,9 @@ class StepBench:
 
     async def serve_theta(self):
         """The theta store: a read returns the snapshot of its half and context in the next
-        cycle, and the data holds until the next read."""
+        cycle, and the data holds until the next read. With theta_noise set, the solve and host
+        reads of the store take every cycle without a prediction read, so the data changes after
+        its cycle."""
         dut = self.dut
         while True:
             await ReadOnly()
@@ -135,6 +138,9 @@ class StepBench:
             await RisingEdge(dut.i_clk)
             if request is not None:
                 dut.i_theta_rd_data.value = theta_word(self.theta.get(request, [0] * MAX_ORDER))
+            elif self.theta_noise is not None:
+                noise = self.theta_noise.integers(-(1 << 31), 1 << 31, size=MAX_ORDER)
+                dut.i_theta_rd_data.value = theta_word([int(v) for v in noise])
 
     async def write_operands(self, writes):
         """Each operand goes on the lane of its step's lowest bit, one write per lane and
@@ -318,6 +324,26 @@ async def test_random_frames(dut):
 
 
 @cocotb.test()
+async def test_theta_from_other_readers(dut):
+    """Every context at order 8 and H = 8 while the other readers of the theta store take each
+    cycle that the prediction leaves free. The theta words of taps 4 to 7 are used in the cycle
+    after their data, so they must have been kept from the cycle of the read."""
+    bench = StepBench(dut)
+    await bench.start()
+    rng = np.random.default_rng(16)
+    bench.theta_noise = np.random.default_rng(17)
+    taps = [(lag, int(lag % 3 == 0), lag % 2) for lag in range(1, MAX_ORDER + 1)]
+    for half in (0, 1):
+        contexts = {}
+        for ctx in range(ZONES):
+            ys = random_history(rng, 40, 1 << 22)
+            us = random_history(rng, 40, 1 << 22)
+            theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
+            contexts[ctx] = Context(ys, us, taps, theta)
+        await run_frame(bench, contexts, MAX_HORIZON, half)
+
+
+@cocotb.test()
 async def test_lag_zero(dut):
     """A y tap of lag 0 points at its own step, and every tap of lag 0 gives 0."""
     bench = StepBench(dut)
@@ -380,24 +406,101 @@ async def test_fetch_overlaps_prediction(dut):
     assert bench.run_cycles is not None
 
 
-@cocotb.test()
-async def test_second_fetch_lower_order(dut):
-    """A host sample context fetched twice into one half, at order 4 and then at order 2 with
-    every theta word at 1.0. Taps 2 and 3 of the first fetch must read as zero."""
+async def second_fetch(dut, ctx, first_order, first_horizon, second_order, second_horizon):
+    """Fetch one context twice into half 0, with every theta word at 1.0, and check that the
+    prediction follows the second fetch alone."""
     bench = StepBench(dut)
     await bench.start()
     one = theta_fixed([1.0] * MAX_ORDER)
-    first = Context([0] * 4, [1000] * 4, [(lag, 1, 0) for lag in range(1, 5)], one)
-    second = Context([0] * 2, [10] * 2, [(1, 1, 0), (2, 1, 0)], one)
-    assert second.expected(2) == [20, 20]
+    first = Context([0] * first_order, [1000] * first_order,
+                    [(lag, 1, 0) for lag in range(1, first_order + 1)], one)
+    second = Context([0] * second_order, [10] * second_order,
+                     [(lag, 1, 0) for lag in range(1, second_order + 1)], one)
+    assert second.expected(second_horizon) == [10 * second_order] * second_horizon
 
     # fetches
-    await bench.write_operands(first.operands(0, 2))
+    await bench.write_operands(first.operands(ctx, first_horizon))
     for _ in range(3):
         await RisingEdge(dut.i_clk)
-    await bench.write_operands(second.operands(0, 2))
-    await bench.write_theta({0: second}, 0)
+    await bench.write_operands(second.operands(ctx, second_horizon))
+    await bench.write_theta({ctx: second}, 0)
 
     results = await bench.predict(0)
     await bench.release(0)
-    check(dut, {0: second}, 2, results)
+    check(dut, {ctx: second}, second_horizon, results)
+
+
+@cocotb.test()
+async def test_second_fetch_lower_order(dut):
+    """A host sample context fetched twice into one half, at order 4 and then at order 2. Taps 2
+    and 3 of the first fetch must read as zero."""
+    await second_fetch(dut, 0, 4, 2, 2, 2)
+
+
+@cocotb.test()
+async def test_second_fetch_lower_word_and_horizon(dut):
+    """A context fetched twice into one half, at order 8 and H = 8 and then at order 4 and
+    H = 2. The second fetch writes no word of taps 4 to 7 and no step past 2, so the operands
+    that the first fetch left there must read as zero."""
+    await second_fetch(dut, 5, 8, MAX_HORIZON, 4, 2)
+
+
+# prediction line of the marker latency budget at 16 contexts, H = 8 and eight taps
+PREDICTION_BUDGET_CYCLES = 310
+
+
+def chained_context(rng, horizon_taps):
+    """y taps at lags 1 to 7 and one u tap, so every step past the first reads each earlier
+    step of its context, the step just before it among them."""
+    taps = [(lag, 0, lag % 2) for lag in range(1, horizon_taps)] + [(1, 1, 0)]
+    ys = random_history(rng, 12, 1 << 21)
+    us = random_history(rng, 12, 1 << 21)
+    theta = [int(v) for v in rng.integers(-(1 << 23), 1 << 23, size=MAX_ORDER)]
+    return Context(ys, us, taps, theta)
+
+
+@cocotb.test()
+async def test_chained_steps_any_context_count(dut):
+    """Each step reads the prediction of the step before it as soon as the schedule allows, with
+    1 to 16 contexts at H = 1 and H = 8. Contexts that share a slot of the earlier predictions
+    in different groups (0, 4, 8 and 12) get different histories and theta, so a read of the
+    slot's earlier owner changes the result."""
+    bench = StepBench(dut)
+    await bench.start()
+    rng = np.random.default_rng(15)
+    half = 0
+    for count in (1, 2, 3, 4, 5, 8, 13, 16):
+        for horizon in (1, MAX_HORIZON):
+            active = sorted(int(c) for c in rng.choice(ZONES, size=count, replace=False))
+            if count == 2:
+                active = [0, 4]
+            contexts = {ctx: chained_context(rng, MAX_ORDER) for ctx in active}
+            await run_frame(bench, contexts, horizon, half)
+            assert bench.run_cycles <= PREDICTION_BUDGET_CYCLES, \
+                f"a run took {bench.run_cycles} cycles"
+            half = 1 - half
+    dut._log.info(f"{bench.run_cycles} cycles from start to done")
+
+
+# fixed schedule: groups of four contexts, every step of a context, rounds of max(2 x 4, 5)
+# cycles, and the done pulse 5 cycles after the last issue in the last cycle of the last round
+ROUND_CYCLES = max(2 * 4, 5)
+DONE_DELAY_CYCLES = 5
+RUN_CYCLES = (ZONES // 4) * MAX_HORIZON * ROUND_CYCLES + DONE_DELAY_CYCLES
+
+
+@cocotb.test()
+async def test_run_length(dut):
+    """Every run takes the fixed schedule's cycle count from start to done, whatever the number
+    of contexts and the horizon, with results checked as usual."""
+    bench = StepBench(dut)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    half = 0
+    for count, horizon in ((1, 1), (5, 3), (ZONES, MAX_HORIZON)):
+        active = sorted(int(c) for c in rng.choice(ZONES, size=count, replace=False))
+        contexts = {ctx: chained_context(rng, MAX_ORDER) for ctx in active}
+        await run_frame(bench, contexts, horizon, half)
+        assert bench.run_cycles == RUN_CYCLES, \
+            f"{count} contexts at H = {horizon} took {bench.run_cycles} cycles, not {RUN_CYCLES}"
+        half = 1 - half
