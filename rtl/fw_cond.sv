@@ -33,6 +33,11 @@ module fw_cond
     input  logic          [     COEF_W-1:0] i_coef_wr_data
 );
 
+  // parameter bounds
+  if (ZONES < 2 || ZONES > zones_of(VARIANT)) begin : g_zones_check
+    $error("fw_cond: ZONES must be 2 to %0d, not %0d", zones_of(VARIANT), ZONES);
+  end
+
   localparam int ZONE_IDX_W = $clog2(ZONES);
   localparam int ZONE_SLOTS = 8;
   localparam int CREDIT_W = $clog2(ZONE_SLOTS + 1);

@@ -29,12 +29,7 @@ module fw_cond_biquad
 );
 
   localparam int TAPS = COEF_PER_SECTION;
-  localparam int TAP_COEF_W = COEF_W;
-  localparam int MAC_W = VALUE_W + TAP_COEF_W + 5;
-  localparam int BOOTH_ROWS = (TAP_COEF_W + 1) / 2;
-  localparam int ROW_W = VALUE_W + 1;
-  localparam int ADDENDS = TAPS * BOOTH_ROWS + TAPS + 1;
-  localparam int LEVELS = reduce_levels(ADDENDS);
+  localparam int MAC_W = VALUE_W + COEF_W + 5;
   localparam int ROUND_W = MAC_W - COEF_FRAC;
   localparam int STATE_W = 4 * VALUE_W;
   localparam int TAP_U = 0;
@@ -42,8 +37,8 @@ module fw_cond_biquad
   localparam int TAP_U2 = 2;
   localparam int TAP_V1 = 3;
   localparam int TAP_V2 = 4;
-  localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
-  localparam logic [MAC_W-1:0] ROW_BIAS = row_bias();
+  localparam logic [TAPS-1:0] FEEDBACK_TAPS = (TAPS'(1) << TAP_V1) | (TAPS'(1) << TAP_V2);
+  localparam logic [MAC_W-1:0] ROUND_HALF = MAC_W'(1) << (COEF_FRAC - 1);
 
   localparam int STAGES = 6;
   localparam int STAGE_A = 0;
@@ -53,41 +48,6 @@ module fw_cond_biquad
   localparam logic signed [ROUND_W-1:0] VALUE_MIN = -(ROUND_W'(1) <<< (VALUE_W - 1));
 
   typedef logic [COEF_PER_SECTION-1:0][COEF_W-1:0] coef_row_t;
-
-  // rows left after the given number of carry-save levels
-  function automatic int rows_after(int levels);
-    int rows;
-    rows = ADDENDS;
-    for (int level = 0; level < levels; level++) begin
-      rows = 2 * (rows / 3) + rows % 3;
-    end
-    return rows;
-  endfunction
-
-  function automatic int reduce_levels(int addends);
-    int rows;
-    int levels;
-    rows = addends;
-    levels = 0;
-    while (rows > 2) begin
-      rows = 2 * (rows / 3) + rows % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  // Every Booth row has its sign bit inverted, which adds 2^32 at the row's weight, so the sum
-  // of those offsets is taken off once, together with the rounding half.
-  function automatic logic [MAC_W-1:0] row_bias();
-    logic [MAC_W-1:0] bias;
-    bias = ROUND_HALF;
-    for (int t = 0; t < TAPS; t++) begin
-      for (int i = 0; i < BOOTH_ROWS; i++) begin
-        bias = bias - (MAC_W'(1) << (ROW_W - 1 + 2 * i));
-      end
-    end
-    return bias;
-  endfunction
 
   typedef struct packed {
     logic [ZONE_IDX_W-1:0] zone;
@@ -105,51 +65,52 @@ module fw_cond_biquad
   } state_t;
 
   // slot control per stage
-  logic                                           issue_valid;
-  slot_t                                          issue;
-  logic signed [   VALUE_W-1:0]                   issue_u;
-  logic        [    STAGES-1:0]                   valid_r;
-  slot_t                                          slot_r        [STAGES];
-  logic        [ SECTION_W-1:0]                   last_section;
-  logic                                           recirculate;
+  logic                                          issue_valid;
+  slot_t                                         issue;
+  logic signed [  VALUE_W-1:0]                   issue_u;
+  logic        [   STAGES-1:0]                   valid_r;
+  slot_t                                         slot_r        [STAGES];
+  logic        [SECTION_W-1:0]                   last_section;
+  logic                                          recirculate;
 
   // section state
-  logic                                           ram_rd_en;
-  logic                                           ram_wr_en;
-  logic        [  STATE_AW-1:0]                   ram_rd_addr;
-  logic        [  STATE_AW-1:0]                   ram_wr_addr;
-  state_t                                         ram_rd_data;
-  state_t                                         ram_wr_data;
-  logic        [     ZONES-1:0][MAX_SECTIONS-1:0] state_valid_r;
-  state_t                                         state_sel;
-  coef_row_t                                      coef_sel;
+  logic                                          ram_rd_en;
+  logic                                          ram_wr_en;
+  logic        [ STATE_AW-1:0]                   ram_rd_addr;
+  logic        [ STATE_AW-1:0]                   ram_wr_addr;
+  state_t                                        ram_rd_data;
+  state_t                                        ram_wr_data;
+  logic        [    ZONES-1:0][MAX_SECTIONS-1:0] state_valid_r;
+  state_t                                        state_sel;
+  coef_row_t                                     coef_sel;
 
   // multiply and accumulate
-  logic signed [   VALUE_W-1:0]                   a_u_r;
-  logic signed [   VALUE_W-1:0]                   b_op_r        [  TAPS];
-  logic signed [TAP_COEF_W-1:0]                   b_coef_r      [  TAPS];
-  logic        [     MAC_W-1:0]                   tree          [LEVELS+1][ADDENDS];
-  logic        [     MAC_W-1:0]                   c_sum_r;
-  logic        [     MAC_W-1:0]                   c_carry_r;
-  logic signed [     MAC_W-1:0]                   d_mac_r;
-  logic signed [   ROUND_W-1:0]                   rounded;
-  logic signed [   VALUE_W-1:0]                   e_v_r;
-  logic signed [   VALUE_W-1:0]                   v;
+  logic signed [  VALUE_W-1:0]                   a_u_r;
+  logic        [     TAPS-1:0][     VALUE_W-1:0] b_op_r;
+  coef_row_t                                     b_coef_r;
+  logic        [    MAC_W-1:0]                   mac_sum;
+  logic        [    MAC_W-1:0]                   mac_carry;
+  logic        [    MAC_W-1:0]                   c_sum_r;
+  logic        [    MAC_W-1:0]                   c_carry_r;
+  logic signed [    MAC_W-1:0]                   d_mac_r;
+  logic signed [  ROUND_W-1:0]                   rounded;
+  logic signed [  VALUE_W-1:0]                   e_v_r;
+  logic signed [  VALUE_W-1:0]                   v;
 
   // words carried to the write back
-  logic signed [   VALUE_W-1:0]                   c_u_r;
-  logic signed [   VALUE_W-1:0]                   c_u1_r;
-  logic signed [   VALUE_W-1:0]                   c_v1_r;
-  logic signed [   VALUE_W-1:0]                   d_u_r;
-  logic signed [   VALUE_W-1:0]                   d_u1_r;
-  logic signed [   VALUE_W-1:0]                   d_v1_r;
-  logic signed [   VALUE_W-1:0]                   e_u_r;
-  logic signed [   VALUE_W-1:0]                   e_u1_r;
-  logic signed [   VALUE_W-1:0]                   e_v1_r;
-  logic signed [   VALUE_W-1:0]                   x_v_r;
-  logic signed [   VALUE_W-1:0]                   x_u_r;
-  logic signed [   VALUE_W-1:0]                   x_u1_r;
-  logic signed [   VALUE_W-1:0]                   x_v1_r;
+  logic signed [  VALUE_W-1:0]                   c_u_r;
+  logic signed [  VALUE_W-1:0]                   c_u1_r;
+  logic signed [  VALUE_W-1:0]                   c_v1_r;
+  logic signed [  VALUE_W-1:0]                   d_u_r;
+  logic signed [  VALUE_W-1:0]                   d_u1_r;
+  logic signed [  VALUE_W-1:0]                   d_v1_r;
+  logic signed [  VALUE_W-1:0]                   e_u_r;
+  logic signed [  VALUE_W-1:0]                   e_u1_r;
+  logic signed [  VALUE_W-1:0]                   e_v1_r;
+  logic signed [  VALUE_W-1:0]                   x_v_r;
+  logic signed [  VALUE_W-1:0]                   x_u_r;
+  logic signed [  VALUE_W-1:0]                   x_u1_r;
+  logic signed [  VALUE_W-1:0]                   x_v1_r;
 
   // issue, a returning zone goes ahead of a new one
   assign last_section = (i_sections == '0) ? '0 : SECTION_W'(i_sections - 3'd1);
@@ -239,69 +200,27 @@ module fw_cond_biquad
     b_op_r[TAP_U2] <= state_sel.u2;
     b_op_r[TAP_V1] <= state_sel.v1;
     b_op_r[TAP_V2] <= state_sel.v2;
-    b_coef_r[TAP_U] <= TAP_COEF_W'($signed(coef_sel[0]));
-    b_coef_r[TAP_U1] <= TAP_COEF_W'($signed(coef_sel[1]));
-    b_coef_r[TAP_U2] <= TAP_COEF_W'($signed(coef_sel[2]));
-    b_coef_r[TAP_V1] <= TAP_COEF_W'($signed(coef_sel[3]));
-    b_coef_r[TAP_V2] <= TAP_COEF_W'($signed(coef_sel[4]));
+    b_coef_r <= coef_sel;
   end
 
-  // stage b: Booth rows of all five products reduced to one sum and one carry row
-  always_comb begin
-    logic [MAC_W-1:0] negates[TAPS];
-    for (int level = 0; level <= LEVELS; level++) begin
-      for (int k = 0; k < ADDENDS; k++) begin
-        tree[level][k] = '0;
-      end
-    end
-    for (int t = 0; t < TAPS; t++) begin
-      logic [TAP_COEF_W+1:0] bits;
-      logic [     ROW_W-1:0] once_row;
-      logic [     ROW_W-1:0] twice_row;
-      bits = {b_coef_r[t][TAP_COEF_W-1], b_coef_r[t], 1'b0};
-      once_row = {b_op_r[t][VALUE_W-1], b_op_r[t]};
-      twice_row = {b_op_r[t], 1'b0};
-      negates[t] = '0;
-      for (int i = 0; i < BOOTH_ROWS; i++) begin
-        logic             once;
-        logic             twice;
-        logic             negate_row;
-        logic [ROW_W-1:0] row;
-        once = bits[2*i+1] ^ bits[2*i];
-        twice = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i])
-            || (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
-        negate_row = bits[2*i+2] && !(bits[2*i+1] && bits[2*i]);
-
-        // feedback taps are subtracted by negating their digits
-        if (t >= TAP_V1) begin
-          negate_row = !negate_row;
-        end
-
-        row = once ? once_row : (twice ? twice_row : '0);
-        row = row ^ {ROW_W{negate_row}};
-        tree[0][t*BOOTH_ROWS+i] = MAC_W'({!row[ROW_W-1], row[ROW_W-2:0]}) << (2 * i);
-        negates[t][2*i] = negate_row;
-      end
-      tree[0][TAPS*BOOTH_ROWS+t] = negates[t];
-    end
-    tree[0][ADDENDS-1] = ROW_BIAS;
-
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int g = 0; g < rows_after(level) / 3; g++) begin
-        tree[level+1][2*g] = tree[level][3*g] ^ tree[level][3*g+1] ^ tree[level][3*g+2];
-        tree[level+1][2*g+1] = ((tree[level][3*g] & tree[level][3*g+1])
-            | (tree[level][3*g] & tree[level][3*g+2])
-            | (tree[level][3*g+1] & tree[level][3*g+2])) << 1;
-      end
-      for (int k = 3 * (rows_after(level) / 3); k < rows_after(level); k++) begin
-        tree[level+1][k-rows_after(level)/3] = tree[level][k];
-      end
-    end
-  end
+  // stage b: all five products reduced to one sum and one carry row
+  fw_booth_csa #(
+      .TERMS   (TAPS),
+      .A_W     (VALUE_W),
+      .B_W     (COEF_W),
+      .OUT_W   (MAC_W),
+      .SUBTRACT(FEEDBACK_TAPS),
+      .OFFSET  (ROUND_HALF)
+  ) u_mac (
+      .i_a    (b_op_r),
+      .i_b    (b_coef_r),
+      .o_sum  (mac_sum),
+      .o_carry(mac_carry)
+  );
 
   always_ff @(posedge i_clk) begin
-    c_sum_r <= tree[LEVELS][0];
-    c_carry_r <= tree[LEVELS][1];
+    c_sum_r <= mac_sum;
+    c_carry_r <= mac_carry;
     c_u_r <= b_op_r[TAP_U];
     c_u1_r <= b_op_r[TAP_U1];
     c_v1_r <= b_op_r[TAP_V1];
@@ -310,9 +229,9 @@ module fw_cond_biquad
   // stage c: the one carry-propagate add
   always_ff @(posedge i_clk) begin
     d_mac_r <= signed'(c_sum_r) + signed'(c_carry_r);
-    d_u_r <= c_u_r;
-    d_u1_r <= c_u1_r;
-    d_v1_r <= c_v1_r;
+    d_u_r   <= c_u_r;
+    d_u1_r  <= c_u1_r;
+    d_v1_r  <= c_v1_r;
   end
 
   // stage d: scale back and saturate

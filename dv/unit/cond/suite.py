@@ -9,6 +9,7 @@ def sources():
         "rtl/pkg/fw_reg_pkg.sv",
         "rtl/common/fw_ram_1r1w.sv",
         "rtl/common/fw_fifo.sv",
+        "rtl/common/fw_booth_csa.sv",
     ] + sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("fw_cond*.sv"))
 
 

@@ -175,8 +175,9 @@ class CondBench:
         self.expected_zones.append(dict(frame=frame, abort=1))
         self.expected_frames.append(dict(frame=frame, epoch=epoch, abort=1))
 
-    def queue_frame(self, frame, cfg=None, below_share=0.2, rate_bin=None):
-        """Results of one frame, and the samples the model gives for them."""
+    def queue_frame(self, frame, cfg=None, below_share=0.2, rate_bin=None, cods=None):
+        """Results of one frame, and the samples the model gives for them. Cods are drawn at
+        random unless given for every zone."""
         zones = self.zones
         epoch = self.epoch
         if cfg is not None:
@@ -203,6 +204,8 @@ class CondBench:
             count = self.rng.randrange(0, 1 << 20)
             net.append(-count if below and self.rng.random() < 0.3 else (0 if below else count))
             cod = 0 if below else self.rng.randrange(-(1 << self.cod_bits), 1 << self.cod_bits)
+            if cods is not None and not below:
+                cod = cods[z]
             cod_y = 0
             if zones == 16 and not below:
                 cod_y = self.rng.randrange(-(1 << self.cod_bits), 1 << self.cod_bits)
@@ -478,3 +481,72 @@ async def test_reset_mid_frame(dut):
         await fresh.drain()
     assert not fresh.errors, f"{len(fresh.errors)} mismatches, first: {fresh.errors[0]}"
     assert fresh.frames_done == 12
+
+
+@cocotb.test()
+async def test_full_weight_range(dut):
+    """Zone weights over the whole signed 16-bit range, both ends included, and weights from 1.5
+    up and below -1.5, whose top Booth digit is +2 or -2. Cods reach 2^31, so the zone samples
+    also reach their limits. Every frame takes a new frame group."""
+    bench = CondBench(dut, 131)
+    bench.cod_bits = 31
+    await bench.start()
+    rng = bench.rng
+    edges = [-0x8000, -0x7FFF, -0x6001, -0x4000, -1, 0, 1, 0x4000, 0x6000, 0x7FFF]
+
+    def weights():
+        return [rng.choice(edges) if rng.random() < 0.4 else rng.randrange(-0x8000, 0x8000)
+                for _ in range(16)]
+
+    cfg = await first_group(bench, bench.random_config())
+    cfg.weight = weights()
+    cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg, below_share=0.0)
+    await bench.drain()
+    frames = 40
+    for frame in range(1, frames):
+        new = bench.random_config()
+        new.weight = weights()
+        bench.queue_frame(frame, new, below_share=rng.choice([0.0, 0.2]))
+        await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == frames
+
+
+@cocotb.test()
+async def test_rounding_ties(dut):
+    """One section with b0 of one LSB and the other coefficients 0, then b0 of minus one LSB,
+    and zone inputs d = 32640 and then d = -32640. Each puts the section sum exactly on the
+    rounding tie of v and gives v = 128, which is again a tie for y, so y = 1. A sum one LSB
+    low, as from a lost negation bit of a Booth row, gives y = 0."""
+    bench = CondBench(dut, 141)
+    await bench.start()
+    zones = bench.zones
+    tie = 32640
+
+    def single_section(b0):
+        words = [b0, 0, 0, 0, 0] + [0] * (PAD_WORD - 5)
+        return [words + [0] for _ in range(RATE_BINS)]
+
+    def ties_reached():
+        got = [entry["y"] for entry in list(bench.expected_zones)[-zones:]]
+        assert got == [1] * zones, f"model gives y = {got}, the cods miss the tie"
+
+    cfg = bench.random_config(sections=1)
+    cfg.baseline = 0
+    await bench.write_coefficients(single_section(1))
+    cfg.coef_swap = True
+    cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg, below_share=0.0, cods=[0] * zones)
+    bench.queue_frame(1, below_share=0.0, cods=[tie] * zones)
+    ties_reached()
+    await bench.drain()
+
+    await bench.write_coefficients(single_section(-1))
+    swap = copy.copy(cfg)
+    swap.coef_swap = True
+    bench.queue_frame(2, swap, below_share=0.0, cods=[0] * zones)
+    ties_reached()
+    await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == 3
