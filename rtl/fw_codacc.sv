@@ -21,6 +21,11 @@ module fw_codacc
     input  logic     i_req_ready
 );
 
+  // parameter bounds
+  if (ZONES < 1 || ZONES > zones_of(VARIANT)) begin : g_zones_check
+    $error("fw_codacc: ZONES must be 1 to %0d, not %0d", zones_of(VARIANT), ZONES);
+  end
+
   localparam int BANKS = 2;
   localparam int COUNT_SUM_W = $clog2(LANES + 1) + 1;
   localparam int POS_SUM_W = POS_W + $clog2(LANES) + 1;
