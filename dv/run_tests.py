@@ -71,6 +71,54 @@ def load_known_failures():
     return known
 
 
+def split_name(name):
+    """suite::test@seedN into (suite, test, label), the label empty for the run at --seed."""
+    suite, _, rest = name.partition("::")
+    test, at, seed = rest.partition("@")
+    return suite, test, f"@{seed}" if at else ""
+
+
+def judge(outcomes, known, suites, ran, selected):
+    """Result lines, failures and known failure list errors of a run. suites maps every suite
+    to its stimulus seeds, ran holds the (suite, label) runs made, and selected the tests
+    named for each suite, none meaning all."""
+    lines = []
+    failed = expected = 0
+    names = set()
+    fixed = []
+    for name, ok, note in sorted(outcomes):
+        names.add(name)
+        if ok:
+            lines.append(f"PASS   {name}")
+            if name in known:
+                fixed.append(name)
+
+        # a skipped test never counts as its known failure, since it did not run
+        elif name in known and note != "skipped":
+            expected += 1
+            lines.append(f"KNOWN  {name}  ({known[name]})")
+        else:
+            failed += 1
+            lines.append(f"FAIL   {name}  {note}")
+
+    unmatched = []
+    for name in sorted(known):
+        suite, test, label = split_name(name)
+        labels = {""} | {f"@seed{seed}" for seed in suites.get(suite, ())}
+        if suite not in suites or not test or label not in labels:
+            unmatched.append(f"{name}  (no such suite, test or seed)")
+        elif (suite, label) in ran and (not selected.get(suite) or test in selected[suite]) \
+                and name not in names:
+            unmatched.append(f"{name}  (no result of this name in the run)")
+
+    lines.append(f"known failures: {expected}")
+    for name in fixed:
+        lines.append(f"ERROR  listed as a known failure but passed: {name}")
+    for entry in unmatched:
+        lines.append(f"ERROR  listed as a known failure but matched no test: {entry}")
+    return lines, failed, len(fixed) + len(unmatched)
+
+
 def source_root(path):
     """RTL comes from RTL_ROOT (a mutant copy when given), everything else from the tree."""
     return RTL_ROOT if path.startswith("rtl/") else ROOT
@@ -187,6 +235,7 @@ def main():
         BUILD = Path(args.build).resolve()
 
     suites = load_suites()
+    every_suite = {suite["name"]: tuple(suite.get("seeds", ())) for suite in suites}
     if args.list:
         for suite in suites:
             print(suite["name"])
@@ -248,20 +297,18 @@ def main():
                     outcomes.append((f"{futures[future]}::build", False,
                                      str(error).splitlines()[0]))
 
-    passed = failed = expected = 0
-    for name, ok, note in sorted(outcomes):
-        if ok:
-            passed += 1
-            print(f"PASS   {name}")
-        elif name in known:
-            expected += 1
-            print(f"KNOWN  {name}  ({known[name]})")
-        else:
-            failed += 1
-            print(f"FAIL   {name}  {note}")
-    print(f"known failures: {expected}, time {time.time() - start:.0f} s")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    ran = set()
+    for suite in suites:
+        ran.add((suite["name"], ""))
+        if args.stimulus_seeds:
+            ran |= {(suite["name"], f"@seed{seed}") for seed in suite.get("seeds", ())
+                    if seed != args.seed}
+    lines, failed, errors = judge(outcomes, known, every_suite, ran, testcases)
+    print("\n".join(lines))
+    print(f"time {time.time() - start:.0f} s")
+    passed = sum(1 for _, ok, _ in outcomes if ok)
+    print(f"{passed} passed, {failed} failed, {errors} known failure list errors")
+    return 1 if failed or errors else 0
 
 
 if __name__ == "__main__":

@@ -779,6 +779,14 @@ class Bench:
     async def cycles(self, count):
         await ClockCycles(self.clock, count)
 
+    async def until(self, condition, limit, describe, step=1):
+        """Poll condition every step cycles. After limit cycles the test fails with the text
+        that describe returns."""
+        start = self.cycle
+        while not condition():
+            assert self.cycle - start < limit, describe()
+            await self.cycles(step)
+
     # end of test
 
     def finish(self, coverage_file=None):

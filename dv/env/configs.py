@@ -1,6 +1,8 @@
 """Scan set-ups shared by the top-level tests: ring table, zones and random frame groups."""
 
 from model import config
+from model.fw_model import OKAY
+from phantom import coefficients
 
 
 def linear_ring_table(rings, offset=200, pitch=32):
@@ -53,6 +55,14 @@ def random_frame_group(rng, variant, table, frame_len=4, sections=0, reject=None
         regs[f"ZONE_LO{z}"] = lo
         regs[f"ZONE_HI{z}"] = hi
     return regs
+
+
+async def load_butterworth(bench, sections=4):
+    """Low-pass Butterworth design written as the whole of rate bin 0, unused words zero."""
+    words = coefficients.quantize(coefficients.design("butter_low", sections))
+    for index, value in enumerate(coefficients.table_bin(words)):
+        await bench.write(config.COEF_BASE + 4 * index, value & 0x3FFFF, expect=OKAY)
+    return words
 
 
 async def prepare(bench, regs, table=None, commit=True):

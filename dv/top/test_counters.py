@@ -42,11 +42,10 @@ class CounterTest(FrameTest):
 
     async def all_markers_out(self, limit=60_000):
         bench = self.bench
-        start = bench.cycle
-        while len(bench.scoreboard.markers_out) < len(bench.model.closed_frames):
-            assert bench.cycle - start < limit, \
-                f"{len(bench.scoreboard.markers_out)} of {len(bench.model.closed_frames)} markers"
-            await bench.cycles(8)
+        await bench.until(
+            lambda: len(bench.scoreboard.markers_out) >= len(bench.model.closed_frames), limit,
+            lambda: f"{len(bench.scoreboard.markers_out)} of {len(bench.model.closed_frames)} "
+                    f"markers", step=8)
         await bench.cycles(SETTLE)
 
     async def check_frame_counters(self, where):

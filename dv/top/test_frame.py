@@ -152,10 +152,8 @@ class FrameTest(FwTest):
 
     async def wait_beats(self, count, limit=400_000):
         bench = self.bench
-        start = bench.cycle
-        while bench.model.beat_index < count:
-            assert bench.cycle - start < limit, f"{bench.model.beat_index} of {count} beats"
-            await bench.cycles(16)
+        await bench.until(lambda: bench.model.beat_index >= count, limit,
+                          lambda: f"{bench.model.beat_index} of {count} beats", step=16)
 
     def zone_events(self, counts, delayed, spread=0.25, bounds=None):
         """Scripted events of one frame, prompts near each zone centre and delayed ones spread."""

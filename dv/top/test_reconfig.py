@@ -97,10 +97,11 @@ class ReconfigTest(TraceTest):
         await bench.commit(COMMIT_MODEL)
         await self.setup_trace(slots=32)
 
-    async def start(self, periods, rate=10.0, period=14.0):
-        phantom = self.phantom(periods, int(self.rng.integers(1 << 16)), rate, period)
+    async def start(self, periods, rate=10.0, period=14.0, send=True, **extra):
+        phantom = self.phantom(periods, int(self.rng.integers(1 << 16)), rate, period, **extra)
         await self.bench.write("CTRL", ENABLE_ALL, expect=OKAY)
-        self.send(phantom.beats(self.lanes, single=0.1))
+        if send:
+            self.send(phantom.beats(self.lanes, single=0.1))
         return phantom
 
     async def feed(self, phantom, stop, minimum=0, start=0):
@@ -247,10 +248,8 @@ class ReconfigTest(TraceTest):
 
     async def wait_frame(self, frame, limit=400_000):
         bench = self.bench
-        start = bench.cycle
-        while bench.model.frame < frame:
-            assert bench.cycle - start < limit, f"frame {bench.model.frame}, waiting for {frame}"
-            await bench.cycles(8)
+        await bench.until(lambda: bench.model.frame >= frame, limit,
+                          lambda: f"frame {bench.model.frame}, waiting for {frame}", step=8)
 
     async def finish_scan(self, minimum):
         frames = await self.finish(minimum)
@@ -445,8 +444,7 @@ class test_commit_then_zone_off(ReconfigTest):
         group = dataclasses.replace(model_group(rng, self.zones, order=3, block_len=12),
                                     host_sample=0, ext_source=0)
         await self.prepare(group)
-        phantom = self.phantom(2 * 80, int(rng.integers(1 << 16)), 10.0, 14.0)
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        phantom = await self.start(2 * 80, send=False)
         done = []
         watcher = cocotb.start_soon(self.watch_commit(lambda: done))
         sent = await self.feed(phantom, lambda: bench.model.frame >= 4)
@@ -497,8 +495,7 @@ class test_commit_outside_scan(ReconfigTest):
         group = dataclasses.replace(model_group(rng, self.zones, order=2, block_len=4),
                                     host_sample=0, ext_source=0)
         await self.prepare(group)
-        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0)
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        phantom = await self.start(2 * 16, send=False)
         await self.feed(phantom, lambda: False)
         await self.finish(15)
         await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
@@ -514,8 +511,7 @@ class test_commit_outside_scan(ReconfigTest):
         # the next scan
         opened = len(bench.model.frame_path.history)
         tags = len(split_frames(phantom.words)) + 1
-        phantom = self.phantom(2 * 16, int(rng.integers(1 << 16)), 10.0, 14.0, start_tag=tags)
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        phantom = await self.start(2 * 16, send=False, start_tag=tags)
         await self.feed(phantom, lambda: False)
         frames = await self.finish_scan(30)
         restart = frames[opened]["restart"]
@@ -574,8 +570,7 @@ class test_reconfig_random(ReconfigTest):
     async def run(self):
         bench, rng = self.bench, self.rng
         await self.prepare()
-        phantom = self.phantom(2 * 160, int(rng.integers(1 << 16)), 10.0, 14.0)
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        phantom = await self.start(2 * 160, send=False)
         changing = []
         feeder = cocotb.start_soon(self.feed(phantom, lambda: not changing and
                                              self.commits_due(), minimum=64))
@@ -786,10 +781,9 @@ class test_learned_state_reset(ReconfigTest):
         group = dataclasses.replace(model_group(rng, zones, order=3, block_len=8),
                                     host_sample=0, ext_source=0, theta0=theta0)
         await self.prepare(group)
-        phantom = self.phantom(2 * 80, int(rng.integers(1 << 16)), 10.0, 14.0)
+        phantom = await self.start(2 * 80, send=False)
         self.periods = split_frames(phantom.words)
         self.sent = 0
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
         self.send_words(phantom.words[:1])
         done = []
         consumer = cocotb.start_soon(self.consume(every=500, stop=lambda: done))

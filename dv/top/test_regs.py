@@ -852,10 +852,8 @@ class test_reset_all_in_flight(TraceTest):
         self.send(self.phantom(40, self.seed, 8.0, 8.0).beats(self.lanes))
 
         # a burst in progress on m_axi and o_irq raised by the first markers
-        start = bench.cycle
-        while not (self.memory.writing and int(dut.irq.value)):
-            assert bench.cycle - start < 100_000, "no trace burst in progress with o_irq high"
-            await RisingEdge(bench.clock)
+        await bench.until(lambda: self.memory.writing and int(dut.irq.value), 100_000,
+                          lambda: "no trace burst in progress with o_irq high")
         bursts = (len(self.memory.addresses) + len(self.memory.writing)
                   + len(self.memory.waiting))
 

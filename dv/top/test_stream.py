@@ -5,14 +5,13 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from env.bench import FLAG_M_READY, FLAG_S_READY
-from env.configs import linear_ring_table, prepare, random_frame_group
+from env.configs import linear_ring_table, load_butterworth, prepare, random_frame_group
 from env.uvm import FwTest
 from env.words import (Beat, StreamGenerator, StreamMix, beats_of_words, event_word,
                        marker_word, reserved_word, time_tag_word)
 from model import config
 from model.breathing import ModelGroup, Tap
 from model.fw_model import OKAY
-from phantom import coefficients
 
 LATENCY_LIMIT = 4096
 FRAME_BEATS = 4200
@@ -208,9 +207,7 @@ class test_ready_rule(FwTest):
         table = linear_ring_table(variant.rings)
         regs = random_frame_group(rng, variant, table, frame_len=8, sections=4,
                                   zone_enable=(1 << variant.zones) - 1)
-        words = coefficients.quantize(coefficients.design("butter_low", 4))
-        for index, value in enumerate(coefficients.table_bin(words)):
-            await bench.write(config.COEF_BASE + 4 * index, value & 0x3FFFF, expect=OKAY)
+        await load_butterworth(bench)
         await prepare(bench, regs, table)
         await bench.enable()
         bench.scoreboard.latency_limit = 4096
@@ -264,9 +261,7 @@ class test_ready_rule_order8(FwTest):
                                   zone_enable=(1 << variant.zones) - 1)
         regs["MIN_COUNT"] = 2
         regs["GATE_CTRL"] = 8 | (1 << 8) | (1 << 9) | (7 << 16)
-        words = coefficients.quantize(coefficients.design("butter_low", 4))
-        for index, value in enumerate(coefficients.table_bin(words)):
-            await bench.write(config.COEF_BASE + 4 * index, value & 0x3FFFF, expect=OKAY)
+        await load_butterworth(bench)
         await bench.write_many(order8_group().registers())
         await bench.commit(1 << config.COMMIT_MODEL)
         await prepare(bench, regs, table)

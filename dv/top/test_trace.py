@@ -671,11 +671,9 @@ class LimitWaitTest(ShortFrameTest):
 
     async def wait_at_limit(self, limit=200_000):
         bench = self.bench
-        start = bench.cycle
-        while len(bench.model.closed_frames) < self.frames_before \
-                or not self.waiting(bench.cycle):
-            assert bench.cycle - start < limit, "the input never waited at the frame limit"
-            await RisingEdge(bench.clock)
+        await bench.until(lambda: len(bench.model.closed_frames) >= self.frames_before
+                          and self.waiting(bench.cycle), limit,
+                          lambda: "the input never waited at the frame limit")
         return bench.cycle
 
     async def write_in_wait(self, register, value):

@@ -22,6 +22,9 @@ READ_LIMIT = 64
 PUSH_LIMIT = 4_000
 WATCHDOG = 40_000
 
+# the specification's bound on the take of the pair at the head of the pair FIFO
+T_TAKE = 40
+
 # latency budget of the specification at order 8 with 16 contexts: a frame without a block
 # end must finish within the QR update row, one with a block end within update, solve and the
 # parameter divisions with the theta return
@@ -59,6 +62,7 @@ class QrarrBench:
         self.pair_stall = 0
         self.pair_stall_low = False
         self.pair_stall_end = 0
+        self.pair_period = 0
         self.waits = dict(deepest=0, wraps=0, grant_push=0)
         self.commit_waits = 0
         self.frame_budget = True
@@ -224,7 +228,9 @@ class QrarrBench:
         dut.scanning.value = self.scanning
         dut.zone_enable.value = self.zone_enable
 
-        if self.pair_stall:
+        if self.pair_period:
+            dut.pair_ready.value = int(self.cycle % self.pair_period == 0)
+        elif self.pair_stall:
             if self.cycle >= self.pair_stall_end:
                 self.pair_stall_low = not self.pair_stall_low
                 length = rng.randint(1, self.pair_stall) if self.pair_stall_low else \
@@ -894,23 +900,17 @@ async def test_random_sweep(dut):
     bench.finish("random sweep")
 
 
-@cocotb.test()
-async def test_pair_stall_waits(dut):
-    """Every context ends its block in the same frame at order 8 while the pair consumer
-    holds its ready low for up to 39 cycles at a time, one cycle short of T_take, so places
-    queue for the pair slots. A hardware reset and a model commit each meet several waiting
-    places, and the state is compared with the model after each."""
-    bench = await setup(dut, 19)
+async def pair_wait_scan(bench, depth):
+    """Order 8 with every context ending its block in the same frame, then a hardware reset
+    and a model commit that each meet at least depth waiting places, with the state compared
+    after each. Returns the wait queue figures seen."""
+    dut = bench.dut
     rng = bench.rng
 
     # The frame budget assumes fw_pred takes pairs at the rate of its divider, far faster than
     # a take every T_take cycles, so only the scheduler bound of the assertions applies here.
     bench.frame_budget = False
-    bench.pair_stall = 39
     bench.theta_delay = (0, 40)
-
-    # no place waited with four contexts, so the wait checks apply to 16 only
-    deep = ZONES == 16
 
     group = random_group(rng, order=MAX_ORDER, block_len=4, forget=False)
     bench.check(await bench.commit(group), "commit not taken")
@@ -936,7 +936,8 @@ async def test_pair_stall_waits(dut):
     # hardware reset among waiting places
     frames(100, group.block_len)
     waiting = await deep_wait()
-    bench.check(not deep or waiting >= 2, f"{waiting} places waited at the hardware reset")
+    if depth:
+        bench.check(waiting >= depth, f"{waiting} places waited at the hardware reset")
     bench.scanning = 0
     await bench.hardware_reset()
     await bench.drain(limit=200_000)
@@ -953,8 +954,9 @@ async def test_pair_stall_waits(dut):
     bench.commit_request = replace(group, order=MAX_ORDER - 2, sigma0=group.sigma0 // 2 + 1)
     await bench.cycles(8)
     bench.check(bench.commit_request is None, "commit not presented")
-    bench.check(not deep or bench.commit_waits >= 2,
-                f"commit presented with {bench.commit_waits} places waiting")
+    if depth:
+        bench.check(bench.commit_waits >= depth,
+                    f"commit presented with {bench.commit_waits} places waiting")
     frames(400, 2 * group.block_len)
     await bench.drain(limit=200_000)
     await bench.finish_blocks(500)
@@ -962,10 +964,39 @@ async def test_pair_stall_waits(dut):
     await bench.compare_state()
 
     waits = bench.waits
-    dut._log.info(f"pair stall waits: deepest queue {waits['deepest']}, head wraps "
-                  f"{waits['wraps']}, grants with a push {waits['grant_push']}")
+    dut._log.info(f"pair waits: deepest queue {waits['deepest']}, head wraps {waits['wraps']}, "
+                  f"grants with a push {waits['grant_push']}")
+    return waits
+
+
+@cocotb.test()
+async def test_pair_stall_waits(dut):
+    """Every context ends its block in the same frame at order 8 while the pair consumer
+    holds its ready low for up to 39 cycles at a time, one cycle short of T_take, so places
+    queue for the pair slots. A hardware reset and a model commit each meet several waiting
+    places, and the state is compared with the model after each."""
+    bench = await setup(dut, 19)
+    bench.pair_stall = T_TAKE - 1
+
+    # no place waited with four contexts, so the wait checks apply to 16 only
+    deep = ZONES == 16
+
+    waits = await pair_wait_scan(bench, 2 if deep else 0)
     if deep:
         bench.check(waits["deepest"] >= 2, f"deepest wait queue {waits['deepest']}")
         bench.check(waits["wraps"] > 0, "the wait queue head never wrapped")
         bench.check(waits["grant_push"] > 0, "no grant from the queue met a push")
     bench.finish("pair stall waits")
+
+
+@cocotb.test()
+async def test_pair_slow_consumer(dut):
+    """The scan of test_pair_stall_waits with the pair consumer taking one pair every T_take
+    cycles, the slowest that the specification allows. The first place of every context holds
+    a slot, and at most two of those pairs are taken before the second places become ready,
+    one load and one solve level later, so at least two places wait with four contexts too."""
+    bench = await setup(dut, 20)
+    bench.pair_period = T_TAKE
+    waits = await pair_wait_scan(bench, 2)
+    bench.check(waits["wraps"] > 0, "the wait queue head never wrapped")
+    bench.finish("pair slow consumer")
