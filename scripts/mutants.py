@@ -2,9 +2,10 @@
 """Draws one-line RTL faults into the mutant table and runs each against its catching test.
 
 draw: candidate lines of a unit's files, less the assignments of reset branches, whose faults
-only flip a reset value, are split into control and data lines, and shuf
-(with a fixed random source) picks half of the unit's share from each. The first operator of
-OPERATORS that applies to the line gives the fault. Rows are only ever appended.
+only flip a reset value, are split into control and data lines, and shuf (with a fixed random
+source) picks half of the unit's share from each, or all of it from one kind with --kind. The
+first operator of OPERATORS that applies to the line gives the fault. Rows are only ever
+appended.
 
 run: each row is applied to a copy of rtl/ and its test is run on that copy under a wall-clock
 limit. Only a failure of the named test (of any test of the suite, for a row that names a suite)
@@ -164,7 +165,7 @@ def draw(args):
     control, data = candidates(args.files)
     control = [c for c in control if tuple(c.split(":")) not in taken]
     data = [d for d in data if tuple(d.split(":")) not in taken]
-    half = (args.count + 1) // 2
+    half = {"both": (args.count + 1) // 2, "control": args.count, "data": 0}[args.kind]
     picked = [(e, "control") for e in shuf(control, half, args.seed)]
     picked += [(e, "data") for e in shuf(data, args.count - len(picked), args.seed)]
     next_id = 1 + max((int(r["id"]) for r in rows), default=0)
@@ -368,6 +369,9 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                             help="draw half of each kind (default), or one kind only to even out "
+                             "a table whose earlier draws came out uneven")
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)

@@ -1,13 +1,13 @@
 # The fault writes one element past the end of the stage array, which elaboration drops, so the
 # two netlists must prove equal cell by cell.
-read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {gold}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {rtl}/common/fw_booth_csa.sv {gold}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
 prep -top fw_cond_biquad
 memory_map
 opt_clean
 rename fw_cond_biquad gold
 design -stash gold
 
-read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {gate}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
+read_slang -DSYNTHESIS {rtl}/pkg/fw_pkg.sv {rtl}/pkg/fw_reg_pkg.sv {rtl}/common/fw_ram_1r1w.sv {rtl}/common/fw_booth_csa.sv {gate}/fw_cond_biquad.sv --top fw_cond_biquad -G ZONES=16
 prep -top fw_cond_biquad
 memory_map
 opt_clean
