@@ -50,13 +50,14 @@ synth-unit:
 	  $(UNIT_PARAMS) RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT) $(PARAMS),$(UNIT_DIR))
 
-# layout pieces, each one unit or submodule with its parameters, longest first; fw_cond,
-# fw_pred and the rest of fw_geom and fw_qrarr are past 40,000 cells and have no piece
+# layout pieces, each one unit or submodule with its parameters, longest first; fw_pred and the
+# own logic of fw_qrarr and fw_qr_ctx have no piece
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cordic_rot trace cordic_vec gate div csr codacc qr_sched ingress qr_taps geom_table tag
+PIECES := cond pred geom cordic_rot trace cordic_vec gate div csr codacc qr_sched ingress qr_taps \
+  geom_table tag
 
 cordic_vec_UNIT := fw_qr_cordic
 cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
@@ -70,7 +71,9 @@ geom_table_UNIT := fw_geom_table
 geom_table_PARAMS := ENTRY_W 16 ENTRIES 1024 READS 4
 codacc_UNIT := fw_codacc
 codacc_PARAMS := VARIANT 1 ZONES 4
-$(foreach unit,ingress div gate tag trace csr,\
+geom_UNIT := fw_geom
+geom_PARAMS := VARIANT 1 LANES 1 NEWTON_STEPS 1
+$(foreach unit,ingress div cond pred gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
 # ingress has 2,235 ports on 4,191 cells, so at the default utilization its die edge is too

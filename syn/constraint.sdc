@@ -174,6 +174,17 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_csr)
       set_output_delay -max 550 -clock clk {*}$ref [get_ports o_low_zone]
     }
+    fw_codacc {
+      # i_req_ready is o_cod_ready of fw_div, decoded from its solve request and divider state
+      # (381 ps in its own netlist)
+      set_input_delay -max 600 -clock clk {*}$ref [get_ports i_req_ready]
+
+      # fw_div takes the request through its zone and side decode into its accept register (424 ps
+      # in its own netlist), and passes the valid on to o_solve_ready (240 ps), which fw_qrarr and
+      # fw_pred_solve read with a 650 ps budget
+      set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_req[*]}]
+      set_output_delay -max 900 -clock clk {*}$ref [get_ports o_req_valid]
+    }
     fw_qr_sched {
       # the retiring operation leaves a CORDIC output register through the OR and 2:1 mux of
       # fw_qr_ctx
