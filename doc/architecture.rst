@@ -69,9 +69,41 @@ Units
 Common cells sit behind wrappers in ``rtl/common``. ``fw_ram_1r1w`` is a
 behavioral model in simulation. When synthesized for ASAP7 it maps an array over
 4,096 bits onto tiles of the 128 x 64 register file macro (``fw_ram_1r1w_macro``)
-and keeps smaller arrays in flops. ``fw_ram_1rw`` is a single-port wrapper that
+and keeps smaller arrays in flops. The read data holds until the next read,
+because the wrapper keeps the last word read behind the macro. With ``HOLD`` = 0
+it is valid only in the cycle after the read, there is no hold register, and
+simulation gives X in later cycles. ``fw_ram_1rw`` is a single-port wrapper that
 no unit of the block instantiates. ``fw_fifo`` is a show-ahead FIFO in flops, and
 ``fw_reg_slice`` is a full-throughput skid buffer with registered outputs.
+
+``fw_booth_csa`` forms a sum of signed products without a carry-propagate
+add. It radix-4 Booth encodes the second operand of each of its ``TERMS``
+products, and reduces the Booth rows, one row of negation bits per product and
+one constant row in carry-save form to a sum row and a carry row. The constant
+row holds ``OFFSET`` and takes off the offsets of the inverted row sign bits.
+The cell holds no register, so the stage that instantiates it registers the
+two rows and places the one carry-propagate add where its timing allows.
+
+.. list-table:: ``fw_booth_csa`` parameters and ports
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Name
+     - Meaning
+   * - ``TERMS``
+     - number of products
+   * - ``A_W``, ``B_W``
+     - widths of the signed operands ``i_a[t]`` and ``i_b[t]``. ``i_b[t]`` is
+       Booth encoded into ``B_W`` / 2 rows, rounded up.
+   * - ``OUT_W``
+     - width of ``o_sum`` and ``o_carry``
+   * - ``SUBTRACT``
+     - bit t set negates product t
+   * - ``OFFSET``
+     - constant added to the result
+   * - ``o_sum``, ``o_carry``
+     - o_sum + o_carry = OFFSET + sum of (-1)^SUBTRACT[t] i_a[t] i_b[t],
+       modulo 2^OUT_W
 
 ::
 
@@ -224,16 +256,15 @@ Reset and abort items clear these bits and counts, so no RAM content is used
 before it was written.
 
 The biquad does not form its five products (b0 u, b1 u1, b2 u2, a1 v1 and
-a2 v2) one by one. Each coefficient is radix-4 Booth encoded into nine rows of
-its 32-bit operand, and the digits of the two feedback taps are negated, so
-they are subtracted. All 45 rows, the five rows of negation bits and one
-constant row are reduced in carry-save form within one stage. The constant
-holds the rounding half and takes off the offsets of the inverted row sign
-bits. The next stage does the only carry-propagate add, and the one after it
+a2 v2) one by one. One ``fw_booth_csa`` with five terms takes the 32-bit
+operands and the 18-bit coefficients, subtracts the two feedback taps and adds
+the rounding half 2^15 as its offset. Its 45 Booth rows, five rows of negation
+bits and one constant row are reduced to a sum and a carry row within one
+stage. The next stage does the only carry-propagate add, and the one after it
 scales back and saturates, so the loop keeps its six stages. The weight
-product in ``fw_cond_weight`` is built in the same way from eight Booth rows of
-the weight, and its sum and carry rows are merged with the zone sum by one
-carry-save level ahead of the add.
+product in ``fw_cond_weight`` is a ``fw_booth_csa`` with one term (24-bit
+sample, 16-bit weight, eight Booth rows), and its registered sum and carry
+rows are merged with the zone sum by one carry-save level ahead of the add.
 
 ``fw_cond`` holds the active zone enables, polarities, weights and zone bounds
 to find the zones whose learned state a new frame group changes, and takes
@@ -616,7 +647,8 @@ of every context.
        ``o_pred_rd_data``
      - in, out
      - Prediction read of the 8 parameters of a context in a half, with the
-       data one cycle later. It always gets the read port.
+       data one cycle later and held until the next read of the store. It
+       always gets the read port.
    * - ``i_host_rd_valid``, ``i_host_rd_addr``
      - in
      - Model window read, same request as ``fw_qrarr`` gets.
@@ -959,9 +991,9 @@ RAMs
        odd slots for the operand fetch and one 1R1W RAM for the rows
    * - prediction operand banks
      - ``fw_pred``
-     - 4 banks (step modulo 4) x 2 halves x max(ZONES, 8) x 4 tap pairs x 2
-       steps x 52 (two taps of 26), 1R1W, two 128 x 64 macros per total-body
-       bank and one per clinical bank
+     - 2 banks (step modulo 2) x 2 halves x max(ZONES, 8) x 4 steps x 2
+       words x 104 (four taps of 26), 1R1W without hold register, four 128 x
+       64 macros per total-body bank and two per clinical bank
    * - theta store
      - ``fw_pred``
      - 4 versions x max(ZONES, 8) x 256 (8 parameters of 32), 1R1W, four
@@ -1060,17 +1092,21 @@ described under Conditioning.
      - 56,148
 
 The flat synthesis of ``make -C syn synth-unit UNIT=fw_cond VARIANT=1`` gives
-45,737 cells with 14 macros (126,738 with 6 before the RAMs), against a budget
-of 40,000, and a setup slack of +953.4 ps at the slow corner before placement.
+45,609 cells with 14 macros (126,738 with 6 before the RAMs), against a budget
+of 40,000, and a setup slack of +849.6 ps at the slow corner before placement.
 The table was taken before the biquad and weight products were reduced in
 carry-save form (see Conditioning). With the separate multipliers the flat
-count was 55,259 cells, and the biquad change alone brought it to 46,209. The
-hold slack at the fast corner is -2.3 ps on 191 paths, each from a register
-straight into a write data pin of the state macro, with ideal clocks. The
-clinical variant (``VARIANT=0``) gave 65,189 cells with 6 macros before the
-carry-save change and has not been synthesized since. At 4 zones both RAMs
-stay under the macro threshold, and the side FIFO and the last outputs are
-added. What is left is mostly ``fw_cond`` itself, ``fw_cond_zone`` and the
+count was 55,259 cells, the biquad change alone brought it to 46,209 and both
+products to 45,737. Moving both into ``fw_booth_csa`` took it to 45,609. The
+worst setup path runs from a register through a buffer tree of wide fan-out
+into the net count sum (``net_sum_r``) of ``fw_cond`` and passes through
+neither product. The same run before that move gave +953.4 ps on the same end
+point. The hold slack at the fast corner is -2.3 ps on 192 paths, each from a
+register straight into a write data pin of the state or zone RAM macros, with
+ideal clocks. The clinical variant (``VARIANT=0``) gave 65,189 cells with 6
+macros before the carry-save change and has not been synthesized since. At 4
+zones both RAMs stay under the macro threshold, and the side FIFO and the last
+outputs are added. What is left is mostly ``fw_cond`` itself, ``fw_cond_zone`` and the
 8-entry FIFOs in flops. The budget is not met. ``ZONES`` can be set below the
 variant's count for a layout piece, but fewer zones do not make the unit
 smaller. At ``VARIANT 1 ZONES 8`` both RAMs fall under the macro threshold
@@ -1082,29 +1118,102 @@ cells each, beside the row buffers of every context in flops. Storage under
 Breathing model gives the reasons why the row buffers are not in a RAM.
 
 ``fw_pred`` keeps its operands and theta in register-file macros and computes
-with four multipliers. ``make -C syn synth-unit UNIT=fw_pred`` gives 62,247
-cells with 12 macros in the total-body variant and 45,224 cells with 8 macros
-in the clinical one. Synthesized alone the same way, each
-multiply-accumulate lane (``fw_pred_mac`` at 16 contexts) is 6,267 cells, about
-25,000 for the four, and ``fw_pred_solve`` is 8,072 cells with its four
-macros. Most of the rest is the
-predictions of earlier steps (ZONES x 7 x 24 bits), which stay in flops
-because the four lanes read them in every cycle, and the theta vector that
-each lane holds for its step. The operand banks and the theta store are sized
-for at least 8 contexts, so that the clinical variant also keeps them in
-macros rather than in flops.
+four exact 32 x 25 products per cycle on one Booth tree (see Prediction). The
+table gives the total-body variant before and after the change to the shared
+tree, each part synthesized alone with ``make -C syn synth-unit`` (``UNIT`` as
+named, ``VARIANT=1``, and ``PARAMS="ZONES 16"`` for ``fw_pred_step``). The line
+for the rest is the whole unit less the two parts, so it also holds the
+difference that flattening makes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - four lanes (372675e)
+     - shared tree (468e244)
+   * - ``fw_pred``, whole unit
+     - 62,589 cells, 12 macros, 8,247 flops
+     - 43,426 cells, 12 macros
+   * - ``fw_pred_step`` with its products
+     - 44,140 cells, 8 macros
+     - 23,931 cells, 8 macros
+   * - ``fw_pred_solve``
+     - 8,090 cells, 4 macros
+     - unchanged
+   * - ``fw_pred`` and ``fw_pred_rate``, by difference
+     - 10,359 cells
+     - 11,405 cells
+
+Before the change each of the four ``fw_pred_mac`` lanes was about 6,270
+cells, with its own theta vector (256 flops), accumulator and pipeline. The
+flops of ``fw_pred_step`` were mostly the earlier predictions of every context
+(16 x 7 x 24 = 2,688), the lane theta vectors (1,024) and the lane sum
+pipelines (716). The shared tree keeps 672 flops of earlier predictions, 128
+of held theta and one sum pipeline of 179, about 1,500 flops in all, so what
+is left of ``fw_pred_step`` is mostly the four products themselves. The unit is 3,426
+cells over its budget of 40,000. The clinical variant (45,169 cells with 8
+macros before the change) has not been synthesized since. The setup slack is
++838.3 ps at the slow corner. The hold slack at the fast corner is -4.9 ps on
+56 paths, each from an ``i_operand`` input straight into a write address pin
+of an operand bank macro, with ideal clocks and the default input delay.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
 A layout piece past about 40,000 cells can be laid out at a reduced size that
-repeats less, with every datapath at its full width and every pipeline stage in
-place. ``fw_codacc`` takes a zone count (``ZONES``), ``fw_geom`` a lane count
-(``LANES``) and a zone count (``ZONES``), and ``fw_qr_ctx`` a context count
-(``CONTEXTS``). Each defaults to the value of the variant in ``fw_pkg``, so the
-block is built as before. ``PARAMS`` of ``make -C syn synth-unit`` sets them as
-name and value pairs, for example ``PARAMS="ZONES 4"``, and the run gets a
-folder of its own.
+repeats less. Every datapath keeps its full width, and a pipeline loses only
+stages that repeat one that stays (CORDIC iterations differ only in the
+constant shift of their operands, and Newton steps not at all), so every
+distinct path between two flops is still laid out somewhere. The parameters below set the size. Each
+defaults to the size of the block, so the block is built as before. A value
+outside its range stops elaboration with an error that names the parameter and
+the range, and ``make elab`` elaborates every parameter out of range and fails
+if one is accepted (``scripts/elab_bounds.sh``). ``PARAMS`` of
+``make -C syn synth-unit`` sets them as name and value pairs, for example
+``PARAMS="ZONES 4"``, and the run gets a folder of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter
+     - Default
+     - Range
+   * - ``fw_codacc``, ``fw_geom``
+     - ``ZONES``
+     - ZONES of the variant
+     - 1 to the default
+   * - ``fw_cond``
+     - ``ZONES``
+     - ZONES of the variant
+     - 2 to the default
+   * - ``fw_geom``
+     - ``LANES``
+     - LANES of the variant
+     - 1 to the default
+   * - ``fw_qr_ctx``
+     - ``CONTEXTS``
+     - ZONES of the variant
+     - 2 to the default
+   * - ``fw_qrarr``, ``fw_qr_ctx`` (``fw_qr_cordic``)
+     - ``CORDIC_ITERATIONS`` (``ITERATIONS``)
+     - 24 (``CORDIC_ITER``)
+     - 1 to 24
+   * - ``fw_geom``, ``fw_geom_shift``, ``fw_geom_rsqrt``
+     - ``NEWTON_STEPS``
+     - 2 (``RSQRT_STEPS``)
+     - 1 to 2
+
+A CORDIC of fewer iterations has a smaller gain, so ``fw_qr_cordic`` gives its
+two compensation multipliers the constant round(2^24 / K) of its own iteration
+count, computed at elaboration by ``cordic_kinv`` in ``fw_pkg``. At 24
+iterations that is the specified 10188014, and an elaboration check compares
+the two. The pipeline is shorter by one cycle per iteration removed, and
+``fw_qrarr`` gives its scheduler the shorter latency. A reciprocal square root
+with one Newton step is seven cycles shorter, and ``fw_geom_shift`` and
+``fw_geom`` delay their side operands and lane fields by that much less. A
+shortened unit does not match the model and is not simulated. It exists to be
+laid out.
 
 The table gives the units at full size and at the size that would be laid out,
 and the submodules of ``fw_geom`` alone, each synthesized alone in the
@@ -1142,6 +1251,13 @@ address pin of a register-file macro, from an input port or a flop.
      - 732.7
      - -16.6
      - ``make -C syn synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1"``
+   * - ``fw_geom``
+     - ``LANES`` 1, ``NEWTON_STEPS`` 1
+     - 43,391
+     - 12
+     - 730.5
+     - -16.6
+     - the same with ``PARAMS="LANES 1 NEWTON_STEPS 1"``
    * - ``fw_geom_shift``
      - one lane, no parameters
      - 43,315
@@ -1163,20 +1279,29 @@ address pin of a register-file macro, from an input port or a flop.
      - 363.0
      - -2.2
      - ``make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4"``
+   * - ``fw_qr_ctx``
+     - ``CONTEXTS`` 4, ``CORDIC_ITERATIONS`` 2
+     - 85,997
+     - 4
+     - 571.5
+     - -2.2
+     - the same with ``PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"``
 
 The full-size ``fw_geom`` (103,606 cells) is listed with the other units in the
 README. ``fw_qr_ctx`` has not been synthesized at its full size of 16 contexts.
 ``VARIANT`` has no effect on ``fw_geom_shift`` and ``fw_geom_table``, which
 take no such parameter.
 
-The reduced ``fw_geom`` and ``fw_qr_ctx`` are still past 40,000 cells.
-``fw_geom`` with one lane keeps the TOF shift of that lane, and
-``fw_geom_shift`` alone is past 40,000 cells with no repetition left to
-remove, so the shift can only be laid out as it is. ``fw_qr_ctx`` keeps its
-three CORDIC pipelines at any context count. They are laid out as pieces of
-their own (``cordic_vec`` and ``cordic_rot``), so a piece of ``fw_qr_ctx``
-would also need them as macros or a shorter pipeline, and ``fw_qr_cordic`` has
-no parameter for its iteration count.
+``fw_geom`` with one lane keeps the TOF shift of that lane, whose two Newton
+steps are alike, so one lane with one step is the ``fw_geom`` piece.
+``fw_qr_ctx`` keeps its three CORDIC pipelines at any size. Pipelines of 2
+iterations save about 3,270 cells per iteration removed, but the unit stays
+past 80,000 cells with the scale and compensation multipliers of its pipelines
+and its own context logic, so it has no piece. Its own logic alone, with the
+pipelines as black boxes, is past twice the limit at 16 contexts (README,
+Layout), so a piece would need the pipelines as hard blocks and a reduced
+context count. The full-size pipelines are laid out as ``cordic_vec`` and
+``cordic_rot``.
 
 Breathing model
 ---------------
@@ -1476,22 +1601,23 @@ Prediction
 
 ``fw_pred`` predicts every context of a frame from the operands that the tap
 unit has fetched and from the theta that was current when ``fw_qrarr`` handed
-the frame over. ``fw_pred_step`` holds the operands and runs the steps on four
-``fw_pred_mac`` lanes, and ``fw_pred_solve`` holds theta. The arithmetic is
-that of the interface specification and is exact.
+the frame over. ``fw_pred_step`` holds the operands and computes the steps on
+one shared datapath of four products per cycle, and ``fw_pred_solve`` holds
+theta. The arithmetic is that of the interface specification and is exact.
 
 Operand banks
 ~~~~~~~~~~~~~
 
-The operands sit in four 1R1W banks. Bank b holds the steps s with s mod 4 =
-b, so banks 0 and 2 are written only from operand lane 0 and banks 1 and 3
-only from lane 1, and multiplier m reads only bank m. An entry is 26 bits: a
+The operands sit in two 1R1W banks. Bank l holds the steps whose lowest bit is
+l, so each bank is written only from operand lane l. An entry is 26 bits: a
 reference flag and either the signed operand or, for a reference, the negate
-bit and the source step. A bank word holds the entries of an even and an odd
-tap. The even tap is written with a zero partner and rewritten together with
-the odd tap in the next cycle, because the macro has no write mask. The last
-tap of an odd order therefore leaves its partner zero. The word address is
-{half, context, tap / 2, step / 4}.
+bit and the source step. A bank word of 104 bits holds the entries of four
+taps of one step (taps 0 to 3 or 4 to 7), which is what the datapath reads in
+one cycle. The taps of a step arrive in order, one per cycle, and each is
+written together with the earlier taps of its word, held in flops, and with
+zeros above it, because the macro has no write mask. Taps above the order
+therefore read as zero within their word. The word address is
+{half, context, step / 2, tap / 4}.
 
 Each bank has two halves. The array fills the half after that of the last
 ``mframe`` taken, while the prediction reads the other. A half is busy from the
@@ -1505,28 +1631,54 @@ outside the extent reads as zero, as an unwritten entry must.
 Schedule
 ~~~~~~~~
 
-Multiplier m computes step m and then step m + 4 of every context in context
-order, one tap per cycle, so a step takes 8 cycles. It starts 14 cycles after
-multiplier m - 1, and its second round starts max(8 ZONES, 56) cycles after
-its first. From the first operand read of a step to the cycle in which a later
-step can read its prediction takes 13 cycles, so every step finds the
-predictions of the earlier steps of its context written. The schedule is
-fixed. Every context and every step is computed, and the results of contexts
-with nothing to predict and of steps past the horizon are dropped. A run takes
-3 x 14 + 128 + 128 + 8 = 306 cycles in the total-body variant and 3 x 14 + 56
-+ 32 + 8 = 138 in the clinical one, from the start to the done pulse
-(``pred_step::test_fetch_overlaps_prediction`` prints it).
+A step of a context takes two cycles, taps 0 to 3 in the first and taps 4 to 7
+in the second, one tap on each of the four products. The contexts go in groups
+of four (of ZONES when ZONES is below four). A group computes step 0 of each of
+its contexts, then step 1 of each, and so on to step 7, and the next group
+follows at once. A step therefore starts ROUND = max(2 x 4, 5) = 8 cycles
+after the step before it of the same context.
 
-Because the lanes start 14 cycles apart, they start and finish their steps on
-different cycles modulo 8, so one theta read and one prediction write per
-cycle serve all four. At any cycle the four lanes also work on contexts that
-differ modulo 8. The predictions of earlier steps are therefore kept in flops
-in eight banks by context modulo 8, each read by at most one lane in a cycle.
+.. list-table:: Stages of one half of a step
+   :header-rows: 1
 
-A lane takes the theta vector of its context at the start of a step. Each
-product is formed as radix-4 Booth rows reduced to a sum and a carry row, which
-are added to the running sum. The sum starts from the rounding half 2^23, so
-the result needs only the shift by 24 and the saturation.
+   * - stage
+     - work
+   * - issue
+     - operand bank read, written extent
+   * - read
+     - entries from the bank output, earlier predictions and negation, theta
+       read in the first half
+   * - product
+     - ``fw_booth_csa`` with four terms on the registered operands and the
+       theta words straight from the store (the upper four held for the
+       second half), one sum and one carry row
+   * - sum
+     - the rows added to the step sum, which the first half starts from the
+       rounding half 2^23
+   * - done
+     - shift by 24, saturation, the earlier prediction written
+
+The prediction of a step is written in the fifth cycle after its first half
+was issued, and the read stage of a step issued 5 or more cycles after that
+first half sees it, so the 8 cycles of a round leave 3 to spare. Only the four
+contexts of the group in flight keep their earlier predictions, in flops of 4
+x 7 x 24 bits, one row per context modulo 4. The next group writes a row only
+after the last step of the group before it has read it. All four products of a
+cycle belong to one context and one step, so they share one theta read, one
+row of earlier predictions and one adder. The theta store is read once a step,
+in every second cycle, and the other cycles are left to the solve.
+
+The operand banks are read only in the cycle after each read, so they are
+built without the hold register that ``fw_ram_1r1w`` otherwise keeps behind a
+macro (``HOLD`` = 0). The theta store keeps its hold register, because the
+prediction read port of ``fw_pred_solve`` holds its data.
+
+The schedule is fixed. Every context and every step is computed, and the
+results of contexts with nothing to predict and of steps past the horizon are
+dropped. The last issue is at cycle ZONES / 4 x 8 x 8 - 1, and the done pulse
+comes with the last result 5 cycles later. A run takes 261 cycles in the
+total-body variant (``pred_step::test_fetch_overlaps_prediction`` prints it)
+and, by the same count, 69 in the clinical one.
 
 The first and the last step of every predicted zone are weighted and summed
 as they come out, so Chat and Chat1 are ready a few cycles after the run.

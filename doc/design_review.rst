@@ -13,6 +13,9 @@ in process, the pair slot queue of the scheduler, the shared accumulator
 adders, the conditioning state in RAM, the rebuilt prediction and the tap unit
 with separate row and fetch sequencers, was then
 reviewed on its own by a reviewer who had no part in it (CR-1 to CR-17).
+The conditioning products in Booth rows, the two prediction fixes and the
+prediction datapath shared by the four taps of a step were reviewed the same
+way (CR-18 onwards).
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -279,8 +282,9 @@ case only where it passes. A case with no passing test is marked not covered.
        second frame of a two-close beat behind a block end leaves after about
        4,200 cycles.
      - missed figure
-     - Four multiply-accumulate lanes, each reading its own operand bank. A
-       prediction takes 306 cycles at 16 contexts, H = 8 and eight taps.
+     - Four products per cycle. The four taps of one step and context are
+       read as one operand bank word and share one theta read and one adder.
+       A prediction takes 261 cycles at 16 contexts, H = 8 and eight taps.
      - ``dv/unit/pred/test_pred_step.py`` ``test_fetch_overlaps_prediction``
        for the prediction time, and ``dv/top/test_trace.py``
        ``test_two_closes_after_block_end`` (largest 3,837 cycles in the
@@ -379,9 +383,12 @@ case only where it passes. A case with no passing test is marked not covered.
        ``fw_geom`` and ``fw_qr_ctx`` have no bound check, so a zone count
        above 16 would wrap silently in a layout piece.
      - low
-     - None. ``fw_ddg`` passes only ``VARIANT``, so no built block is
-       affected.
-     - Not covered.
+     - Each size parameter, and the CORDIC iteration and Newton step counts
+       added since, stops elaboration with an error outside the range given
+       in the architecture description (Reduced sizes).
+     - ``make elab`` (``scripts/elab_bounds.sh``), which elaborates every
+       parameter out of range and fails if one is accepted, and elaborates
+       the smallest sizes.
    * - CR-10
      - A full reset of a context after a block end whose pivot was below the
        floor, while both frame halves hold a theta snapshot, finds no free
@@ -398,7 +405,9 @@ case only where it passes. A case with no passing test is marked not covered.
      - data corruption
      - Every fetch starts at tap 0 of step 0, which starts a new written
        extent for the context.
-     - ``dv/unit/pred/test_pred_step.py`` ``test_second_fetch_lower_order``.
+     - ``dv/unit/pred/test_pred_step.py``
+       ``test_second_fetch_lower_word_and_horizon`` (CR-23), and the
+       assertion ``fetch_starts_at_first_tap`` (CR-24).
    * - CR-12
      - The conditioning tests never use coefficients at the 18-bit extremes,
        cods past 2^24, baselines outside 2 to 8, or a reset in mid-frame.
@@ -423,6 +432,92 @@ case only where it passes. A case with no passing test is marked not covered.
    * - CR-17
      - A test listed as a known failure that passes is reported as a plain
        pass, so the list can go out of date without notice.
+     - low
+     - The test runner fails the run for a listed test that passes, for a
+       list entry that names no test of the run and for a listed test that
+       was skipped.
+     - ``dv/run_tests.py``, checked by hand with temporary list entries. The
+       runner has no self-test.
+   * - CR-18
+     - The conditioning tests draw zone weights within 0x4000 of zero, apart
+       from exactly -2.0, so the top Booth digit of +2 of the weight product
+       is never formed. A fault in that digit (weight 0x6000 times sample 1
+       giving -8192 instead of 24576) passes every conditioning test.
+     - medium
+     - A test with zone weights over the whole signed 16-bit range and a new
+       frame group every frame.
+     - ``dv/unit/cond/test_cond.py`` ``test_full_weight_range``, which fails
+       on that fault.
+   * - CR-19
+     - An error of one LSB in the biquad sum (the +1 of a negated Booth row
+       left out) does not show at the unit's ports in any conditioning test.
+     - medium
+     - A directed test that puts the biquad sum exactly on a rounding tie,
+       one section with b0 of plus and minus one LSB and inputs of plus and
+       minus 32,640, so y is 1 and a sum one LSB low gives 0.
+     - ``dv/unit/cond/test_cond.py`` ``test_rounding_ties``, which fails on
+       both planted faults.
+   * - CR-20
+     - The weight product formed WEIGHT_W / 2 Booth rows without sign
+       extension, which is correct only for an even weight width (16 today).
+     - low
+     - Both conditioning products and the Booth product cell now use
+       (W + 1) / 2 rows on the sign-extended operand.
+     - ``dv/unit/booth/test_booth_csa.py``, whose odd-width suite
+       (``booth_csa_odd``) fails on a zero-extended operand.
+   * - CR-21
+     - In the weighted combination a clear wins over an add, so a product
+       that arrived in a clear cycle would be lost without notice. The
+       conditioning sequencer never does this.
+     - low
+     - Assertion ``no_add_while_clear`` in ``fw_cond_weight``.
+     - Every conditioning and top-level frame test, through the assertion.
+   * - CR-22
+     - The second half of a prediction step takes taps 4 to 7 of theta from
+       a register loaded in the first half. The testbench's theta store held
+       its output until the next read, so a step that used the store's output
+       in its second half (87 of 128 predictions wrong once other readers use
+       the store) passed every prediction and top-level test.
+     - medium
+     - The testbench theta store changes its output in every cycle without a
+       prediction read, as the solve and host readers may.
+     - ``dv/unit/pred/test_pred_step.py`` ``test_theta_from_other_readers``.
+   * - CR-23
+     - The test named for CR-11 lowers the order from 4 to 2, which the
+       zero-filled rewrite of the first tap word already hides, so a step
+       without the extent reset passed it.
+     - medium
+     - A second fetch at order 4 and H = 2 after one at order 8 and H = 8,
+       which leaves the upper tap word and steps 2 to 7 of the first fetch.
+     - ``dv/unit/pred/test_pred_step.py``
+       ``test_second_fetch_lower_word_and_horizon``, which fails with the
+       reset removed (step 1 expected 40, seen 4040).
+   * - CR-24
+     - The extent reset rests on every fetch starting at tap 0 of step 0.
+       The tap unit does so, but nothing checked it.
+     - low
+     - Assertion ``fetch_starts_at_first_tap`` in ``fw_pred_step``.
+     - Every prediction and top-level test, through the assertion.
+   * - CR-25
+     - A theta load in the same cycle as the first solve result of the same
+       context would give both the same free version, so the quotients would
+       overwrite the loaded theta. ``load_not_while_staging`` checks only the
+       registered staging flag. By reading, the array never issues this pair.
+     - low
+     - Assertion ``load_not_with_first_result`` in ``fw_pred_solve``.
+     - Every prediction and top-level test, through the assertion. No test
+       drives the pair.
+   * - CR-26
+     - The prediction unit suite builds the step datapath at 16 zones only,
+       so the clinical case of one context group with a one-bit group count
+       is run only by the top-level clinical tests.
+     - low
+     - None in this release.
+     - Top-level clinical tests only.
+   * - CR-27
+     - No test resets the step datapath in mid-prediction. By reading, all
+       control state resets and the data left unreset is rewritten before
+       use.
      - low
      - None in this release.
      - Not covered.

@@ -5,12 +5,12 @@ Fireweed-DDG is tested mainly at the top level. A cocotb testbench drives
 ``fw_ddg`` in both variants and compares each output beat, gate marker,
 register response, register read and interrupt level with one
 transaction-level reference model, written from the interface specification.
-The divider, the conditioning unit, the gate, the trace writer, the QR array,
-the prediction step and the TOF shift also have testbenches of their own, because their exact values
-and corner cases are easier to reach at their ports than through the frame
-path. Expected values come from the model, from
-arithmetic written out in the test, or from NumPy and SciPy, and never from the
-design.
+The divider, the conditioning unit, the Booth product cell, the gate, the
+trace writer, the QR array, the prediction step and the TOF shift also have
+testbenches of their own, because their exact values and corner cases are
+easier to reach at their ports than through the frame path. Expected values
+come from the model, from arithmetic written out in the test, or from NumPy
+and SciPy, and never from the design.
 
 All RTL simulations run on Verilator with the concurrent assertions of the RTL
 compiled in, from a random initial state, on fixed seeds and under a cycle
@@ -310,6 +310,11 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
      - 4
+   * - ``booth_csa_weight``, ``booth_csa_odd``, ``booth_csa_biquad``,
+       ``booth_csa_small``
+     - ``fw_booth_csa``
+     - ``dv/unit/booth/test_booth_csa.py``
+     - 2 (3 in ``booth_csa_small``)
    * - ``top_cover_frame_clinical``
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
@@ -338,6 +343,31 @@ a missing results file, a simulator that stops early and a build that fails are
 all failures. A test named in ``dv/known_failures.txt`` with a reason is
 printed as KNOWN and does not fail the run. The file lists the tests that
 fail against the present RTL, each with the short case.
+
+The list is checked against every run, and the summary names each entry that
+breaks one of the rules below as an error. Any such error fails the run, and
+the last line gives their count after the passes and failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Outcome
+   * - the test failed
+     - KNOWN, not counted as a failure
+   * - the test passed
+     - error, because a fixed fault must leave the list
+   * - the test was skipped
+     - FAIL, since a skipped test is not the failure that was listed
+   * - the suite ran at the entry's seed, with all its tests or with this
+       one named, but no result carries the name
+     - error
+   * - the suite does not exist, the test name is empty, or the seed is not
+       one of the suite's stimulus seeds
+     - error in every run
+   * - the suite, the seed or the test was not part of the run
+     - not judged
 
 Stream tests
 ------------
@@ -1493,6 +1523,103 @@ path, which gets the same results and rate bins.
        state in every RAM row, then 12 frames of a new scan with 30% of the
        zones below threshold against a fresh model.
      - Reset, RAM contents after reset
+   * - ``test_full_weight_range``
+     - 40 frames, each with a new frame group whose zone weights come from
+       the whole signed 16-bit range or from its edges (-2.0, 2.0 less one
+       LSB, -1.5 less one LSB, 1.5 and others), cods up to 2^31. Every sample
+       must equal the model. The other tests here keep weights within -1.0
+       to 1.0, where the top Booth digit of the weight product is never +2.
+     - Weight product at every weight
+   * - ``test_rounding_ties``
+     - One section with b0 of one LSB and every other coefficient 0, zone
+       inputs d = 32640, then b0 of minus one LSB and d = -32640. Both put
+       the section sum exactly on the rounding tie of v and give v = 128,
+       again a tie for y, so y = 1 where a sum one LSB low gives 0. The test
+       fails if the model misses the tie.
+     - Exact biquad sum, round half up
+
+Booth product testbench
+-----------------------
+
+The Booth product testbench (``dv/unit/booth``) drives ``fw_booth_csa`` alone
+in four shapes, one suite each. The cell has no clock, so each set of operands
+is applied and the outputs are read 1 ns later. The expected result is
+OFFSET plus the products of the operands, each negated where its ``SUBTRACT``
+bit is set, formed with Python integers and taken modulo 2^OUT_W. It must equal
+o_sum + o_carry modulo 2^OUT_W.
+
+.. list-table:: ``fw_booth_csa`` shapes
+   :header-rows: 1
+   :widths: 22 8 8 8 8 14 12 20
+
+   * - Suite
+     - TERMS
+     - A_W
+     - B_W
+     - OUT_W
+     - SUBTRACT
+     - OFFSET
+     - Stands for
+   * - ``booth_csa_weight``
+     - 1
+     - 24
+     - 16
+     - 44
+     - 0
+     - 0
+     - the weight product, even ``B_W``
+   * - ``booth_csa_odd``
+     - 1
+     - 17
+     - 9
+     - 26
+     - 0
+     - 0
+     - odd ``B_W``
+   * - ``booth_csa_biquad``
+     - 5
+     - 32
+     - 18
+     - 55
+     - 0b11000
+     - 2^15
+     - the biquad section
+   * - ``booth_csa_small``
+     - 2
+     - 4
+     - 3
+     - 6
+     - 0b10
+     - 0x2B
+     - a result that wraps, small enough to sweep
+
+The corner values of a width are 0, 1, 2, -1 (all ones), -2, the most
+negative and most positive values and their neighbours, and the two
+alternating bit patterns.
+
+.. list-table:: ``dv/unit/booth/test_booth_csa.py``
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Drives and checks
+   * - ``test_corner_operands``
+     - Every pair of corner values in all products at once and, with more
+       than one product, in each product alone with the others zero, then
+       2,000 sets of corner values drawn at random for each product.
+   * - ``test_random_operands``
+     - 4,000 sets of uniform operands over the whole range, every fourth with
+       one operand of a product and one of another (or the same) product
+       replaced by a corner value.
+   * - ``test_every_operand``
+     - Every combination of operands (16,384 sets), in ``booth_csa_small``
+       only. The other shapes have too many, and a skipped test would fail.
+
+Faults planted in a copy of the cell were caught as follows. Leaving out the
+offset or the negation by ``SUBTRACT`` fails ``booth_csa_biquad`` and
+``booth_csa_small``, a wrong decode of the doubled digit fails every shape,
+and a zero-extended Booth operand fails ``booth_csa_odd`` and
+``booth_csa_small`` only, because an even ``B_W`` needs no extension.
 
 Ingress testbench
 -----------------
@@ -1684,14 +1811,23 @@ architecture's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
 divisions and theta return).
 
-``test_pair_stall_waits`` reads the wait queue depth, a head wrap and a grant
-from the queue in the cycle of a push on extra wrapper outputs, which only
-confirm that deep waits took place. The frame budget is not checked in that
-test, because it assumes that ``fw_pred`` takes pairs at the rate of the
-divider, whereas the test takes at most 3 pairs after each stall of up to 39
-cycles. The scheduler bounds of ``fw_qr_sched`` are asserted there as in every
-simulation. In the clinical variant no place waited in this test, so the
+``test_pair_stall_waits`` and ``test_pair_slow_consumer`` read the wait queue
+depth, a head wrap and a grant from the queue in the cycle of a push on extra
+wrapper outputs, which only confirm that deep waits took place. The frame
+budget is not checked in these tests, because it assumes that ``fw_pred``
+takes pairs at the rate of the divider, whereas the tests take at most 3 pairs
+after each stall of up to 39 cycles, or one pair every T_take cycles. The
+scheduler bounds of ``fw_qr_sched`` are asserted there as in every simulation.
+In the clinical variant no place waits in ``test_pair_stall_waits``, so its
 wait checks apply to the total-body variant only.
+
+``test_pair_slow_consumer`` makes places wait with four contexts. Its
+consumer raises ``pair_ready`` for one cycle in every 40, so the pair at the
+head is taken within T_take of reaching it, as the specification allows. The
+first place of each context takes one of the four slots. The second place of
+a context follows one row load and one solve level later, at least two job
+latencies L, and at most two pulses fall in that time. At least two of the
+four second places therefore find every slot held.
 
 .. list-table:: ``dv/unit/qrarr/test_qrarr.py``
    :header-rows: 1
@@ -1735,6 +1871,13 @@ wait checks apply to the total-body variant only.
        and [R | b] is compared after each. In the total-body variant the wait
        queue must reach a depth of two, its head must wrap and a grant from
        the queue must meet a push. The frame budget is not checked.
+   * - ``test_pair_slow_consumer``
+     - The scan of ``test_pair_stall_waits`` with one pair taken every 40
+       cycles. In both variants the hardware reset and the model commit each
+       meet at least two waiting places, the queue must reach a depth of two
+       and its head must wrap. Every solve pair, theta load, operand set and
+       frame completion is compared with the model, and [R | b] after each
+       phase. The frame budget is not checked.
 
 Prediction step testbench
 -------------------------
@@ -1774,6 +1917,24 @@ must predict 0.
        and then at order 2 with operands of 10, every theta word at 1.0. Steps
        1 and 2 must predict 20, so taps 2 and 3 of the first fetch read as
        zero.
+   * - ``test_chained_steps_any_context_count``
+     - y taps at lags 1 to 7 and a u tap, so every step reads each earlier
+       step of its context, the one just before it among them, with 1, 2, 3,
+       4, 5, 8, 13 and 16 contexts at H = 1 and H = 8. Two contexts share a
+       slot of the earlier predictions in different groups (0 and 4). Every
+       run must take at most 310 cycles, the prediction line of the latency
+       budget.
+   * - ``test_second_fetch_lower_word_and_horizon``
+     - One context fetched twice into one half, at order 8 and H = 8 and then
+       at order 4 and H = 2, every theta word at 1.0. The taps of the upper
+       word and the steps above 2 of the first fetch must read as zero.
+   * - ``test_theta_from_other_readers``
+     - Every context at order 8 and H = 8 in both halves, with the theta
+       store's output changing in every cycle without a prediction read, as
+       the solve and host readers may change it.
+   * - ``test_run_length``
+     - The run takes exactly the cycle count of the fixed schedule (261
+       cycles at 16 contexts).
 
 Prediction solve testbench
 --------------------------
@@ -2284,7 +2445,8 @@ properties ``wait_two_deep``, ``wait_head_wraps`` and ``grant_head_with_push``
 mark a queue two deep, a head pointer wrap and a grant from the queue in the
 cycle of a push. Verilator counts cover properties only with
 ``--coverage-user``, which the simulation builds do not use, so the wait
-checks of ``test_pair_stall_waits`` stand in for them. A planted fault that
+checks of ``test_pair_stall_waits`` (total-body variant) and
+``test_pair_slow_consumer`` (both variants) stand in for them. A planted fault that
 lets a newly ready place take a slot ahead of the queue is caught by
 ``grant_new_only_empty`` alone, in ``qrarr_smoke_total_body`` and in
 ``test_pair_stall_waits``, because the place that overtakes never waits.
@@ -2366,181 +2528,241 @@ irregular flag.
      - control
      - ``div::test_reset_defaults``
      - killed
-     - 81
+     - 31
    * - 2
      - ``fw_div``
      - control
      - ``div::test_reset_defaults``
      - killed
-     - 81
+     - 31
    * - 3
      - ``fw_div``
      - data
      - ``div::test_reset_defaults``
      - killed
-     - 79
+     - 33
    * - 4
      - ``fw_ingress``
      - control
      - ``top_stream_clinical::test_reset_mid_traffic``
      - killed
-     - 95
+     - 141
    * - 5
      - ``fw_ingress``
      - control
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 95
+     - 120
    * - 6
      - ``fw_ingress``
      - data
      - ``top_stream_clinical::test_passthrough_random``
      - killed
-     - 91
+     - 109
    * - 8
      - ``fw_tag``
      - data
      - ``top_stream_clinical::test_malformed_classes``
      - killed
-     - 256
+     - 104
    * - 9
      - ``fw_csr_axil``
      - control
      - ``csr_ports_clinical::test_host_push``
      - killed
-     - 85
+     - 37
    * - 10
      - ``fw_csr_axil``
      - control
      - ``csr_ports_clinical::test_host_push``
      - killed
-     - 87
+     - 38
    * - 11
      - ``fw_csr_axil``
      - data
      - ``csr_ports_clinical::test_host_push``
      - killed
-     - 85
+     - 39
    * - 12
      - ``fw_geom``
      - control
      - ``geom_clinical::test_bin_width_epoch``
      - killed
-     - 27
+     - 40
    * - 13
      - ``fw_geom``
      - data
      - ``geom_total_body::test_bin_width_epoch``
      - waived
-     - 32
+     - 44
    * - 14
      - ``fw_codacc``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 69
+     - 94
    * - 15
      - ``fw_codacc``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 71
+     - 105
    * - 16
      - ``fw_codacc``
      - data
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 70
+     - 113
    * - 17
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_cod_sums_exact``
      - killed
-     - 86
+     - 113
    * - 18
      - ``fw_cond``
      - control
      - ``top_frame_clinical::test_below_threshold``
      - killed
-     - 87
+     - 115
    * - 19
      - ``fw_cond_biquad``
      - data
      - ``top_frame_clinical::test_filter_vs_sosfilt``
-     - survived
-     - 269
+     - proved
+     - 399
    * - 21
      - ``fw_gate``
      - data
      - ``gate::test_reset_group``
      - killed
-     - 91
+     - 37
    * - 22
      - ``fw_tag``
      - control
      - ``top_stream_clinical::test_short_frames_stall``
      - killed
-     - 259
+     - 113
    * - 23
      - ``fw_qrarr``
      - control
      - ``qrarr_smoke::model_commit``
      - killed
-     - 86
+     - 69
    * - 24
      - ``fw_qrarr``
      - control
      - ``qrarr_smoke::model_window_and_norm``
      - killed
-     - 86
+     - 70
    * - 26
      - ``fw_pred``
      - control
      - ``top_trace_clinical::test_trace_records``
      - killed
-     - 50
+     - 117
    * - 28
      - ``fw_gate_hist``
      - control
      - ``gate::test_flags_and_prediction``
      - proved
-     - 400
+     - 230
    * - 29
      - ``fw_gate_hist``
      - data
      - ``gate::test_flags_and_prediction``
      - killed
-     - 77
+     - 36
    * - 30
      - ``fw_trace_axi``
      - control
      - ``trace_clinical::test_full_rate_four_outstanding``
      - killed
-     - 71
+     - 36
    * - 31
      - ``fw_trace_axi``
      - data
      - ``trace_clinical::test_error_rewind``
      - killed
-     - 64
+     - 36
    * - 32
      - ``fw_geom_shift``
      - control
      - ``geom_shift::test_random_pairs``
      - proved
-     - 625
+     - 382
    * - 33
      - ``fw_qrarr``
      - control
      - ``qrarr_smoke::model_commit``
      - killed
-     - 79
+     - 71
    * - 34
      - ``fw_pred_solve``
      - control
      - ``pred_solve::test_load_after_kept_theta``
      - waived
-     - 22
+     - 36
+   * - 35
+     - ``fw_pred_step``
+     - data
+     - ``pred_step::test_chained_steps_any_context_count``
+     - killed
+     - 38
+   * - 36
+     - ``fw_pred_step``
+     - data
+     - ``pred_step``
+     - proved
+     - 416
+   * - 37
+     - ``fw_pred_step``
+     - data
+     - ``pred_step::test_run_length``
+     - killed
+     - 35
+   * - 38
+     - ``fw_pred_solve``
+     - data
+     - ``pred_solve``
+     - proved
+     - 117
+   * - 39
+     - ``fw_cond_zone``
+     - data
+     - ``cond_total_body::test_extremes``
+     - killed
+     - 38
+   * - 40
+     - ``fw_cond``
+     - data
+     - ``cond_total_body::test_conditioning_latency``
+     - killed
+     - 31
+   * - 41
+     - ``fw_cond_biquad``
+     - data
+     - ``cond_total_body``
+     - proved
+     - 216
+   * - 42
+     - ``fw_codacc``
+     - data
+     - ``top_frame_total_body::test_cod_sums_exact``
+     - killed
+     - 133
+   * - 43
+     - ``fw_codacc``
+     - data
+     - ``top_frame_total_body::test_cod_sums_exact``
+     - killed
+     - 130
+   * - 44
+     - ``fw_codacc``
+     - data
+     - ``top_frame_clinical::test_cod_sums_exact``
+     - proved
+     - 183
 
 .. list-table:: Rows with an equivalence proof or a waiver
    :header-rows: 1
@@ -2589,6 +2811,33 @@ irregular flag.
        solve of its context. The default is therefore never returned. A
        proof would need that assertion as an assumption on the inputs of
        ``fw_pred_solve``, and none has been written.
+   * - 36
+     - A loop of ``fw_pred_step`` that sets the bank read enables runs to
+       ``l <= PRED_LANES``.
+     - Equivalent. The extra pass writes one enable past the end of the
+       two-lane vector, which elaboration drops. ``dv/mutants/m36.ys`` proves
+       both copies of ``fw_pred_step`` equal at ZONES = 4 with the passes of
+       row 19.
+   * - 38
+     - The store read version of ``fw_pred_solve`` in a cycle without a
+       reader becomes 3 instead of 0.
+     - Equivalent. The address changes only while the read enable is low,
+       and the store keeps its read data then. ``dv/mutants/m38.ys`` hides
+       the read address wires from ``equiv_make``, because they do differ,
+       and proves every other wire, register and output of the two copies
+       equal at VARIANT = 0 with the passes of row 19. It reads the flop form
+       of ``fw_ram_1r1w``, because the macro is a black box.
+   * - 41
+     - A loop of ``fw_cond_biquad`` over the valid bits of the zone states
+       runs to ``z <= ZONES``.
+     - Equivalent. The extra pass clears or sets the bits of one zone past
+       the end of the array, which elaboration drops. ``dv/mutants/m41.ys``
+       proves both copies equal at ZONES = 4 with the passes of row 19.
+   * - 44
+     - The accumulate loop of ``fw_codacc`` runs to ``z <= ZONES``.
+     - Equivalent. The extra pass reads and writes one zone past the end of
+       the sum arrays, which elaboration drops. ``dv/mutants/m44.ys`` proves
+       both copies equal at VARIANT = 0 with the passes of row 19.
 
 Row 28 changes ``o_learning`` of ``fw_gate_hist`` between requests, so it is
 proved in ``fw_gate``. ``dv/mutants/m28.sby`` is a miter
@@ -2621,12 +2870,22 @@ early loop stop of the former row 27, which left one register unwritten, and
 it passed the moved done pulse of ``fw_gate_hist`` as well, so the partitions
 that such faults write go to the sby strategy.
 
+The proofs of rows 36, 41 and 44 fail when the loop starts at 1 instead,
+with 2, 4 and 192 unproven cells (for row 36 the read enable of bank 0, for
+row 41 the valid bits of zone 0). The proof of row 38 fails with 1,280
+unproven cells when the prediction reads the version of the other half (line
+248 of ``fw_pred_solve``). The proof of row 44 also passed at
+VARIANT = 1, but took about 17 minutes at a load average of about 30, so the
+four new proofs run at the clinical size.
+
 Row 19 was proved with eqy until the biquad formed its products as Booth rows
 in one carry-save tree. eqy then left one gold and one gate input of two
 partitions unmatched, because they are unnamed wires, and reported them not
 equivalent. The Yosys equivalence script that replaces it needs no names. It
 fails with 9 unproven cells when the loop instead starts at 2, so stage 1 is
-no longer loaded.
+no longer loaded. After the biquad products moved into ``fw_booth_csa``, the
+script reads that file as well, and it passed on the row and again failed with
+9 unproven cells on the loop that starts at 2.
 
 Earlier attempts at row 28 used eqy on ``fw_gate`` with the flag unmatched,
 and ``abc pdr`` on the partition that registers the reject flags. Both
@@ -2634,30 +2893,65 @@ returned counterexamples from sequencer states the design cannot reach,
 because a partition sees the sequencer state as a free input. The miter keeps
 the whole sequencer and input stage and states the invariants instead.
 
-The table holds 30 rows (ids 1 to 34), 20 in control logic and 10 in data.
+The table holds 40 rows (ids 1 to 44), 20 in control logic and 20 in data.
 Ids 7, 20, 25 and 27 have left it because their lines are gone. Row 27's line
 went when ``fw_pred_step`` was rewritten, and its proof went with it. Row 34
 was drawn in its place with ``scripts/mutants.py draw --count 1`` on
 ``fw_pred_step``, ``fw_pred_mac`` and ``fw_pred_solve``. A draw of one row
-takes it from the control lines, so the table holds more control rows than
-data rows. Rows 13 and 34 hold the two waivers.
+takes it from the control lines, which left 20 control rows and 10 data rows.
+Rows 35 to 44 were then drawn from the data lines alone (``--kind data``) on
+the units changed by the frame-rate area work, with the counts and tests
+below. Rows 13 and 34 hold the two waivers.
 
-The last full run of ``make mutants``, with 8 jobs, killed 25 rows, proved
-rows 19, 27, 28 and 32 equivalent and reported row 13 as waived. It took 14
-minutes while other runs kept the 8-core machine busy (load average about 40
-to 50). The run has not been timed on an idle machine. With the rest of
-``.ci/run``, which takes about 16 minutes, CI comes to about half an hour at
-that load.
+.. list-table:: Data rows drawn to even out the kinds
+   :header-rows: 1
+   :widths: 12 12 46 30
 
-After later changes to ``fw_ingress``, ``fw_codacc``, ``fw_geom``,
-``fw_cond``, ``fw_cond_biquad``, ``fw_qrarr`` and the prediction files, rows 4
-to 6, 12 to 19, 23, 24, 26, 33 and 34 were run again with ``--ids`` on the
-current sources, one to three rows at a time, at a load average of about 40.
-Their seconds in the table come from those runs, each including the row's
-build. Every one of them was killed or waived, except row 19, whose proof
-fails. Rows 1 to 3, 8 to 11, 21, 22 and 28 to 32 were not run again, and
-their results and seconds are those of the full run. The whole table has not
-been run since, and it does not pass while row 19 fails.
+   * - Rows
+     - Unit
+     - Files
+     - Test of the draw
+   * - 35 to 38
+     - pred
+     - ``fw_pred_step``, ``fw_pred_solve``
+     - ``pred_step``
+   * - 39 to 41
+     - cond
+     - ``fw_cond``, ``fw_cond_biquad``, ``fw_cond_weight``, ``fw_cond_zone``
+     - ``cond_total_body``
+   * - 42 to 44
+     - codacc
+     - ``fw_codacc``
+     - ``top_frame_clinical::test_cod_sums_exact``
+
+Row 38 fell in ``fw_pred_solve``, which the ``pred_step`` testbench does not
+build, so it was given the ``pred_solve`` suite before its first run. The
+first run of rows 35 to 44 (``--ids``, 2 jobs) killed rows 35, 39 and 40, and
+``scripts/mutants.py narrow`` then named their first failing tests. Rows 42
+and 43 survived the clinical test. Both change only the sums of events that
+follow a frame close in the same beat, and a clinical beat has one lane, so
+the clinical variant never adds to the next bank. The total-body run of the
+same test, with two lanes a beat, failed on both with amplitudes off the
+model, so they name it. Rows 36, 38, 41 and 44 survived their tests and are
+proved equivalent (see the table of proofs).
+
+Row 37 starts the run counter of ``fw_pred_step`` at all ones. The done pulse
+and the end of busy then come one cycle late, while every result is still
+right. No test checked the length of a run exactly, only against the latency
+budget, so ``pred_step::test_run_length`` was written from the schedule in the
+architecture description: groups of four contexts, eight steps a context,
+rounds of 8 cycles and the done pulse 5 cycles after the last issue, which
+gives 261 cycles at 16 contexts. It runs one, five and sixteen contexts at
+horizons 1, 3 and 8, checks the results as the other tests do, and passes on
+the design. On row 37 it fails with 262 cycles.
+
+The last full run, ``python3 scripts/mutants.py run --jobs 3`` on all 40
+rows, killed 31 rows, proved rows 19, 28, 32, 36, 38, 41 and 44 equivalent
+and reported rows 13 and 34 as waived. It took 1,439 seconds while other runs
+kept the 8-core machine busy (load average about 20 to 30). The results and
+seconds in the table come from that run, each row's seconds including its
+build and any proof. The run has not been timed on an idle machine, nor with
+the jobs of ``make mutants``.
 
 Gate-level simulation
 ---------------------
@@ -2754,8 +3048,9 @@ because loading the ring table alone takes longer.
 Results
 ~~~~~~~
 
-The clinical netlists of the final sources and of commits 8e71536 and 2d1b03e,
-and the total-body netlist of commit 8e71536, have been simulated. The results are below, with the
+The clinical and total-body netlists of commit 473f78f, the clinical netlists
+of commits ded51b7, 8e71536 and 2d1b03e, and the total-body netlist of commit
+8e71536 have been simulated. The results are below, with the
 run times in Icarus on one core of a shared machine. The total-body netlist
 came too late for its top-level test and for a start from X with a reset of two
 cycles.
@@ -2769,7 +3064,17 @@ cycles.
      - Start from X, reset of two cycles
      - ``test_event_and_tag_same_beat``
      - Icarus build and run
-   * - Clinical, final sources, 490,300 cells
+   * - Clinical, commit 473f78f, 426,129 cells
+     - Passes.
+     - Not run
+     - Passes with 3,779 cycles.
+     - Start from X 60 s and 72 s, test 54 s and 819 s.
+   * - Total-body, commit 473f78f, 581,443 cells
+     - Passes.
+     - Not run
+     - Passes with 7,847 cycles.
+     - Start from X 82 s and 93 s, test 97 s and 1,629 s.
+   * - Clinical, commit ded51b7, 490,300 cells
      - Passes.
      - Not run
      - Passes with 3,731 cycles.
@@ -2794,7 +3099,7 @@ The unknown of the one-cycle reset starts in the scheduler of ``fw_qrarr``
 and reaches the output through a marker. The array copied its model group
 from ``fw_csr`` in reset, while ``fw_csr`` was still unknown on that edge.
 It now copies the group in the first cycle after reset, and the clinical
-netlist of the final sources (490,300 cells) passes the start from X with a
+netlist of commit ded51b7 (490,300 cells) passes the start from X with a
 reset of one cycle (build 50 s, run 58 s).
 
 Known failures
