@@ -58,9 +58,9 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
   and theta by the divider, with a pivot floor for rank-deficient blocks. A scheduler whose pair
   slot wait is bounded by a queue, with its bound proved at two and three contexts. Host-sample
   mode and read-back of theta, R and b through the register window.
-- Multi-step prediction up to 8 frames ahead on four multiply-accumulate lanes, from operand banks
-  in register files that are double-buffered by frame, with a theta version kept for each frame
-  still to be predicted. Residual rejection of irregular breathing and a breathing-rate estimate
+- Multi-step prediction up to 8 frames ahead on one datapath of four products per cycle, from
+  operand banks in register files that are double-buffered by frame, with a theta version kept
+  for each frame still to be predicted. Residual rejection of irregular breathing and a breathing-rate estimate
   from upward zero crossings.
 - Gating by fixed thresholds, by equal-count thresholds (2 to 16 gates) or by one quiescent gate
   from a 256-bin histogram over a learning window of up to 1,024 frames, kept as a Fenwick tree
@@ -81,7 +81,7 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | `make test` | every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds, and the stream, trace, gating and counter suites again at stimulus seeds 2 and 3 |
 | `make test-seeds` | the stream, trace, gating and counter suites alone, at `SEED` and at stimulus seeds 2 and 3 |
 | `make coverage` | after `make test`, merges its line and branch coverage and cover points and checks them against the targets |
-| `make elab` | Yosys with the slang front end on both variants: no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys with the slang front end on both variants: no latch, loop, undriven or multiply driven net. Then every size parameter of a unit out of its range, which must fail elaboration with its bound check's message (`scripts/elab_bounds.sh`) |
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner, both variants |
@@ -131,18 +131,18 @@ otherwise. Targets are the specification's.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 403 of 406, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (39 minutes with 8 jobs in the last `.ci/run`, on a machine loaded by one layout and a unit synthesis) |
-| line coverage of the RTL, both variants and all suites merged | 98.7% (4,178 of 4,233 lines) | | at least 90% | `make coverage` |
-| branch coverage of the RTL, merged the same way | 99.5% (1,215 of 1,221 arms) | | at least 90% | `make coverage` |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 422 of 425, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (42 minutes with 8 jobs in the last `.ci/run` on d8bbbdf, on a machine loaded by one layout, a full-block synthesis and a gate-level run) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,054 of 4,092 lines) | | at least 90% | `make coverage` |
+| branch coverage of the RTL, merged the same way | 99.5% (1,201 of 1,207 arms) | | at least 90% | `make coverage` |
 | cover point bins hit, all suites merged | 407 of 407, none excluded | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
-| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 2,049 cycles (4 zones) | 2,833 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,980 cycles (4 zones) | 2,788 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
 | largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 4,318, 4,350 and 4,345 cycles, 38 of 81 markers over the limit | 4,096 cycles | `make test` (`test_latency_short_frames`) |
-| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,972, 2,117 and 446 cycles (two-tag beats sent as consecutive beats) | 2,756, 3,296 and 3,837 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,903, 2,047 and 446 cycles (two-tag beats sent as consecutive beats) | 2,711, 3,251 and 3,792 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
-| prediction of one frame, 16 contexts, H = 8, eight taps | | 306 cycles | about 300 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
+| prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | about 300 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
 | array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
@@ -151,7 +151,7 @@ otherwise. Targets are the specification's.
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 18 of 18 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 30 of 30 (25 killed, 3 proved, 2 waived), 449 s with 8 jobs | | all 30 | `make mutants` |
+| mutants killed, proved equivalent or waived | 40 of 40 (31 killed, 7 proved, 2 waived; 20 rows in control logic, 20 in data), 639 s with 8 jobs | | all 40 | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown. The filter,
@@ -159,16 +159,24 @@ plant and norm figures are those of the earlier full run, since the array and co
 bit-exact, and were not read again from the last run's logs. The array update figure counts from
 the last zone sample of a frame. The update rows of one context no longer wait for the operand
 fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
-total-body variant (`test_two_closes_after_block_end`).
+total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
+the last `.ci/run` on d8bbbdf, after the prediction moved to one shared product tree. The largest
+latency of `test_latency_short_frames` did not move with the shorter prediction, so the prediction
+time does not set it.
 
-Full-block synthesis and the gate-level runs were not repeated on the current sources, because
-the machine was taken by layouts and tests. The last figures are from earlier commits: clinical
-490,300 cells (23 macros), WC setup WNS +28.3 ps and BC hold -1.9 ps (145 endpoints) on ded51b7,
-and total-body 1,003,018 cells (72 macros), +39.3 ps and -1.5 ps (4 endpoints) on 8e71536, all from
-`make synth`. On ded51b7 the clinical netlist passed the start from X and
-`test_event_and_tag_same_beat` (`make gls`), and on 8e71536 the total-body netlist passed the start
-from X. Those hold violations were flops driving register-file macro pins directly. On
-`geom_table`, the one laid-out piece with macros (Layout), the flow's hold repair closes them.
+Full-block synthesis (`make synth`) on 473f78f, before placement. The later commits add
+assertions, comments and documents only.
+
+| variant | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
+| --- | --- | --- | --- | --- | --- | --- |
+| clinical | 426,129 | 31 | 67,499.6 | 271.0 | -1.9 | 144 |
+| total-body | 581,443 | 96 | 106,177.2 | 60.5 | -2.3 | 195 |
+
+The hold violations before placement are flops that drive register-file macro pins directly. On
+`geom_table`, the laid-out piece with macros (Layout), the flow's hold repair closes them. The
+clinical netlist of 473f78f passes the start from X with a one-cycle reset and
+`test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles), and so does the total-body
+netlist (`make gls-total_body`, 7,847 cycles, 27 minutes of Icarus run time for the test).
 
 ## Layout
 
@@ -186,10 +194,14 @@ default 40%).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
-cells is laid out as submodules or at a reduced size that shrinks repetition only. `fw_codacc`
-(`ZONES`), `fw_geom` (`LANES`, `ZONES`), `fw_qr_ctx` (`CONTEXTS`) and `fw_cond` (`ZONES`) have
-such parameters, each defaulting to the value of the variant. `make -C syn synth-unit` takes them
-in `PARAMS` (for example `PARAMS="ZONES 4"`).
+cells is laid out as submodules or at a reduced size. A reduced size shrinks repetition only
+(zones, lanes, contexts, identical pipeline stages) and keeps every datapath at its full width,
+so every distinct path between two flops of the full design is laid out in some piece. The size
+parameters are `ZONES` of `fw_codacc`, `fw_geom` and `fw_cond`, `LANES` and `NEWTON_STEPS` of
+`fw_geom`, `CONTEXTS` of `fw_qr_ctx` and `CORDIC_ITERATIONS` of `fw_qr_ctx` and `fw_qrarr`. Each
+defaults to the size of the block and stops elaboration outside its range, which the
+architecture description gives (Reduced sizes). `make -C syn synth-unit` takes them in `PARAMS`
+(for example `PARAMS="ZONES 4"`).
 
 A unit alone is timed against the one 2,222 ps clock. A port whose neighbour registers its side
 gets 200 ps for that flop and the wire. A port that the neighbour drives or reads through logic
@@ -210,13 +222,56 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
-| `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. The lanes from `fw_geom` and the bank credit to `fw_ingress` meet flops or a short path on the other side and keep 200 ps, and the request port to `fw_div` has the shares measured on that unit's netlist. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
 | `tag` | `fw_tag`, VARIANT 1 | whole unit |
 | `csr` | `fw_csr`, VARIANT 1 | whole unit |
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,391 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,737 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+
+Every module of the total-body block is covered as follows. A module that a piece holds at a
+reduced size keeps all of its distinct paths there.
+
+| module | piece |
+| --- | --- |
+| `fw_ingress` | `ingress` |
+| `fw_geom`, `fw_geom_shift`, `fw_geom_rsqrt`, `fw_geom_rsqrt_seed`, `fw_geom_mul` | `geom` |
+| `fw_geom_table` | `geom_table` (ring table at four reads), and `geom` (both tables at two reads) |
+| `fw_codacc` | `codacc` |
+| `fw_div` | `div` |
+| `fw_cond`, `fw_cond_zone`, `fw_cond_coef`, `fw_cond_biquad`, `fw_cond_weight` | `cond` |
+| `fw_qr_cordic`, `fw_qr_scale`, `fw_qr_comp` | `cordic_vec`, `cordic_rot` |
+| `fw_qr_sched` | `qr_sched` |
+| `fw_qr_taps` | `qr_taps` |
+| `fw_gate`, `fw_gate_hist` | `gate` |
+| `fw_tag` | `tag` |
+| `fw_trace`, `fw_trace_rec`, `fw_trace_axi` | `trace` |
+| `fw_csr`, `fw_csr_axil`, `fw_csr_decode`, `fw_csr_counters`, `fw_csr_host` | `csr` |
+| `fw_fifo`, `fw_reg_slice`, `fw_ram_1r1w`, `fw_ram_1r1w_macro` | the pieces of the units that use them |
+| own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | none |
+| own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | none |
+| `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`) |
+| own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the model read mux) | none |
+
+`fw_qr_ctx` has no piece because its own logic cannot be laid out without its three pipelines, and
+with them it stays past twice the limit at the smallest size tried: 85,997 cells at 4 contexts with
+pipelines of 2 iterations, against 158,036 at 24 iterations. Each iteration removed saves about
+3,270 cells over the three pipelines, but the scale and compensation multipliers of the pipelines
+and the context logic stay. With its pipelines as black boxes, its own logic at 16 contexts is
+93,890 cells (the 18 macros and three black boxes among them), read from the synthesis report of
+`make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 16" SYNTH_BLACKBOXES=fw_qr_cordic`
+on ac6ce39, whose timing step fails because the black boxes have no cell view. A piece of it
+therefore needs both the pipelines as hard blocks made from the `cordic_vec` and `cordic_rot`
+layouts and a reduced context count. `fw_qrarr` contains `fw_qr_ctx`, so its own logic has no piece
+either, although with `fw_qr_ctx`, `fw_qr_sched` and `fw_qr_taps` as black boxes it is only 12,881
+cells (the three black boxes among them, no macro) in the same kind of run (`make -C syn synth-unit
+UNIT=fw_qrarr VARIANT=1 SYNTH_BLACKBOXES="fw_qr_ctx fw_qr_sched fw_qr_taps"` on ac6ce39), and could
+be laid out with those three as hard blocks. The logic of `fw_ddg` itself is one small register and a
+multiplexer between the units.
 
 Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>` on the commit
 named. Cells after layout leave out tap, filler and decap cells, and utilization is that of the
@@ -228,6 +283,7 @@ standard cells and macros in the core.
 | `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
 | `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since) |
+| `div` | 26,746 | 27,627 | 0 | 11,495.5 | 42.2% | 670.8 | 17.2 | 0 | 0 | `make pnr-div` on e6a2526 (no change to `fw_div` or its constraints since) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -240,21 +296,27 @@ only constants or unread outputs at its ports would remove.
 | `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
-| `fw_cond` | 65,189 (before the Booth products) | 45,737 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1`, total-body on d1ccc7e, clinical on 3827a64 |
-| `fw_qrarr` | 187,916 (4b2da3b, before the pair slot queue and the third history copy) | 203,505 | 4, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, total-body on cb6244b |
-| `fw_pred` | 45,169 | 62,589 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on cb6244b |
+| `fw_cond` | 55,824 | 45,609 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1`, total-body on 771b3f4, clinical on 473f78f (between the two, the unit gained an assertion and a bound check and was reformatted) |
+| `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 473f78f, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
+| `fw_pred` | 38,517 | 43,465 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 473f78f |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
 | `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
 | `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
 
-Reduced sizes and submodules in the total-body variant, from `make -C syn synth-unit` with
-`PARAMS`: `fw_codacc` at 4 zones 26,892 cells, `fw_geom` at one lane 52,334 cells (12 macros),
-`fw_geom_shift` (one lane's TOF shift) 43,315, `fw_geom_table` 2,570 (8 macros), `fw_qr_ctx` at 4
-contexts 158,036 (4 macros, its three CORDIC pipelines included), and `fw_cond` at 8 zones
-85,304 before the Booth products, larger than at 16 zones because its RAMs then fall under the
-macro threshold. The architecture description gives the reasons for the units that are large for
-their work (Area).
+Reduced sizes and submodules in the total-body variant, from `make -C syn synth-unit` with `PARAMS`:
+`fw_codacc` at 4 zones 26,892 cells, `fw_geom` at one lane 52,334 cells (12 macros), `fw_geom_shift`
+(one lane's TOF shift) 43,315, `fw_geom_table` 2,570 (8 macros), `fw_qr_ctx` at 4 contexts 158,036
+(4 macros, its three CORDIC pipelines included), and `fw_cond` at 8 zones 85,304 before the Booth
+products, larger than at 16 zones because its RAMs then fall under the macro threshold. On the
+current sources, `fw_geom` at one lane and one Newton step has 43,391 cells (12 macros, WC setup WNS
+730.5 ps, BC hold WNS -16.6 ps at 50 endpoints, all at register-file macro pins) from `make -C syn
+synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1 NEWTON_STEPS 1"` on ac6ce39, and `fw_qr_ctx` at 4
+contexts with pipelines of 2 iterations has 85,997 cells (4 macros, WC setup WNS 571.5 ps, BC hold
+WNS -2.2 ps at 10 endpoints, all at register-file macro pins) from `make -C syn synth-unit
+UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"` on fe982f5. The sources of
+`fw_cond` have not changed since its figure of 45,737 cells on d1ccc7e apart from the bound check.
+The architecture description gives the reasons for the units that are large for their work (Area).
 
 ## Known issues
 
@@ -268,28 +330,27 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   another still adds about 540 cycles of array update and fetch. Two attempts were made: the input
   hold at one frame in process with the four-lane prediction (4,468 cycles), and the update rows
   freed from the operand fetch (4,318). Nothing is lost, and the clinical variant meets the figure.
-- `fw_pred` is 62,589 cells in the total-body variant (45,169 clinical) against its budget of
-  40,000. Each of the four exact 32 x 25 multiply-accumulate lanes is about 6,300 cells, and the
-  predictions of earlier steps (16 contexts x 7 steps x 24 bits) and the theta that each lane
-  holds stay in flops because every lane reads them every cycle. Splitting each step's eight taps
-  across the lanes, so that they share one theta read and one set of earlier predictions, would
-  be needed and has not been built. One attempt was made.
-- `fw_cond` is 45,737 cells in the total-body variant against its budget of 40,000, after two
+- `fw_pred` is 43,465 cells in the total-body variant against its budget of 40,000 (38,517
+  clinical), after two attempts (four multiply-accumulate lanes, 62,589 cells, then the four taps
+  of one step on one shared Booth tree). `fw_pred_step` alone is 23,931 cells with about 1,500
+  flops, so most of it is the tree of four exact 32 x 25 products.
+- `fw_cond` is 45,609 cells in the total-body variant against its budget of 40,000, after two
   attempts (state in register files, 55,259 cells, then the biquad and weight products as Booth
-  rows in carry-save trees). The rest is mostly the unit's per-zone configuration copies and its
-  two 8-entry FIFOs in flops, which were not trimmed.
+  rows in carry-save trees, now in the shared `fw_booth_csa`). The rest is mostly the unit's
+  per-zone configuration copies and its two 8-entry FIFOs in flops, which were not trimmed.
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched` and `ingress` pass. `cordic_rot`
-  was stopped in its first detailed routing iteration (2,567 violations at 60%) after 3 hours, and
-  `cordic_vec`, `div`, `csr`, `gate`, `trace`, `qr_taps` and `codacc` were not laid out for lack of
-  machine time. `fw_geom` at one lane (52,334 cells), `fw_geom_shift` (43,315), `fw_qr_ctx` at 4
-  contexts (158,036, three CORDIC pipelines inside), `fw_pred` and `fw_cond` are still past 40,000
-  cells and have no piece. A smaller `fw_qr_ctx` piece needs a CORDIC iteration count parameter.
-  The zone, lane and context count parameters have no bound check at elaboration.
-- Full-block synthesis (`make synth`) and the gate-level runs (`make gls`) were not repeated on the
-  current sources. The last figures are from commits ded51b7 and 8e71536 (Measured results).
+- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched`, `ingress` and `div` pass.
+  `cordic_rot` was stopped after 3 hours in its first detailed routing iteration in an earlier run,
+  and in the last run its router was killed by the machine's memory limit in the same iteration
+  (11.9 GB peak with 3 threads, 2,567 violations at 70%), while a full-block synthesis and tests ran
+  beside it. `cordic_vec` was stopped at the start of detailed routing to leave memory for the
+  tests, and `gate` was in detailed routing when the last results were written. `csr`, `trace`,
+  `codacc`, `qr_taps`, `cond`, `pred` and `geom` were not laid out for lack of machine time. The
+  `geom`, `cond` and `pred` pieces are past 40,000 cells (43,391, 45,737 and 43,465), and the own
+  logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Layout), so those paths are timed only in
+  synthesis.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
@@ -297,14 +358,16 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   but T_theta (13,235) and the whole bound B (45,111) are not, because one theta register serves
   every context's block reset in turn. The marker deadline rests on the latency tests, not on B.
   The cover points of `fw_qr_sched` are not collected, because the simulation builds count line
-  coverage only, and the clinical variant with 4 contexts never queues a place in its tests.
+  coverage only. In the clinical variant places queue only with the slowest pair consumer
+  (`qrarr_clinical::test_pair_slow_consumer`, two places deep).
 - `test_pair_stall_waits` does not check the array's 2,200-cycle block end: with the pair consumer
   stalled for up to 39 cycles at a time, contexts 12 to 15 took 2,219 to 2,261 cycles.
-- Mutant table: 20 rows are in control logic and 10 in data, because the row that replaced the
-  one whose line is gone was drawn as control, and rows never leave for balance. Rows 13 and 34 are
-  waived with the reasoning in the table and have no proof. The eqy proof of row 32 leaves some
-  partitions to the SAT strategy, which passed a changed register of `fw_gate_hist` when the proof
-  of row 28 was checked.
+- Mutant table: rows 13 and 34 are waived with the reasoning in the table and have no proof. The
+  eqy proof of row 32 leaves some partitions to the SAT strategy, which passed a changed register
+  of `fw_gate_hist` when the proof of row 28 was checked. Row 35 (a loop bound one past the end of
+  an array in `fw_pred_step`) is killed in simulation, although rows 36, 41 and 44 of the same
+  kind are proved equivalent, so its kill may come from how Verilator writes past the array end
+  and not from the design's behaviour. This was not examined further.
 - The array testbench leaves the fetch skip input of `fw_qrarr` unconnected, so the unit tests
   compare prediction operands at H = 8 only. Other horizons are compared at the top level
   (`test_u_taps_past_newest` at H = 3) and by the gating tests.
@@ -330,13 +393,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
   margin for the wire. A path split between two units is timed only as two halves, one in each
   unit's layout, and no layout times the whole of it.
-- The Booth rows and carry-save reduction are written out three times, in `fw_pred_mac`,
-  `fw_cond_weight` and `fw_cond_biquad`, with the same row-count functions. One shared module
-  would serve all three and has not been factored out.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` (lint, elab, 18 formal tasks, 30 mutant rows, test at three stimulus seeds and
-  coverage) took 58 minutes on an 8-core machine loaded by one layout and a unit synthesis. It has
+- The last `.ci/run` on d8bbbdf (lint, elab, 18 formal tasks, 40 mutant rows, test at three
+  stimulus seeds and coverage) passed in 61 minutes on an 8-core machine loaded by one layout, a
+  full-block synthesis and a gate-level run. It has
   not been timed on an idle machine, so the half hour that CI aims at is not shown.
