@@ -1811,6 +1811,16 @@ architecture's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
 divisions and theta return).
 
+The fetch skip input is driven with 8 - H, as the block drives it for a
+horizon H, and each operand set must hold exactly the model's operands of
+steps 1 to H. Every test runs at H = 8 except ``test_fetch_horizons`` and
+``test_taps_past_newest``. These two change H and ``HOST_U`` only while the
+array is drained, because the specification does not say in which cycle the
+array reads them. They also check how the fetch uses its two lanes. Lane 0
+carries the even steps, lane 1 carries the next step of the same tap in the
+same cycle whenever that step lies within the horizon, and the taps of a step
+pair follow in order in consecutive cycles.
+
 ``test_pair_stall_waits`` and ``test_pair_slow_consumer`` read the wait queue
 depth, a head wrap and a grant from the queue in the cycle of a push on extra
 wrapper outputs, which only confirm that deep waits took place. The frame
@@ -1878,6 +1888,22 @@ four second places therefore find every slot held.
        and its head must wrap. Every solve pair, theta load, operand set and
        frame completion is compared with the model, and [R | b] after each
        phase. The frame budget is not checked.
+   * - ``test_fetch_horizons``
+     - Order 8 with lags 1, 2, 3, 4, 6, 8, 16 and 32, y taps at the even
+       and u taps at the odd positions, three frames at each of H = 1, 8, 3,
+       6, 2, 7, 4, 5 and 8, with about a fifth of the samples missing after
+       the first two frames. ``HOST_U`` changes every frame, and in the
+       total-body variant the even zones take their own u. Every sample's
+       operand set must be compared at each horizon, and from H = 2 on some
+       operands must refer to a prediction step.
+   * - ``test_taps_past_newest``
+     - Taps y lag 1, y lag 2 and u lag 1 at H = 3, as in the top-level test
+       of that name, then the same lags with y lag 1 and u lag 1 negated and
+       a fourth tap of u lag 2, 12 frames each. ``HOST_U`` changes every
+       frame, so the newest u differs from the one before it, and in the
+       total-body variant the even zones take their own u. Steps 2 and 3
+       must take the newest u, and every set must hold three references to
+       earlier steps.
 
 Prediction step testbench
 -------------------------
@@ -3263,8 +3289,10 @@ for a case was not written, the row says so.
    * - DR-8
      - In a multi-step prediction a u tap past the newest sample uses the
        newest u, held, and a y tap uses the earlier steps' predictions.
-     - ``test_u_taps_past_newest`` of the prediction step testbench, and at
-       the top level in both variants. The planned ``test_u_tap_horizon`` was
+     - ``test_u_taps_past_newest`` of the prediction step testbench,
+       ``test_taps_past_newest`` and ``test_fetch_horizons`` of the QR array
+       testbench in both variants, and ``test_u_taps_past_newest`` at the top
+       level in both variants. The planned ``test_u_tap_horizon`` was
        not written.
    * - DR-9
      - A negate bit per tap (``TAP[i].NEGATE``) is used in update and

@@ -72,6 +72,10 @@ class QrarrBench:
         self.zone_enable = 0
         self.host_u = 0
         self.held_u = None
+        self.horizon = STEPS
+        self.lane_rule = False
+        self.last_operand = None
+        self.operand_counts = dict(sets=0, references=0)
         self.quiet = False
         self.resetting = False
         self.reset_model(ModelGroup())
@@ -145,6 +149,7 @@ class QrarrBench:
     def drive_idle(self):
         dut = self.dut
         dut.host_u.value = self.host_u & 0xFF_FFFF
+        dut.fetch_skip.value = STEPS - self.horizon
         for name in ("zone_valid", "host_push_valid", "model_pending", "theta_valid",
                      "rd_valid", "pair_ready", "mframe_ready", "scanning", "zone_enable"):
             getattr(dut, name).value = 0
@@ -227,6 +232,7 @@ class QrarrBench:
         dut.model_pending.value = int(self.pending)
         dut.scanning.value = self.scanning
         dut.zone_enable.value = self.zone_enable
+        dut.fetch_skip.value = STEPS - self.horizon
 
         if self.pair_period:
             dut.pair_ready.value = int(self.cycle % self.pair_period == 0)
@@ -298,6 +304,8 @@ class QrarrBench:
         if int(dut.theta_load_valid.value):
             self.take_theta_load()
         valid = int(dut.operand_valid.value)
+        if self.lane_rule and valid:
+            self.check_lanes(valid)
         for lane in range(OPERAND_LANES):
             if (valid >> lane) & 1:
                 self.take_operand(lane)
@@ -374,7 +382,7 @@ class QrarrBench:
                 self.frame_close.pop(item["frame"], None)
                 frame["block_end"] |= record is not None
                 self.expected_operands.setdefault(context.index, deque()).append(
-                    (item["frame"], context.operands(STEPS), context.fresh))
+                    (item["frame"], context.operands(self.horizon), context.fresh))
         if item.get("last"):
             # fresh marks the contexts that predict, those with a sample since their last
             # full reset
@@ -426,6 +434,37 @@ class QrarrBench:
             self.close_operands(context)
         self.operands.setdefault(context, {})[key] = got
 
+    def check_lanes(self, valid):
+        """Lane 0 carries the even steps and lane 1 the next step of the same tap beside it,
+        both steps of a pair in one cycle, and the taps of a step pair follow in order in
+        consecutive cycles."""
+        dut = self.dut
+
+        def field(name, width, lane):
+            value = int(getattr(dut, f"operand_{name}").value)
+            return (value >> (lane * width)) & ((1 << width) - 1)
+
+        lanes = [dict(ctx=field("ctx", 4, lane), tap=field("tap", 3, lane),
+                      step=field("step", 3, lane)) for lane in range(OPERAND_LANES)]
+        first, second = lanes
+        where = f"cycle {self.cycle}: operand lanes {valid:#b} {lanes}"
+        if not self.check(valid & 1, f"{where}, lane 1 without lane 0"):
+            return
+        self.check(first["step"] % 2 == 0, f"{where}, odd step on lane 0")
+        pair = first["step"] + 1 < self.horizon
+        self.check(bool(valid & 2) == pair,
+                   f"{where}, lane 1 {'missing' if pair else 'past the horizon'} at H = "
+                   f"{self.horizon}")
+        if valid & 2:
+            self.check(second == dict(first, step=first["step"] + 1),
+                       f"{where}, lane 1 not the next step of the tap on lane 0")
+        if first["tap"]:
+            self.check(self.last_operand == (self.cycle - 1, first["ctx"], first["tap"] - 1,
+                                             first["step"]),
+                       f"{where}, tap {first['tap']} does not follow tap {first['tap'] - 1} "
+                       f"of its step pair in the cycle before (last {self.last_operand})")
+        self.last_operand = (self.cycle, first["ctx"], first["tap"], first["step"])
+
     def close_operands(self, context):
         collected = self.operands.pop(context, {})
         expected = self.expected_operands.get(context)
@@ -456,9 +495,11 @@ class QrarrBench:
             if not self.check(seen == want, f"frame {frame} context {context}: operand tap "
                                             f"{key[0]} step {key[1]} is {seen}, expected {want}"):
                 return
-        self.check(len(collected) == len(entries),
-                   f"frame {frame} context {context}: {len(collected)} operands, expected "
-                   f"{len(entries)}")
+        if self.check(len(collected) == len(entries),
+                      f"frame {frame} context {context}: {len(collected)} operands, expected "
+                      f"{len(entries)}"):
+            self.operand_counts["sets"] += 1
+            self.operand_counts["references"] += sum(e["use_pred"] for e in entries)
 
     # fw_pred role
 
@@ -547,6 +588,12 @@ class QrarrBench:
             if zone in samples:
                 item.update(valid_sample=1, y=samples[zone][0], u=samples[zone][1])
             self.zone_queue.append(item)
+
+    def set_host_u(self, value):
+        """HOST_U for the frame samples that follow. Change it only while drained, as the
+        array may read it at any point before it stores the sample."""
+        self.host_u = value
+        self.dut.host_u.value = value & 0xFF_FFFF
 
     def abort(self, number):
         self.zone_queue.append(dict(frame=number & 0xFFFF, zone=0, last=1, abort=1))
@@ -1000,3 +1047,100 @@ async def test_pair_slow_consumer(dut):
     waits = await pair_wait_scan(bench, 2)
     bench.check(waits["wraps"] > 0, "the wait queue head never wrapped")
     bench.finish("pair slow consumer")
+
+
+# 8 after 1 shows that a short fetch leaves nothing behind for the full one
+HORIZONS = (1, 8, 3, 6, 2, 7, 4, 5, 8)
+
+
+@cocotb.test()
+async def test_fetch_horizons(dut):
+    """Order 8 with lags 1 to 32 on every context, three frames at each horizon with the
+    fetch skip at 8 - H, so from H = 2 on the short lags reach past the newest sample. HOST_U
+    changes from frame to frame, and in the total-body variant the even zones take their own
+    u. Every operand set is compared, with the lane pairing and tap order of the fetch."""
+    bench = await setup(dut, 21)
+    rng = bench.rng
+    bench.lane_rule = True
+    group = random_group(rng, order=MAX_ORDER, block_len=5, forget=True)
+
+    # y taps at even and u taps at odd positions, so y lag 1 refers to a prediction from
+    # H = 2 and u lag 2 holds the newest u from H = 3
+    lags = (1, 2, 3, 4, 6, 8, 16, 32)
+    group = replace(group, taps=tuple(Tap(lag, i % 2 == 1, bool(rng.getrandbits(1)))
+                                      for i, lag in enumerate(lags)),
+                    ext_source=0x5555 & ((1 << ZONES) - 1) if VARIANT else 0)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("fetch horizons")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    frame = 0
+    for horizon in HORIZONS:
+        before = dict(bench.operand_counts)
+        bench.horizon = horizon
+        samples = 0
+        for _ in range(3):
+            present = {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                       if frame < 2 or rng.random() < 0.8}
+            bench.set_host_u(sample(rng))
+            bench.frame(frame, present)
+            samples += len(present)
+            frame += 1
+            await bench.drain()
+
+        # a set otherwise closes only when the next set of its context starts
+        for context in list(bench.operands):
+            bench.close_operands(context)
+        sets = bench.operand_counts["sets"] - before["sets"]
+        references = bench.operand_counts["references"] - before["references"]
+        dut._log.info(f"H = {horizon}: {sets} operand sets, {references} prediction references")
+        bench.check(sets == samples, f"H = {horizon}: {sets} operand sets compared, "
+                                     f"{samples} samples taken")
+        bench.check((references > 0) == (horizon > 1),
+                    f"H = {horizon}: {references} operands refer to a prediction step")
+    await bench.compare_state()
+    bench.finish("fetch horizons")
+
+
+@cocotb.test()
+async def test_taps_past_newest(dut):
+    """Taps y lag 1, y lag 2 and u lag 1 at H = 3, so steps 2 and 3 take the newest u, held,
+    and the predictions of the steps before. Then the same lags with y lag 1 and u lag 1
+    negated and a fourth tap of u lag 2. HOST_U changes from frame to frame, so the newest u differs from the one before,
+    and in the total-body variant the even zones take their own u instead."""
+    bench = await setup(dut, 22)
+    rng = bench.rng
+    bench.lane_rule = True
+    bench.horizon = 3
+    external = 0x5555 & ((1 << ZONES) - 1) if VARIANT else 0
+    first = replace(random_group(rng, order=3, block_len=8, forget=False),
+                    ext_source=external)
+    first = replace(first, taps=(Tap(1, False, False), Tap(2, False, False),
+                                 Tap(1, True, False)) + first.taps[3:])
+    second = replace(first, order=4, taps=(Tap(1, False, True), Tap(2, False, False),
+                                           Tap(1, True, True), Tap(2, True, False))
+                     + first.taps[4:])
+    frame = 0
+    for phase, group in enumerate((first, second)):
+        bench.scanning = 0
+        if not bench.check(await bench.commit(group), f"phase {phase}: commit not taken"):
+            break
+        bench.scanning = 1
+        bench.zone_enable = (1 << ZONES) - 1
+        before = dict(bench.operand_counts)
+        for _ in range(12):
+            bench.set_host_u(sample(rng))
+            bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+            frame += 1
+            await bench.drain()
+        for context in list(bench.operands):
+            bench.close_operands(context)
+        sets = bench.operand_counts["sets"] - before["sets"]
+        references = bench.operand_counts["references"] - before["references"]
+
+        # y lag 1 refers at steps 2 and 3, y lag 2 at step 3
+        bench.check(sets == 12 * ZONES, f"phase {phase}: {sets} operand sets compared")
+        bench.check(references == 3 * sets, f"phase {phase}: {references} operands refer to "
+                                            f"a prediction step in {sets} sets")
+        await bench.compare_state()
+    bench.finish("taps past newest")

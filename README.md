@@ -368,9 +368,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   an array in `fw_pred_step`) is killed in simulation, although rows 36, 41 and 44 of the same
   kind are proved equivalent, so its kill may come from how Verilator writes past the array end
   and not from the design's behaviour. This was not examined further.
-- The array testbench leaves the fetch skip input of `fw_qrarr` unconnected, so the unit tests
-  compare prediction operands at H = 8 only. Other horizons are compared at the top level
-  (`test_u_taps_past_newest` at H = 3) and by the gating tests.
 - No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
   unit and record tests.
 - The specification now says that a context with no sample of frame k predicts 0. It does not say
