@@ -266,18 +266,6 @@ a suite or one test (``suite::test``) can be named on the command line.
      - Top module
      - Tests
      - Tests per suite
-   * - ``top_stream_clinical``, ``top_stream_total_body``
-     - ``fw_ddg_tb``
-     - ``dv/top/test_stream.py``
-     - 11
-   * - ``top_regs_clinical``, ``top_regs_total_body``
-     - ``fw_ddg_tb``
-     - ``dv/top/test_regs.py``
-     - 8
-   * - ``top_frame_clinical``, ``top_frame_total_body``
-     - ``fw_ddg_tb``
-     - ``dv/top/test_frame.py``
-     - 11
    * - ``regmap_clinical``, ``regmap_total_body``
      - ``fw_ddg``
      - ``dv/regmap/test_regmap.py``
@@ -286,39 +274,95 @@ a suite or one test (``suite::test``) can be named on the command line.
      - ``fw_csr``
      - ``dv/regmap/test_csr_ports.py``
      - 6
-   * - ``div``
-     - ``fw_div``
-     - ``dv/unit/div/test_div.py``
+   * - ``top_stream_clinical``, ``top_stream_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_stream.py``
+     - 12
+   * - ``top_regs_clinical``, ``top_regs_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_regs.py``
+     - 10
+   * - ``top_frame_clinical``, ``top_frame_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_frame.py``
      - 11
-   * - ``trace_clinical``, ``trace_total_body``
-     - ``fw_trace``
-     - ``dv/unit/trace/test_trace_writer.py``
-     - 9
+   * - ``top_model_clinical``, ``top_model_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_model.py``
+     - 8
+   * - ``top_trace_clinical``, ``top_trace_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_trace.py``
+     - 12
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_gating.py``
      - 7
-   * - ``top_trace_clinical``, ``top_trace_total_body``
+   * - ``top_geometry_total_body``
      - ``fw_ddg_tb``
-     - ``dv/top/test_trace.py``
-     - 6
-   * - ``ingress_clinical``, ``ingress_total_body``
-     - ``fw_ingress``
-     - ``dv/unit/ingress/test_ingress.py``
+     - ``dv/top/test_geometry.py``
+     - 2
+   * - ``top_counters_clinical``, ``top_counters_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_counters.py``
+     - 2
+   * - ``top_reconfig_clinical``, ``top_reconfig_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_reconfig.py``
+     - 9
+   * - ``top_cover_frame_clinical``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_cover_frame.py``
      - 1
-   * - ``gate``
-     - ``fw_gate``
-     - ``dv/unit/gate/test_gate.py``
-     - 4
    * - ``booth_csa_weight``, ``booth_csa_odd``, ``booth_csa_biquad``,
        ``booth_csa_small``
      - ``fw_booth_csa``
      - ``dv/unit/booth/test_booth_csa.py``
      - 2 (3 in ``booth_csa_small``)
-   * - ``top_cover_frame_clinical``
-     - ``fw_ddg_tb``
-     - ``dv/top/test_cover_frame.py``
+   * - ``cond_clinical``, ``cond_total_body``
+     - ``fw_cond``
+     - ``dv/unit/cond/test_cond.py``
+     - 6
+   * - ``div``, ``div_total_body``
+     - ``fw_div``
+     - ``dv/unit/div/test_div.py``
+     - 11
+   * - ``gate``
+     - ``fw_gate``
+     - ``dv/unit/gate/test_gate.py``
+     - 5
+   * - ``geom_shift``
+     - ``fw_geom_shift``
+     - ``dv/unit/geom/test_geom_shift.py``
+     - 4
+   * - ``geom_clinical``, ``geom_total_body``
+     - ``fw_geom``
+     - ``dv/unit/geom/test_geom.py``
+     - 2
+   * - ``ingress_clinical``, ``ingress_total_body``
+     - ``fw_ingress``
+     - ``dv/unit/ingress/test_ingress.py``
+     - 5
+   * - ``pred_step``
+     - ``fw_pred_step``
+     - ``dv/unit/pred/test_pred_step.py``
+     - 11
+   * - ``pred_solve``
+     - ``fw_pred_solve``
+     - ``dv/unit/pred/test_pred_solve.py``
      - 1
+   * - ``qrarr_clinical``, ``qrarr_total_body``
+     - ``fw_qrarr_tb``
+     - ``dv/unit/qrarr/test_qrarr.py``
+     - 10
+   * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
+     - ``qrarr_smoke_top``
+     - ``dv/unit/qrarr_smoke/test_qrarr_smoke.py``
+     - 6
+   * - ``trace_clinical``, ``trace_total_body``
+     - ``fw_trace``
+     - ``dv/unit/trace/test_trace_writer.py``
+     - 9
 
 The suites hold the tests listed in the sections below. Verilator builds
 with ``--assert``, so the concurrent assertions of the RTL units run in all
@@ -373,9 +417,11 @@ Stream tests
 ------------
 
 Each top-level test also passes the checks listed under `Top-level
-testbench`_. The tables give what each test adds. All top-level tests run in
-both variants. Where a case needs two words per beat, the clinical run sends
-the same sequence one word per beat.
+testbench`_. The tables give what each test adds. The top-level tests run in
+both variants, except the geometry tests, which need the total-body variant
+(`Geometry tests`_), and the coverage test, which runs in the clinical variant
+only (`Coverage tests`_). Where a case needs two words per beat, the clinical
+run sends the same sequence one word per beat.
 
 .. list-table:: ``dv/top/test_stream.py``
    :header-rows: 1
@@ -1621,6 +1667,65 @@ offset or the negation by ``SUBTRACT`` fails ``booth_csa_biquad`` and
 and a zero-extended Booth operand fails ``booth_csa_odd`` and
 ``booth_csa_small`` only, because an even ``B_W`` needs no extension.
 
+Geometry testbench
+------------------
+
+The geometry testbench (``dv/unit/geom``) has two parts. The suite
+``geom_shift`` drives ``fw_geom_shift``, the TOF shift of one lane, with one
+crystal pair per cycle and compares each position with the total-body
+position rule of the specification written out in NumPy (reciprocal square
+root seed, two Newton steps, direction cosines, shift and clamps). The suites
+``geom_clinical`` and ``geom_total_body`` drive ``fw_geom`` with the lanes of
+``fw_ingress``, load its coordinate tables through the write ports and compare
+every output lane in order with the same rule, the axial window and the zone
+select. In the clinical variant the position is the sum of the two ring
+coordinates, so the bin width has no effect there.
+
+.. list-table:: ``dv/unit/geom/test_geom_shift.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_extremes``
+     - L = 0 at the origin and at the far corner, the longest LOR both ways,
+       L = 1 along each axis, LORs along one axis and at the range edges, at
+       TOF bins -128, -127, -1, 0, 1 and 127 with bin widths 0, 1, 0x8000 and
+       0xFFFF, and axial and transaxial LORs of lengths 1 to 65,535 at the
+       largest width.
+   * - ``test_every_tof_bin``
+     - 1,024 crystal pairs on a ring of radius 4,000 units, back to back, with
+       every TOF bin from -128 to 127 four times and bin widths up to 4,095.
+   * - ``test_random_pairs``
+     - 4,000 pairs of random coordinates over the whole range with random TOF
+       bins and bin widths.
+   * - ``test_short_lors``
+     - 2,000 short LORs whose coordinate differences reach 2^k for random k
+       from 0 to 15, so the squared length takes every exponent.
+
+.. list-table:: ``dv/unit/geom/test_geom.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_positions_and_zones``
+     - Both tables written in ascending order back to back, then in a
+       shuffled order with some entries written twice, neighbours of one
+       packed word in consecutive writes and gaps in 30% of the cycles. Then
+       3,000 beats of random lanes (events, empty lanes and closes) with a
+       gap every 17 beats, a random axial window, zone 0 disabled and zone 3
+       overlapping the zones below it. Every lane must carry its kind, epoch
+       and frame, and every placed event its zone, delayed flag and position.
+       Events outside the window or every enabled zone must leave as empty
+       lanes.
+   * - ``test_bin_width_epoch``
+     - Five bin widths (0x0800, 0xFFFF, 0, 1 and 0x0123), each with a new
+       epoch and written while lanes of the previous epoch are still in the
+       unit. In the total-body variant one beat carries the old epoch in
+       lane 0 and the new epoch in lane 1. Every lane must use the width of
+       its own epoch.
+
 Ingress testbench
 -----------------
 
@@ -1961,6 +2066,58 @@ run.
        theta and the kept flag of each block end and the pivot report are
        checked as well.
 
+QR array smoke testbench
+------------------------
+
+The QR array smoke testbench (``dv/unit/qrarr_smoke``) builds ``fw_qrarr``
+with ``fw_div`` and ``fw_pred_solve`` in ``qrarr_smoke_top``, so theta comes
+from the divider and solve unit of the design rather than from a testbench
+rule. It runs in both variants (suites ``qrarr_smoke`` and
+``qrarr_smoke_total_body``). Expected theta comes from ``numpy.linalg.lstsq``
+on the block system augmented by sigma0 I and sigma0 times the previous theta,
+and a block's theta must lie within 1e-3 relative norm of it.
+
+.. list-table:: ``dv/unit/qrarr_smoke/test_qrarr_smoke.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``reference_plant_host_samples``
+     - The reference plant (theta = [-1.5, 0.75, -0.125, 1.3], four
+       sinusoids) through the host sample port of the last context, 20
+       blocks of 10 samples. Every block against ``lstsq``, and the final
+       theta within 1% of the plant.
+   * - ``frame_samples``
+     - Order 8, blocks of 24 and 60 frames of zone samples in every context,
+       10% of the samples missing and a restart of context 1 in frame 17.
+       Every model frame number, every prefetched operand of every context
+       against the tap rule at H = 8, and theta at every block end against
+       ``lstsq``.
+   * - ``frame_samples_forgetting``
+     - The same at order 5 with forgetting 0.97, against ``lstsq`` on the
+       weighted block system.
+   * - ``block_end_latency``
+     - Order 8, blocks of 4 and eight taps in every context for 8 frames.
+       Each frame must reach its model frame within 4,096 cycles of its first
+       zone item. Prints the cycles of every frame.
+   * - ``model_window_and_norm``
+     - A host-sample context at order 4 with sigma0 of 1.5 and a nonzero
+       theta(0), read through the model window. After reset, R must equal
+       sigma0 I, b must equal sigma0 theta(0) within 1 LSB, theta must read
+       back as theta(0), every upper word must be sign-extended and the
+       status word must show no sample and the idle flag. After ten samples
+       it must count them with the idle flag clear. Each of two further samples
+       must grow the squared norm of [R | b] by its row's squared norm, within
+       2^-20 of the sum plus 2 (n + 1) (n + 2) times its square root, and
+       leave no negative diagonal element of R.
+   * - ``model_commit``
+     - Contexts 0 and 1 running at order 4 with blocks of 6 and the others
+       idle, then a commit of order 3 with blocks of 5 in frame 2. The idle
+       contexts must hold the new theta(0) at once, the running ones keep
+       theirs, the commit must be taken in frame 5 at their block end, and
+       the sample count of context 0 must follow the new block length.
+
 Cover points
 ------------
 
@@ -2185,61 +2342,10 @@ bin must stay unhit.
        package holds only constants, so neither holds a point. Every other
        file of ``rtl/fw_ddg.f`` must hold points.
 
-The last full run merged all 35 suites, in which 228 of 230 tests passed and
-the 2 known failures failed as listed. The figures per unit are below.
-
-.. list-table:: Line and branch coverage per unit
-   :header-rows: 1
-   :widths: 22 26 26 26
-
-   * - Unit
-     - Lines
-     - Branches
-     - Uncovered
-   * - ``fw_ingress``, ``fw_geom*``, ``fw_codacc``, ``fw_div``, ``fw_tag``,
-       ``fw_ddg``, ``common``
-     - 100%
-     - 100%
-     -
-   * - ``fw_cond*``
-     - 401 of 402
-     - 117 of 118
-     - the default state arm, and a wait in the finish state
-   * - ``fw_csr*``
-     - 100%
-     - 100%
-     -
-   * - ``fw_qr*``
-     - 827 of 829
-     - 100%
-     - a host push for a context that is not known
-   * - ``fw_pred*``
-     - 100%
-     - 122 of 123
-     - the saturation of the breath interval counter
-   * - ``fw_gate*``
-     - 366 of 368
-     - 110 of 112
-     - the default state arm and the step from a descent to the finish
-       state in ``fw_gate_hist``, and a stall of the ``fw_gate`` input stage
-   * - ``fw_trace*``
-     - 200 of 201
-     - 71 of 72
-     - the release of a staged slot by an abort
-   * - packages
-     - 100%
-     - 16 of 17
-     - the fall-through of ``host_mask``
-   * - Total
-     - 99.8% (3,760 of 3,766)
-     - 99.4% (1,071 of 1,077)
-     -
-
-All 406 bins of the cover point table were hit. The bin of
-``top.stream.frame_limit_hold`` was added after that run and has not been
-part of a full coverage run. The uncovered points were
-left without a test because the total is far above the target. They are
-listed in ``holes.txt`` after each run.
+The measured line, branch and cover point figures of the last full run are
+given in the README (Measured results). The uncovered lines and arms were left
+without a test because the totals are far above the target. They are listed in
+``holes.txt`` after each run.
 
 Coverage tests
 ~~~~~~~~~~~~~~
@@ -2897,11 +3003,12 @@ The table holds 40 rows (ids 1 to 44), 20 in control logic and 20 in data.
 Ids 7, 20, 25 and 27 have left it because their lines are gone. Row 27's line
 went when ``fw_pred_step`` was rewritten, and its proof went with it. Row 34
 was drawn in its place with ``scripts/mutants.py draw --count 1`` on
-``fw_pred_step``, ``fw_pred_mac`` and ``fw_pred_solve``. A draw of one row
-takes it from the control lines, which left 20 control rows and 10 data rows.
-Rows 35 to 44 were then drawn from the data lines alone (``--kind data``) on
-the units changed by the frame-rate area work, with the counts and tests
-below. Rows 13 and 34 hold the two waivers.
+``fw_pred_step``, ``fw_pred_mac`` and ``fw_pred_solve``. ``fw_pred_mac`` has
+since been removed, when the prediction moved to one shared product datapath.
+A draw of one row takes it from the control lines, which left 20 control rows
+and 10 data rows. Rows 35 to 44 were then drawn from the data lines alone
+(``--kind data``) on the units whose area was reduced (``fw_pred``,
+``fw_cond``, ``fw_codacc``), with the counts and tests below. Rows 13 and 34 hold the two waivers.
 
 .. list-table:: Data rows drawn to even out the kinds
    :header-rows: 1
@@ -2950,8 +3057,9 @@ rows, killed 31 rows, proved rows 19, 28, 32, 36, 38, 41 and 44 equivalent
 and reported rows 13 and 34 as waived. It took 1,439 seconds while other runs
 kept the 8-core machine busy (load average about 20 to 30). The results and
 seconds in the table come from that run, each row's seconds including its
-build and any proof. The run has not been timed on an idle machine, nor with
-the jobs of ``make mutants``.
+build and any proof. ``make mutants`` in the last CI run, with 8 jobs on a
+loaded 8-core machine, gave the same results in 639 seconds. Neither run was
+timed on an idle machine.
 
 Gate-level simulation
 ---------------------
@@ -3051,9 +3159,9 @@ Results
 The clinical and total-body netlists of commit 473f78f, the clinical netlists
 of commits ded51b7, 8e71536 and 2d1b03e, and the total-body netlist of commit
 8e71536 have been simulated. The results are below, with the
-run times in Icarus on one core of a shared machine. The total-body netlist
-came too late for its top-level test and for a start from X with a reset of two
-cycles.
+run times in Icarus on one core of a shared machine. The top-level test ran on
+one total-body netlist. No total-body netlist was started from X with a reset
+of two cycles.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -3117,10 +3225,10 @@ in ``dv`` is expected to pass.
      - Failing tests
    * - ``top_trace_total_body``
      - ``test_latency_short_frames`` at stimulus seeds 1, 2 and 3. With the
-       input hold at one frame in process, the four-lane prediction and the
-       update rows freed from the operand fetch, 38 of 81 markers of the
-       short frames leave later than 4,096 cycles at seed 1 (largest 4,318
-       cycles).
+       input hold at one frame in process, the update rows freed from the
+       operand fetch and the prediction at 261 cycles a frame, 38 of 81
+       markers of the short frames leave later than 4,096 cycles at seed 1
+       (largest 4,318 cycles).
 
 Acceptance targets
 ------------------
@@ -3174,7 +3282,8 @@ exist for them.
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
        configuration with one-tag frames, and
        ``test_two_closes_after_block_end`` closes two frames behind a block
-       end of every context.
+       end of every context. ``test_latency_short_frames`` fails in the
+       total-body variant at stimulus seeds 1 to 3 (`Known failures`_).
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
@@ -3208,8 +3317,6 @@ exist for them.
      - In both variants ``test_plant_noiseless`` checks lstsq agreement,
        norm growth and theta within 1% at block 20, and ``test_breath_hold``
        checks the breath hold. The QR array testbench runs in both variants.
-       ``test_frame_all_contexts`` and ``test_model_commits`` fail in the
-       total-body variant on the latency budget of the array.
    * - Motion trace
      - ``dv/top/test_trace.py``, trace writer testbench
      - The trace writer testbench, and the top-level trace tests in both
@@ -3218,113 +3325,8 @@ exist for them.
 Design review cases
 -------------------
 
-The cases below were added to the design review for the units that came last.
-Each row names the tests of that name that exist. Where the test first planned
-for a case was not written, the row says so.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 46 46
-
-   * - Id
-     - Rule
-     - Tests
-   * - SR-3
-     - Frame weights are stored at the full 48-bit count width, and histogram
-       nodes and the total are 58 bits wide, so no node wraps.
-     - ``test_large_window_sums`` of the gate testbench, at the ports of
-       ``fw_gate`` only. The planned ``test_histogram_wide_counts`` was not
-       written.
-   * - SR-4
-     - A frame commit that changes ``POLARITY``, ``WEIGHT``, ``ZONE_ENABLE``,
-       ``ZONE_LO`` or ``ZONE_HI`` clears the learning window and resets the
-       contexts of the affected zones with their history at the stamped frame,
-       even in mid-block.
-     - ``test_polarity_flip`` and ``test_polarity_flip_learned`` for
-       polarity, and ``test_learned_state_reset`` for weight and zone edge
-       changes in mid-block, with the contexts read back, all in both
-       variants.
-   * - SR-5
-     - Each coefficient set carries a padding delay P, so that every set has
-       the total delay ``GATE_CTRL.DELAY`` and a rate-bin switch keeps the
-       marker stamp exact.
-     - ``test_rate_switch_padding``. The planned ``test_rate_bin_switch`` was
-       not written.
-   * - DR-4
-     - A separate issue pointer carries the full test. The head advances only
-       over contiguous OKAY records, and an error stops issue, drains, rewinds
-       and counts the dropped records.
-     - ``test_trace_error_rewind`` in both variants, and
-       ``test_error_rewind`` of the trace writer testbench.
-   * - DR-5
-     - The trace writer always accepts a record and drops a whole record,
-       counted, when its FIFO is full.
-     - ``test_trace_stalled_master`` in both variants.
-   * - DR-8
-     - In a multi-step prediction a u tap past the newest sample uses the
-       newest u, held, and a y tap uses the earlier steps' predictions.
-     - ``test_u_taps_past_newest`` of the prediction step testbench, and at
-       the top level in both variants. The planned ``test_u_tap_horizon`` was
-       not written.
-   * - DR-9
-     - A negate bit per tap (``TAP[i].NEGATE``) is used in update and
-       prediction.
-     - ``test_plant_noiseless`` and ``test_plant_noise`` in both variants,
-       and ``test_plant_sweep`` of the QR array testbench.
-   * - DR-10
-     - The reset after a block end uses sigma0 times the theta returned on the
-       theta channel, and the scheduler bound includes that round trip.
-     - ``test_block_end_theta`` and ``test_breath_hold`` in both variants,
-       and ``test_random_sweep`` of the QR array testbench, which delays theta
-       returns. The scheduler bound with the theta wait is proved in a reduced
-       configuration (see `Formal proofs`_) and asserted in every simulation.
-   * - DR-11
-     - The tap unit prefetches prediction operands into the operand banks of
-       ``fw_pred`` while the array runs, and a prediction step reads one
-       operand per cycle on each of four multipliers.
-     - ``test_latency_order8``. The planned name
-       ``test_marker_latency_order8`` was not used.
-   * - DR-12
-     - The context RAM has six 1R1W banks, [R | b] and scratch apart for each
-       pipeline.
-     - ``test_latency_order8`` at block ends, and ``test_frame_all_contexts``
-       of the QR array testbench in the clinical variant. The total-body run
-       of ``test_frame_all_contexts`` fails on the latency budget of the
-       array. The synthesis report showing the six banks is not covered.
-   * - DR-13
-     - A per-lane reciprocal square root pipeline in ``fw_geom`` gives the TOF
-       shift.
-     - ``test_tof_positions_random`` and ``test_tof_extremes`` (total-body),
-       and the TOF shift testbench. The planned ``test_tof_shift_exact`` was
-       not written.
-   * - DR-14
-     - The histogram is a Fenwick tree with fixed-step add, remove and
-       descent.
-     - ``test_histogram_thresholds``, and ``test_equal_count_descent`` and
-       ``test_quiescent_descent`` of the gate testbench.
-   * - DR-15
-     - A reset context starts from the initial data matrix sigma0 I of the
-       reference thesis, Chapter II, Section E.
-     - ``test_sigma0_convention`` in both variants.
-   * - DR-16
-     - A closing beat counts its frames from its acceptance and waits only
-       for a bank. The beats behind it wait while more than one frame is in
-       process.
-     - ``test_frames_in_flight_paired_tags`` and ``test_latency_short_frames``
-       (tags doubled, with and without output backpressure),
-       ``test_frames_in_flight_hold`` and the three ``test_limit_wait_*``
-       tests, in both variants.
-   * - DR-17
-     - The same fix as DR-16.
-     - ``test_latency_short_frames`` in both variants at stimulus seeds 1, 2
-       and 3.
-   * - DR-18
-     - Prediction operand banks double-buffered by frame parity.
-     - ``test_two_closes_after_block_end`` in both variants.
-   * - DR-19
-     - Four prediction multipliers.
-     - ``test_two_closes_after_block_end``, and the prediction time per
-       frame printed by ``pred_step::test_fetch_overlaps_prediction``.
+Every case of the design review is listed in the Fireweed-DDG design review
+with the test or run that covers it.
 
 Not verified
 ------------
@@ -3351,8 +3353,8 @@ Not verified
      - Toggle and expression coverage are not measured.
    * - Gate-level simulation
      - The synthesized netlists are simulated without timing, and no routed
-       netlist exists. The top-level test has not been run on the total-body
-       netlist.
+       netlist exists. The top-level test has run on the total-body netlist of
+       one commit only (see `Results`_).
    * - Place and route
      - Not part of this plan.
    * - Filter outputs
