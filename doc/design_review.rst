@@ -12,7 +12,7 @@ design began (DR-16 to DR-19). Each later change, the input hold at one frame
 in process, the pair slot queue of the scheduler, the shared accumulator
 adders, the conditioning state in RAM, the rebuilt prediction and the tap unit
 with separate row and fetch sequencers, was then
-reviewed on its own by a reviewer who had no part in it (CR-1 to CR-17).
+reviewed independently of its design (CR-1 to CR-17).
 The conditioning products in Booth rows, the two prediction fixes and the
 prediction datapath shared by the four taps of a step were reviewed the same
 way (CR-18 onwards).
@@ -252,9 +252,10 @@ case only where it passes. A case with no passing test is marked not covered.
      - The close item goes on at once and waits only for a bank. Each close
        counts from its beat's acceptance, and the beats behind wait while more
        than one frame is in process.
-     - ``dv/top/test_trace.py`` ``test_latency_short_frames`` (no watchdog
-       expiry, every marker and record against the model) and
-       ``test_frames_in_flight_paired_tags``, both variants.
+     - ``dv/top/test_trace.py`` ``test_frames_in_flight_paired_tags``, both
+       variants, and ``test_latency_short_frames`` (no watchdog expiry, every
+       marker and record against the model), passing in the clinical variant
+       and failing in the total-body variant on the marker latency (CR-4).
    * - DR-17
      - F = 1 with a held close item: a beat closes frame k two cycles after a
        block-end frame. Its item waits about 3,000 cycles for that frame's
@@ -287,7 +288,7 @@ case only where it passes. A case with no passing test is marked not covered.
        A prediction takes 261 cycles at 16 contexts, H = 8 and eight taps.
      - ``dv/unit/pred/test_pred_step.py`` ``test_fetch_overlaps_prediction``
        for the prediction time, and ``dv/top/test_trace.py``
-       ``test_two_closes_after_block_end`` (largest 3,837 cycles in the
+       ``test_two_closes_after_block_end`` (largest 3,792 cycles in the
        total-body variant).
    * - CR-1
      - Nothing in simulation checks that a freed pair slot goes to the oldest
@@ -326,31 +327,12 @@ case only where it passes. A case with no passing test is marked not covered.
      - missed figure
      - The update rows of the tap unit no longer wait for the operand fetch
        of other contexts, so a frame behind another adds about 540 cycles and
-       the two frames behind a block end leave within 3,837 cycles. The short
+       the two frames behind a block end leave within 3,792 cycles. The short
        frames still reach 4,318 cycles, when the block-end frame ahead is
        itself the second frame of its beat. That miss is in the known-issues
        list.
      - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end``, passing,
        and ``test_latency_short_frames``, failing in the total-body variant.
-   * - CR-14
-     - A full reset at a block end clears the history of a context while its
-       operand fetch runs, although the architecture description said that no
-       row or full reset starts under a fetch.
-     - low
-     - None. The same theta take clears the context's sampled flag, so the
-       prediction of that frame is 0 as the specification requires after a
-       full reset. The description names the exception.
-     - Not reached by a test.
-   * - CR-15
-     - The rows of frame k+1 still wait for every fetch of frame k, because
-       the feeder waits for the tap unit to be quiet, and a pending fetch does
-       not hold back a sample insert of its context. A later change that lets
-       the rows of the next frame start early would let the prediction of
-       frame k read y(k+1).
-     - low
-     - None in this release. The overlap is only between contexts of one
-       frame.
-     - Not covered.
    * - CR-5
      - The top-level hold and stall tests still expected the limit of 8, so
        their checks could not fail with the new limit.
@@ -422,6 +404,25 @@ case only where it passes. A case with no passing test is marked not covered.
      - None in this release.
      - Not covered at unit level. Whether a top-level test holds the frame
        sample back was not checked.
+   * - CR-14
+     - A full reset at a block end clears the history of a context while its
+       operand fetch runs, although the architecture description said that no
+       row or full reset starts under a fetch.
+     - low
+     - None. The same theta take clears the context's sampled flag, so the
+       prediction of that frame is 0 as the specification requires after a
+       full reset. The description names the exception.
+     - Not reached by a test.
+   * - CR-15
+     - The rows of frame k+1 still wait for every fetch of frame k, because
+       the feeder waits for the tap unit to be quiet, and a pending fetch does
+       not hold back a sample insert of its context. A later change that lets
+       the rows of the next frame start early would let the prediction of
+       frame k read y(k+1).
+     - low
+     - None in this release. The overlap is only between contexts of one
+       frame.
+     - Not covered.
    * - CR-16
      - The tap unit change moved three lines of ``fw_qrarr`` that mutant rows
        23, 24 and 33 name, so the mutant run failed on them.
@@ -436,8 +437,7 @@ case only where it passes. A case with no passing test is marked not covered.
      - The test runner fails the run for a listed test that passes, for a
        list entry that names no test of the run and for a listed test that
        was skipped.
-     - ``dv/run_tests.py``, checked by hand with temporary list entries. The
-       runner has no self-test.
+     - Not covered by a test (the runner has no self-test of its own).
    * - CR-18
      - The conditioning tests draw zone weights within 0x4000 of zero, apart
        from exactly -2.0, so the top Booth digit of +2 of the weight product
