@@ -521,13 +521,18 @@ clinical variant, three in the total-body variant). The frames of an accepted
 beat go on into the frame path at once and wait only for a bank, never for the
 count.
 
-The limit keeps the marker latency of `Tagger`_ for frames of every length. A
-frame has at most one frame ahead of it from an earlier beat, and in the
-total-body variant one more that its own beat closes. The worst case is a beat
-that closes two frames while a block end of every context is in process. Its
-second frame's marker then leaves after the rest of that block end and the
-model update and prediction of both frames, which stays within 4,096 cycles at
-order 8 with 16 zones and H = 8.
+The limit bounds the frames ahead of a marker. A frame has at most one frame
+ahead of it from an earlier beat, and in the total-body variant one more that
+its own beat closes. When a beat closes two frames while a block end of every
+context is in process, its second frame's marker leaves after the rest of that
+block end and the model update and prediction of both frames, which stays
+within the marker latency of `Tagger`_ at order 8 with 16 zones and H = 8.
+The limit does not keep that latency for every sequence of short frames. In
+the total-body variant, one-tag frames with every tag doubled, at order 8 with
+blocks of 4 and H = 8, leave some markers later than 4,096 cycles after their
+closing beats, when the block-end frame ahead is itself the second frame of
+its beat. This miss is a known issue of the release. The clinical variant
+meets the latency with the same frames.
 
 When every frame is at least 4,096 cycles long and ``i_m_axis_tready`` is high,
 the marker of a frame has left before the next frame closes, so only the marker
@@ -1237,7 +1242,7 @@ share the same rounds when they end their blocks together. A tighter T_theta
 needs the theta of every context to be held at once, or the reset rows of the
 holder to go ahead of other jobs, which lengthens J for every job. The marker
 latency at 16 zones is therefore checked by measurement (``test_latency_order8``
-of the top-level model tests) and does not follow from B.
+of the top-level gating tests) and does not follow from B.
 
 Model read-back
 ~~~~~~~~~~~~~~~
