@@ -837,8 +837,8 @@ named as in ``fw_ddg``, where ``fw_csr`` drives or takes the same nets.
    * - ``i_cod_res``, ``i_cod_side``
      - in
      - ``cod_res_t``, ``cod_side_t``
-     - The result and its sums and transaxial centers. ``i_cod_side`` is 0
-       until ``fw_div`` drives ``o_cod_side``.
+     - The result and its sums and transaxial centers, from ``o_cod_res``
+       and ``o_cod_side`` of ``fw_div``.
    * - ``i_result_valid``, ``i_result``
      - in
      - logic, ``frame_result_t``
