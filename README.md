@@ -105,7 +105,8 @@ both steps and the outputs that the start from X checks.
 Every test build carries Verilator's line coverage, so `make test` leaves a `coverage.dat` and the
 cover point files in each suite's folder (`python3 dv/run_tests.py --no-coverage` builds without
 it). Measured on `top_regs_clinical`, the coverage build took 7% more wall time and 17% more CPU
-time than a plain build, almost all of it in compilation, and simulated at the same speed.
+time than a plain build, almost all of it in compilation, and simulated at the same speed. The
+figure was added in a1977f0, and the commit that it was measured on is not recorded.
 `make coverage` then merges the data with `verilator_coverage` and fails below 90% of lines or
 90% of branches, on a missing, stale or unreadable data file, on a suite that did not run, and on
 any cover point bin that no test hit. It counts only the files under `rtl/`, summed over
@@ -127,7 +128,8 @@ beside it.
 ## Measured results
 
 Figures on an 8-core machine, from the current sources unless the text below the table says
-otherwise. Targets are the specification's.
+otherwise. Targets are the specification's, except those of the prediction and array rows, which
+are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
@@ -142,7 +144,7 @@ otherwise. Targets are the specification's.
 | largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 4,318, 4,350 and 4,345 cycles, 38 of 81 markers over the limit | 4,096 cycles | `make test` (`test_latency_short_frames`) |
 | markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,903, 2,047 and 446 cycles (two-tag beats sent as consecutive beats) | 2,711, 3,251 and 3,792 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
-| prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | about 300 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
+| prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
 | array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
@@ -151,12 +153,15 @@ otherwise. Targets are the specification's.
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 18 of 18 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 40 of 40 (31 killed, 7 proved, 2 waived; 20 rows in control logic, 20 in data), 639 s with 8 jobs | | all 40 | `make mutants` |
+| mutants killed, proved equivalent or waived | 40 of 40 (31 killed, 7 proved, 2 waived), 20 rows in control logic and 20 in data, 639 s with 8 jobs | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown. The filter,
-plant and norm figures are those of the earlier full run, since the array and conditioning stayed
-bit-exact, and were not read again from the last run's logs. The array update figure counts from
+plant and norm figures come from a full run no later than 6d821d5, whose commit is not recorded. They
+were not read again after the conditioning products moved to `fw_booth_csa` (1458fd4) or after
+any later change. The prediction test prints its figure, while
+`pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
+`pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure counts from
 the last zone sample of a frame. The update rows of one context no longer wait for the operand
 fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
 total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
@@ -279,7 +284,7 @@ standard cells and macros in the core.
 
 | piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` (earlier commit, no change to `fw_tag` since) |
+| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` on a commit that is not recorded, no later than 6e8c255 (no change to `fw_tag` since 627b883) |
 | `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
 | `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since) |
@@ -293,8 +298,8 @@ only constants or unread outputs at its ports would remove.
 | unit | clinical cells | total-body cells | macros (clinical, total-body) | measured by |
 | --- | --- | --- | --- | --- |
 | `fw_ingress` | 2,397 | 4,206 | 0, 0 | `make -C syn synth-unit UNIT=fw_ingress VARIANT=0/1` on cb6244b |
-| `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 |
-| `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 |
+| `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 (since then the unit gained the `ZONES`, `LANES` and `NEWTON_STEPS` parameters, at their defaults, and their bound checks) |
+| `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 55,824 | 45,609 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1`, total-body on 771b3f4, clinical on 473f78f (between the two, the unit gained an assertion and a bound check and was reformatted) |
 | `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 473f78f, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
