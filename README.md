@@ -157,12 +157,12 @@ are lines of the latency budget in the architecture description.
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown. The filter,
-plant and norm figures come from a full run no later than 6d821d5, whose commit is not recorded. They
-were not read again after the conditioning products moved to `fw_booth_csa` (1458fd4) or after
-any later change. The prediction test prints its figure, while
+plant and norm figures come from a full run no later than 6d821d5, whose commit is not
+recorded. They were not read again after the conditioning products moved to `fw_booth_csa`
+(1458fd4) or after any later change. The prediction test prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
-`pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure counts from
-the last zone sample of a frame. The update rows of one context no longer wait for the operand
+`pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
+counts from the last zone sample of a frame. The update rows of one context no longer wait for the operand
 fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
 total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
 the last `.ci/run` on d8bbbdf, after the prediction moved to one shared product tree. The largest
