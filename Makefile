@@ -1,5 +1,3 @@
-# Fireweed-DDG build and verification targets
-
 PYTHON     ?= python3
 VARIANTS   := clinical total_body
 BUILD      := build

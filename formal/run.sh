@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof and its cover check, prints one PASS or FAIL line for each and
-# exits non-zero unless all of them pass. A run that errors, ends UNKNOWN, leaves a cover
-# unreached or runs past the time limit fails.
 
 set -u
 

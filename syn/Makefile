@@ -50,8 +50,8 @@ synth-unit:
 	  $(UNIT_PARAMS) RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT) $(PARAMS),$(UNIT_DIR))
 
-# layout pieces, each one unit or submodule with its parameters, longest first; fw_pred and the
-# own logic of fw_qrarr and fw_qr_ctx have no piece
+# layout pieces, each one unit or submodule with its parameters, longest first; the own logic of
+# fw_qrarr and fw_qr_ctx has no piece
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
