@@ -1672,9 +1672,10 @@ Geometry testbench
 
 The geometry testbench (``dv/unit/geom``) has two parts. The suite
 ``geom_shift`` drives ``fw_geom_shift``, the TOF shift of one lane, with the
-coordinates of one crystal pair per cycle and compares each position with the total-body
-position rule of the specification written out in NumPy (reciprocal square
-root seed, two Newton steps, direction cosines, shift and clamps). The suites
+coordinates of one crystal pair per cycle and compares each position with the
+total-body position rule of the specification written out in NumPy
+(reciprocal square root seed, two Newton steps, direction cosines, shift and
+clamps). The suites
 ``geom_clinical`` and ``geom_total_body`` drive ``fw_geom`` with the lanes of
 ``fw_ingress``, load its coordinate tables through the write ports and compare
 every output lane in order with the same rule, the axial window and the zone
