@@ -1399,6 +1399,25 @@ Gaussian noise of variance 0.5 is added to the measured y and u.
        SLVERR, the commit clears after the block end, the context restarts
        from ``THETA0`` at the new order, and a further commit is accepted.
        DR-3.
+   * - ``test_host_context_without_sample``
+     - A scan whose only enabled zone has a host-sample context (order 2,
+       taps y lag 1 and 2, blocks of 4, H = 3, ``PRED_EN``, fixed
+       thresholds). Host samples of a sine come before frames 1, 5, 6 and 8
+       only, so frames 2 to 4 and 7 close with no host sample since the frame
+       before, and the samples resume after them, once across a block end.
+       Each frame closes after its pushes and after the outputs of the frame
+       before have left.
+     - The inline gate of every marker and the trace record of every frame
+       (Chat, Ahat and residual among its fields) against the model. The
+       context's own prediction in each frame without a sample must fall in
+       another gate than a prediction of 0, so the test tells the two rules
+       apart. A known failure.
+   * - ``test_host_context_learned_state``
+     - The same scan with one host sample before every frame from frame 1
+       on, and a frame commit in frame 4 that changes the weight of the zone,
+       which invalidates its learned state at frame 5.
+     - Marker and trace record of every frame against the model, which
+       resets the context and its history at frame 5. A known failure.
 
 Divider testbench
 -----------------
@@ -3121,6 +3140,13 @@ in ``dv`` is expected to pass.
        update rows freed from the operand fetch, 38 of 81 markers of the
        short frames leave later than 4,096 cycles at seed 1 (largest 4,318
        cycles).
+   * - ``top_model_clinical``, ``top_model_total_body``
+     - ``test_host_context_without_sample``. A host-sample context whose
+       zone is enabled predicts 0 in a frame that follows no new host sample,
+       where the model predicts from the samples that the context has taken.
+       ``test_host_context_learned_state``. A frame commit that changes the
+       weight of the zone leaves its host-sample context and history as they
+       were, where the model resets them at the stamped frame.
 
 Acceptance targets
 ------------------

@@ -10,7 +10,12 @@ from model import config
 from model.breathing import (MAX_ORDER, PLANT_THETA, WINDOW_STATUS, WINDOW_THETA, ModelGroup,
                              Tap, element_offset, join_element, lstsq_theta, plant_group,
                              plant_samples, relative_error, scale, theta_float, wrap)
+from model.frame_path import FramePath
 from model.fw_model import OKAY, SLVERR
+from phantom import scripted_words
+from test_counters import split_frames
+from test_frame import WEIGHT_ONE, gate_ctrl
+from test_trace import ENABLE_ALL, TraceTest
 
 # plant samples carry 2^12 LSB per plant unit, so sigma0 = 1 is SIGMA0 = 2^20 and the
 # largest plant output (about 40) stays far inside the 24-bit host sample
@@ -473,3 +478,174 @@ class test_model_commit_running(FwTest):
                     f"THETA0 {list(theta0[:3])}")
         resp = await bench.write("COMMIT", 1 << config.COMMIT_MODEL)
         bench.check(resp == OKAY, f"second commit refused ({resp})")
+
+
+# host-sample scans: one zone at unit weight on a host-sample context, the host samples a
+# sampled sine, and H = 3
+HOST_ZONE = 2
+HOST_PERIOD = 10
+HOST_AMPLITUDE = 20000
+PREDICT_DELAY = 2
+PRED_ENABLE = 1 << 9
+GATE_THRESHOLDS = (-100, 100, 30000)
+
+# host samples ahead of each closed frame. Frame 0 takes the reset of learned state that the
+# set-up commits give at the first frame of the scan, so the samples start after it.
+SILENT_PUSHES = (0, 3, 0, 0, 0, 2, 1, 0, 1)
+LEARNED_PUSHES = (0, 1, 1, 1, 1, 1, 1, 1)
+LEARNED_CHANGE = 4
+
+
+def signed(value, bits):
+    return wrap(value & ((1 << bits) - 1), bits)
+
+
+def record_prediction(words):
+    """Inline gate, Chat, Ahat and residual of a trace record."""
+    return dict(inline=(words[0] >> 36) & 0xF, chat=signed(words[2] >> 24, 24),
+                ahat=signed(words[2] >> 48, 16), residual=signed(words[3], 25))
+
+
+def threshold_gate(value):
+    return sum(1 for threshold in GATE_THRESHOLDS if threshold <= value)
+
+
+class HostSampleScan(TraceTest):
+    """A scan whose only enabled zone has a host-sample context. Each frame closes after its
+    host samples and with every output of the frame before gone, so the order of pushes and
+    frames is fixed. The prediction of every frame reaches the marker (inline gate, with
+    PRED_EN) and the trace record, and both are compared with the model."""
+
+    frame_path_factory = FramePath
+    max_cycles = 400_000
+
+    async def start_host_scan(self, frame_count):
+        bench = self.bench
+        bench.max_errors = 60
+        self.models = ModelBench(bench)
+        zone = HOST_ZONE
+        self.context = self.models.block.contexts[zone]
+        await self.load_transaxial()
+
+        # fixed thresholds, prediction steering the inline gate
+        regs = self.regs(FRAME_LEN=1, ZONE_ENABLE=1 << zone, POLARITY=0, SECTIONS=0,
+                         MIN_COUNT=3, HYSTERESIS=0,
+                         GATE_CTRL=gate_ctrl(4, delay=PREDICT_DELAY) | PRED_ENABLE)
+        for i, value in enumerate(GATE_THRESHOLDS):
+            regs[f"THRESHOLD{i}"] = value & 0xFFFF
+        for z in range(self.zones):
+            regs[f"WEIGHT{z}"] = WEIGHT_ONE if z == zone else 0
+        await self.program(regs)
+
+        # taps y lag 1 and 2 with THETA0 of the sampled sine
+        omega = 2 * np.pi / HOST_PERIOD
+        theta0 = (round(2 * np.cos(omega) * (1 << 24)), -(1 << 24)) + (0,) * 6
+        group = ModelGroup(order=2, block_len=4, sigma0=0x100,
+                           taps=(Tap(1), Tap(2)) + (Tap(1),) * 6, theta0=theta0,
+                           host_sample=1 << zone)
+        if not await self.models.program(group):
+            return False
+        await self.setup_trace(slots=16)
+
+        self.samples = [round(HOST_AMPLITUDE * np.sin(omega * t + 0.3)) for t in range(64)]
+        self.taken = 0
+        self.history_based = []
+        counts = np.zeros(self.zones, dtype=int)
+        counts[zone] = 24
+        frames = [self.zone_events(counts, np.zeros(self.zones, dtype=int))
+                  for _ in range(frame_count)]
+        words = scripted_words(self.table, frames, self.rng)
+        self.periods = split_frames(words)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(words[:1], single=0.0)
+        await bench.drain()
+        return True
+
+    async def close_frame(self, k, pushes):
+        """Push the host samples of frame k, then close it and wait for its outputs. Keeps
+        the prediction that the context's samples and theta give, whatever the frame rule."""
+        for _ in range(pushes):
+            if not await self.models.push(HOST_ZONE, self.samples[self.taken], 0):
+                return False
+            self.taken += 1
+        self.history_based.append(self.context.predict(1 + PREDICT_DELAY)[-1])
+        self.send_words(self.periods[k], single=0.0)
+        await self.bench.drain()
+        return True
+
+    def compare_frames(self, pushes):
+        """Marker inline gate and trace record of every frame against the model, one line per
+        frame in the log and an error for each frame that differs."""
+        bench = self.bench
+        history = bench.model.frame_path.history
+        markers = bench.scoreboard.markers_out
+        expected = dict(bench.model.trace.records)
+        seen = {burst.frame: burst.words for burst in bench.model.trace.bursts
+                if burst.published}
+        assert len(history) == len(markers) == len(pushes), \
+            f"{len(history)} frames closed and {len(markers)} markers for {len(pushes)}"
+        for k, count in enumerate(pushes):
+            frame = history[k]
+            want = dict(inline=frame["inline_gate"], chat=frame["chat"], ahat=frame["ahat"],
+                        residual=frame["residual"])
+            record = seen.get(k)
+            got = record_prediction(record) if record is not None else None
+            marker_gate = markers[k][0].result["inline_gate"]
+            line = (f"frame {k}: {count} host samples before it (context reset here: "
+                    f"{HOST_ZONE in frame['restart']}), yhat from the context's samples "
+                    f"{self.history_based[k]}; model {want}; record {got}; marker inline "
+                    f"gate {marker_gate}")
+            self.log.info(line)
+            if record != expected.get(k) or marker_gate != frame["inline_gate"]:
+                bench.error(f"host-sample prediction differs from the model, {line}")
+
+
+@pyuvm.test()
+class test_host_context_without_sample(HostSampleScan):
+    """A host-sample context takes samples, frames close with no host sample in between,
+    and the samples resume, once across a block end and once after it."""
+
+    seed = 49
+
+    async def run(self):
+        if not await self.start_host_scan(len(SILENT_PUSHES)):
+            return
+        for k, pushes in enumerate(SILENT_PUSHES):
+            if not await self.close_frame(k, pushes):
+                return
+        await self.settle()
+
+        # the stimulus must reach the case and tell a prediction of 0 from the context's own
+        silent = [k for k, pushes in enumerate(SILENT_PUSHES)
+                  if not pushes and sum(SILENT_PUSHES[:k])]
+        resumed = [k for k in range(1, len(SILENT_PUSHES))
+                   if SILENT_PUSHES[k] and k - 1 in silent]
+        apart = [k for k in silent
+                 if threshold_gate(self.history_based[k] >> 4) != threshold_gate(0)]
+        assert len(silent) >= 3 and len(resumed) >= 2 and apart == silent, \
+            f"frames without a host sample {silent}, resumed {resumed}, told apart {apart}"
+        self.compare_frames(SILENT_PUSHES)
+
+
+@pyuvm.test()
+class test_host_context_learned_state(HostSampleScan):
+    """A host-sample context with a sample before every frame, and a frame commit in mid-scan
+    that changes the weight of its zone, which invalidates the zone's learned state."""
+
+    seed = 50
+
+    async def run(self):
+        if not await self.start_host_scan(len(LEARNED_PUSHES)):
+            return
+        for k, pushes in enumerate(LEARNED_PUSHES):
+            if k == LEARNED_CHANGE:
+                await self.program({f"WEIGHT{HOST_ZONE}": WEIGHT_ONE * 3 // 4})
+            if not await self.close_frame(k, pushes):
+                return
+        await self.settle()
+
+        history = self.bench.model.frame_path.history
+        resets = [k for k, frame in enumerate(history) if k and HOST_ZONE in frame["restart"]]
+        assert len(resets) == 1 and sum(LEARNED_PUSHES[:resets[0]]) >= 2, \
+            f"learned state of zone {HOST_ZONE} invalidated at frames {resets}"
+        self.compare_frames(LEARNED_PUSHES)
