@@ -520,4 +520,7 @@ case only where it passes. A case with no passing test is marked not covered.
        use.
      - low
      - None in this release.
-     - Not covered.
+     - ``dv/top/test_reconfig.py`` ``test_reset_mid_prediction``, which
+       resets the block at a sweep of offsets through the array update, the
+       prediction, the marker and the record of a block-end frame at order 8
+       and H = 8, and checks each scan after the reset against the model.

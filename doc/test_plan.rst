@@ -1282,6 +1282,33 @@ other than 1 gives every test new stimulus.
        its own samples with full resets at the two stamped frames, and each
        reset fell inside a block.
      - SR-4, Changes that invalidate learned state
+   * - ``test_reset_mid_prediction``
+     - Order 8 with eight taps at lags 1 to 32, blocks of 4, H = 8, fixed
+       thresholds, ``m_axis.tready`` high, host memory always ready and each
+       write response held 24 cycles. A scan from reset drains frames 0 to 2,
+       then closes frame 3, a block end in at least half the contexts, and
+       gives its marker and record times at the ports. The same events then
+       run again from reset with a new ``THETA0`` each time, and a reset of 1
+       to 4 cycles lands at one offset of a sweep after frame 3's closing tag:
+       1 and 115 cycles, three points evenly between the 230 cycles of
+       geometry, divisions and conditioning of the latency budget and the
+       prediction, points every half prediction run (69 or 261 cycles) from
+       the 180 cycles of gate decision and marker insertion plus one run ahead
+       of the marker up to it, the marker's cycle and the one before, and
+       three points while the record's burst is issued, in its data beats and
+       while its response is held. After the last reset a scan of 12 frames
+       with new events runs to the end.
+     - The marker of frame 3 had not left at the frame path, array and
+       prediction resets, and at the record resets it had left and the
+       record's burst was issued and unanswered. Right after every reset each register that the model
+       knows exactly reads the register map's reset value, and theta and the
+       status word of every context read the reset state. Every scan after a
+       reset equals the model started from reset: theta and status once
+       configured, then the pass-through words, gate fields, markers, records
+       in memory, trace counters, theta and status of the frames ahead of the
+       next reset, and in the last scan [R | b] once configured and at the
+       end. A scan that makes no progress for 20,000 cycles fails the test.
+     - Reset, CR-27
 
 Gate testbench
 --------------
@@ -3196,12 +3223,16 @@ exist for them.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
      - ``test_reset_mid_traffic`` (top level and divider),
-       ``test_reset_all_in_flight``, reset rule in every top-level test
+       ``test_reset_all_in_flight``, ``test_reset_mid_prediction``, reset rule
+       in every top-level test
      - ``test_reset_mid_traffic`` at the top level and in the divider
        testbench, in both variants. ``test_reset_all_in_flight`` in both
        variants resets the block with stream words, a trace burst, a register
-       write and a model window read in flight. The reset rule is checked in
-       every top-level test. The block has one clock domain and one reset.
+       write and a model window read in flight. ``test_reset_mid_prediction``
+       in both variants resets it at a sweep of offsets through the array
+       update, the prediction, the marker and the record of a block-end frame.
+       The reset rule is checked in every top-level test. The block has one
+       clock domain and one reset.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
      - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``

@@ -3,9 +3,9 @@ import os
 
 import cocotb
 import pyuvm
-from cocotb.triggers import Lock
+from cocotb.triggers import Lock, RisingEdge
 
-from env.bench import FLAG_M_READY
+from env.bench import FLAG_M_READY, FLAG_RST_N
 from model import config
 from model.breathing import Context, ModelGroup, Tap
 from model.frame_path import (MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, REJECT_LEARNING,
@@ -14,8 +14,9 @@ from model.fw_model import CAPTURED, OKAY, SLVERR, WAITING
 from phantom import coefficients
 from test_counters import split_frames
 from test_frame import gate_ctrl
+from test_gating import prediction_model
 from test_model import ModelBench
-from test_trace import ENABLE_ALL, TraceTest
+from test_trace import ENABLE_ALL, TraceTest, block_end_frames
 
 TRACE_ONLY = 1 << config.CTRL_TRACE_ENABLE
 COMMIT_FRAME = 1 << config.COMMIT_FRAME
@@ -28,6 +29,13 @@ FRAME_TAGS = 2
 PRED_EN = 1 << 9
 AHEAD = 6
 LEARN_WINDOW = 12
+
+# latency budget steps ahead of the array and behind the prediction
+FRONT_BUDGET = 40 + 90 + 100
+GATE_BUDGET = 180
+RESET_LAGS = (1, 2, 5, 9, 14, 20, 27, 32)
+RESET_DELAY = 7
+RESPONSE_HOLD = 24
 
 
 def model_group(rng, zones, order=None, block_len=None):
@@ -851,3 +859,225 @@ class test_learned_state_reset(ReconfigTest):
                         f"{replay.count}")
         await self.check_contexts("end of the scan", references)
         self.log_timelines()
+
+
+@pyuvm.test()
+class test_reset_mid_prediction(ReconfigTest):
+    """CR-27: order 8 with eight taps at lags up to 32, blocks of 4 and H = 8. A run from reset
+    gives the marker and record times of a frame that ends a block in most contexts. Then, in
+    turn, a reset lands at each offset of a sweep after that frame's closing tag, through the
+    array update and solve, the prediction, the marker and the record, and the block is
+    configured again with a new THETA0 and runs the same events again. Registers read their
+    reset values, and the scan after every reset equals the model from reset. A scan of new
+    events follows the last reset."""
+
+    seed = 90
+    gaps = 0.0
+    backpressure = 0.0
+    ready = 1.0
+    delay = (RESPONSE_HOLD, RESPONSE_HOLD)
+    max_cycles = 1_500_000
+    target = 3
+    frame_count = 12
+
+    def base_regs(self, **fields):
+        gate = gate_ctrl(4, reject=1, delay=RESET_DELAY) | PRED_EN
+        return super().base_regs(GATE_CTRL=gate, **fields)
+
+    async def watch_bursts(self):
+        """Cycles of the last data beat and of the response of every burst since the last
+        reset."""
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                self.burst_log = {"wlast": [], "b": []}
+                continue
+            cycle = self.bench.cycle
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value) \
+                    and int(dut.m_axi_wlast.value):
+                self.burst_log["wlast"].append(cycle)
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.burst_log["b"].append(cycle)
+
+    # one scan from reset
+
+    async def check_theta(self, label):
+        """Theta and the status word of every context against the model."""
+        bench = self.bench
+        model = bench.model
+        reader = ModelBench(bench)
+        await bench.cycles(SETTLE)
+        for context in model.breathing.contexts:
+            index, order = context.index, context.order
+            _, theta, status = await reader.read_state(index, order, elements=False)
+            want_status = context.count | (int(model._context_idle(index)) << 16)
+            bench.check(theta == context.theta[:order] and status == want_status,
+                        f"{label}: context {index} theta {theta}, status {status:#x}, expected "
+                        f"{context.theta[:order]} and {want_status:#x}; model: "
+                        f"{model.breathing.timeline(index)}")
+
+    async def scan_to_target(self, label, stream_seed, full_check=False):
+        """Tables, groups with a new THETA0 and ring, then the frames ahead of the target frame,
+        drained and checked, then the target frame up to its closing tag and the first tag
+        period of the frame after it. Returns the tag periods and the cycle in which the
+        target frame's closing tag was accepted."""
+        bench, rng = self.bench, self.rng
+        theta0 = tuple(int(rng.integers(-1 << 22, 1 << 22)) for _ in range(8))
+        group = dataclasses.replace(prediction_model(order=8, block_len=4, lags=RESET_LAGS),
+                                    theta0=theta0)
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        await self.prepare(group)
+        if full_check:
+            await self.check_contexts(f"{label}: configured")
+        else:
+            await self.check_theta(f"{label}: configured")
+
+        phantom = self.phantom(FRAME_TAGS * self.frame_count, stream_seed, 10.0, 14.0)
+        periods = split_frames(phantom.words)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        head = FRAME_TAGS * self.target
+        self.send_words(phantom.words[:1] + [w for p in periods[:head] for w in p], single=0.0)
+        await bench.drain()
+        closed = len(bench.model.closed_frames)
+        assert closed == self.target, f"{label}: {closed} frames closed, {self.target} expected"
+        await self.settle()
+        await self.check_theta(f"{label}: {closed} frames out")
+
+        self.send_words([w for p in periods[head:head + FRAME_TAGS + 1] for w in p], single=0.0)
+        await bench.until(lambda: len(bench.model.close_cycles) > self.target, 20_000,
+                          lambda: f"{label}: frame {self.target} never closed", step=1)
+        return periods, bench.model.close_cycles[self.target]
+
+    async def finish_scan_from(self, periods, label):
+        bench = self.bench
+        rest = periods[FRAME_TAGS * self.target + FRAME_TAGS + 1:]
+        self.send_words([w for p in rest for w in p], single=0.0)
+        frames = await self.finish(self.frame_count - 1)
+        checked = self.checked_slots
+        _, overflow, drop = await self.settle()
+        checked = self.checked_slots - checked
+        bench.check(overflow == 0 and drop == 0 and checked == len(frames),
+                    f"{label}: {overflow} records lost, {drop} dropped, {checked} slots "
+                    f"checked in memory for {len(frames)} frames")
+        bench.check(bench.model.trace_produced == len(frames),
+                    f"{label}: {bench.model.trace_produced} records for {len(frames)} frames")
+        return frames
+
+    # the reset
+
+    async def check_reset_values(self, label):
+        """Every register of the map, read right after reset. Where the model knows the value
+        exactly it must be the reset value of the map."""
+        bench = self.bench
+        loose = []
+        exact = 0
+        for address in sorted(bench.model.regmap):
+            register = bench.model.regmap[address]
+            data, record = await bench.read_record(address)
+            if not bench.check(record is not None and record.expect is not None,
+                               f"{label}: read of {register.name} abandoned"):
+                continue
+            if not record.expect.exact:
+                loose.append(register.name)
+                continue
+            exact += 1
+            bench.check(data == register.reset,
+                        f"{label}: {register.name} reads {data:#x} after reset, reset value "
+                        f"{register.reset:#x}")
+        bench.check(exact > len(loose), f"{label}: only {exact} registers exact after reset")
+        return exact, loose
+
+    async def reset_after(self, close, offset, phase):
+        """Reset with its first low edge offset cycles after the closing tag, and check from
+        the ports where it landed. Returns the measured offset."""
+        bench = self.bench
+        markers = bench.scoreboard.markers_out
+        ring = bench.model.trace
+        while bench.cycle < close + offset - 1:
+            await RisingEdge(bench.clock)
+        await bench.reset(int(self.rng.integers(1, 5)))
+        edge = next(c for c in range(close + 1, bench.cycle + 1)
+                    if not bench.flags_at(c) & FLAG_RST_N)
+        landed = edge - close
+
+        # the records checked before the reset, and where the reset fell
+        for message in ring.errors:
+            bench.error(message)
+        left = [cycle for marker, cycle in markers if marker.close_cycle == close]
+        record = ring.bursts[self.target] if len(ring.bursts) > self.target else None
+        label = f"reset {landed} cycles after the closing tag ({phase})"
+        if phase in ("frame path", "array", "prediction"):
+            bench.check(not left, f"{label}: the marker had left in cycle {left}")
+        elif phase == "record":
+            bench.check(left and record is not None and record.resp is None,
+                        f"{label}: marker out {left}, record issued "
+                        f"{record is not None}, answered {record and record.resp}")
+        exact, loose = await self.check_reset_values(label)
+        await self.check_theta(f"{label}, before any write")
+        self.log.info(f"{label}: marker {'out' if left else 'not out'}, record "
+                      f"{'not issued' if record is None else 'issued'}, {exact} registers at "
+                      f"their reset value, not exact in the model {loose}")
+        return landed
+
+    def sweep(self, latency, issue, last_beat, response):
+        """(phase, offset) pairs from the latency budget, the prediction schedule and the
+        times measured in the run from reset."""
+        prediction = max(self.zones, 4) // 4 * 64 + 5
+        array_end = latency - GATE_BUDGET - prediction
+        points = [("frame path", 1), ("frame path", FRONT_BUDGET // 2)]
+        points += [("array", FRONT_BUDGET + (array_end - FRONT_BUDGET) * k // 4)
+                   for k in (1, 2, 3)]
+        points += [("prediction", offset)
+                   for offset in range(array_end, latency - 2, prediction // 2)]
+        points += [("marker", latency - 1), ("marker", latency)]
+        points += [("record", issue + 1), ("record", (issue + last_beat) // 2),
+                   ("record", last_beat + (response - last_beat) // 2)]
+        return points
+
+    async def run(self):
+        bench = self.bench
+        self.burst_log = {"wlast": [], "b": []}
+        cocotb.start_soon(self.watch_bursts())
+
+        # the run from reset
+        stream_seed = int(self.rng.integers(1 << 16))
+        periods, close = await self.scan_to_target("run from reset", stream_seed)
+        await self.finish_scan_from(periods, "run from reset")
+        marker, out = bench.scoreboard.markers_out[self.target]
+        frame = bench.model.frame_path.history[self.target]
+        ended = block_end_frames(bench, marker.closed)
+        assert marker.close_cycle == close, "markers out of order"
+        assert 2 * len(ended) >= self.zones, \
+            f"frame {marker.closed} ends a block in contexts {ended} only"
+        assert frame.get("chat"), f"frame {marker.closed} predicts nothing: {frame.get('chat')}"
+        burst = bench.model.trace.bursts[self.target]
+        assert burst.frame == marker.closed, f"burst {self.target} holds frame {burst.frame}"
+        latency = out - close
+        issue = burst.aw_cycle - close
+        last_beat = self.burst_log["wlast"][self.target] - close
+        response = self.burst_log["b"][self.target] - close
+        self.log.info(f"run from reset: frame {marker.closed} closed in cycle {close} and ended "
+                      f"a block in contexts {ended}, marker after {latency} cycles, record "
+                      f"issued after {issue}, last beat after {last_beat}, response after "
+                      f"{response}")
+        assert 0 < latency < issue < last_beat < response, "marker and record out of order"
+        await bench.reset(int(self.rng.integers(1, 5)))
+        await self.check_reset_values("reset after the run from reset")
+        await self.check_theta("reset after the run from reset, before any write")
+
+        # a reset at each offset, each after the same events with a new THETA0, so that the
+        # marker and record times of the run from reset hold
+        landed = []
+        for phase, offset in self.sweep(latency, issue, last_beat, response):
+            periods, close = await self.scan_to_target(f"before the reset at {offset}",
+                                                       stream_seed)
+            landed.append((phase, await self.reset_after(close, offset, phase)))
+
+        periods, close = await self.scan_to_target("after the last reset",
+                                                   int(self.rng.integers(1 << 16)),
+                                                   full_check=True)
+        await self.finish_scan_from(periods, "after the last reset")
+        await self.check_contexts("end of the scan after the last reset")
+        self.log.info(f"resets (phase, cycles after the closing tag): {landed}")
