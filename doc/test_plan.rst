@@ -2514,16 +2514,20 @@ listed in ``dv/known_failures.txt`` are never kills. A row's test runs under a
 wall-clock limit of 30 minutes (``--limit``), after which its process group is
 stopped and the row fails as ``time-out``. A mutant that survives passes only
 if every proof its row names succeeds again on that copy, each within the same
-limit, or if its row is waived. Every other outcome, and a table with more
-than two waivers, fails the run. The simulation build of a row (about 200 MB)
-is removed once its log is kept, unless it did not build. ``--ids`` reruns
-chosen rows. The rows with proofs and the rows on the whole block start
-first, because they take longest. These failure paths were checked on rows
-written for the purpose: a survivor without a proof, a fault that breaks the
-build, a test name that does not exist, a line number off by one, a run
-stopped by a limit of 20 seconds and a fault at the line of row 28 that the
-proof rejects all failed the run, and only a real failing test counted as a
-kill.
+limit, or if its row is waived. A row that names proofs is decided by them
+even when its test fails, because such a failure comes from the simulator (row
+35 below), and it fails as ``proof failed`` when a proof does not pass. Every
+other outcome, and a table with more than two waivers, fails the run. The
+simulation build of a row (about 200 MB) is removed once its log is kept,
+unless it did not build. ``--ids`` reruns chosen rows. The rows with proofs and
+the rows on the whole block start first, because they take longest. These
+failure paths were checked on rows written for the purpose: a survivor without
+a proof, a fault that breaks the build, a test name that does not exist, a line
+number off by one, a run stopped by a limit of 20 seconds and a fault at the
+line of row 28 that the proof rejects all failed the run, and only a real
+failing test counted as a kill. A row that named the proof of row 35 with the
+loop starting at 1, which its test kills and the proof rejects, failed as
+``proof failed``.
 
 The tests were chosen by running whole suites on each faulty copy: the unit's
 own testbench, or the clinical top-level suite where the unit has none or its
@@ -2733,8 +2737,8 @@ irregular flag.
      - ``fw_pred_step``
      - data
      - ``pred_step::test_chained_steps_any_context_count``
-     - killed
-     - 38
+     - proved
+     - 227
    * - 36
      - ``fw_pred_step``
      - data
@@ -2837,6 +2841,14 @@ irregular flag.
        solve of its context. The default is therefore never returned. A
        proof would need that assertion as an assumption on the inputs of
        ``fw_pred_solve``, and none has been written.
+   * - 35
+     - The loop of ``fw_pred_step`` that forms the four operands of the read
+       stage runs to ``m <= MULTS``.
+     - Equivalent. The extra pass reads past the end of the quad word and the
+       live bits and writes one operand past the end of the four-operand
+       array, which elaboration drops. ``dv/mutants/m35.ys`` proves both
+       copies equal at ZONES = 4 with the passes of row 19. The test of the
+       row fails in simulation all the same (see below).
    * - 36
      - A loop of ``fw_pred_step`` that sets the bank read enables runs to
        ``l <= PRED_LANES``.
@@ -2896,13 +2908,15 @@ early loop stop of the former row 27, which left one register unwritten, and
 it passed the moved done pulse of ``fw_gate_hist`` as well, so the partitions
 that such faults write go to the sby strategy.
 
-The proofs of rows 36, 41 and 44 fail when the loop starts at 1 instead,
-with 2, 4 and 192 unproven cells (for row 36 the read enable of bank 0, for
-row 41 the valid bits of zone 0). The proof of row 38 fails with 1,280
-unproven cells when the prediction reads the version of the other half (line
-248 of ``fw_pred_solve``). The proof of row 44 also passed at
-VARIANT = 1, but took about 17 minutes at a load average of about 30, so the
-four new proofs run at the clinical size.
+The proofs of rows 35, 36, 41 and 44 fail when the loop starts at 1 instead,
+with 25, 2, 4 and 192 unproven cells (for row 35 the bits of operand 0, for
+row 36 the read enable of bank 0, for row 41 the valid bits of zone 0). The
+proof of row 38 fails with 1,280 unproven cells when the prediction reads the
+version of the other half (line 248 of ``fw_pred_solve``). The proof of row 44
+also passed at VARIANT = 1, but took about 17 minutes at a load average of
+about 30, so the proofs of rows 35 to 44 run at the clinical size. The proof
+of row 35 also passed at ZONES = 16, the size of the ``pred_step`` testbench,
+in about 9 minutes at a load average of about 15.
 
 Row 19 was proved with eqy until the biquad formed its products as Booth rows
 in one carry-save tree. eqy then left one gold and one gate input of two
@@ -2961,6 +2975,25 @@ same test, with two lanes a beat, failed on both with amplitudes off the
 model, so they name it. Rows 36, 38, 41 and 44 survived their tests and are
 proved equivalent (see the table of proofs).
 
+Row 35 was killed in that run, but the kill comes from Verilator and not from
+the design. The extra pass (m = 4) writes ``rd_phi[4]``, one past the end of
+the array, and the language drops such a write, so its reads past the end of
+``rd_quad`` and ``rd_live_r`` reach nothing. Verilator instead masks the write
+index to two bits, and the pass overwrites ``rd_phi[0]``. In the generated
+model that pass takes the live bit of tap 0, bit 1 of the entry of tap 0 as
+its prediction flag, and X fill (a constant under ``--x-assign unique``) for
+the bits past the end of the quad word. Waveform dumps of the test on both
+copies (seed 1, the build options of ``dv/run_tests.py`` with tracing added)
+agree in every signal up to 423 ns, apart from the variables local to the loop
+body, which keep the values of the last pass and are read nowhere else. At
+423 ns the read stage holds the first issue with live taps (taps 0 to 3 of
+step 0 of context 14, 198 cycles after the start), and ``rd_phi[0]`` holds the
+X fill in place of the operand of tap 0. The prediction of that step then comes
+out as -7486961 instead of -1090509. Row 36 survives Verilator by chance,
+because its extra pass wraps to lane 0 and writes the same enable as the pass
+of lane 0. Row 35 therefore names ``dv/mutants/m35.ys`` and still names the
+test, which shows that the copy builds and runs.
+
 Row 37 starts the run counter of ``fw_pred_step`` at all ones. The done pulse
 and the end of busy then come one cycle late, while every result is still
 right. No test checked the length of a run exactly, only against the latency
@@ -2976,8 +3009,10 @@ rows, killed 31 rows, proved rows 19, 28, 32, 36, 38, 41 and 44 equivalent
 and reported rows 13 and 34 as waived. It took 1,439 seconds while other runs
 kept the 8-core machine busy (load average about 20 to 30). The results and
 seconds in the table come from that run, each row's seconds including its
-build and any proof. The run has not been timed on an idle machine, nor with
-the jobs of ``make mutants``.
+build and any proof, except for row 35. That row counted as killed in the full
+run, was then given its proof and was rerun alone (``--ids 35``, 1 job), which
+proved it in 227 seconds. The run has not been timed on an idle machine, nor
+with the jobs of ``make mutants``.
 
 Gate-level simulation
 ---------------------

@@ -13,7 +13,10 @@ kills the mutant. A line that no longer holds the old text, a copy that does not
 test that did not run, a known failure, a time-out and a test that passes all fail the run. A
 survivor passes only if every proof its row names ("equivalent: FILE ...", eqy, SymbiYosys or a
 Yosys script that ends in equiv_status -assert) succeeds again on the copy, or if it carries one
-of at most two written waivers ("waived: REASON").
+of at most two written waivers ("waived: REASON"). A row that names proofs is decided by them even
+when its test fails, because such a failure comes from the simulator and not from the design (a
+write past the end of an array that Verilator wraps to element 0). It fails the run as "proof
+failed" when a proof does not pass.
 
 narrow: moves each row's line number to where its old text now stands, when that text is unique,
 and names the first failing test of each killed row from the logs of the last run. Its changes
@@ -258,8 +261,9 @@ def check_row(row, limit):
     if verdict != "no build":
         # a row's simulation build is about 200 MB, so it is removed once the log is kept
         shutil.rmtree(work / "sim", ignore_errors=True)
-    if verdict == "survived" and row["waiver"].startswith("equivalent:"):
-        verdict = prove_equivalent(row, work)
+    if verdict in ("survived", "killed") and row["waiver"].startswith("equivalent:"):
+        proof = prove_equivalent(row, work)
+        verdict = "proof failed" if verdict == "killed" and proof == "survived" else proof
     return row, verdict
 
 

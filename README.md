@@ -151,7 +151,7 @@ otherwise. Targets are the specification's.
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
 | formal proofs and cover checks | 18 of 18 tasks | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 40 of 40 (31 killed, 7 proved, 2 waived; 20 rows in control logic, 20 in data), 639 s with 8 jobs | | all 40 | `make mutants` |
+| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived; 20 rows in control logic, 20 in data), 639 s with 8 jobs, row 35 proved in a later run of its own | | all 40 | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown. The filter,
@@ -364,10 +364,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   stalled for up to 39 cycles at a time, contexts 12 to 15 took 2,219 to 2,261 cycles.
 - Mutant table: rows 13 and 34 are waived with the reasoning in the table and have no proof. The
   eqy proof of row 32 leaves some partitions to the SAT strategy, which passed a changed register
-  of `fw_gate_hist` when the proof of row 28 was checked. Row 35 (a loop bound one past the end of
-  an array in `fw_pred_step`) is killed in simulation, although rows 36, 41 and 44 of the same
-  kind are proved equivalent, so its kill may come from how Verilator writes past the array end
-  and not from the design's behaviour. This was not examined further.
+  of `fw_gate_hist` when the proof of row 28 was checked. Verilator masks the index of a write
+  past the end of an array instead of dropping the write, so on row 35 (a loop bound one past the
+  end of the operand array of `fw_pred_step`) it overwrites operand 0 and the row's test fails.
+  The fault does not change the design, which `dv/mutants/m35.ys` proves, so the row counts as
+  proved. `scripts/mutants.py` runs the proofs of a row whether its test passes or fails.
 - No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
   unit and record tests.
 - The specification now says that a context with no sample of frame k predicts 0. It does not say
