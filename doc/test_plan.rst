@@ -2265,11 +2265,14 @@ Coverage tests
 Formal proofs
 -------------
 
-``make formal`` runs ``formal/run.sh``, which runs the eighteen SymbiYosys tasks
+``make formal`` runs ``formal/run.sh``, which runs the nineteen SymbiYosys tasks
 below in order in ``build/formal``, each under a time limit
 (``FORMAL_TIMEOUT``, 600 s unless set). It prints PASS or FAIL for each task
 and a closing count, and it fails unless every task passes. A task that
 errors, ends UNKNOWN, leaves a cover unreached or runs past the limit fails.
+For ``cover_queue`` the script also names the three cover properties of
+``fw_qr_sched``, and the task fails unless its summary lists each of them as
+reached, so a cover that drops out of the read cannot pass unseen.
 Each unit is proved in a harness of its own in ``formal``. The harness
 releases reset in the first cycle and then asserts it at will, holds each
 offered request until it is taken, and states the properties as single
@@ -2344,6 +2347,11 @@ expressions over the ports and a few internal signals.
      - cover
      - smtbmc yices
      - 30
+   * - ``fw_qrarr.sby``
+     - ``cover_queue``
+     - cover
+     - smtbmc bitwuzla
+     - 34
 
 .. list-table:: Properties
    :header-rows: 1
@@ -2425,6 +2433,15 @@ model window read and a block end that takes a new order (``fw_qrarr``). The
 ``cover_wait`` task shows a waiting place that is granted a freed pair slot.
 It runs with one pair slot, because with four a place first waits only after
 five places, beyond a depth that the cover run reaches in a few minutes.
+The ``cover_queue`` task reaches the cover properties of ``fw_qr_sched``
+itself, again with one pair slot: ``grant_head_with_push`` at step 29,
+``wait_two_deep`` at step 30 and ``wait_head_wraps`` at step 31, together
+with the covers of the ``cover`` task. The unit's assertions are kept behind
+a SYNTHESIS guard, because the front end of the proofs defines SYNTHESIS and
+cannot read their implications. The covers are read wherever SYNTHESIS is not
+defined, and also where FORMAL is, which only ``cover_queue`` defines. The
+task runs on bitwuzla, because yices took minutes a step from step 26 on and
+had not passed step 28 after 15 minutes.
 
 The same bounds run as concurrent assertions of ``fw_qr_sched`` in every
 simulation, at the unit's own sizes and latency: ``slot_within_bound``,
@@ -2443,9 +2460,11 @@ waiting place (``wait_head_is_waiting``), and the head has waited at least
 as long as every other waiting place (``wait_head_oldest``). The cover
 properties ``wait_two_deep``, ``wait_head_wraps`` and ``grant_head_with_push``
 mark a queue two deep, a head pointer wrap and a grant from the queue in the
-cycle of a push. Verilator counts cover properties only with
-``--coverage-user``, which the simulation builds do not use, so the wait
-checks of ``test_pair_stall_waits`` (total-body variant) and
+cycle of a push. They are reached in the ``cover_queue`` task at two
+contexts with one pair slot, which was not run with the unit's four slots.
+Verilator counts cover properties only with ``--coverage-user``, which the
+simulation builds do not use, so at the unit's own sizes the wait checks of
+``test_pair_stall_waits`` (total-body variant) and
 ``test_pair_slow_consumer`` (both variants) stand in for them. A planted fault that
 lets a newly ready place take a slot ahead of the queue is caught by
 ``grant_new_only_empty`` alone, in ``qrarr_smoke_total_body`` and in

@@ -33,11 +33,17 @@
 # window read and a block end that takes a new order.
 # cover_wait task: depth 30, a waiting place granted a freed slot, with one pair slot, because with
 # four the first wait comes only after five places, deeper than a cover run reaches in minutes.
+# cover_queue task: depth 34, the cover properties of fw_qr_sched itself (a wait queue two deep, a
+# grant at the last queue entry and a grant in the cycle of a push), with one pair slot as in
+# cover_wait, and the covers of the cover task. FORMAL brings them in past the SYNTHESIS guard
+# of the unit's assertions. The last is reached at step 31. The task runs on bitwuzla, because
+# yices takes minutes a step from step 26 on.
 [tasks]
 prove
 prove_three
 cover
 cover_wait
+cover_queue
 
 [options]
 prove: mode prove
@@ -48,15 +54,19 @@ cover: mode cover
 cover: depth 30
 cover_wait: mode cover
 cover_wait: depth 30
+cover_queue: mode cover
+cover_queue: depth 34
 
 [engines]
-smtbmc yices
+~cover_queue: smtbmc yices
+cover_queue: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 prove_three: read_slang -DSYNTHESIS -GCONTEXTS=3 -GORDER_MAX=3 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 cover: read_slang -DSYNTHESIS fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 cover_wait: read_slang -DSYNTHESIS -GCOVER_WAIT=1 -GPAIR_SLOTS=1 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
+cover_queue: read_slang -DSYNTHESIS -DFORMAL -GPAIR_SLOTS=1 fw_pkg.sv fw_qr_sched.sv fw_qrarr_harness.sv --top fw_qrarr_harness
 prep -top fw_qrarr_harness
 memory_map
 opt -fast

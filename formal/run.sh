@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys proof and its cover check, prints one PASS or FAIL line for each and
 # exits non-zero unless all of them pass. A run that errors, ends UNKNOWN, leaves a cover
-# unreached or runs past the time limit fails.
+# unreached, misses a cover property named for it or runs past the time limit fails.
 
 set -u
 
@@ -10,7 +10,8 @@ build=$root/build/formal
 # the limit only stops a hung solver, and a proof past it fails
 limit=${FORMAL_TIMEOUT:-600}
 
-# sby file and task of each proof
+# sby file and task of each proof, then the cover properties of the unit that its summary must
+# list as reached, so that a cover left out of the read fails too
 proofs=(
   "fw_tag prove_clinical"
   "fw_tag prove_total_body"
@@ -30,6 +31,7 @@ proofs=(
   "fw_qrarr prove_three"
   "fw_qrarr cover"
   "fw_qrarr cover_wait"
+  "fw_qrarr cover_queue wait_two_deep wait_head_wraps grant_head_with_push"
 )
 
 mkdir -p "$build"
@@ -38,7 +40,7 @@ cd "$root/formal" || exit 1
 passed=0
 failed=0
 for proof in "${proofs[@]}"; do
-  read -r file task <<<"$proof"
+  read -r file task covers <<<"$proof"
   name=$file${task:+_$task}
   work=$build/$name
   log=$build/$name.log
@@ -54,6 +56,18 @@ for proof in "${proofs[@]}"; do
     status=TIMEOUT
   elif [ -f "$work/status" ]; then
     status=$(awk 'NR == 1 { print $1 }' "$work/status")
+  fi
+
+  missing=""
+  if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
+    for cover in $covers; do
+      if ! grep -Eq "reached cover statement [^ ]*[.]$cover at " "$work/PASS"; then
+        missing="$missing $cover"
+      fi
+    done
+    if [ -n "$missing" ]; then
+      status="MISSING$missing"
+    fi
   fi
 
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then

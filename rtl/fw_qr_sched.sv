@@ -595,6 +595,19 @@ module fw_qr_sched
           |-> wait_count_r != '0 && slot_cycles_r[wait_ctx_r[wait_head_r]] >= slot_cycles_r[c]);
   end
 
+`endif
+
+  // The formal cover task reads these with FORMAL defined, because its front end also defines
+  // SYNTHESIS and cannot read the implications above.
+`ifdef SYNTHESIS
+`ifdef FORMAL
+`define FW_QR_SCHED_COVERS
+`endif
+`else
+`define FW_QR_SCHED_COVERS
+`endif
+
+`ifdef FW_QR_SCHED_COVERS
   // deep waits
   wait_two_deep :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_count_r) >= 2);

@@ -150,7 +150,7 @@ otherwise. Targets are the specification's.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 18 of 18 tasks | | all | `make formal` |
+| formal proofs and cover checks | 19 of 19 tasks in 539 s, 126 s of them in `cover_queue` (8-core machine loaded by two layouts and a synthesis) | | all | `make formal` |
 | mutants killed, proved equivalent or waived | 40 of 40 (31 killed, 7 proved, 2 waived; 20 rows in control logic, 20 in data), 639 s with 8 jobs | | all 40 | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
@@ -357,8 +357,13 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   replaced by a 2-cycle return delay. At 16 contexts W is 2,912 cycles, below the marker deadline,
   but T_theta (13,235) and the whole bound B (45,111) are not, because one theta register serves
   every context's block reset in turn. The marker deadline rests on the latency tests, not on B.
-  The cover points of `fw_qr_sched` are not collected, because the simulation builds count line
-  coverage only. In the clinical variant places queue only with the slowest pair consumer
+  The cover properties of `fw_qr_sched` (`wait_two_deep`, `wait_head_wraps`,
+  `grant_head_with_push`) are collected only by the formal task `cover_queue`, which reaches them
+  at two contexts of order 1 and 2 with one pair slot, the last at step 31. It was not run with
+  the unit's four slots, where a place can first wait only at the fifth place. Simulation does
+  not count them, because the builds count line coverage only. At the unit's own sizes
+  `test_pair_stall_waits` (total-body variant) checks the same three conditions on taps of the
+  scheduler. In the clinical variant places queue only with the slowest pair consumer
   (`qrarr_clinical::test_pair_slow_consumer`, two places deep).
 - `test_pair_stall_waits` does not check the array's 2,200-cycle block end: with the pair consumer
   stalled for up to 39 cycles at a time, contexts 12 to 15 took 2,219 to 2,261 cycles.
