@@ -618,6 +618,7 @@ module fw_qr_sched
 
   grant_head_with_push :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) grant_head && wait_push);
+`undef FW_QR_SCHED_COVERS
 `endif
 
 endmodule
