@@ -158,7 +158,8 @@ at a fixed period. A breathing trace varies period and depth from breath to
 breath (log-normal period spread 0.15, depth spread 0.2), has the long
 end-exhale rest of a cos^2n waveform, and carries a slow drift (linear plus a
 sinusoid) that is kept apart from the breathing itself. Breath holds can freeze
-the phase over a span of time. Each zone holds one Gaussian source that moves
+the phase over a span of time, phase jumps move it ahead at an instant, and
+depth steps scale the breathing over a span, the last two without easing. Each zone holds one Gaussian source that moves
 with the breathing trace, every third one against it, over uniform prompt
 randoms and uniform delayed events. Positions are turned into ring pairs
 through a ring table with gaps between detector modules.
@@ -297,7 +298,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_gating.py``
-     - 7
+     - 8
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``
@@ -935,6 +936,34 @@ event gate is checked against the bit-exact model as in the frame tests.
      - Markers equal the model. At least 6 low-count frames and 10 negative
        zone counts.
      - Corner cases
+   * - ``test_residual_limit``
+     - One scan of 180 one-tag phantom frames with the trace writer on and a
+       ring that holds every record. The breathing varies by a few percent
+       from breath to breath, until its depth steps to 2.5 times for frames
+       84 to 107. Its phase then stops for 10 frames at the first breath peak
+       after frame 122 and jumps by half a breath at the first peak after
+       frame 158. ``AMP_MIN`` and ``AMP_MAX`` span the signed range with
+       ``HIST_SHIFT`` 8, so no frame is out of range. ``RESID_LIMIT`` is
+       committed during the scan: 0 from frame 0, the largest residual of
+       frames 60 to 83 from frame 60, 2^31 + 1 from frame 120, 2^24 + 1 from
+       frame 130, 1 with ``PRED_EN`` clear from frame 140, and the median
+       residual of frames 155 to 179 with ``REJECT_EN`` clear from frame 155.
+       The residuals come from a copy of the model run over the scan before
+       it starts. The stream stops after every closing beat until its marker
+       has left.
+     - Markers, event gates and every trace record equal the model, and the
+       residual, flags and gates of each frame's record are read back from
+       host memory. The model's irregular flag follows the rule of Residual
+       as written out in the test, and a rejected frame carries gate 15 in
+       both gates. After every frame ``CNT_REJECT`` equals the number of
+       frames with a flag, and ``GATE_EVENTS[15]`` and ``GATE_DWELL[15]``
+       equal the model. The stimulus must reach residuals above the crossed
+       limit while the limit is 0, flagged and unflagged frames at the
+       crossed limit with one residual equal to it, frames rejected by the
+       irregular flag alone, no flag while the limit is out of reach or
+       ``PRED_EN`` is clear although the residuals exceed the limit's low 24
+       bits, and flagged frames that keep their gates with rejection off.
+     - Residual, Gating
 
 The top-level case of SR-3 (window sums past 2^32) needs windows of frames
 with about 2^22 events each, far beyond a simulation, so it is covered only at
@@ -2509,9 +2538,9 @@ earlier test had stopped the simulator were not counted. Row 18 keeps
 short test that runs the faulty line, to show that the fault survives it. The
 build takes most of a row's time, so a unit testbench is preferred over a
 top-level suite wherever it catches the fault. Row 26 names
-``test_trace_records`` because no test of ``top_gating_clinical`` compares the
-residual with the model, and its fault changes only the residual and the
-irregular flag.
+``test_trace_records`` because its fault changes only the residual and the
+irregular flag, and when the row was last run no test of
+``top_gating_clinical`` compared either with the model.
 
 .. list-table:: Mutant rows and their last runs
    :header-rows: 1

@@ -1,12 +1,17 @@
+import copy
 import dataclasses
 
+import numpy as np
 import pyuvm
 
+from env.hostmem import HostMemory
 from env.uvm import stimulus_seed
 from model import config
 from model.breathing import ModelGroup, Tap
-from model.frame_path import MODE_EQUAL, MODE_QUIESCENT, REJECT_LEARNING
-from phantom import coefficients
+from model.frame_path import (MODE_EQUAL, MODE_QUIESCENT, REJECT_GATE, REJECT_IRREGULAR,
+                              REJECT_LEARNING, FramePath, wrap)
+from model.trace import record_length
+from phantom import BreathingTrace, Phantom, coefficients
 from test_frame import (AGREEMENT_TARGET, LATENCY_LIMIT, FrameTest, TwinFramePath, gate_ctrl,
                         group_delay, true_gate_report)
 
@@ -322,3 +327,246 @@ class test_corners_predicted(GatingTest):
         negative = sum(1 for f in frames for z in range(zones) if f["sum_w"][z] < 0)
         self.log.info(f"corners: {low} low-count frames, {negative} negative zone counts")
         assert low >= 6 and negative >= 10, "stimulus missed the corner"
+
+
+# limits that no 25-bit residual exceeds, with 1 in the low bits, so that a compare of fewer
+# bits or a signed compare would flag almost every frame
+RESID_BEYOND = ((1 << 31) | 1, (1 << 24) | 1)
+RESID_LOW_BITS = (1 << 24) - 1
+RESID_TRACE_BASE = 0x0000_0040_0000_0000
+RESID_FRAMES = 180
+
+
+@dataclasses.dataclass
+class ResidualPhase:
+    start: int
+    limit: int = 0
+    pred: int = 1
+    reject: int = 1
+    label: str = ""
+
+
+@pyuvm.test()
+class test_residual_limit(GatingTest):
+    """RESID_LIMIT through the register port over one phantom scan whose breathing steps to
+    2.5 times its depth, pauses at a peak and jumps by half a breath. The limit is 0, then
+    the largest residual of the regular frames ahead of the step, then past every residual,
+    then set with PRED_EN clear, and last at the median residual with rejection off. The
+    stream stops after every closing beat until the marker has left."""
+
+    seed = 58
+    gaps = 0.1
+    backpressure = 0.1
+    frame_path_factory = FramePath
+    max_cycles = 1_500_000
+
+    async def run(self):
+        bench = self.bench
+        await self.load_transaxial()
+        await bench.write_many(prediction_model().registers())
+        await bench.commit(1 << config.COMMIT_MODEL)
+        regs = self.gating_regs(count=4, window=16, FRAME_LEN=1, HIST_SHIFT=8,
+                                AMP_MIN=0x8000, AMP_MAX=0x7FFF, RESID_LIMIT=0)
+        await self.program(regs, coefs=coefficients.quantize(
+            coefficients.design("butter_low", 2)))
+        await self.setup_trace(RESID_FRAMES + 16)
+        self.memory = HostMemory(bench, seed=self.seed, ready=0.7, delay=(0, 12))
+        self.memory.start()
+
+        phantom, events = self.irregular_scan()
+        residuals = self.dry_residuals(events)
+        phases = self.phases(residuals)
+        self.log.info("residual phases: " + ", ".join(
+            f"{p.label} from frame {p.start} limit {p.limit:#x} pred {p.pred} reject {p.reject}"
+            for p in phases))
+
+        await bench.write("CTRL", (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE),
+                          expect=0)
+        await self.stream_by_frame(phantom.beats(self.lanes, single=0.1), phases, regs)
+        frames = await self.finish(RESID_FRAMES)
+        await self.settle_trace()
+        self.check_frames(frames, residuals, phases)
+
+    # stimulus
+
+    def irregular_scan(self):
+        """The phantom and the event words of each frame that the block accumulates."""
+        period = 12.0
+        args = dict(period=period, period_spread=0.03, depth_spread=0.05,
+                    steps=((84.0, 24.0, 2.5),))
+        seed = stimulus_seed(58)
+
+        # each later event is placed at a breath peak of the trace with the earlier ones
+        trace = BreathingTrace(RESID_FRAMES, np.random.default_rng([seed, 1]), **args)
+        args["holds"] = ((trace.peak_after(122.0), 10.0),)
+        trace = BreathingTrace(RESID_FRAMES, np.random.default_rng([seed, 1]), **args)
+        args["jumps"] = ((trace.peak_after(158.0), period / 2),)
+        trace = BreathingTrace(RESID_FRAMES, np.random.default_rng([seed, 1]), **args)
+
+        rate = 20.0 if self.zones == 4 else 12.0
+        phantom = Phantom(self.table, periods=RESID_FRAMES, seed=seed, zones=self.zones,
+                          rate=rate * self.zones, trace=trace)
+        rings = self.bench.model.reg("RING_COUNT")
+        xtals = self.bench.model.reg("XTAL_COUNT")
+
+        def in_range(word):
+            return ((word >> 52) & 0x3FF < rings and (word >> 32) & 0x3FF < rings
+                    and (word >> 42) & 0x3FF < xtals and (word >> 22) & 0x3FF < xtals)
+
+        events = [[w for w in frame if in_range(w)] for frame in phantom.frame_events(1)]
+        return phantom, events
+
+    def dry_residuals(self, events):
+        """Residuals of the scan from a copy of the model as it stands before the scan. The
+        limits and enables that the phases change do not enter the residual."""
+        path = self.bench.model.frame_path
+        host_u, path.host_u = path.host_u, None
+        try:
+            dry = copy.deepcopy(path)
+        finally:
+            path.host_u = host_u
+        dry.host_u = lambda zone: 0
+        dry.abort(None)
+        cfg = self.bench.model.frame_config()
+        residuals = []
+        for k, words in enumerate(events):
+            dry.close_frame(k, words, cfg)
+            residuals.append(dry.last["residual"])
+        return residuals
+
+    def phases(self, residuals):
+        size = [abs(r) for r in residuals]
+        regular = max(size[60:84])
+        median = sorted(size[155:RESID_FRAMES])[(RESID_FRAMES - 155) // 2]
+        return [ResidualPhase(0, 0, label="disabled"),
+                ResidualPhase(60, regular, label="crossed"),
+                ResidualPhase(120, RESID_BEYOND[0], label="beyond, bit 31"),
+                ResidualPhase(130, RESID_BEYOND[1], label="beyond, bit 24"),
+                ResidualPhase(140, 1, pred=0, label="prediction off"),
+                ResidualPhase(155, median, reject=0, label="rejection off")]
+
+    async def setup_trace(self, slots):
+        bench = self.bench
+        await bench.write("TRACE_BASE_LO", RESID_TRACE_BASE & 0xFFFF_FFFF, expect=0)
+        await bench.write("TRACE_BASE_HI", RESID_TRACE_BASE >> 32, expect=0)
+        await bench.write("TRACE_TAIL", 0, expect=0)
+        await bench.write("TRACE_SLOTS", slots, expect=0)
+
+    async def stream_by_frame(self, beats, phases, regs):
+        """Sends the beats up to each closing beat, then checks the counters once its marker
+        has left. A phase's registers are committed while the frame before its first frame is
+        open, so they apply from its first frame on."""
+        bench = self.bench
+        upcoming = list(phases[1:])
+        start = 0
+        for index, (data, keep) in enumerate(beats):
+            tags = [(data >> (64 * lane)) & 0xFFFF_FFFF for lane in range(self.lanes)
+                    if (keep >> (8 * lane)) & 0xFF and (data >> (64 * lane + 62)) & 3 == 1]
+            if not tags and index + 1 < len(beats):
+                continue
+            self.send(beats[start:index + 1])
+            start = index + 1
+            await bench.drain()
+            await self.check_counters()
+            if tags and upcoming and max(tags) + 1 >= upcoming[0].start:
+                phase = upcoming.pop(0)
+                change = dict(RESID_LIMIT=phase.limit,
+                              GATE_CTRL=gating_ctrl(4, MODE_EQUAL, 2, phase.reject, phase.pred))
+                regs.update(change)
+                await self.program(change)
+        assert not upcoming, f"{len(upcoming)} phases never started"
+
+    async def check_counters(self):
+        """CNT_REJECT equals the frames with a flag so far, and INLINE_GATE and the gate 15
+        counters equal the model."""
+        bench = self.bench
+        history = bench.model.frame_path.history
+        flagged = sum(1 for f in history if f["reject"])
+        seen = await bench.read_exact("CNT_REJECT")
+        bench.check(seen == flagged, f"CNT_REJECT reads {seen} after {len(history)} frames, "
+                                     f"{flagged} frames carry a flag")
+        await bench.read_exact("INLINE_GATE")
+        await bench.read_exact(f"GATE_EVENTS{REJECT_GATE}")
+        await bench.read_exact(f"GATE_DWELL{REJECT_GATE}")
+
+    async def settle_trace(self):
+        bench = self.bench
+        await self.memory.wait_idle()
+        await bench.cycles(16)
+        head, overflow, drop = bench.model.trace_settle()
+        for message in bench.model.trace.errors:
+            bench.error(message)
+        await bench.read_exact("TRACE_HEAD")
+        await bench.read_exact("CNT_TRACE_OVF")
+        assert overflow == 0 and drop == 0, f"{overflow} records overflowed, {drop} dropped"
+
+    # checks
+
+    def record(self, slot):
+        ring = self.bench.model.trace
+        words = self.memory.read_words(ring.slot_address(slot), record_length(self.zones))
+        header, residual = words[0], words[3]
+        return dict(closed=header & 0xFFFF, retro_gate=(header >> 32) & 0xF,
+                    inline_gate=(header >> 36) & 0xF, reject=(header >> 40) & 0xF,
+                    residual=wrap(residual, 25))
+
+    def check_frames(self, frames, residuals, phases):
+        bench = self.bench
+        assert len(frames) == RESID_FRAMES, f"{len(frames)} of {RESID_FRAMES} frames closed"
+        assert bench.model.trace.head == len(frames), \
+            f"{bench.model.trace.head} records published for {len(frames)} frames"
+        tally = {p.label: dict(frames=0, flagged=0, unflagged=0, alone=0, equal=0, above=0,
+                               narrow=0, irregular=[]) for p in phases}
+        for k, f in enumerate(frames):
+            cfg = f["cfg"]
+            phase = [p for p in phases if p.start <= k][-1]
+            assert (cfg.resid_limit, cfg.pred_en, cfg.reject_en) == (
+                phase.limit, phase.pred, phase.reject), \
+                f"frame {k}: limit {cfg.resid_limit:#x} pred {cfg.pred_en} reject " \
+                f"{cfg.reject_en} active, phase {phase.label} planned"
+            assert f["residual"] == residuals[k], \
+                f"frame {k}: residual {f['residual']}, {residuals[k]} when the limits were chosen"
+
+            # the rule as the specification states it
+            irregular = bool(cfg.pred_en and cfg.resid_limit
+                             and abs(f["residual"]) > cfg.resid_limit)
+            flagged = bool(f["reject"] & REJECT_IRREGULAR)
+            bench.check(flagged == irregular, f"frame {k}: model irregular flag {flagged}, "
+                        f"residual {f['residual']} limit {cfg.resid_limit:#x} pred "
+                        f"{cfg.pred_en}")
+            rejected = bool(cfg.reject_en and f["reject"])
+            bench.check((f["retro_gate"] == REJECT_GATE) == rejected
+                        and (not rejected or f["inline_gate"] == REJECT_GATE),
+                        f"frame {k}: flags {f['reject']:04b}, reject enable {cfg.reject_en}, "
+                        f"gates {f['retro_gate']} and {f['inline_gate']}")
+
+            # the block's record of the frame
+            seen = self.record(k)
+            wanted = {name: f[name] for name in seen}
+            bench.check(seen == wanted, f"frame {k}: record {seen}, model {wanted}")
+
+            count = tally[phase.label]
+            count["frames"] += 1
+            count["flagged" if flagged else "unflagged"] += 1
+            count["alone"] += int(f["reject"] == REJECT_IRREGULAR)
+            count["equal"] += int(abs(f["residual"]) == cfg.resid_limit)
+            count["above"] += int(abs(f["residual"]) > phases[1].limit)
+            count["narrow"] += int(abs(f["residual"]) > (cfg.resid_limit & RESID_LOW_BITS))
+            if flagged:
+                count["irregular"].append(k)
+        for label, count in tally.items():
+            self.log.info(f"residual phase {label}: {count}")
+
+        # every check above can fail with this stimulus
+        disabled, crossed = tally["disabled"], tally["crossed"]
+        assert disabled["above"] >= 3 and disabled["flagged"] == 0, f"disabled {disabled}"
+        assert crossed["flagged"] >= 3 and crossed["unflagged"] >= 3 and crossed["equal"] >= 1 \
+            and crossed["alone"] >= 1, f"crossed {crossed}"
+        for label in ("beyond, bit 31", "beyond, bit 24", "prediction off"):
+            assert tally[label]["flagged"] == 0 and tally[label]["narrow"] >= 3, \
+                f"{label}: {tally[label]}"
+        late = tally["rejection off"]
+        assert late["flagged"] >= 3 and late["unflagged"] >= 3 and late["alone"] >= 1, \
+            f"rejection off {late}"
+        events, _ = bench.model.counter_bounds(f"GATE_EVENTS{REJECT_GATE}")
+        assert events > 0, "no event left with the reject gate"

@@ -371,8 +371,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The array testbench leaves the fetch skip input of `fw_qrarr` unconnected, so the unit tests
   compare prediction operands at H = 8 only. Other horizons are compared at the top level
   (`test_u_taps_past_newest` at H = 3) and by the gating tests.
-- No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
-  unit and record tests.
 - The specification now says that a context with no sample of frame k predicts 0. It does not say
   how that applies to a host-sample context, whose samples do not belong to frames. By its fetch
   rule the design predicts 0 for a host-sample context that took no sample since the previous
