@@ -379,8 +379,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   end of the operand array of `fw_pred_step`) it overwrites operand 0 and the row's test fails.
   The fault does not change the design, which `dv/mutants/m35.ys` proves, so the row counts as
   proved. `scripts/mutants.py` runs the proofs of a row whether its test passes or fails.
-- No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
-  unit and record tests.
 - The specification now says that a context with no sample of frame k predicts 0. It does not say
   how that applies to a host-sample context, whose samples do not belong to frames. By its fetch
   rule the design predicts 0 for a host-sample context that took no sample since the previous
