@@ -927,6 +927,13 @@ a push written while it reads 1 is refused with SLVERR. A push to a context
 without its ``HOST_SAMPLE`` bit, or to a context at or above ZONES, is accepted
 and discarded. Host samples are taken whether or not the block is enabled.
 
+A host-sample context takes its samples at the host's pace, not once per
+frame. Its samples of frame k are the host samples taken after the marker of
+frame k-1 has left the block and before the closing tag of frame k enters it.
+A host sample taken while a frame is in process, between the entry of its
+closing tag and the exit of its marker, can count for that frame or for the
+next.
+
 Regressor
 ~~~~~~~~~
 
@@ -1057,8 +1064,9 @@ clears its sample history. The initial data matrix is therefore sigma0 I, and
 the implied covariance is sigma0^-2 I. A full reset happens at reset, at a
 model commit that changes the order, the taps, ``HOST_SAMPLE`` or
 ``EXT_SOURCE`` of the context, at a model commit taken by an idle context
-(see `Model group`_), and at the frame that changes the learned state of its
-zone (see `Changes that invalidate learned state`_).
+(see `Model group`_), and, for a context that takes its samples from the
+frame path, at the frame that changes the learned state of its zone (see
+`Changes that invalidate learned state`_).
 
 Solve
 ~~~~~
@@ -1311,7 +1319,10 @@ zone prediction is yhat_z = yhat(k+H). A zone whose context has taken no sample
 since its last full reset, or has taken no sample of frame k, predicts yhat_z =
 0 at every step. The second case arises in a new scan before the zone's first
 valid cod (see `Samples`_), when the newest sample in the history belongs to an
-earlier scan.
+earlier scan. It also arises for a host-sample context in every frame of
+which it has taken no host sample (see `Samples`_). Note that a host that
+pushes more slowly than the frames close therefore gets yhat_z = 0 in the
+frames between its samples.
 
 The predicted combined signal and amplitude follow `Polarity and combination`_
 with yhat_z in place of y_z and the polarity, weights and zone enables of frame
@@ -2416,6 +2427,11 @@ frame the histogram learning window is cleared, and the model contexts of the
 affected zones are reset with their regressor history, even in the middle of a
 block. Conditioning state is not cleared, except that a zone that becomes
 enabled starts from the no-valid-cod state of `Hold`_.
+
+A host-sample context ignores the frame path, and a change of its zone's
+learned state leaves its [R | b], theta and history as they are. It takes a
+full reset only at reset and through the model group (see `Block end and
+reset`_).
 
 A commit applied outside a scan, or carried by an abandoned frame, takes effect
 on learned state at the first closed frame after it. A zone is affected when its

@@ -554,6 +554,7 @@ class Block:
         self.zones = zones
         self.group = group or ModelGroup()
         self.contexts = [Context(c, self.group) for c in range(zones)]
+        self.host_samples = [0] * zones
 
     def commit(self, group, idle):
         """idle(c) tells whether context c is idle. Returns True if every context took it."""
@@ -584,6 +585,7 @@ class Block:
     def host_push(self, context, y, u):
         if context >= self.zones or not (self.contexts[context].group.host_sample >> context) & 1:
             return None
+        self.host_samples[context] += 1
         return self.contexts[context].take(y, u)
 
 

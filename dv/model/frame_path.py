@@ -489,15 +489,16 @@ class FramePath:
                 external = self.zones == 16 and models.external(z)
                 models.sample(z, y[z], v[z] if external else self.host_u(z))
                 sampled[z] = True
+        host_taken = models.host_frame_samples()
         models.frame_done(frame)
         horizon = 1 + cfg.delay
         final = [0] * self.zones
         first = [0] * self.zones
         for z in range(self.zones):
             if enabled[z]:
-                # a frame-path context with no sample of this frame predicts 0, as its
-                # newest sample may belong to an earlier scan
-                if not sampled[z] and not models.host_sampled(z):
+                # a context with no sample of this frame predicts 0, whether its newest
+                # sample belongs to an earlier scan or to an earlier frame of the host
+                if not (host_taken[z] if models.host_sampled(z) else sampled[z]):
                     continue
                 steps = models.predict(z, horizon)
                 if steps is None:
@@ -713,6 +714,7 @@ class BreathingModels:
 
     def __init__(self, zones, group=None):
         self.block = Block(zones, group or ModelGroup())
+        self.host_counted = [0] * zones
         self.pivots = []
         for context in self.block.contexts:
             context.record_updates = False
@@ -720,6 +722,7 @@ class BreathingModels:
     def attach(self, block):
         """Share the contexts of the register model, which also takes host samples."""
         self.block = block
+        self.host_counted = list(block.host_samples)
 
     @property
     def contexts(self):
@@ -728,10 +731,20 @@ class BreathingModels:
     def commit(self, group, idle):
         return self.block.commit(group, idle)
 
+    def host_frame_samples(self):
+        """Per zone, whether its context took a host sample since the previous closed frame.
+        A push while a frame is in process counts for the next frame, which the frame rule
+        allows."""
+        taken = [count != seen for count, seen in zip(self.block.host_samples,
+                                                      self.host_counted)]
+        self.host_counted = list(self.block.host_samples)
+        return taken
+
     def restart(self, zone):
+        # a host-sample context ignores the frame path, and with it the learned state
         context = self.contexts[zone]
-        context.full_reset_for("learned state invalidated")
-        context.take_pending("idle host-sample context", host=True)
+        if not (context.group.host_sample >> zone) & 1:
+            context.full_reset_for("learned state invalidated")
 
     def idle(self, zone):
         self.contexts[zone].take_pending("idle, zone off")
@@ -801,7 +814,11 @@ class FloatModels(BreathingModels):
         return True
 
     def restart(self, zone):
-        self.float_contexts[zone].full_reset(self.groups[zone])
+        if not (self.groups[zone].host_sample >> zone) & 1:
+            self.float_contexts[zone].full_reset(self.groups[zone])
+
+    def host_frame_samples(self):
+        return [False] * len(self.float_contexts)
 
     def idle(self, zone):
         new = self.waiting[zone]

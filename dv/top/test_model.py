@@ -489,8 +489,7 @@ PREDICT_DELAY = 2
 PRED_ENABLE = 1 << 9
 GATE_THRESHOLDS = (-100, 100, 30000)
 
-# host samples ahead of each closed frame. Frame 0 takes the reset of learned state that the
-# set-up commits give at the first frame of the scan, so the samples start after it.
+# host samples ahead of each closed frame, none ahead of frame 0
 SILENT_PUSHES = (0, 3, 0, 0, 0, 2, 1, 0, 1)
 LEARNED_PUSHES = (0, 1, 1, 1, 1, 1, 1, 1)
 LEARNED_CHANGE = 4
@@ -591,8 +590,8 @@ class HostSampleScan(TraceTest):
             record = seen.get(k)
             got = record_prediction(record) if record is not None else None
             marker_gate = markers[k][0].result["inline_gate"]
-            line = (f"frame {k}: {count} host samples before it (context reset here: "
-                    f"{HOST_ZONE in frame['restart']}), yhat from the context's samples "
+            line = (f"frame {k}: {count} host samples before it (learned state invalidated "
+                    f"here: {HOST_ZONE in frame['restart']}), yhat from the context's samples "
                     f"{self.history_based[k]}; model {want}; record {got}; marker inline "
                     f"gate {marker_gate}")
             self.log.info(line)

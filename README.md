@@ -375,16 +375,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   and not from the design's behaviour. This was not examined further.
 - No top-level test sets `RESID_LIMIT`, so the irregular-breathing flag is exercised only in the
   unit and record tests.
-- The specification now says that a context with no sample of frame k predicts 0. It does not say
-  how that applies to a host-sample context, whose samples do not belong to frames. By its fetch
-  rule the design predicts 0 for a host-sample context that took no sample since the previous
-  frame's prediction, and the model predicts from the context's samples as long as it has one
-  since its last full reset. `test_host_context_without_sample` reaches the case and fails in both
-  variants. No other top-level test predicts a host-sample context that holds a sample.
-- A frame commit that changes the polarity, weight, enable or bounds of a zone leaves its
-  host-sample context and history as they were, while the model resets them at the stamped frame,
-  as the specification says of the contexts of affected zones without an exception for host
-  samples. `test_host_context_learned_state` fails on it in both variants.
+- A host-sample context takes its samples at the host's pace and predicts yhat_z = 0 in every frame
+  of which it has taken no host sample (Fireweed-DDG interface, Samples and Prediction), so a host
+  that pushes more slowly than the frames close gets a prediction of 0 for its zone in the frames
+  between its samples, and with `PRED_EN` the inline gate of those frames follows it.
 - A host read of theta through the model window answers in 2 or more cycles (1 before the theta
   versions).
 - The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
