@@ -292,7 +292,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``top_model_clinical``, ``top_model_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_model.py``
-     - 8
+     - 10
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``
@@ -312,7 +312,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``top_reconfig_clinical``, ``top_reconfig_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_reconfig.py``
-     - 9
+     - 10
    * - ``top_cover_frame_clinical``
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
@@ -357,7 +357,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``qrarr_clinical``, ``qrarr_total_body``
      - ``fw_qrarr_tb``
      - ``dv/unit/qrarr/test_qrarr.py``
-     - 10
+     - 12
    * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
      - ``qrarr_smoke_top``
      - ``dv/unit/qrarr_smoke/test_qrarr_smoke.py``
