@@ -1097,14 +1097,15 @@ of 40,000, and a setup slack of +849.6 ps at the slow corner before placement.
 The table was taken before the biquad and weight products were reduced in
 carry-save form (see Conditioning). With the separate multipliers the flat
 count was 55,259 cells, the biquad change alone brought it to 46,209 and both
-products to 45,737. Moving both into ``fw_booth_csa`` took it to 45,609. The
+products to 45,737. Moving both into ``fw_booth_csa`` took it to 45,609 (45,593
+on the current sources). The
 worst setup path runs from a register through a buffer tree of wide fan-out
 into the net count sum (``net_sum_r``) of ``fw_cond`` and passes through
 neither product. The same run before that move gave +953.4 ps on the same end
 point. The hold slack at the fast corner is -2.3 ps on 192 paths, each from a
 register straight into a write data pin of the state or zone RAM macros, with
-ideal clocks. The clinical variant (``VARIANT=0``) gave 65,189 cells with 6
-macros before the carry-save change and has not been synthesized since. At 4
+ideal clocks. The clinical variant (``VARIANT=0``) is 55,824 cells with 6
+macros (65,189 before the carry-save change). At 4
 zones both RAMs stay under the macro threshold, and the side FIFO and the last
 outputs are added. What is left is mostly ``fw_cond`` itself, ``fw_cond_zone`` and the
 8-entry FIFOs in flops. The budget is not met. ``ZONES`` can be set below the
@@ -1129,11 +1130,11 @@ difference that flattening makes.
    :header-rows: 1
 
    * - part
-     - four lanes (372675e)
-     - shared tree (468e244)
+     - four lanes
+     - shared tree
    * - ``fw_pred``, whole unit
      - 62,589 cells, 12 macros, 8,247 flops
-     - 43,426 cells, 12 macros
+     - 43,465 cells, 12 macros
    * - ``fw_pred_step`` with its products
      - 44,140 cells, 8 macros
      - 23,931 cells, 8 macros
@@ -1150,9 +1151,9 @@ flops of ``fw_pred_step`` were mostly the earlier predictions of every context
 (16 x 7 x 24 = 2,688), the lane theta vectors (1,024) and the lane sum
 pipelines (716). The shared tree keeps 672 flops of earlier predictions, 128
 of held theta and one sum pipeline of 179, about 1,500 flops in all, so what
-is left of ``fw_pred_step`` is mostly the four products themselves. The unit is 3,426
-cells over its budget of 40,000. The clinical variant (45,169 cells with 8
-macros before the change) has not been synthesized since. The setup slack is
+is left of ``fw_pred_step`` is mostly the four products themselves. The unit is 3,465
+cells over its budget of 40,000. The clinical variant is 38,517 cells with 8
+macros. The setup slack is
 +838.3 ps at the slow corner. The hold slack at the fast corner is -4.9 ps on
 56 paths, each from an ``i_operand`` input straight into a write address pin
 of an operand bank macro, with ideal clocks and the default input delay.
@@ -1253,9 +1254,9 @@ address pin of a register-file macro, from an input port or a flop.
      - ``make -C syn synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1"``
    * - ``fw_geom``
      - ``LANES`` 1, ``NEWTON_STEPS`` 1
-     - 43,391
+     - 43,277
      - 12
-     - 730.5
+     - 737.8
      - -16.6
      - the same with ``PARAMS="LANES 1 NEWTON_STEPS 1"``
    * - ``fw_geom_shift``
@@ -1281,9 +1282,9 @@ address pin of a register-file macro, from an input port or a flop.
      - ``make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4"``
    * - ``fw_qr_ctx``
      - ``CONTEXTS`` 4, ``CORDIC_ITERATIONS`` 2
-     - 85,997
+     - 85,468
      - 4
-     - 571.5
+     - 481.5
      - -2.2
      - the same with ``PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"``
 

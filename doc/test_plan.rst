@@ -3313,7 +3313,7 @@ because loading the ring table alone takes longer.
 Results
 ~~~~~~~
 
-The clinical and total-body netlists of commit 473f78f, the clinical netlists
+The clinical and total-body netlists of commit 5db173b, the clinical netlists
 of commits ded51b7, 8e71536 and 2d1b03e, and the total-body netlist of commit
 8e71536 have been simulated. The results are below, with the
 run times in Icarus on one core of a shared machine. The top-level test ran on
@@ -3329,16 +3329,16 @@ of two cycles.
      - Start from X, reset of two cycles
      - ``test_event_and_tag_same_beat``
      - Icarus build and run
-   * - Clinical, commit 473f78f, 426,129 cells
+   * - Clinical, commit 5db173b, 426,129 cells
      - Passes.
      - Not run
      - Passes with 3,779 cycles.
-     - Start from X 60 s and 72 s, test 54 s and 819 s.
-   * - Total-body, commit 473f78f, 581,443 cells
+     - Start from X 48 s and 61 s, test 54 s and 520 s.
+   * - Total-body, commit 5db173b, 581,443 cells
      - Passes.
      - Not run
      - Passes with 7,847 cycles.
-     - Start from X 82 s and 93 s, test 97 s and 1,629 s.
+     - Start from X 62 s and 63 s, test 58 s and 1,221 s.
    * - Clinical, commit ded51b7, 490,300 cells
      - Passes.
      - Not run

@@ -169,8 +169,8 @@ the last `.ci/run` on d8bbbdf, after the prediction moved to one shared product 
 latency of `test_latency_short_frames` did not move with the shorter prediction, so the prediction
 time does not set it.
 
-Full-block synthesis (`make synth`) on 473f78f, before placement. The later commits add
-assertions, comments and documents only.
+Full-block synthesis (`make synth`) on 5db173b, before placement. The later commits change no
+synthesized RTL (the scheduler's cover guard is read only where `SYNTHESIS` is not defined).
 
 | variant | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -179,9 +179,9 @@ assertions, comments and documents only.
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
 `geom_table`, the laid-out piece with macros (Layout), the flow's hold repair closes them. The
-clinical netlist of 473f78f passes the start from X with a one-cycle reset and
-`test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles), and so does the total-body
-netlist (`make gls-total_body`, 7,847 cycles, 27 minutes of Icarus run time for the test).
+clinical netlist of 5db173b passes the start from X with a one-cycle reset and
+`test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 520 s of Icarus run time for
+the test), and so does the total-body netlist (`make gls-total_body`, 7,847 cycles, 1,221 s).
 
 ## Layout
 
@@ -234,8 +234,8 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,391 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,737 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
@@ -263,18 +263,18 @@ reduced size keeps all of its distinct paths there.
 | own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the model read mux) | none |
 
 `fw_qr_ctx` has no piece because its own logic cannot be laid out without its three pipelines, and
-with them it stays past twice the limit at the smallest size tried: 85,997 cells at 4 contexts with
+with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
 pipelines of 2 iterations, against 158,036 at 24 iterations. Each iteration removed saves about
 3,270 cells over the three pipelines, but the scale and compensation multipliers of the pipelines
 and the context logic stay. With its pipelines as black boxes, its own logic at 16 contexts is
-93,890 cells (the 18 macros and three black boxes among them), read from the synthesis report of
+94,112 cells (the 18 macros and three black boxes among them), read from the synthesis report of
 `make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 16" SYNTH_BLACKBOXES=fw_qr_cordic`
-on ac6ce39, whose timing step fails because the black boxes have no cell view. A piece of it
+on 5db173b, whose timing step fails because the black boxes have no cell view. A piece of it
 therefore needs both the pipelines as hard blocks made from the `cordic_vec` and `cordic_rot`
 layouts and a reduced context count. `fw_qrarr` contains `fw_qr_ctx`, so its own logic has no piece
 either, although with `fw_qr_ctx`, `fw_qr_sched` and `fw_qr_taps` as black boxes it is only 12,881
 cells (the three black boxes among them, no macro) in the same kind of run (`make -C syn synth-unit
-UNIT=fw_qrarr VARIANT=1 SYNTH_BLACKBOXES="fw_qr_ctx fw_qr_sched fw_qr_taps"` on ac6ce39), and could
+UNIT=fw_qrarr VARIANT=1 SYNTH_BLACKBOXES="fw_qr_ctx fw_qr_sched fw_qr_taps"` on 5db173b), and could
 be laid out with those three as hard blocks. The logic of `fw_ddg` itself is one small register and a
 multiplexer between the units.
 
@@ -301,9 +301,9 @@ only constants or unread outputs at its ports would remove.
 | `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 (since then the unit gained the `ZONES`, `LANES` and `NEWTON_STEPS` parameters, at their defaults, and their bound checks) |
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
-| `fw_cond` | 55,824 | 45,609 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0/1`, total-body on 771b3f4, clinical on 473f78f (between the two, the unit gained an assertion and a bound check and was reformatted) |
-| `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 473f78f, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
-| `fw_pred` | 38,517 | 43,465 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0/1` on 473f78f |
+| `fw_cond` | 55,824 | 45,593 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 5db173b, and the synthesis step of `make pnr-cond` (the same flow and constraints) on 5db173b for the total-body variant |
+| `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 5db173b, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
+| `fw_pred` | 38,517 | 43,465 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b, and the synthesis step of `make pnr-pred` on 5db173b for the total-body variant |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
 | `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
@@ -314,13 +314,12 @@ Reduced sizes and submodules in the total-body variant, from `make -C syn synth-
 (one lane's TOF shift) 43,315, `fw_geom_table` 2,570 (8 macros), `fw_qr_ctx` at 4 contexts 158,036
 (4 macros, its three CORDIC pipelines included), and `fw_cond` at 8 zones 85,304 before the Booth
 products, larger than at 16 zones because its RAMs then fall under the macro threshold. On the
-current sources, `fw_geom` at one lane and one Newton step has 43,391 cells (12 macros, WC setup WNS
-730.5 ps, BC hold WNS -16.6 ps at 50 endpoints, all at register-file macro pins) from `make -C syn
-synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1 NEWTON_STEPS 1"` on ac6ce39, and `fw_qr_ctx` at 4
-contexts with pipelines of 2 iterations has 85,997 cells (4 macros, WC setup WNS 571.5 ps, BC hold
-WNS -2.2 ps at 10 endpoints, all at register-file macro pins) from `make -C syn synth-unit
-UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"` on fe982f5. The sources of
-`fw_cond` have not changed since its figure of 45,737 cells on d1ccc7e apart from the bound check.
+current sources, `fw_geom` at one lane and one Newton step has 43,277 cells (12 macros, WC setup WNS
+737.8 ps, BC hold WNS -16.6 ps at 50 endpoints, all at register-file macro pins) from `make -C syn
+synth-unit UNIT=fw_geom VARIANT=1 PARAMS="LANES 1 NEWTON_STEPS 1"` on 5db173b, and `fw_qr_ctx` at 4
+contexts with pipelines of 2 iterations has 85,468 cells (4 macros, WC setup WNS 481.5 ps, BC hold
+WNS -2.2 ps at 8 endpoints, all at register-file macro pins) from `make -C syn synth-unit
+UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"` on 5db173b.
 The architecture description gives the reasons for the units that are large for their work (Area).
 
 ## Known issues
@@ -339,7 +338,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   clinical), after two attempts (four multiply-accumulate lanes, 62,589 cells, then the four taps
   of one step on one shared Booth tree). `fw_pred_step` alone is 23,931 cells with about 1,500
   flops, so most of it is the tree of four exact 32 x 25 products.
-- `fw_cond` is 45,609 cells in the total-body variant against its budget of 40,000, after two
+- `fw_cond` is 45,593 cells in the total-body variant against its budget of 40,000 (55,824 in
+  the clinical variant, which the budget does not name and which is larger because its two RAMs
+  fall under the macro threshold at 4 zones and stay in flops), after two
   attempts (state in register files, 55,259 cells, then the biquad and weight products as Booth
   rows in carry-save trees, now in the shared `fw_booth_csa`). The rest is mostly the unit's
   per-zone configuration copies and its two 8-entry FIFOs in flops, which were not trimmed.
