@@ -35,6 +35,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 
 from env.axil import AxilMaster
 from env.coverage import Coverage
+from env.words import Beat, reserved_word
 from model import config
 from model.config import (FRAME_LIMIT, READ_RESPONSE_DELAY, READ_VIEW_DELAY, VARIANTS,
                           WRITE_RESPONSE_DELAY, register_address)
@@ -330,22 +331,20 @@ class Bench:
     def set_gaps(self, probability):
         """Random idle cycles on s_axis (0 keeps tvalid up whenever beats are queued)."""
         self.gaps = probability
-        rng = random.Random(self.rng.getrandbits(32))
-        if probability:
-            self.source.set_pause_generator(rng.random() < probability for _ in itertools.count())
-        else:
-            self.source.clear_pause_generator()
-            self.source.pause = False
+        self._pause(self.source, probability)
 
     def set_backpressure(self, probability):
         """Random cycles with m_axis.tready low (0 keeps it high)."""
         self.backpressure = probability
+        self._pause(self.sink, probability)
+
+    def _pause(self, port, probability):
         rng = random.Random(self.rng.getrandbits(32))
         if probability:
-            self.sink.set_pause_generator(rng.random() < probability for _ in itertools.count())
+            port.set_pause_generator(rng.random() < probability for _ in itertools.count())
         else:
-            self.sink.clear_pause_generator()
-            self.sink.pause = False
+            port.clear_pause_generator()
+            port.pause = False
 
     async def reset(self, cycles=8, on_release=None):
         """Hold rst_n low for cycles edges; returns just after the first edge that samples it
@@ -360,6 +359,22 @@ class Bench:
             on_release()
         self.dut.rst_n.value = 1
         await RisingEdge(self.clock)
+
+    async def reset_first_access(self, cycles):
+        """A reset, then a beat, a write and a read offered from the first cycle after it. Each
+        port must take its first transfer in that cycle."""
+        first = [Beat([reserved_word(0x42)] + [None] * (self.variant.lanes - 1), tlast=1)]
+        await self.reset(cycles, on_release=lambda: self.send(first))
+        reset_cycle = self.cycle
+        write = cocotb.start_soon(self.write("IRQ_ENABLE", 0x5A))
+        read = cocotb.start_soon(self.read("CTRL"))
+        await write
+        await read
+        await self.drain()
+        for port in ("s_axis", "aw", "w", "ar"):
+            delay = self.first_access.get(port)
+            self.check(delay == 1, f"first {port} transfer accepted {delay} cycles after the "
+                                   f"reset cycle {reset_cycle}, expected 1")
 
     # errors
 

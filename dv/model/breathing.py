@@ -10,6 +10,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from model.fixed import divide_toward_zero, saturate, wrap
+
 MAX_ORDER = 8
 HISTORY = 32
 ARRAY_W = 40
@@ -34,24 +36,8 @@ WINDOW_THETA = 0x180
 WINDOW_STATUS = 0x1A0
 
 
-def wrap(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def saturate(value, bits):
-    high = (1 << (bits - 1)) - 1
-    low = -(1 << (bits - 1))
-    return high if value > high else low if value < low else value
-
-
 def fits(value, bits):
     return -(1 << (bits - 1)) <= value < (1 << (bits - 1))
-
-
-def divide_toward_zero(numerator, denominator):
-    quotient = abs(numerator) // abs(denominator)
-    return quotient if (numerator < 0) == (denominator < 0) else -quotient
 
 
 class RangeError(AssertionError):

@@ -5,6 +5,7 @@ import numpy as np
 
 from model.breathing import Block, ModelGroup
 from model.config import VARIANTS
+from model.fixed import divide_toward_zero, saturate, wrap
 from model.geometry import positions
 
 REJECT_LOW_COUNT = 1 << 0
@@ -28,22 +29,6 @@ THETA_ONE = float(1 << 24)
 
 SECTIONS_MAX = 4
 COEF_PER_SECTION = 5
-
-
-def wrap(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def saturate(value, bits):
-    high = (1 << (bits - 1)) - 1
-    low = -(1 << (bits - 1))
-    return high if value > high else low if value < low else value
-
-
-def divide_toward_zero(numerator, denominator):
-    quotient = abs(numerator) // abs(denominator)
-    return quotient if (numerator < 0) == (denominator < 0) else -quotient
 
 
 def signed16(value):
@@ -113,10 +98,6 @@ def zone_of(pos_z, cfg, zones):
         if (cfg.zone_enable >> zone) & 1 and cfg.zone_lo[zone] <= pos_z <= cfg.zone_hi[zone]:
             return zone
     return None
-
-
-def clamp(value, low, high):
-    return low if value < low else high if value > high else value
 
 
 def accumulate_sums(events, cfg, zones, total_body=False):

@@ -8,6 +8,8 @@ operation, so the results are bit-exact.
 from dataclasses import dataclass
 from math import isqrt
 
+from model.fixed import clamp, wrap
+
 SEED_ENTRIES = 48
 NEWTON_STEPS = 2
 COSINE_ONE = 1 << 20
@@ -17,15 +19,6 @@ SHIFT_BITS = 23
 POS_Z_MAX = (1 << 17) - 1
 POS_XY_MIN = -(1 << 17)
 POS_XY_MAX = (1 << 17) - 1
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def clamp(value, low, high):
-    return low if value < low else high if value > high else value
 
 
 SEED = [isqrt((1 << 45) // (2 * i + 33)) for i in range(SEED_ENTRIES)]
@@ -38,7 +31,7 @@ def transaxial_word(x, y):
 
 
 def transaxial_entry(word):
-    return signed(word, 16), signed(word >> 16, 16)
+    return wrap(word, 16), wrap(word >> 16, 16)
 
 
 @dataclass

@@ -1,23 +1,12 @@
 import os
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, SimTimeoutError, with_timeout
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
-from cocotbext.axi.axil_channels import (
-    AxiLiteARBus,
-    AxiLiteAWBus,
-    AxiLiteBBus,
-    AxiLiteRBus,
-    AxiLiteReadBus,
-    AxiLiteWBus,
-    AxiLiteWriteBus,
-)
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.axi import AxiResp
 
-from regmap.test_regmap import HEADER, PREFIX, RegisterMap, load_header, port_bus
+from regmap.test_regmap import (CLOCK_NS, HEADER, PREFIX, RegisterMap, axil_master,
+                                clock_and_reset, load_header, respond)
 
-CLOCK_NS = 10
-RESPONSE_CYCLES = 200
 ZONES = {0: 4, 1: 16}
 
 # inputs held at rest unless a test drives them
@@ -51,11 +40,7 @@ class Bench:
         self.variant = int(os.environ["FW_DDG_VARIANT"])
         self.zones = ZONES[self.variant]
         self.regmap = RegisterMap(load_header(HEADER))
-        bus = AxiLiteBus(
-            AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus, ""), port_bus(dut, AxiLiteWBus, ""),
-                            port_bus(dut, AxiLiteBBus, "")),
-            AxiLiteReadBus(port_bus(dut, AxiLiteARBus, ""), port_bus(dut, AxiLiteRBus, "")))
-        self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
+        self.axil = axil_master(dut, "")
 
     def address(self, name, *index):
         if index:
@@ -67,28 +52,15 @@ class Bench:
         return (value << shift) & mask
 
     async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-        for name in QUIET_INPUTS:
-            getattr(dut, name).value = 0
-        dut.i_rst_n.value = 0
-        await ClockCycles(dut.i_clk, 5)
-        dut.i_rst_n.value = 1
-        await ClockCycles(dut.i_clk, 3)
-
-    async def _respond(self, access, what):
-        try:
-            return await with_timeout(access, RESPONSE_CYCLES * CLOCK_NS, "ns")
-        except SimTimeoutError:
-            raise AssertionError(f"{what}: no response within {RESPONSE_CYCLES} cycles") from None
+        await clock_and_reset(self.dut, dict.fromkeys(QUIET_INPUTS, 0))
 
     async def write(self, address, value, resp=AxiResp.OKAY):
-        response = await self._respond(self.axil.write(address, value.to_bytes(4, "little")),
+        response = await respond(self.axil.write(address, value.to_bytes(4, "little")),
                                        f"write 0x{address:04x}")
         assert response.resp == resp, f"write 0x{address:04x}: {response.resp}, expected {resp}"
 
     async def read(self, address, resp=AxiResp.OKAY):
-        response = await self._respond(self.axil.read(address, 4), f"read 0x{address:04x}")
+        response = await respond(self.axil.read(address, 4), f"read 0x{address:04x}")
         assert response.resp == resp, f"read 0x{address:04x}: {response.resp}, expected {resp}"
         return int.from_bytes(response.data, "little")
 

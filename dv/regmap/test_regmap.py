@@ -303,6 +303,20 @@ class RegisterMap:
         return self.macros.get(f"{PREFIX}{register}_RESET")
 
 
+def both_ways(kind, header, package, differ):
+    """Names missing on either side, and differ(name, header value, package value) for every
+    name whose values disagree."""
+    errors = []
+    for name in sorted(set(package) | set(header)):
+        if name not in header:
+            errors.append(f"{kind} {name} is in the package but not in the header")
+        elif name not in package:
+            errors.append(f"{kind} {name} is in the header but not in the package")
+        elif header[name] != package[name]:
+            errors.append(differ(name, header[name], package[name]))
+    return errors
+
+
 def compare_header_package(regmap, offsets, fields, values, widths):
     """Every header name is matched in the packages or listed in HEADER_ONLY, and every
     package name in the header, with offsets, field positions, widths and values equal."""
@@ -320,14 +334,9 @@ def compare_header_package(regmap, offsets, fields, values, widths):
         header_offsets["REG_" + register] = array(0) if array else regmap.offsets[register]
     header_offsets.update(regmap.windows)
     claim(*header_offsets)
-    for name in sorted(set(offsets) | set(header_offsets)):
-        if name not in header_offsets:
-            errors.append(f"offset {name} is in the package but not in the header")
-        elif name not in offsets:
-            errors.append(f"offset {name} is in the header but not in the package")
-        elif header_offsets[name] != offsets[name]:
-            errors.append(f"offset {name}: header 0x{header_offsets[name]:04x}, "
-                          f"package 0x{offsets[name]:04x}")
+    errors += both_ways("offset", header_offsets, offsets,
+                        lambda name, header, package: f"offset {name}: header 0x{header:04x}, "
+                                                      f"package 0x{package:04x}")
 
     # bit fields, both ways; value fields against the width the package gives them
     header_fields = {}
@@ -350,14 +359,9 @@ def compare_header_package(regmap, offsets, fields, values, widths):
     for name in macros:
         if name.endswith("_MASK") and name[len(PREFIX):-5] not in regmap.fields:
             errors.append(f"mask {name} has no shift")
-    for name in sorted(set(fields) | set(header_fields)):
-        if name not in header_fields:
-            errors.append(f"field {name} is in the package but not in the header")
-        elif name not in fields:
-            errors.append(f"field {name} is in the header but not in the package")
-        elif header_fields[name] != fields[name]:
-            errors.append(f"field {name}: header (lsb, width) {header_fields[name]}, "
-                          f"package {fields[name]}")
+    errors += both_ways("field", header_fields, fields,
+                        lambda name, header, package: f"field {name}: header (lsb, width) "
+                                                      f"{header}, package {package}")
     for name in VALUE_WIDTHS:
         if name not in regmap.fields:
             errors.append(f"value field {name} is listed but not in the header")
@@ -462,44 +466,52 @@ def port_bus(dut, bus_class, prefix="s_axil_"):
     return renamed(dut, None)
 
 
+def axil_master(dut, prefix="s_axil_"):
+    bus = AxiLiteBus(
+        AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus, prefix), port_bus(dut, AxiLiteWBus, prefix),
+                        port_bus(dut, AxiLiteBBus, prefix)),
+        AxiLiteReadBus(port_bus(dut, AxiLiteARBus, prefix), port_bus(dut, AxiLiteRBus, prefix)))
+    return AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
+
+
+async def clock_and_reset(dut, rest):
+    """Starts the clock and holds the reset for 5 cycles with the inputs at rest, then waits 3."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    for name, value in rest.items():
+        getattr(dut, name).value = value
+    dut.i_rst_n.value = 0
+    await ClockCycles(dut.i_clk, 5)
+    dut.i_rst_n.value = 1
+    await ClockCycles(dut.i_clk, 3)
+
+
+async def respond(access, what):
+    # a missing response fails the access instead of hanging the test
+    try:
+        return await with_timeout(access, RESPONSE_CYCLES * CLOCK_NS, "ns")
+    except SimTimeoutError:
+        raise AssertionError(f"{what}: no response within {RESPONSE_CYCLES} cycles") from None
+
+
 class Harness:
 
     def __init__(self, dut):
         self.dut = dut
         self.variant = int(os.environ["FW_DDG_VARIANT"])
-        bus = AxiLiteBus(
-            AxiLiteWriteBus(port_bus(dut, AxiLiteAWBus), port_bus(dut, AxiLiteWBus),
-                            port_bus(dut, AxiLiteBBus)),
-            AxiLiteReadBus(port_bus(dut, AxiLiteARBus), port_bus(dut, AxiLiteRBus)))
-        self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
+        self.axil = axil_master(dut)
 
     async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-        dut.i_s_axis_tvalid.value = 0
-        dut.i_m_axis_tready.value = 1
-        dut.i_m_axi_awready.value = 0
-        dut.i_m_axi_wready.value = 0
-        dut.i_m_axi_bvalid.value = 0
-        dut.i_rst_n.value = 0
-        await ClockCycles(dut.i_clk, 5)
-        dut.i_rst_n.value = 1
-        await ClockCycles(dut.i_clk, 3)
-
-    async def _respond(self, access, what):
-        # a missing response fails the access instead of hanging the test
-        try:
-            return await with_timeout(access, RESPONSE_CYCLES * CLOCK_NS, "ns")
-        except SimTimeoutError:
-            raise AssertionError(f"{what}: no response within {RESPONSE_CYCLES} cycles") from None
+        await clock_and_reset(self.dut, {"i_s_axis_tvalid": 0, "i_m_axis_tready": 1,
+                                         "i_m_axi_awready": 0, "i_m_axi_wready": 0,
+                                         "i_m_axi_bvalid": 0})
 
     async def read(self, address):
-        response = await self._respond(self.axil.read(address, 4), f"read 0x{address:04x}")
+        response = await respond(self.axil.read(address, 4), f"read 0x{address:04x}")
         assert response.resp == AxiResp.OKAY, f"read 0x{address:04x}: {response.resp}"
         return int.from_bytes(response.data, "little")
 
     async def write_resp(self, address, value):
-        response = await self._respond(
+        response = await respond(
             self.axil.write(address, (value & WORD_MASK).to_bytes(4, "little")),
             f"write 0x{address:04x}")
         return response.resp
@@ -509,7 +521,7 @@ class Harness:
         assert resp == AxiResp.OKAY, f"write 0x{address:04x}: {resp}"
 
     async def read_resp(self, address):
-        response = await self._respond(self.axil.read(address, 4), f"read 0x{address:04x}")
+        response = await respond(self.axil.read(address, 4), f"read 0x{address:04x}")
         return response.resp, int.from_bytes(response.data, "little")
 
 

@@ -313,12 +313,7 @@ class test_commit_pending(FwTest):
             for name in ("GATE_CTRL", "THRESHOLD0", "THRESHOLD1", "HYSTERESIS", "POLARITY",
                          "FRAME_LEN", "AMP_MAX"):
                 await bench.write(name, changes[name], expect=OKAY)
-            words = []
-            for _ in range(80):
-                words += [bench_event(rng, variant) for _ in range(rng.randrange(0, 4))]
-                words.append(time_tag_word(tag))
-                tag += 1
-            bench.send(beats_of_words(words, variant.lanes))
+            tag = send_tags(bench, rng, tag, 80, lambda: rng.randrange(0, 4))
             await bench.cycles(rng.randrange(0, 30))
             await bench.write("COMMIT", 1, expect=OKAY)
             await bench.write("HYSTERESIS", 1)
@@ -338,12 +333,7 @@ class test_commit_pending(FwTest):
         # COMMIT_PROCESSING cycles after that close
         for frame_len in (24, 40):
             await bench.write_many({"FRAME_LEN": frame_len, "HYSTERESIS": frame_len})
-            words = []
-            for _ in range(3 * frame_len):
-                words += [bench_event(rng, variant) for _ in range(2)]
-                words.append(time_tag_word(tag))
-                tag += 1
-            bench.send(beats_of_words(words, variant.lanes))
+            tag = send_tags(bench, rng, tag, 3 * frame_len, 2)
             await bench.cycles(20)
             await bench.write("COMMIT", 1, expect=OKAY)
             polls = []
@@ -421,6 +411,19 @@ def bench_event(rng, variant):
                       delayed=int(rng.random() < 0.3))
 
 
+def send_tags(bench, rng, tag, tags, events):
+    """Sends tags time tags from tag on, each behind random events (a count, or a callable
+    that draws one for every tag). Returns the next tag."""
+    words = []
+    for _ in range(tags):
+        count = events() if callable(events) else events
+        words += [bench_event(rng, bench.variant) for _ in range(count)]
+        words.append(time_tag_word(tag))
+        tag += 1
+    bench.send(beats_of_words(words, bench.variant.lanes))
+    return tag
+
+
 @pyuvm.test()
 class test_commit_while_disabled(FwTest):
     seed = 24
@@ -454,11 +457,7 @@ class test_commit_while_disabled(FwTest):
         regs = random_frame_group(rng, variant, table, frame_len=2)
         await bench.write_many(regs)
         await commit_and_poll(bench, "enabled before the first tag")
-        words = []
-        for tag in range(50, 80):
-            words += [bench_event(rng, variant) for _ in range(6)]
-            words.append(time_tag_word(tag))
-        bench.send(beats_of_words(words, variant.lanes))
+        send_tags(bench, rng, 50, 30, 6)
         await bench.drain()
         frames = len(bench.scoreboard.markers_out)
         bench.check(frames == 14, f"{frames} markers with FRAME_LEN 2 over 30 tags, expected 14")
@@ -480,12 +479,7 @@ class test_disable_after_capture(FwTest):
         new = random_frame_group(rng, variant, table, frame_len=3)
         await bench.write_many(new)
         await bench.write("COMMIT", 1, expect=OKAY)
-        words = []
-        for _ in range(5):
-            words += [bench_event(rng, variant) for _ in range(4)]
-            words.append(time_tag_word(tag))
-            tag += 1
-        bench.send(beats_of_words(words, variant.lanes))
+        tag = send_tags(bench, rng, tag, 5, 4)
         await bench.drain()
         bench.check(bench.model.pending[config.COMMIT_FRAME] == CAPTURED,
                     "the commit was not captured by the close, or its frame already closed")
@@ -495,12 +489,7 @@ class test_disable_after_capture(FwTest):
 
         # the next scan runs with the new values everywhere
         await bench.enable()
-        words = []
-        for _ in range(31):
-            words += [bench_event(rng, variant) for _ in range(5)]
-            words.append(time_tag_word(tag))
-            tag += 1
-        bench.send(beats_of_words(words, variant.lanes))
+        tag = send_tags(bench, rng, tag, 31, 5)
         await bench.drain()
         frames = [m.closed for m, _ in bench.scoreboard.markers_out[-10:]]
         bench.check(frames == list(range(10)), f"new scan frames {frames}")

@@ -529,18 +529,7 @@ class test_reset_mid_traffic(FwTest):
             # first access on every port in the first cycle it may be accepted
             bench.set_gaps(0.0)
             bench.set_backpressure(0.0)
-            first = [lane_beat(bench, reserved_word(0x42), tlast=1)]
-            await bench.reset(rng.randrange(1, 6), on_release=lambda: bench.send(first))
-            reset_cycle = bench.cycle
-            write = cocotb.start_soon(bench.write("IRQ_ENABLE", 0x5A))
-            read = cocotb.start_soon(bench.read("CTRL"))
-            await write
-            await read
-            await bench.drain()
-            for port in ("s_axis", "aw", "w", "ar"):
-                delay = bench.first_access.get(port)
-                bench.check(delay == 1, f"first {port} transfer accepted {delay} cycles after "
-                                        f"the reset cycle {reset_cycle}, expected 1")
+            await bench.reset_first_access(rng.randrange(1, 6))
             await check_registers(bench)
             bench.set_gaps(self.gaps)
             bench.set_backpressure(self.backpressure)
@@ -777,6 +766,17 @@ async def enable_with_held_marker(bench, stream, order, words_behind=False):
     return result
 
 
+async def threshold_scan(bench, seed):
+    """Frames of one tag without zones or reject, so that the thresholds alone set the gate.
+    Returns the stream generator."""
+    rng = random.Random(seed)
+    table = linear_ring_table(bench.variant.rings)
+    regs = random_frame_group(rng, bench.variant, table, frame_len=1, zone_enable=0,
+                              reject=False)
+    await prepare(bench, regs, table)
+    return generator(bench, rng)
+
+
 def held_case(bench, result, gate, label):
     """Checks that the marker of frame 0 (inline gate gate) was held across the enable and
     left before the first beat of the new scan, whose events then carried 0. Returns True
@@ -826,12 +826,7 @@ class test_enable_with_marker_held(FwTest):
     max_cycles = 200_000
 
     async def body(self, bench):
-        rng = random.Random(self.seed)
-        variant = bench.variant
-        table = linear_ring_table(variant.rings)
-        regs = random_frame_group(rng, variant, table, frame_len=1, zone_enable=0, reject=False)
-        await prepare(bench, regs, table)
-        stream = generator(bench, rng)
+        stream = await threshold_scan(bench, self.seed)
         exercised = {"before": 0, "after": 0}
         inline_reads = 0
         repetitions = 4
@@ -872,12 +867,7 @@ class test_enable_with_words_behind_marker(FwTest):
     max_cycles = 200_000
 
     async def body(self, bench):
-        rng = random.Random(self.seed)
-        variant = bench.variant
-        table = linear_ring_table(variant.rings)
-        regs = random_frame_group(rng, variant, table, frame_len=1, zone_enable=0, reject=False)
-        await prepare(bench, regs, table)
-        stream = generator(bench, rng)
+        stream = await threshold_scan(bench, self.seed)
         repetitions = 3
         exercised = 0
         for repetition in range(repetitions):

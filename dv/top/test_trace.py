@@ -7,7 +7,6 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.bench import FLAG_M_READY
 from env.hostmem import DECERR, SLVERR, HostMemory
-from env.words import Beat, reserved_word
 from env.uvm import stimulus_seed
 from model import config
 from model.config import FRAME_LIMIT
@@ -112,6 +111,15 @@ class TraceTest(FrameTest):
             self.check_published()
             await bench.write("TRACE_TAIL", head, expect=0)
 
+    async def finish_consuming(self, frames, every):
+        """finish() with the host releasing records every so many cycles until it returns."""
+        done = []
+        consumer = cocotb.start_soon(self.consume(every=every, stop=lambda: done))
+        finished = await self.finish(frames)
+        done.append(True)
+        await consumer
+        return finished
+
     async def settle(self):
         bench = self.bench
         await bench.drain()
@@ -148,11 +156,7 @@ class test_trace_records(TraceTest):
         phantom = self.phantom(48, stimulus_seed(41), 10.0, 8.0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes, single=0.1))
-        done = []
-        consumer = cocotb.start_soon(self.consume(every=300, stop=lambda: done))
-        await self.finish(45)
-        done.append(True)
-        await consumer
+        await self.finish_consuming(45, every=300)
         _, overflow, drop = await self.settle()
         assert drop == 0, f"{drop} records dropped without an error response"
         assert self.checked_slots >= 30, f"only {self.checked_slots} slots checked"
@@ -201,11 +205,7 @@ class test_trace_error_rewind(TraceTest):
         phantom = self.phantom(40, stimulus_seed(43), 8.0, 8.0)
         await self.start_scan()
         self.send(phantom.beats(self.lanes))
-        done = []
-        consumer = cocotb.start_soon(self.consume(every=1500, stop=lambda: done))
-        await self.finish(39)
-        done.append(True)
-        await consumer
+        await self.finish_consuming(39, every=1500)
         _, _, drop = await self.settle()
         ring = bench.model.trace
         assert ring.error_seen, "no error response reached the ring"
@@ -389,11 +389,7 @@ class test_frames_in_flight_hold(TraceTest):
         await self.start_scan()
         start = bench.cycle
         self.send(phantom.beats(self.lanes, single=0.1))
-        done = []
-        consumer = cocotb.start_soon(self.consume(every=400, stop=lambda: done))
-        frames = await self.finish(self.frame_count)
-        done.append(True)
-        await consumer
+        frames = await self.finish_consuming(self.frame_count, every=400)
         _, overflow, drop = await self.settle()
         stall = await bench.read("CNT_STALL")
 
@@ -798,20 +794,9 @@ class test_limit_wait_reset(LimitWaitTest):
 
         # first access on every port in the first cycle it may be accepted
         bench.set_backpressure(0.0)
-        first = [Beat([reserved_word(0x42)] + [None] * (self.lanes - 1), tlast=1)]
         cycles = int(self.rng.integers(1, 6))
-        await bench.reset(cycles, on_release=lambda: bench.send(first))
-        reset_cycle = bench.cycle
-        write = cocotb.start_soon(bench.write("IRQ_ENABLE", 0x5A))
-        read = cocotb.start_soon(bench.read("CTRL"))
-        await write
-        await read
-        await bench.drain()
+        await bench.reset_first_access(cycles)
         self.log.info(f"reset of {cycles} cycles from the wait at the limit in cycle {wait}")
-        for port in ("s_axis", "aw", "w", "ar"):
-            delay = bench.first_access.get(port)
-            bench.check(delay == 1, f"first {port} transfer accepted {delay} cycles after the "
-                                    f"reset cycle {reset_cycle}, expected 1")
         bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
         bench.set_backpressure(self.backpressure)
 

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.config import VARIANTS, FrameConfig
+from model.fixed import wrap
 from model.frame_path import FramePath, ZoneState, frame_weight, learned_state_zones
 from phantom import coefficients
 
@@ -32,11 +33,6 @@ SECTIONS = 4
 WATCHDOG = 200000
 VARIANT = int(os.environ.get("FW_COND_VARIANT", "0"))
 DESIGNS = ["butter_low", "butter_low_narrow", "butter_band", "cheby_low"]
-
-
-def wrap(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 class CondBench:

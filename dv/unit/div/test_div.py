@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from env.fields import pack, unpack, width_of
+
 COD_SLOTS = 48
 SOLVE_SLOTS = 40
 WATCHDOG_CYCLES = 20000
@@ -32,32 +34,6 @@ COD_PARTS = 3 if TRANSAXIAL else 1
 
 Q_MAX = (1 << 31) - 1
 Q_MIN = -(1 << 31)
-
-
-# packing of packed structs, first field is the most significant
-
-def width_of(fields):
-    return sum(w for _, w in fields)
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = width_of(fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 # reference arithmetic, written from the division rules

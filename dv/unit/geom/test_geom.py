@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from env.fields import pack, signed, unpack
+
 from test_geom_shift import positions
 
 TOTAL_BODY = int(os.environ.get("FW_GEOM_VARIANT", "0")) == 1
@@ -24,26 +26,6 @@ GEOM_FIELDS = [("kind", 2), ("epoch", 1), ("frame", 16), ("zone", 4), ("delayed"
 # leading fields of frame_cfg_t, most significant first
 CFG_HEAD = [("frame_len", 16), ("axial_lo", 17), ("axial_hi", 17), ("zone_enable", 16),
             ("zone_lo", 16 * 17), ("zone_hi", 16 * 17)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(w for _, w in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def pack_lanes(fields, lanes):

@@ -8,17 +8,11 @@ SOURCES = [
 
 SUITES = [
     dict(
-        name="ingress_clinical",
+        name=f"ingress_{label}",
         toplevel="fw_ingress",
         sources=SOURCES,
-        parameters={"VARIANT": 0},
+        parameters={"VARIANT": variant},
         test_module="test_ingress",
-    ),
-    dict(
-        name="ingress_total_body",
-        toplevel="fw_ingress",
-        sources=SOURCES,
-        parameters={"VARIANT": 1},
-        test_module="test_ingress",
-    ),
+    )
+    for variant, label in ((0, "clinical"), (1, "total_body"))
 ]

@@ -2,6 +2,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from env.fields import pack, unpack
+
 MAX_ORDER = 8
 THETA_W = 32
 CTX_W = 4
@@ -12,21 +14,6 @@ THETA_OFFSET = 0x180
 THETA_RET_FIELDS = [("ctx", CTX_W), ("kept", 1), ("theta", MAX_ORDER * THETA_W)]
 DIV_RES_FIELDS = [("tag", 16), ("below", 1), ("quot", 32)]
 SOLVE_TAG_FIELDS = [("ctx", CTX_W), ("index", TAP_IDX_W), ("last", 1)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 def theta_vector(words):
@@ -108,21 +95,18 @@ class SolveBench:
         dut.i_div_res_valid.value = 0
         await self.idle(20)
 
-    async def snap(self, half):
-        dut = self.dut
-        dut.i_snap.value = 1
-        dut.i_snap_half.value = half
-        await FallingEdge(dut.i_clk)
-        dut.i_snap.value = 0
+    async def strobe(self, pulse, half_select, half):
+        pulse.value = 1
+        half_select.value = half
+        await FallingEdge(self.dut.i_clk)
+        pulse.value = 0
         await self.idle(2)
 
+    async def snap(self, half):
+        await self.strobe(self.dut.i_snap, self.dut.i_snap_half, half)
+
     async def release(self, half):
-        dut = self.dut
-        dut.i_release.value = 1
-        dut.i_release_half.value = half
-        await FallingEdge(dut.i_clk)
-        dut.i_release.value = 0
-        await self.idle(2)
+        await self.strobe(self.dut.i_release, self.dut.i_release_half, half)
 
     async def pred_read(self, half, ctx):
         dut = self.dut

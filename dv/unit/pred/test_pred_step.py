@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from env.fields import pack, signed
+
 ZONES = 16
 MAX_ORDER = 8
 MAX_HORIZON = 8
@@ -18,17 +20,6 @@ OPERAND_LANES = 2
 
 SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1
 SAMPLE_MIN = -(1 << (SAMPLE_W - 1))
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 class Context:
@@ -310,17 +301,7 @@ async def test_random_frames(dut):
         horizon = int(rng.integers(1, MAX_HORIZON + 1))
         active = sorted(int(c) for c in rng.choice(ZONES, size=int(rng.integers(1, ZONES + 1)),
                                                    replace=False))
-        contexts = {}
-        for ctx in active:
-            order = int(rng.integers(1, MAX_ORDER + 1))
-            taps = [(int(rng.integers(1, 33)), int(rng.integers(0, 2)), int(rng.integers(0, 2)))
-                    for _ in range(order)]
-            length = int(rng.integers(1, 48))
-            ys = random_history(rng, length, 1 << 22)
-            us = random_history(rng, length, 1 << 22)
-            theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
-            contexts[ctx] = Context(ys, us, taps, theta)
-        await run_frame(bench, contexts, horizon, frame % 2)
+        await run_frame(bench, random_contexts(rng, active), horizon, frame % 2)
 
 
 @cocotb.test()
@@ -334,12 +315,7 @@ async def test_theta_from_other_readers(dut):
     bench.theta_noise = np.random.default_rng(17)
     taps = [(lag, int(lag % 3 == 0), lag % 2) for lag in range(1, MAX_ORDER + 1)]
     for half in (0, 1):
-        contexts = {}
-        for ctx in range(ZONES):
-            ys = random_history(rng, 40, 1 << 22)
-            us = random_history(rng, 40, 1 << 22)
-            theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
-            contexts[ctx] = Context(ys, us, taps, theta)
+        contexts = {ctx: random_context(rng, taps, 40) for ctx in range(ZONES)}
         await run_frame(bench, contexts, MAX_HORIZON, half)
 
 
@@ -356,6 +332,13 @@ async def test_lag_zero(dut):
     await run_frame(bench, contexts, 4)
 
 
+def random_context(rng, taps, length):
+    ys = random_history(rng, length, 1 << 22)
+    us = random_history(rng, length, 1 << 22)
+    theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
+    return Context(ys, us, taps, theta)
+
+
 def random_contexts(rng, active, horizon_taps=MAX_ORDER):
     contexts = {}
     for ctx in active:
@@ -363,10 +346,7 @@ def random_contexts(rng, active, horizon_taps=MAX_ORDER):
         taps = [(int(rng.integers(1, 33)), int(rng.integers(0, 2)), int(rng.integers(0, 2)))
                 for _ in range(order)]
         length = int(rng.integers(1, 48))
-        ys = random_history(rng, length, 1 << 22)
-        us = random_history(rng, length, 1 << 22)
-        theta = [int(v) for v in rng.integers(-(1 << 26), 1 << 26, size=MAX_ORDER)]
-        contexts[ctx] = Context(ys, us, taps, theta)
+        contexts[ctx] = random_context(rng, taps, length)
     return contexts
 
 

@@ -17,17 +17,11 @@ SOURCES = [
 
 SUITES = [
     dict(
-        name="qrarr_smoke",
+        name=f"qrarr_smoke{suffix}",
         toplevel="qrarr_smoke_top",
         sources=SOURCES,
-        parameters={"VARIANT": 0},
+        parameters={"VARIANT": variant},
         test_module="test_qrarr_smoke",
-    ),
-    dict(
-        name="qrarr_smoke_total_body",
-        toplevel="qrarr_smoke_top",
-        sources=SOURCES,
-        parameters={"VARIANT": 1},
-        test_module="test_qrarr_smoke",
-    ),
+    )
+    for variant, suffix in ((0, ""), (1, "_total_body"))
 ]

@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from env.fields import pack, signed, unpack
+
 MODEL_CFG_FIELDS = [
     ("order", 4), ("block_len", 11), ("forget_en", 1), ("forget", 16), ("sigma0", 24),
     ("pivot_floor", 32), ("host_sample", 16), ("ext_source", 16), ("taps", 64), ("theta0", 256),
@@ -19,27 +21,6 @@ SAMPLE_ONE = 1 << 8
 REFERENCE_THETA = [-1.5, 0.75, -0.125, 1.3]
 REFERENCE_TAPS = [(1, 0, 1), (2, 0, 1), (3, 0, 1), (1, 1, 0)]
 TIMEOUT = 20000
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(w for _, w in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def model_cfg(order, block_len, taps, sigma0=SAMPLE_ONE, theta0=(), host_sample=0, ext_source=0):
@@ -75,6 +56,31 @@ def block_lstsq(rows, targets, sigma0, theta_prev):
     return np.linalg.lstsq(a, c, rcond=None)[0]
 
 
+async def edges_until(dut, signal):
+    """Clock edges until signal reads high, with no limit."""
+    edges = 0
+    while True:
+        await ReadOnly()
+        if signal.value:
+            return edges
+        await RisingEdge(dut.i_clk)
+        edges += 1
+
+
+async def offer(dut, valid, ready, what):
+    """Holds valid high until ready is seen, then lowers it after that clock edge."""
+    valid.value = 1
+    for _ in range(TIMEOUT):
+        await ReadOnly()
+        if ready.value:
+            break
+        await RisingEdge(dut.i_clk)
+    else:
+        raise AssertionError(f"{what} not taken")
+    await RisingEdge(dut.i_clk)
+    valid.value = 0
+
+
 class Harness:
     def __init__(self, dut):
         self.dut = dut
@@ -107,19 +113,11 @@ class Harness:
 
     async def push(self, ctx, y, u):
         dut = self.dut
-        dut.i_host_push_valid.value = 1
         dut.i_host_push_ctx.value = ctx
         dut.i_host_y.value = y & 0xFFFFFF
         dut.i_host_u.value = u & 0xFFFFFF
-        for _ in range(TIMEOUT):
-            await ReadOnly()
-            if dut.o_host_taken.value:
-                break
-            await RisingEdge(dut.i_clk)
-        else:
-            raise AssertionError(f"host sample to context {ctx} not taken")
-        await RisingEdge(dut.i_clk)
-        dut.i_host_push_valid.value = 0
+        await offer(dut, dut.i_host_push_valid, dut.o_host_taken,
+                    f"host sample to context {ctx}")
         await RisingEdge(dut.i_clk)
 
     async def settle(self, cycles=3000):
@@ -195,7 +193,6 @@ async def reference_plant_host_samples(dut):
     final = np.linalg.norm(np.array(theta_prev) - REFERENCE_THETA) / np.linalg.norm(REFERENCE_THETA)
     dut._log.info(f"worst block error {worst:.2e}, final theta {theta_prev}, error {final:.2e}")
     assert final < 0.01, f"theta {theta_prev} not within 1% of {REFERENCE_THETA} after {blocks} blocks"
-
 
 
 OPERAND_FIELDS = [
@@ -289,16 +286,8 @@ async def frame_mode(dut, seed, order, forget=None):
             item = dict(frame=frame, zone=z, last=int(z == zones - 1), valid_sample=int(valid),
                         restart=int(z == restart_zone), y=y, u=u)
             dut.i_zone.value = pack(ZONE_FIELDS, item)
-            dut.i_zone_valid.value = 1
-            for _ in range(TIMEOUT):
-                await ReadOnly()
-                if dut.o_zone_ready.value:
-                    break
-                await RisingEdge(dut.i_clk)
-            else:
-                raise AssertionError(f"zone item {z} of frame {frame} not taken")
-            await RisingEdge(dut.i_clk)
-            dut.i_zone_valid.value = 0
+            await offer(dut, dut.i_zone_valid, dut.o_zone_ready,
+                        f"zone item {z} of frame {frame}")
             context = contexts[z]
             if z == restart_zone:
                 contexts[z] = context = Context(order, theta0)
@@ -364,7 +353,6 @@ async def frame_samples_forgetting(dut):
     await frame_mode(dut, seed=12, order=5, forget=0.97)
 
 
-
 @cocotb.test()
 async def block_end_latency(dut):
     """Cycles from the first zone item of a frame to its model frame, order 8, every zone."""
@@ -385,21 +373,11 @@ async def block_end_latency(dut):
                         y=int(rng.integers(-20000, 20000)))
             dut.i_zone.value = pack(ZONE_FIELDS, item)
             dut.i_zone_valid.value = 1
-            while True:
-                await ReadOnly()
-                if dut.o_zone_ready.value:
-                    break
-                await RisingEdge(dut.i_clk)
-                count += 1
+            count += await edges_until(dut, dut.o_zone_ready)
             await RisingEdge(dut.i_clk)
             count += 1
             dut.i_zone_valid.value = 0
-        while True:
-            await ReadOnly()
-            if dut.o_mframe_valid.value:
-                break
-            await RisingEdge(dut.i_clk)
-            count += 1
+        count += await edges_until(dut, dut.o_mframe_valid)
         await RisingEdge(dut.i_clk)
         cycles.append(count)
     dut._log.info(f"cycles per frame, {zones} contexts at order 8, block {block}: {cycles}")

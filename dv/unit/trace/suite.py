@@ -10,17 +10,11 @@ SOURCES = [
 
 SUITES = [
     dict(
-        name="trace_clinical",
+        name=f"trace_{label}",
         toplevel="fw_trace",
         sources=SOURCES,
-        parameters={"VARIANT": 0},
+        parameters={"VARIANT": variant},
         test_module="test_trace_writer",
-    ),
-    dict(
-        name="trace_total_body",
-        toplevel="fw_trace",
-        sources=SOURCES,
-        parameters={"VARIANT": 1},
-        test_module="test_trace_writer",
-    ),
+    )
+    for variant, label in ((0, "clinical"), (1, "total_body"))
 ]

@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from env.fields import pack, width_of
+
 # packed struct layouts, first field is the most significant
 CLOSE_FIELDS = [("frame", 16), ("time_ext", 48)]
 HDR_FIELDS = [("frame", 16), ("zone", 4), ("last", 1), ("epoch", 1), ("abort", 1)]
@@ -26,17 +28,6 @@ HEADER = Path(__file__).resolve().parents[3] / "include" / "fw_ddg_regs.h"
 OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 MAX_OUTSTANDING = 4
 WATCHDOG_CYCLES = 400000
-
-
-def width_of(fields):
-    return sum(w for _, w in fields)
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
 
 
 def rand_bits(rng, width):
@@ -294,16 +285,7 @@ class TraceEnv:
         self.p_read = 0.05
 
         # model of the ring, written from the specification
-        self.issue = 0
-        self.head = 0
-        self.error_mode = False
-        self.aw_taken = 0
-        self.b_taken = 0
-        self.stale = 0
-        self.stale_aw = 0
-        self.aw_prev = None
-        self.w_prev = None
-        self.head_expected = 0
+        self.clear_ring()
 
         # counts
         self.produced = set()
@@ -354,11 +336,10 @@ class TraceEnv:
             await RisingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
 
-    def reset_model(self):
+    def clear_ring(self):
         self.issue = 0
         self.head = 0
         self.head_expected = 0
-        self.tail = 0
         self.error_mode = False
         self.aw_taken = 0
         self.b_taken = 0
@@ -366,6 +347,10 @@ class TraceEnv:
         self.stale_aw = 0
         self.aw_prev = None
         self.w_prev = None
+
+    def reset_model(self):
+        self.tail = 0
+        self.clear_ring()
         self.host.reset()
         self.frames.reset()
         self.first_valid_frame = self.frames.next_number
