@@ -491,20 +491,29 @@ class FramePath:
         chat_one, _ = self._combine(s_first, enabled, cfg)
         return chat, ahat, chat_one
 
-    def _condition(self, zone, below, cod, cfg, rate_bin=0):
+    def _held_input(self, zone, below, cod, first_state):
+        """The zone's state and its conditioning input: the result itself, or the held one
+        while results are below the floor. The first result above it replaces the state with
+        first_state(cod). The input is None while the zone has had no such result."""
         state = self.state[zone]
-        if not state.valid:
-            if below:
-                state.delayed.append(0)
-                return 0, 0
-            valid = ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48))
-            valid.delayed = state.delayed
-            self.state[zone] = state = valid
-            x = cod
-        else:
+        if state.valid:
             if not below:
                 state.held = cod
-            x = state.held
+            return state, state.held
+        if below:
+            return state, None
+        valid = first_state(cod)
+        valid.delayed = state.delayed
+        self.state[zone] = valid
+        return valid, cod
+
+    def _condition(self, zone, below, cod, cfg, rate_bin=0):
+        state, x = self._held_input(
+            zone, below, cod,
+            lambda cod: ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48)))
+        if x is None:
+            state.delayed.append(0)
+            return 0, 0
 
         # baseline
         d = wrap(x - (state.baseline >> 16), 33)
@@ -582,20 +591,15 @@ class FloatFramePath(FramePath):
         return combined, combined / 16.0
 
     def _condition(self, zone, below, cod, cfg, rate_bin=0):
-        state = self.state[zone]
-        if not state.valid:
-            if below:
-                state.delayed.append(0.0)
-                return 0.0, 0.0
+        def first_state(cod):
             valid = ZoneState(valid=True, held=cod, baseline=cod)
             valid.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
-            valid.delayed = state.delayed
-            self.state[zone] = state = valid
-            x = cod
-        else:
-            if not below:
-                state.held = cod
-            x = state.held
+            return valid
+
+        state, x = self._held_input(zone, below, cod, first_state)
+        if x is None:
+            state.delayed.append(0.0)
+            return 0.0, 0.0
 
         d = x - state.baseline
         state.baseline += d / (1 << cfg.baseline)
