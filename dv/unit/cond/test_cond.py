@@ -6,9 +6,9 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from env.ports import start_in_reset
 from model.config import VARIANTS, FrameConfig
 from model.fixed import wrap
 from model.frame_path import FramePath, ZoneState, frame_weight, learned_state_zones
@@ -84,19 +84,9 @@ class CondBench:
                              ("o_zone", ZONE), ("o_frame", FRAME)):
             width = len(getattr(dut, name))
             assert width == layout.width, f"{name} is {width} bits, package gives {layout.width}"
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-        dut.i_rst_n.value = 0
-        dut.i_res_valid.value = 0
-        dut.i_res.value = 0
-        dut.i_side.value = 0
-        dut.i_frame_ready.value = 1
-        dut.i_zone_ready.value = 1
-        dut.i_rate_valid.value = 0
-        dut.i_rate_bin.value = 0
-        dut.i_frame_cfg.value = 0
-        dut.i_coef_wr_valid.value = 0
-        dut.i_coef_wr_addr.value = 0
-        dut.i_coef_wr_data.value = 0
+        start_in_reset(dut, dict(i_res_valid=0, i_res=0, i_side=0, i_frame_ready=1, i_zone_ready=1,
+                                 i_rate_valid=0, i_rate_bin=0, i_frame_cfg=0, i_coef_wr_valid=0,
+                                 i_coef_wr_addr=0, i_coef_wr_data=0), start_high=True)
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

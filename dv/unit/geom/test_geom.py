@@ -4,10 +4,10 @@ import random
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env.fields import pack, signed, unpack
+from env.ports import start_in_reset
 
 from test_geom_shift import positions
 
@@ -57,16 +57,9 @@ class GeomEnv:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
-        dut.i_rst_n.value = 0
-        dut.i_valid.value = 0
-        dut.i_lanes.value = 0
-        dut.i_ring_wr_valid.value = 0
-        dut.i_ring_wr_addr.value = 0
-        dut.i_ring_wr_data.value = 0
-        dut.i_xtal_wr_valid.value = 0
-        dut.i_xtal_wr_addr.value = 0
-        dut.i_xtal_wr_data.value = 0
+        start_in_reset(dut, dict(i_valid=0, i_lanes=0, i_ring_wr_valid=0, i_ring_wr_addr=0,
+                                 i_ring_wr_data=0, i_xtal_wr_valid=0, i_xtal_wr_addr=0,
+                                 i_xtal_wr_data=0))
         self.drive_cfg()
         for _ in range(4):
             await RisingEdge(dut.i_clk)

@@ -2,8 +2,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+
+from env.ports import start_in_reset
 
 # beats wait while more than FRAME_LIMIT frames are in process (Input hold)
 FRAME_LIMIT = 1
@@ -124,21 +125,11 @@ class HoldBench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
         cfg_w = len(dut.i_frame_cfg)
-        dut.i_rst_n.value = 0
-        dut.i_s_tvalid.value = 0
-        dut.i_s_tdata.value = 0
-        dut.i_s_tkeep.value = 0
-        dut.i_s_tlast.value = 0
-        dut.i_beat_ready.value = 1
-        dut.i_bank_credit.value = 0
-        dut.i_marker_sent.value = 0
-        dut.i_enable.value = 0
-        dut.i_frame_cfg.value = 1 << (cfg_w - FRAME_LEN_W)
-        dut.i_frame_pending.value = 0
-        dut.i_ring_count.value = 0
-        dut.i_xtal_count.value = 0
+        start_in_reset(dut, dict(i_s_tvalid=0, i_s_tdata=0, i_s_tkeep=0, i_s_tlast=0,
+                                 i_beat_ready=1, i_bank_credit=0, i_marker_sent=0, i_enable=0,
+                                 i_frame_cfg=1 << (cfg_w - FRAME_LEN_W), i_frame_pending=0,
+                                 i_ring_count=0, i_xtal_count=0))
         for _ in range(4):
             await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

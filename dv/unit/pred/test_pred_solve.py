@@ -1,8 +1,8 @@
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env.fields import pack, unpack
+from env.ports import start_in_reset
 
 MAX_ORDER = 8
 THETA_W = 32
@@ -35,25 +35,11 @@ class SolveBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
-        dut.i_rst_n.value = 0
-        dut.i_pair_valid.value = 0
-        dut.i_pair.value = 0
-        dut.i_theta_ready.value = 1
-        dut.i_theta_load_valid.value = 0
-        dut.i_theta_load.value = 0
-        dut.i_div_ready.value = 1
-        dut.i_div_res_valid.value = 0
-        dut.i_div_res.value = 0
-        dut.i_snap.value = 0
-        dut.i_snap_half.value = 0
-        dut.i_release.value = 0
-        dut.i_release_half.value = 0
-        dut.i_pred_rd_en.value = 0
-        dut.i_pred_rd_half.value = 0
-        dut.i_pred_rd_ctx.value = 0
-        dut.i_host_rd_valid.value = 0
-        dut.i_host_rd_addr.value = 0
+        start_in_reset(dut, dict(i_pair_valid=0, i_pair=0, i_theta_ready=1, i_theta_load_valid=0,
+                                 i_theta_load=0, i_div_ready=1, i_div_res_valid=0, i_div_res=0,
+                                 i_snap=0, i_snap_half=0, i_release=0, i_release_half=0,
+                                 i_pred_rd_en=0, i_pred_rd_half=0, i_pred_rd_ctx=0,
+                                 i_host_rd_valid=0, i_host_rd_addr=0))
         for _ in range(4):
             await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

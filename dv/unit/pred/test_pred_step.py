@@ -1,10 +1,10 @@
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from env.fields import pack, signed
+from env.ports import start_in_reset
 
 ZONES = 16
 MAX_ORDER = 8
@@ -89,16 +89,9 @@ class StepBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
-        dut.i_rst_n.value = 0
-        dut.i_operand_valid.value = 0
-        dut.i_operand.value = 0
-        dut.i_operand_half.value = 0
-        dut.i_theta_rd_data.value = 0
-        dut.i_release.value = 0
-        dut.i_release_half.value = 0
-        dut.i_start.value = 0
-        dut.i_half.value = 0
+        start_in_reset(dut, dict(i_operand_valid=0, i_operand=0, i_operand_half=0,
+                                 i_theta_rd_data=0, i_release=0, i_release_half=0, i_start=0,
+                                 i_half=0))
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

@@ -1,10 +1,10 @@
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from env.fields import pack, signed, unpack
+from env.ports import start_in_reset
 
 MODEL_CFG_FIELDS = [
     ("order", 4), ("block_len", 11), ("forget_en", 1), ("forget", 16), ("sigma0", 24),
@@ -88,23 +88,11 @@ class Harness:
 
     async def start(self, cfg):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-        dut.i_rst_n.value = 0
-        dut.i_zone_valid.value = 0
-        dut.i_zone.value = 0
-        dut.i_host_push_valid.value = 0
-        dut.i_host_push_ctx.value = 0
-        dut.i_host_y.value = 0
-        dut.i_host_u.value = 0
-        dut.i_model_cfg.value = cfg
-        dut.i_model_pending.value = 0
-        dut.i_scanning.value = 0
-        dut.i_zone_enable.value = 0
-        dut.i_fetch_skip.value = 0
-        dut.i_mframe_ready.value = 1
-        dut.i_model_rd_valid.value = 0
-        dut.i_model_rd_addr.value = 0
-        dut.i_theta_rd_ctx.value = 0
+        start_in_reset(dut, dict(i_zone_valid=0, i_zone=0, i_host_push_valid=0, i_host_push_ctx=0,
+                                 i_host_y=0, i_host_u=0, i_model_cfg=cfg, i_model_pending=0,
+                                 i_scanning=0, i_zone_enable=0, i_fetch_skip=0, i_mframe_ready=1,
+                                 i_model_rd_valid=0, i_model_rd_addr=0, i_theta_rd_ctx=0),
+                       start_high=True)
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
