@@ -1288,7 +1288,7 @@ Gate testbench
 
 The gate testbench (``dv/unit/gate``) drives ``fw_gate`` at its ports. The
 struct layouts are read from ``fw_pkg`` and ``fw_reg_pkg``
-(``dv/unit/gate/packages.py``), and the widths of the ports are checked
+(``dv/env/packages.py``), and the widths of the ports are checked
 against them first. Items are presented with random gaps, and marker requests
 are taken with random backpressure. Each marker request and each frame result
 is compared with ``GateStage``, in order. A configuration change travels with

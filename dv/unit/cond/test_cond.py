@@ -1,24 +1,19 @@
 import copy
-import importlib.util
 import os
 import random
 from collections import deque
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from env.packages import frame_path_packages
 from env.ports import start_in_reset
 from model.config import VARIANTS, FrameConfig
 from model.fixed import wrap
 from model.frame_path import FramePath, ZoneState, frame_weight, learned_state_zones
 from phantom import coefficients
 
-ROOT = Path(__file__).resolve().parents[3]
-_spec = importlib.util.spec_from_file_location("cond_packages", ROOT / "dv/unit/gate/packages.py")
-_packages = importlib.util.module_from_spec(_spec)
-_spec.loader.exec_module(_packages)
-PACKAGES = _packages.Packages(ROOT / "rtl/pkg/fw_pkg.sv", ROOT / "rtl/pkg/fw_reg_pkg.sv")
+PACKAGES = frame_path_packages()
 CONFIG = PACKAGES.layout("frame_cfg_t")
 RESULT = PACKAGES.layout("cod_res_t")
 SIDE = PACKAGES.layout("cod_side_t")

@@ -1,18 +1,16 @@
 import random
 from collections import deque
-from pathlib import Path
 from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
+from env.packages import frame_path_packages
 from model.config import COEF_WORDS, RATE_BINS, VARIANTS, build_register_map, decode_frame_config
 from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, GateStage
-from packages import Packages
 
-ROOT = Path(__file__).resolve().parents[3]
-PACKAGES = Packages(ROOT / "rtl/pkg/fw_pkg.sv", ROOT / "rtl/pkg/fw_reg_pkg.sv")
+PACKAGES = frame_path_packages()
 FRAME = PACKAGES.layout("frame_sample_t")
 PRED = PACKAGES.layout("pred_fields_t")
 MARKER = PACKAGES.layout("marker_req_t")

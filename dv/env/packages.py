@@ -139,3 +139,9 @@ class Packages:
 
     def layout(self, name):
         return self.types[name]
+
+
+def frame_path_packages():
+    """fw_pkg and fw_reg_pkg, which hold the port structs of the frame path units."""
+    root = Path(__file__).resolve().parents[2]
+    return Packages(root / "rtl/pkg/fw_pkg.sv", root / "rtl/pkg/fw_reg_pkg.sv")
