@@ -5,6 +5,7 @@ import numpy as np
 
 from model.breathing import Block, ModelGroup
 from model.config import VARIANTS
+from model.fixed import divide_toward_zero, saturate, wrap
 from model.geometry import positions
 
 REJECT_LOW_COUNT = 1 << 0
@@ -28,22 +29,6 @@ THETA_ONE = float(1 << 24)
 
 SECTIONS_MAX = 4
 COEF_PER_SECTION = 5
-
-
-def wrap(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def saturate(value, bits):
-    high = (1 << (bits - 1)) - 1
-    low = -(1 << (bits - 1))
-    return high if value > high else low if value < low else value
-
-
-def divide_toward_zero(numerator, denominator):
-    quotient = abs(numerator) // abs(denominator)
-    return quotient if (numerator < 0) == (denominator < 0) else -quotient
 
 
 def signed16(value):
@@ -113,10 +98,6 @@ def zone_of(pos_z, cfg, zones):
         if (cfg.zone_enable >> zone) & 1 and cfg.zone_lo[zone] <= pos_z <= cfg.zone_hi[zone]:
             return zone
     return None
-
-
-def clamp(value, low, high):
-    return low if value < low else high if value > high else value
 
 
 def accumulate_sums(events, cfg, zones, total_body=False):
@@ -511,20 +492,29 @@ class FramePath:
         chat_one, _ = self._combine(s_first, enabled, cfg)
         return chat, ahat, chat_one
 
-    def _condition(self, zone, below, cod, cfg, rate_bin=0):
+    def _held_input(self, zone, below, cod, first_state):
+        """The zone's state and its conditioning input: the result itself, or the held one
+        while results are below the floor. The first result above it replaces the state with
+        first_state(cod). The input is None while the zone has had no such result."""
         state = self.state[zone]
-        if not state.valid:
-            if below:
-                state.delayed.append(0)
-                return 0, 0
-            valid = ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48))
-            valid.delayed = state.delayed
-            self.state[zone] = state = valid
-            x = cod
-        else:
+        if state.valid:
             if not below:
                 state.held = cod
-            x = state.held
+            return state, state.held
+        if below:
+            return state, None
+        valid = first_state(cod)
+        valid.delayed = state.delayed
+        self.state[zone] = valid
+        return valid, cod
+
+    def _condition(self, zone, below, cod, cfg, rate_bin=0):
+        state, x = self._held_input(
+            zone, below, cod,
+            lambda cod: ZoneState(valid=True, held=cod, baseline=wrap(cod << 16, 48)))
+        if x is None:
+            state.delayed.append(0)
+            return 0, 0
 
         # baseline
         d = wrap(x - (state.baseline >> 16), 33)
@@ -602,20 +592,15 @@ class FloatFramePath(FramePath):
         return combined, combined / 16.0
 
     def _condition(self, zone, below, cod, cfg, rate_bin=0):
-        state = self.state[zone]
-        if not state.valid:
-            if below:
-                state.delayed.append(0.0)
-                return 0.0, 0.0
+        def first_state(cod):
             valid = ZoneState(valid=True, held=cod, baseline=cod)
             valid.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
-            valid.delayed = state.delayed
-            self.state[zone] = state = valid
-            x = cod
-        else:
-            if not below:
-                state.held = cod
-            x = state.held
+            return valid
+
+        state, x = self._held_input(zone, below, cod, first_state)
+        if x is None:
+            state.delayed.append(0.0)
+            return 0.0, 0.0
 
         d = x - state.baseline
         state.baseline += d / (1 << cfg.baseline)

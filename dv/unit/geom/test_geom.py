@@ -4,8 +4,10 @@ import random
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from env.fields import pack, signed, unpack
+from env.ports import start_in_reset
 
 from test_geom_shift import positions
 
@@ -24,26 +26,6 @@ GEOM_FIELDS = [("kind", 2), ("epoch", 1), ("frame", 16), ("zone", 4), ("delayed"
 # leading fields of frame_cfg_t, most significant first
 CFG_HEAD = [("frame_len", 16), ("axial_lo", 17), ("axial_hi", 17), ("zone_enable", 16),
             ("zone_lo", 16 * 17), ("zone_hi", 16 * 17)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(w for _, w in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def pack_lanes(fields, lanes):
@@ -75,16 +57,9 @@ class GeomEnv:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
-        dut.i_rst_n.value = 0
-        dut.i_valid.value = 0
-        dut.i_lanes.value = 0
-        dut.i_ring_wr_valid.value = 0
-        dut.i_ring_wr_addr.value = 0
-        dut.i_ring_wr_data.value = 0
-        dut.i_xtal_wr_valid.value = 0
-        dut.i_xtal_wr_addr.value = 0
-        dut.i_xtal_wr_data.value = 0
+        start_in_reset(dut, dict(i_valid=0, i_lanes=0, i_ring_wr_valid=0, i_ring_wr_addr=0,
+                                 i_ring_wr_data=0, i_xtal_wr_valid=0, i_xtal_wr_addr=0,
+                                 i_xtal_wr_data=0))
         self.drive_cfg()
         for _ in range(4):
             await RisingEdge(dut.i_clk)
