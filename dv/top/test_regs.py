@@ -851,6 +851,7 @@ class test_reset_all_in_flight(TraceTest):
         mark = len(bench.handshakes)
         write = cocotb.start_soon(bench.write("HOST_Y", 0x5A5A5))
         read = cocotb.start_soon(bench.read(status_address))
+        start = bench.cycle
         while True:
             await RisingEdge(bench.clock)
             taken = bench.handshakes[mark:]
