@@ -399,6 +399,14 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
   margin for the wire. A path split between two units is timed only as two halves, one in each
   unit's layout, and no layout times the whole of it.
+- Some RTL is written more than once where one package function or module could serve: the
+  saturation to `SAMPLE_W` (`sat_diff` and `sat_output` of `fw_cond_zone`, `sat_sample` of
+  `fw_pred_step`, `sat_combined` of `fw_pkg`), the bit counts of `fw_gate`, `fw_pred_rate` and
+  `fw_ingress`, the sum stage of the axial and transaxial branches of `fw_geom`, the masked shadow
+  bank write of `fw_csr` for its three banks, the constant multiply with rounding and saturation
+  of `fw_qr_comp` and `fw_qr_scale`, and the valid-held-until-ready assertion of each interface.
+  They were left as they are because the layouts and the gate-level runs were made on these
+  sources.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
