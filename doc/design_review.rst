@@ -525,3 +525,36 @@ case only where it passes. A case with no passing test is marked not covered.
        resets the block at a sweep of offsets through the array update, the
        prediction, the marker and the record of a block-end frame at order 8
        and H = 8, and checks each scan after the reset against the model.
+   * - CR-28
+     - The host-sample rule names the samples of frame k by the marker of
+       frame k-1. The first frame of a scan, and the frame after one that a
+       disable abandons without a marker, have no such marker, so the rule
+       does not say which host samples they take. The model counts every
+       host sample since the last closed frame or since reset.
+     - medium
+     - None in this release.
+     - Not covered. No test pushes host samples between scans or during an
+       abandoned frame.
+   * - CR-29
+     - A host sample taken while a frame is in process can count for that
+       frame or the next, and a sample is counted by the cycle of its take,
+       but the model counts a push for the next frame to close after its
+       register write. A design that takes the other allowed outcome, or
+       takes a push late, would fail the model tests.
+     - medium
+     - The host-sample tests push only while no frame is in process and
+       wait for each push to be taken before the next closing tag.
+     - ``dv/top/test_model.py`` ``test_host_context_without_sample`` and
+       ``test_host_context_learned_state`` keep to that window. A push inside
+       it is not covered.
+   * - CR-30
+     - A host that pushes more slowly than the frames close gets a
+       prediction of 0 in the frames without a sample. With ``PRED_EN`` and a
+       nonzero ``RESID_LIMIT`` the frame after such a frame has a residual of
+       its whole measured signal and is likely flagged irregular. A host that
+       pushes right after ``FRAME`` changes can land in the previous frame's
+       processing window every time, and no register shows when a marker has
+       left.
+     - medium
+     - Listed in the known issues of the release.
+     - Not covered.

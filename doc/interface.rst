@@ -915,7 +915,8 @@ read when the frame's sample reaches the model, so a host that feeds u through
 ``HOST_U`` during a scan must hold it stable.
 
 A zone item that marks the zone's learned state as invalidated (see `Changes
-that invalidate learned state`_) gives the context a full reset first, and the
+that invalidate learned state`_) gives a context that takes its samples from
+the frame path a full reset first, and the
 sample of the same frame, if there is one, is then the first sample after that
 reset.
 
@@ -930,9 +931,8 @@ and discarded. Host samples are taken whether or not the block is enabled.
 A host-sample context takes its samples at the host's pace, not once per
 frame. Its samples of frame k are the host samples taken after the marker of
 frame k-1 has left the block and before the closing tag of frame k enters it.
-A host sample taken while a frame is in process, between the entry of its
-closing tag and the exit of its marker, can count for that frame or for the
-next.
+A host sample taken while a frame is in process (see `Input hold`_) can count
+for that frame or for the next.
 
 Regressor
 ~~~~~~~~~

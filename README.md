@@ -383,7 +383,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - A host-sample context takes its samples at the host's pace and predicts yhat_z = 0 in every frame
   of which it has taken no host sample (Fireweed-DDG interface, Samples and Prediction), so a host
   that pushes more slowly than the frames close gets a prediction of 0 for its zone in the frames
-  between its samples, and with `PRED_EN` the inline gate of those frames follows it.
+  between its samples, and with `PRED_EN` the inline gate of those frames follows it. With a
+  nonzero `RESID_LIMIT` the frame after such a frame is then likely flagged irregular. No register
+  shows when a frame's marker has left, so a host cannot place its push outside the window in which
+  it may count for either of two frames, and the rule does not say which samples the first frame
+  of a scan takes (design review CR-28 to CR-30).
 - A host read of theta through the model window answers in 2 or more cycles (1 before the theta
   versions).
 - The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
