@@ -289,6 +289,7 @@ standard cells and macros in the core.
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
 | `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since) |
 | `div` | 26,746 | 27,627 | 0 | 11,495.5 | 42.2% | 670.8 | 17.2 | 0 | 0 | `make pnr-div` on e6a2526 (no change to `fw_div` or its constraints since) |
+| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
