@@ -3214,9 +3214,10 @@ kept the 8-core machine busy (load average about 20 to 30). The results and
 seconds in the table come from that run, each row's seconds including its
 build and any proof, except for row 35. That row counted as killed in the full
 run, was then given its proof and was rerun alone (``--ids 35``, 1 job), which
-proved it in 227 seconds. ``make mutants`` in the last CI run, with 8 jobs on a
-loaded 8-core machine, gave the results of the full run in 639 seconds, before
-row 35 had its proof. Neither run was timed on an idle machine.
+proved it in 227 seconds. ``make mutants`` in the last CI run on commit
+774a009, with 8 jobs on an 8-core machine loaded by one layout, gave the same
+results with row 35 proved, in 410 seconds. Neither run was timed on an idle
+machine.
 
 Gate-level simulation
 ---------------------

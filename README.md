@@ -133,7 +133,7 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 422 of 425, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (42 minutes with 8 jobs in the last `.ci/run` on d8bbbdf, on a machine loaded by one layout, a full-block synthesis and a gate-level run) |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 438 of 441, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (1,577 s with 8 jobs in the last `.ci/run` on 774a009, on a machine loaded by one layout) |
 | line coverage of the RTL, both variants and all suites merged | 99.1% (4,054 of 4,092 lines) | | at least 90% | `make coverage` |
 | branch coverage of the RTL, merged the same way | 99.5% (1,201 of 1,207 arms) | | at least 90% | `make coverage` |
 | cover point bins hit, all suites merged | 407 of 407, none excluded | | all | `make coverage` |
@@ -152,8 +152,8 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks in 539 s, 126 s of them in `cover_queue` (8-core machine loaded by two layouts and a synthesis) | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived), 20 rows in control logic and 20 in data, 639 s with 8 jobs, with row 35 then counted as killed and later proved in a run of its own | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
+| formal proofs and cover checks | 19 of 19 tasks in 378 s, 103 s of them in `cover_queue` (the last `.ci/run` on 774a009) | | all | `make formal` |
+| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived), 20 rows in control logic and 20 in data, 410 s with 8 jobs (the last `.ci/run` on 774a009) | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown. The filter,
@@ -165,7 +165,7 @@ recorded. They were not read again after the conditioning products moved to `fw_
 counts from the last zone sample of a frame. The update rows of one context no longer wait for the operand
 fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
 total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
-the last `.ci/run` on d8bbbdf, after the prediction moved to one shared product tree. The largest
+the last `.ci/run` on 774a009, after the prediction moved to one shared product tree. The largest
 latency of `test_latency_short_frames` did not move with the shorter prediction, so the prediction
 time does not set it.
 
@@ -416,7 +416,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on d8bbbdf (lint, elab, 18 formal tasks, 40 mutant rows, test at three
-  stimulus seeds and coverage) passed in 61 minutes on an 8-core machine loaded by one layout, a
-  full-block synthesis and a gate-level run. It has
-  not been timed on an idle machine, so the half hour that CI aims at is not shown.
+- The last `.ci/run` on 774a009 (lint, elab, 19 formal tasks, 40 mutant rows, test at three
+  stimulus seeds and coverage) passed in 2,419 s (40 minutes) on an 8-core machine loaded by one
+  layout. It has not been timed on an idle machine. Its `make test` alone took 26 minutes, past
+  the ten minutes that lint, test and elab should take together.
