@@ -351,16 +351,19 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched`, `ingress` and `div` pass.
-  `cordic_rot` was stopped after 3 hours in its first detailed routing iteration in an earlier run,
-  and in the last run its router was killed by the machine's memory limit in the same iteration
-  (11.9 GB peak with 3 threads, 2,567 violations at 70%), while a full-block synthesis and tests ran
-  beside it. `cordic_vec` was stopped at the start of detailed routing to leave memory for the
-  tests, and `gate` was in detailed routing when the last results were written. `csr`, `trace`,
-  `codacc`, `qr_taps`, `cond`, `pred` and `geom` were not laid out for lack of machine time. The
-  `geom`, `cond` and `pred` pieces are past 40,000 cells (43,391, 45,737 and 43,465), and the own
-  logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Layout), so those paths are timed only in
-  synthesis.
+- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched`, `ingress`, `div`, `cond`,
+  `csr`, `qr_taps` and `pred` pass. `cordic_rot` has had two attempts without a routed result: it
+  was stopped after 3 hours in its first detailed routing iteration, and in the next run its router
+  was killed by the machine's memory limit in the same iteration (11.9 GB peak with 3 threads,
+  2,567 violations at 70%). `gate` was in detailed routing when an earlier run ended, and in the
+  last run its router was killed by the memory limit at 70% of the first iteration (10.0 GB, 3,872
+  violations) while a second router ran beside it. `codacc` and `trace` were in detailed routing
+  when these results were written. `cordic_vec` was stopped at the start of detailed routing in an
+  earlier run, and `geom` has been placed and globally routed on 5db173b but not detail-routed. The
+  detailed router of the flow needs about 9 GB for 25,000 cells (`csr`) and about 16 GB for
+  45,000 cells with register-file macros (`cond` 16.6 GB, `pred` 15.6 GB, 4 threads), so on this
+  24 GB machine one large piece routes at a time. The own logic of `fw_qr_ctx` and `fw_qrarr` has
+  no piece (Layout), so those paths are timed only in synthesis.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
