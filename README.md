@@ -363,7 +363,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   detailed router of the flow needs about 9 GB for 25,000 cells (`csr`) and about 16 GB for
   45,000 cells with register-file macros (`cond` 16.6 GB, `pred` 15.6 GB, 4 threads), so on this
   24 GB machine one large piece routes at a time. The own logic of `fw_qr_ctx` and `fw_qrarr` has
-  no piece (Layout), so those paths are timed only in synthesis.
+  no piece (Layout), so those paths are timed only in synthesis. Release 1.0 is not marked until
+  every piece is laid out or its miss is recorded after two attempts.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
