@@ -294,6 +294,7 @@ standard cells and macros in the core.
 | `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
 | `pred` | 43,465 | 43,906 | 12 | 22,317.7 | 40.8% | 366.1 | 15.1 (15.1 at the macro pins) | 0 | 0 | `make pnr-pred` on 5db173b (no change to `fw_pred` since) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
+| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -353,14 +354,13 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
 - `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched`, `ingress`, `div`, `cond`,
-  `csr`, `qr_taps`, `pred` and `codacc` pass. `cordic_rot` has had two attempts without a routed result: it
+  `csr`, `qr_taps`, `pred`, `codacc` and `trace` pass. `cordic_rot` has had two attempts without a routed result: it
   was stopped after 3 hours in its first detailed routing iteration, and in the next run its router
   was killed by the machine's memory limit in the same iteration (11.9 GB peak with 3 threads,
   2,567 violations at 70%). `gate` was in detailed routing when an earlier run ended, and in the
   last run its router was killed by the memory limit at 70% of the first iteration (10.0 GB, 3,872
   violations) while a second router ran beside it. A further run of `gate` was stopped a few
-  minutes into detailed routing to leave memory for `trace`, which was in detailed routing when
-  these results were written. `cordic_vec` was stopped at the start of detailed routing in an
+  minutes into detailed routing to leave memory for `trace`. `cordic_vec` was stopped at the start of detailed routing in an
   earlier run, and `geom` has been placed and globally routed on 5db173b but not detail-routed. The
   detailed router of the flow needs about 9 GB for 25,000 cells (`csr`) and about 16 GB for
   45,000 cells with register-file macros (`cond` 16.6 GB, `pred` 15.6 GB, 4 threads), so on this
