@@ -501,6 +501,14 @@ class QrarrBench:
             self.operand_counts["sets"] += 1
             self.operand_counts["references"] += sum(e["use_pred"] for e in entries)
 
+    def operands_since(self, before):
+        """Sets and prediction references compared since the counts in before, once every
+        context's open set is closed (a set otherwise closes only when the next one starts)."""
+        for context in list(self.operands):
+            self.close_operands(context)
+        return (self.operand_counts["sets"] - before["sets"],
+                self.operand_counts["references"] - before["references"])
+
     # fw_pred role
 
     def take_pair(self):
@@ -1088,11 +1096,7 @@ async def test_fetch_horizons(dut):
             frame += 1
             await bench.drain()
 
-        # a set otherwise closes only when the next set of its context starts
-        for context in list(bench.operands):
-            bench.close_operands(context)
-        sets = bench.operand_counts["sets"] - before["sets"]
-        references = bench.operand_counts["references"] - before["references"]
+        sets, references = bench.operands_since(before)
         dut._log.info(f"H = {horizon}: {sets} operand sets, {references} prediction references")
         bench.check(sets == samples, f"H = {horizon}: {sets} operand sets compared, "
                                      f"{samples} samples taken")
@@ -1133,10 +1137,7 @@ async def test_taps_past_newest(dut):
             bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
             frame += 1
             await bench.drain()
-        for context in list(bench.operands):
-            bench.close_operands(context)
-        sets = bench.operand_counts["sets"] - before["sets"]
-        references = bench.operand_counts["references"] - before["references"]
+        sets, references = bench.operands_since(before)
 
         # y lag 1 refers at steps 2 and 3, y lag 2 at step 3
         bench.check(sets == 12 * ZONES, f"phase {phase}: {sets} operand sets compared")
