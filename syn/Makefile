@@ -79,6 +79,11 @@ $(foreach unit,ingress div cond pred gate tag trace csr,\
 # ingress has 2,235 ports on 4,191 cells, so at the default utilization its die edge is too
 # short to place them
 ingress_UTILIZATION := 20
+# at 40% the detailed router of cordic_rot did not finish its first iteration in three hours
+# (2,567 violations left at 70% of it), so both CORDIC pipelines are laid out at 30% to give the
+# router more tracks a cell
+cordic_vec_UTILIZATION := 30
+cordic_rot_UTILIZATION := 30
 
 pnr: $(addprefix pnr-,$(PIECES))
 
