@@ -145,7 +145,11 @@ case only where it passes. A case with no passing test is marked not covered.
        latency at order 8, and ``dv/unit/qrarr/test_qrarr.py``
        ``test_frame_all_contexts`` (block-end completion at order 8 with every
        context, within the latency budget of the array) in both variants.
-       The synthesis report is not covered.
+       The netlist of ``make -C syn synth-unit UNIT=fw_qr_ctx VARIANT=1
+       PARAMS="CONTEXTS 16" SYNTH_BLACKBOXES=fw_qr_cordic`` on 5db173b holds
+       the six banks, an [R | b] bank and a scratch bank for each of the
+       three pipelines, in 18 register-file macros. That each pipeline reads
+       only its own two banks was checked by reading.
    * - DR-13
      - The TOF shift needs a reciprocal of the LOR length per event, and no
        datapath gives it without a divide operator.
@@ -520,7 +524,7 @@ case only where it passes. A case with no passing test is marked not covered.
        control state resets and the data left unreset is rewritten before
        use.
      - low
-     - None in this release.
+     - No change to the design. The test below was added and passes.
      - ``dv/top/test_reconfig.py`` ``test_reset_mid_prediction``, which
        resets the block at a sweep of offsets through the array update, the
        prediction, the marker and the record of a block-end frame at order 8
