@@ -4,7 +4,7 @@ BUILD      := build
 SEED       ?= 1
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test test-seeds coverage elab formal mutants synth pnr gls clean
+.PHONY: all lint lint-verilator lint-slang test test-runner test-seeds coverage elab formal mutants synth pnr gls clean
 
 all: lint test elab
 
@@ -36,8 +36,12 @@ lint-slang:
 	  slang --quiet --top fw_ddg -Weverything -Werror $(SLANG_WAIVE) -F rtl/fw_ddg_$$v.f || exit 1; \
 	done
 
-test:
+# the runner's known failure rules are checked before any suite is built
+test: test-runner
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --stimulus-seeds --jobs $(JOBS)
+
+test-runner:
+	$(PYTHON) dv/test_known_failures.py
 
 # the suites with stimulus seeds only, at SEED and at their own seeds
 test-seeds:

@@ -403,8 +403,13 @@ case only where it passes. A case with no passing test is marked not covered.
        paths that wait for the prediction unit are not run at unit level.
      - low
      - None in this release.
-     - Not covered at unit level. Whether a top-level test holds the frame
-       sample back was not checked.
+     - ``dv/unit/cond/test_cond.py`` ``test_frame_backpressure``, in both
+       variants. At the top level, a monitor on the ports of ``fw_cond`` at
+       run seed 1 found the frame sample held back by ``fw_pred`` in
+       ``top_stream_clinical`` ``test_passthrough_random`` (61 of 85 samples,
+       up to 616 cycles) and ``test_short_frames_stall`` (104 of 120), each
+       rate bin 5 cycles after the transfer. These tests check the samples
+       only through the markers and trace records.
    * - CR-14
      - A full reset at a block end clears the history of a context while its
        operand fetch runs, although the architecture description said that no
@@ -438,7 +443,8 @@ case only where it passes. A case with no passing test is marked not covered.
      - The test runner fails the run for a listed test that passes, for a
        list entry that names no test of the run and for a listed test that
        was skipped.
-     - Not covered by a test (the runner has no self-test of its own).
+     - ``dv/test_known_failures.py``, the runner's self-test, which
+       ``make test`` runs before any suite.
    * - CR-18
      - The conditioning tests draw zone weights within 0x4000 of zero, apart
        from exactly -2.0, so the top Booth digit of +2 of the weight product

@@ -325,7 +325,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``cond_clinical``, ``cond_total_body``
      - ``fw_cond``
      - ``dv/unit/cond/test_cond.py``
-     - 6
+     - 7
    * - ``div``, ``div_total_body``
      - ``fw_div``
      - ``dv/unit/div/test_div.py``
@@ -415,6 +415,14 @@ the last line gives their count after the passes and failures.
      - error in every run
    * - the suite, the seed or the test was not part of the run
      - not judged
+
+``make test`` first runs ``dv/test_known_failures.py`` (``make test-runner``),
+which passes made-up results and lists to the runner's own functions for
+reading the list, reading a results file and judging a run. It checks every
+row of the table above, a failure at a stimulus seed counted as known, a
+failure that is not listed and a failed build, and a case in a results file
+marked skipped read as a failure. A failure of this check stops ``make test``
+before any suite is built.
 
 Stream tests
 ------------
@@ -1604,13 +1612,20 @@ Conditioning testbench
 The conditioning testbench (``dv/unit/cond``) drives ``fw_cond`` alone in both
 variants (suites ``cond_clinical`` and ``cond_total_body``). It sends
 center-of-distribution results under the 8 result credits, answers every frame
-sample with a rate bin three cycles later, writes all 16 rate bins of
+sample other than an abort with a rate bin three cycles after its transfer (up
+to 400 cycles in ``test_frame_backpressure``), writes all 16 rate bins of
 quantized Butterworth and Chebyshev sets with random padding delays into the
-shadow bank, and swaps banks with the frame group of the first frame. Every
+shadow bank, and swaps banks with the frame group of the first frame. A new
+frame group is driven only after ``fw_cond`` has taken the one before. Every
 zone sample (frame, zone, last, valid sample, restart, and y and u of enabled
-zones) and every frame sample is compared with the hold, baseline, filter,
-padding, transaxial, polarity and combination steps of the model's frame
-path, which gets the same results and rate bins.
+zones) and every frame sample is compared in the cycle it is transferred with
+the hold, baseline, filter, padding, transaxial, polarity and combination steps
+of the model's frame path, which gets the same results and rate bins.
+
+Two rules of the unit interfaces are checked in every test. A zone or frame
+sample that is not taken must stay valid with the same data until its transfer,
+and no zone sample of a frame may leave before the rate bin of the frame ahead
+of it in the scan has been given.
 
 .. list-table:: ``dv/unit/cond/test_cond.py``
    :header-rows: 1
@@ -1659,6 +1674,19 @@ path, which gets the same results and rate bins.
        again a tie for y, so y = 1 where a sum one LSB low gives 0. The test
        fails if the model misses the tie.
      - Exact biquad sum, round half up
+   * - ``test_frame_backpressure``
+     - Three phases of eight bursts of 3 to 6 frames, queued back to back so
+       the results of later frames wait behind a held frame sample. The frame
+       sample ready is random at 50%, 20% or 5% in the first phase, low for
+       stalls of 101 to 1,500 cycles in the second, and low in the cycle a
+       sample is first offered, for 1 to 80 cycles, in the third. Rate bins
+       follow the transfer after 3, 1 to 40 or 100 to 400 cycles. Zone ready
+       at 100% or 50%, results at full or half rate, new frame groups within
+       bursts, and aborts and bank swaps after new coefficient writes between
+       bursts. Every sample must equal the model. Each phase must hold a
+       sample in its first offered cycle and hold one while results wait for
+       a credit, and the second must hold one for at least 100 cycles.
+     - Frame sample backpressure, late rate bins
 
 Booth product testbench
 -----------------------

@@ -39,13 +39,18 @@ class CondBench:
         self.rng = random.Random(seed)
         self.zones = VARIANTS[VARIANT].zones
         self.errors = []
+        self.stopped = False
         self.cycle = 0
         self.credits = RES_SLOTS
         self.items = deque()
         self.expected_zones = deque()
         self.expected_frames = deque()
         self.rate_bins = deque()
-        self.rate_due = None
+        self.rate_due = deque()
+        self.rate_delay = (3, 3)
+        self.bins_given = set()
+        self.frame_before = {}
+        self.last_frame = None
         self.zone_ready = 1.0
         self.result_rate = 1.0
         self.result_period = 1
@@ -56,6 +61,18 @@ class CondBench:
         self.taken = 0
         self.takes = 0
         self.cod_bits = 24
+
+        # frame sample output flow, drawn apart from the stimulus
+        self.flow = random.Random(f"flow {seed}")
+        self.frame_pattern = "always"
+        self.frame_ready_rate = 1.0
+        self.stall_left = 0
+        self.held = {}
+        self.frame_stalls = 0
+        self.offer_stalls = 0
+        self.longest_hold = 0
+        self.hold_run = 0
+        self.results_waiting = 0
 
         # reference state
         self.path = FramePath(VARIANT, models=None)
@@ -151,6 +168,7 @@ class CondBench:
         self.items.append((dict(hdr=dict(frame=frame, zone=0, last=1, epoch=epoch, abort=1)),
                            0, frame))
         self.path.abort()
+        self.last_frame = None
         self.enabled_before = 0
         self.bin = 0
         self.expected_zones.append(dict(frame=frame, abort=1))
@@ -165,6 +183,8 @@ class CondBench:
             epoch = self.apply(cfg)
             self.take(cfg)
         cfg = self.active
+        self.frame_before[frame] = self.last_frame
+        self.last_frame = frame
         cfg_model = copy.copy(cfg)
         cfg_model.coef = self.coef
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
@@ -223,6 +243,7 @@ class CondBench:
             if self.cycle > WATCHDOG:
                 self.fail(f"watchdog: {len(self.items)} results and "
                           f"{len(self.expected_frames)} frames left")
+                self.stopped = True
                 return
 
             # credits, taken groups
@@ -246,20 +267,72 @@ class CondBench:
             # zone samples
             ready = int(self.rng.random() < self.zone_ready)
             dut.i_zone_ready.value = ready
-            if int(dut.o_zone_valid.value) and ready:
-                self.check_zone(ZONE.unpack(int(dut.o_zone.value)))
+            valid = int(dut.o_zone_valid.value)
+            word = int(dut.o_zone.value) if valid else None
+            self.check_held("zone", word, ready)
+            if valid and ready:
+                self.check_zone(ZONE.unpack(word))
 
-            # frame samples and the rate bin that answers each
+            # rate bins, each answering a taken frame sample
             dut.i_rate_valid.value = 0
-            if self.rate_due is not None and self.cycle >= self.rate_due:
+            if self.rate_due and self.cycle >= self.rate_due[0][0]:
                 dut.i_rate_valid.value = 1
                 dut.i_rate_bin.value = self.rate_bins.popleft()
-                self.rate_due = None
-            if int(dut.o_frame_valid.value):
-                got = FRAME.unpack(int(dut.o_frame.value))
+                self.bins_given.add(self.rate_due.popleft()[1])
+
+            # frame samples
+            valid = int(dut.o_frame_valid.value)
+            ready = self.frame_ready(valid)
+            dut.i_frame_ready.value = ready
+            word = int(dut.o_frame.value) if valid else None
+            self.check_held("frame", word, ready)
+            self.count_stalls(valid, ready)
+            if valid and ready:
+                got = FRAME.unpack(word)
                 self.check_frame(got)
                 if not got["abort"]:
-                    self.rate_due = self.cycle + 3
+                    low, high = self.rate_delay
+                    delay = low if low == high else self.flow.randint(low, high)
+                    self.rate_due.append((self.cycle + delay, got["frame"]))
+
+    def frame_ready(self, valid):
+        """Ready of the frame sample output in this cycle. A sample is offered in the first
+        cycle it is valid, or in the cycle after a transfer when the next one follows."""
+        offer = valid and self.held.get("frame") is None
+        ready = 1
+        if self.stall_left:
+            self.stall_left -= 1
+            ready = 0
+        elif self.frame_pattern == "random":
+            ready = int(self.flow.random() < self.frame_ready_rate)
+        elif self.frame_pattern == "long":
+            if self.flow.random() < 0.01 or (offer and self.flow.random() < 0.5):
+                self.stall_left = self.flow.randrange(100, 1500)
+                ready = 0
+        elif self.frame_pattern == "offer" and offer:
+            self.stall_left = self.flow.choice([0, 0, 1, 2, 5, self.flow.randrange(6, 80)])
+            ready = 0
+        if offer and not ready:
+            self.offer_stalls += 1
+        return ready
+
+    def count_stalls(self, valid, ready):
+        if valid and not ready:
+            self.frame_stalls += 1
+            self.hold_run += 1
+            self.longest_hold = max(self.longest_hold, self.hold_run)
+            if self.items and not self.credits:
+                self.results_waiting += 1
+        else:
+            self.hold_run = 0
+
+    def check_held(self, name, word, ready):
+        """A sample not taken must stay valid with the same data up to its transfer."""
+        held = self.held.get(name)
+        if held is not None and word != held:
+            now = "withdrawn" if word is None else f"changed to {word:#x}"
+            self.fail(f"{name} sample {held:#x} {now} before it was taken")
+        self.held[name] = word if word is not None and not ready else None
 
     def check_zone(self, got):
         if not self.expected_zones:
@@ -271,6 +344,12 @@ class CondBench:
             if not hdr["abort"] or hdr["frame"] != want["frame"]:
                 self.fail(f"zone sample {got}, expected the abort item of frame {want['frame']}")
             return
+
+        # the biquads of a frame wait for the rate bin of the frame before
+        before = self.frame_before[want["frame"]]
+        if before is not None and before not in self.bins_given:
+            self.fail(f"frame {want['frame']} zone {want['zone']} left before the rate bin of "
+                      f"frame {before} was given")
         self.last_zone_out[want["frame"]] = self.cycle
         label = f"frame {want['frame']} zone {want['zone']}"
         checks = [("frame", hdr["frame"], want["frame"]), ("zone", hdr["zone"], want["zone"]),
@@ -304,6 +383,13 @@ class CondBench:
             if self.errors and self.errors[0].startswith("watchdog"):
                 break
         for _ in range(50):
+            await RisingEdge(self.dut.i_clk)
+        while self.rate_due and not self.stopped:
+            await RisingEdge(self.dut.i_clk)
+
+    async def group_taken(self):
+        """The frame group input holds until fw_cond has taken the group on it."""
+        while self.taken < self.takes and not self.stopped:
             await RisingEdge(self.dut.i_clk)
 
     def latencies(self, frames):
@@ -531,3 +617,67 @@ async def test_rounding_ties(dut):
     await bench.drain()
     assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
     assert bench.frames_done == 3
+
+
+@cocotb.test()
+async def test_frame_backpressure(dut):
+    """Frame samples held back as the prediction unit holds them: ready at random, low for long
+    stalls and low in the cycle a sample is first offered, with rate bins answered up to 400
+    cycles after the transfer. Frames come in bursts, so the results of later frames wait behind
+    a held sample. Every sample must equal the model and stay on its port unchanged until it is
+    taken, and no zone of a frame may leave before the rate bin of the frame before."""
+    bench = CondBench(dut, 151)
+    await bench.start()
+    cfg = await first_group(bench, bench.random_config())
+    cocotb.start_soon(bench.run())
+    bench.queue_frame(0, cfg)
+    await bench.drain()
+
+    rng = bench.rng
+    frame = 1
+    seen = {}
+    for pattern in ("random", "long", "offer"):
+        bench.frame_pattern = pattern
+        before = (bench.frame_stalls, bench.offer_stalls, bench.results_waiting)
+        bench.longest_hold = 0
+        for burst in range(8):
+            bench.zone_ready = rng.choice([1.0, 0.5])
+            bench.result_rate = rng.choice([1.0, 0.5])
+            bench.frame_ready_rate = rng.choice([0.5, 0.2, 0.05])
+            bench.rate_delay = rng.choice([(3, 3), (1, 40), (100, 400)])
+
+            # aborts and coefficient writes only with nothing in flight
+            roll = rng.random()
+            if roll < 0.15:
+                bench.queue_abort(frame, bench.random_config(sections=rng.randrange(5))
+                                  if rng.random() < 0.5 else None)
+                frame += 1
+            elif roll < 0.3:
+                await bench.write_coefficients(bench.coefficient_bins())
+                new = bench.random_config()
+                new.coef_swap = True
+                bench.queue_frame(frame, new, below_share=0.1)
+                frame += 1
+
+            for _ in range(rng.randrange(3, 7)):
+                if rng.random() < 0.25:
+                    await bench.group_taken()
+                    enable = rng.getrandbits(bench.zones) | 1
+                    new = bench.random_config(sections=rng.randrange(5), enable=enable)
+                    bench.queue_frame(frame, new, below_share=rng.choice([0.0, 0.3]))
+                else:
+                    bench.queue_frame(frame, below_share=rng.choice([0.0, 0.3, 1.0]))
+                frame += 1
+            await bench.drain()
+        seen[pattern] = (bench.frame_stalls - before[0], bench.offer_stalls - before[1],
+                         bench.results_waiting - before[2], bench.longest_hold)
+        dut._log.info(f"{pattern}: {seen[pattern][0]} cycles held, {seen[pattern][1]} offers "
+                      f"held, {seen[pattern][2]} cycles with results waiting for a credit, "
+                      f"longest hold {seen[pattern][3]} cycles")
+
+    assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
+    assert bench.frames_done == frame
+    for pattern, (stalls, offers, waiting, longest) in seen.items():
+        assert stalls and offers and waiting, f"{pattern}: the frame output was never held " \
+            f"with results waiting ({stalls} held, {offers} offers held, {waiting} waiting)"
+    assert seen["long"][3] >= 100, f"longest hold {seen['long'][3]} cycles"

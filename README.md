@@ -78,7 +78,7 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (warnings as errors, reasoned waivers in the Makefile and `rtl/lint.vlt`) on both variants |
-| `make test` | every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds, and the stream, trace, gating and counter suites again at stimulus seeds 2 and 3 |
+| `make test` | the known failure rules of the test runner (`dv/test_known_failures.py`), then every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds, and the stream, trace, gating and counter suites again at stimulus seeds 2 and 3 |
 | `make test-seeds` | the stream, trace, gating and counter suites alone, at `SEED` and at stimulus seeds 2 and 3 |
 | `make coverage` | after `make test`, merges its line and branch coverage and cover points and checks them against the targets |
 | `make elab` | Yosys with the slang front end on both variants: no latch, loop, undriven or multiply driven net. Then every size parameter of a unit out of its range, which must fail elaboration with its bound check's message (`scripts/elab_bounds.sh`) |
