@@ -459,7 +459,8 @@ valid and ready both high, and valid is held with its data until then.
    * - ``fw_cond`` to ``fw_pred``
      - ``frame``
      - ``frame_sample_t``
-     - One per closed frame or abort, after its zone items.
+     - One per closed frame or abort, once its zone items are in the zone
+       output FIFO. It can be taken before they leave.
    * - ``fw_pred`` to ``fw_cond``
      - ``rate``
      - bin, valid

@@ -406,7 +406,7 @@ case only where it passes. A case with no passing test is marked not covered.
      - The conditioning tests never hold the frame sample output back, so the
        paths that wait for the prediction unit are not run at unit level.
      - low
-     - None in this release.
+     - No change to the design. The unit test below was added and passes.
      - ``dv/unit/cond/test_cond.py`` ``test_frame_backpressure``, in both
        variants. At the top level, a monitor on the ports of ``fw_cond`` at
        run seed 1 found the frame sample held back by ``fw_pred`` in
