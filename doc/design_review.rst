@@ -533,8 +533,13 @@ case only where it passes. A case with no passing test is marked not covered.
        host sample since the last closed frame or since reset.
      - medium
      - None in this release.
-     - Not covered. No test pushes host samples between scans or during an
-       abandoned frame.
+     - Not covered. ``dv/top/test_model.py``
+       ``test_host_context_between_scans`` pushes host samples before the
+       first scan, between scans and in frames that a disable abandons, and
+       checks markers, records and the model window against the model. It
+       fails in both variants. A sample taken in the abandoned frame is not
+       counted for the first frame of the next scan, and in the total-body
+       variant neither is a sample pushed 77 cycles after the disable.
    * - CR-29
      - A host sample taken while a frame is in process can count for that
        frame or the next, and a sample is counted by the cycle of its take,
@@ -542,11 +547,16 @@ case only where it passes. A case with no passing test is marked not covered.
        register write. A design that takes the other allowed outcome, or
        takes a push late, would fail the model tests.
      - medium
-     - The host-sample tests push only while no frame is in process and
-       wait for each push to be taken before the next closing tag.
-     - ``dv/top/test_model.py`` ``test_host_context_without_sample`` and
-       ``test_host_context_learned_state`` keep to that window. A push inside
-       it is not covered.
+     - The host-sample tests that follow the model push only while no frame
+       is in process and wait for each push to be taken before the next
+       closing tag.
+     - ``dv/top/test_model.py`` ``test_host_push_in_process`` pushes at a
+       sweep of cycles through the closing cycle and the processing of a
+       frame, and accepts a frame only where a replay of the model with each
+       push counted for an allowed frame gives its marker and record. It
+       passes in both variants. Pushes written up to 32 cycles (clinical) and
+       92 cycles (total-body) after the closing beat counted for the frame in
+       process, and later ones for the next frame.
    * - CR-30
      - A host that pushes more slowly than the frames close gets a
        prediction of 0 in the frames without a sample. With ``PRED_EN`` and a

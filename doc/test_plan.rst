@@ -121,11 +121,18 @@ The register model runs the breathing model for the host sample port. A push
 is applied when its write completes, and ``HOST_PUSH`` bit 31 may read either
 value until a read shows 0. A push counts as a sample of the frame whose
 closing tag comes after its write, which the specification allows for a push
-while a frame is in process. The model window of a host-sample context is
-compared in full once 4,096 cycles have passed since the last push or commit,
-and is free before that, so the tests compare it themselves. Pivot events
-reach ``CNT_PIVOT``, ``PIVOT_FLAGS`` and ``IRQ_STATUS.PIVOT`` within the same
-4,096 cycles. A window read may take up to 64 cycles.
+while a frame is in process. The model also counts every host sample taken
+since the last closed frame for the first frame of the next scan, including
+samples taken while the block is disabled and during a frame that a disable
+abandons, a case that the specification does not settle. The model window of
+a host-sample context is compared in full once 4,096 cycles have passed since
+the last push or commit, and is free before that, so the tests compare it
+themselves. Pivot events reach ``CNT_PIVOT``, ``PIVOT_FLAGS`` and
+``IRQ_STATUS.PIVOT`` within the same 4,096 cycles. A window read may take up
+to 64 cycles. A test whose frames may take either allowed outcome of a push
+sets the scoreboard and the ring model to pass it the markers and records
+that differ from the model, instead of failing on them, and judges every
+frame itself.
 
 Which trace records are lost to an overflow depends on timing that the ports
 do not show. The ring model therefore follows the bursts and responses on
@@ -1521,6 +1528,37 @@ Gaussian noise of variance 0.5 is added to the measured y and u.
        which invalidates its learned state at frame 5.
      - Marker and trace record of every frame against the model, which
        leaves the context and its history as they were at frame 5.
+   * - ``test_host_context_between_scans``
+     - The same zone over six scans, each ended by a disable that abandons
+       its open frame. The first frame of each scan gets host samples from
+       before the first scan, from the abandoned frame only, from the time
+       between the scans only (first push 77 or 1,077 cycles after the
+       disable), from both, or none. Every push is taken while no frame is
+       in process.
+     - Marker and trace record of every frame against the model, which
+       counts every host sample since the last closed frame, and the model
+       window after the pushes between scans and at the end. In each first
+       frame the context's own prediction and a prediction of 0 must fall in
+       different gates, so the test tells the two outcomes apart. Fails in
+       both variants (see the known failures).
+   * - ``test_host_push_in_process``
+     - One host sample per frame over 35 frames of one scan. The push is
+       written at a sweep of cycles from 8 before the closing beat to 12
+       after it, at 32, 92 and 202 cycles after it, and around the cycle
+       after the marker. Each frame closes after the outputs of the frame
+       before have left.
+     - Each push may count for the frames that its take window allows, from
+       its write to the first read of ``HOST_PUSH`` bit 31 as 0: the frame
+       in process or the next while a frame is in process, and otherwise the
+       next frame to close. A replay of the model with the pushes moved to
+       the closing beats of chosen frames must give the marker and trace
+       record seen in every frame, and the log gives the frame each push
+       counted for. The sweep must include writes in the cycle before the
+       closing beat, in its cycle and in the two after it, at least ten pushes
+       with two allowed frames, and two outcomes for each of those frames.
+       The replayed outcomes of one push counted a frame late and of one
+       counted a frame early must be refused. The model window is compared
+       at the end.
 
 Divider testbench
 -----------------
@@ -3387,6 +3425,13 @@ in ``dv`` is expected to pass.
        operand fetch and the prediction at 261 cycles a frame, 38 of 81
        markers of the short frames leave later than 4,096 cycles at seed 1
        (largest 4,318 cycles).
+   * - ``top_model_clinical``, ``top_model_total_body``
+     - ``test_host_context_between_scans``. A host sample taken in the open
+       frame that a disable then abandons is not counted for the first frame
+       of the next scan, which predicts 0 where the model predicts from the
+       context. In the total-body variant a host sample pushed 77 cycles
+       after the disable is not counted either, and one pushed 1,077 cycles
+       after it is.
 
 Acceptance targets
 ------------------

@@ -88,6 +88,10 @@ class Scoreboard:
     The inline gate follows the output stream. A marker sets it to its inline_gate and the
     first beat of a scan sets it to 0, and each tagged event must carry it. gate_changes lists
     those beats in output order, with the events and enabled time tags that left under each.
+
+    Where the specification allows more than one marker for a frame, a test sets
+    deferred_markers to a list. A marker that differs from the model's then goes on that list
+    with the word seen, instead of being an error, and the test must judge every one of them.
     """
 
     def __init__(self, bench):
@@ -96,6 +100,7 @@ class Scoreboard:
         self.lanes = bench.variant.lanes
         self.latency_limit = None
         self.strict_empty = True
+        self.deferred_markers = None
         self.reset()
 
     def reset(self):
@@ -129,11 +134,14 @@ class Scoreboard:
             seen = decode_marker(lanes[0][0])
             wanted = decode_marker(marker.word)
             diff = {k: (seen[k], wanted[k]) for k in seen if seen[k] != wanted[k]}
-            self.error(f"marker of frame {marker.closed} at cycle {cycle}: "
-                       f"{lanes[0][0]:016x}, expected {marker.word:016x}, "
-                       f"(seen, expected) {diff}")
+            if self.deferred_markers is not None:
+                self.deferred_markers.append((marker, lanes[0][0], cycle))
+            else:
+                self.error(f"marker of frame {marker.closed} at cycle {cycle}: "
+                           f"{lanes[0][0]:016x}, expected {marker.word:016x}, "
+                           f"(seen, expected) {diff}")
             marker.result = dict(marker.result, inline_gate=seen["inline_gate"])
-            self._consume_marker(marker, cycle)
+            self._consume_marker(marker, cycle, lanes[0][0])
             return
         expected_beat = model.beats[0] if model.beats else None
         expected_marker = model.markers[0] if model.markers else None
@@ -197,7 +205,8 @@ class Scoreboard:
                 if change is not None:
                     change["tags"] += 1
 
-    def _consume_marker(self, marker, cycle):
+    def _consume_marker(self, marker, cycle, seen=None):
+        marker.seen = marker.word if seen is None else seen
         latency = cycle - marker.close_cycle
         self.max_latency = max(self.max_latency, latency)
         if self.last_index < marker.close_beat:

@@ -98,6 +98,7 @@ class ExpectedMarker:
     close_cycle: int
     scan: int
     result: dict = field(default_factory=dict)
+    seen: int = None
 
 
 TRACE_LOCKED = ("TRACE_BASE_LO", "TRACE_BASE_HI", "TRACE_SLOTS")

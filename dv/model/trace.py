@@ -105,6 +105,9 @@ class TraceRing:
     words, and order lists the frames that produce records, in order. Every burst must go to
     the issue slot, must not make the ring full (counting issued records that are not yet
     published), and must carry the next record in frame order after the previous burst's.
+    With deferred set to a list, a record whose words differ from the model's goes on it as
+    (burst, expected words) instead of into errors, for a test whose frames may take more than
+    one allowed outcome.
     """
 
     zones: int
@@ -122,6 +125,7 @@ class TraceRing:
     error_seen: bool = False
     rewind: Burst = None
     rewind_cycle: int = 0
+    deferred: list = None
 
     def configure(self, base, slots, tail=0):
         """A write of TRACE_SLOTS: head and issue to 0, responses still due are ignored."""
@@ -196,7 +200,9 @@ class TraceRing:
         for index in range(self.next_record, len(self.records)):
             frame, words = self.records[index]
             if frame == burst.frame:
-                if words != burst.words:
+                if words != burst.words and self.deferred is not None:
+                    self.deferred.append((burst, words))
+                elif words != burst.words:
                     detail = "; ".join(describe_difference(burst.words, words, self.zones)[:6])
                     self.errors.append(f"cycle {cycle}: record of frame {frame} in slot "
                                        f"{burst.slot}: {detail}")

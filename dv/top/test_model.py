@@ -1,5 +1,8 @@
+import copy
 import random
+from dataclasses import dataclass
 
+import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
@@ -10,8 +13,9 @@ from model import config
 from model.breathing import (MAX_ORDER, PLANT_THETA, WINDOW_STATUS, WINDOW_THETA, ModelGroup,
                              Tap, element_offset, join_element, lstsq_theta, plant_group,
                              plant_samples, relative_error, scale, theta_float, wrap)
-from model.frame_path import FramePath
-from model.fw_model import OKAY, SLVERR
+from model.frame_path import FramePath, decode_marker
+from model.fw_model import OKAY, SLVERR, FwModel
+from model.trace import describe_difference
 from phantom import scripted_words
 from test_counters import split_frames
 from test_frame import WEIGHT_ONE, gate_ctrl
@@ -519,6 +523,16 @@ class HostSampleScan(TraceTest):
     max_cycles = 400_000
 
     async def start_host_scan(self, frame_count):
+        if not await self.prepare_host_context():
+            return False
+        words = self.frame_words(frame_count)
+        self.periods = split_frames(words)
+        await self.bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(words[:1], single=0.0)
+        await self.bench.drain()
+        return True
+
+    async def prepare_host_context(self, slots=16, samples=64):
         bench = self.bench
         bench.max_errors = 60
         self.models = ModelBench(bench)
@@ -544,21 +558,20 @@ class HostSampleScan(TraceTest):
                            host_sample=1 << zone)
         if not await self.models.program(group):
             return False
-        await self.setup_trace(slots=16)
+        await self.setup_trace(slots=slots)
 
-        self.samples = [round(HOST_AMPLITUDE * np.sin(omega * t + 0.3)) for t in range(64)]
+        self.samples = [round(HOST_AMPLITUDE * np.sin(omega * t + 0.3)) for t in range(samples)]
         self.taken = 0
         self.history_based = []
+        return True
+
+    def frame_words(self, frame_count, start_tag=0):
+        """Words of frame_count frames of the host zone, opening tag first."""
         counts = np.zeros(self.zones, dtype=int)
-        counts[zone] = 24
+        counts[HOST_ZONE] = 24
         frames = [self.zone_events(counts, np.zeros(self.zones, dtype=int))
                   for _ in range(frame_count)]
-        words = scripted_words(self.table, frames, self.rng)
-        self.periods = split_frames(words)
-        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
-        self.send_words(words[:1], single=0.0)
-        await bench.drain()
-        return True
+        return scripted_words(self.table, frames, self.rng, start_tag=start_tag)
 
     async def close_frame(self, k, pushes):
         """Push the host samples of frame k, then close it and wait for its outputs. Keeps
@@ -648,3 +661,458 @@ class test_host_context_learned_state(HostSampleScan):
         assert len(resets) == 1 and sum(LEARNED_PUSHES[:resets[0]]) >= 2, \
             f"learned state of zone {HOST_ZONE} invalidated at frames {resets}"
         self.compare_frames(LEARNED_PUSHES)
+
+
+# scans of the host zone, each as (cycles from the disable before it to its first host sample
+# while disabled, host samples while disabled, host samples ahead of each of its frames, host
+# samples in the frame that its disable abandons)
+SCAN_SERIES = (
+    (0, 2, (0, 1, 1), 1),
+    (1000, 0, (0, 1, 0), 0),
+    (0, 1, (0, 1, 1), 0),
+    (1000, 1, (0, 0, 1), 2),
+    (1000, 1, (0, 1), 0),
+    (0, 0, (0, 1), 1),
+)
+TRACE_ONLY = 1 << config.CTRL_TRACE_ENABLE
+
+
+class HostScanSeries(HostSampleScan):
+    """Host-sample scans with the host sample port driven between and inside them."""
+
+    async def push_next(self):
+        """One host sample. Returns the BVALID cycle of its push, or None."""
+        bench = self.bench
+        if not await self.models.push(HOST_ZONE, self.samples[self.taken], 0):
+            return None
+        self.taken += 1
+        address = config.register_address("HOST_PUSH")
+        return next(entry[0] for entry in reversed(bench.write_log) if entry[1] == address)
+
+    async def check_window(self, when):
+        """The context read back through the model window equals the model."""
+        rb, theta, status, same = await self.models.settled_state(HOST_ZONE)
+        model = self.context
+        want = model.rb_matrix()
+        diff = [(i, j, rb[i, j], want[i, j]) for i in range(want.shape[0])
+                for j in range(want.shape[1]) if rb[i, j] != want[i, j]]
+        self.bench.check(same, f"context {HOST_ZONE} {when}: theta {theta}, model "
+                               f"{model.theta[:model.order]}; status {status:#x}, model count "
+                               f"{model.count}; [R|b] (row, col, read, model) {diff[:4]}")
+        self.log.info(f"context {HOST_ZONE} {when}: {self.taken} host samples taken, "
+                      f"{model.count} in the block, theta {theta}, read back "
+                      f"{'as the model' if same else 'different from the model'}")
+
+
+@pyuvm.test()
+class test_host_context_between_scans(HostScanSeries):
+    """Host samples with the block disabled and in frames that a disable abandons. The first
+    frame of a scan gets host samples from before the first scan, from the frame abandoned
+    before it, from the time between the scans (soon after the disable or long after it), from
+    the abandoned frame and between, or none."""
+
+    seed = 51
+    max_cycles = 600_000
+
+    async def run(self):
+        bench = self.bench
+        if not await self.prepare_host_context(slots=32):
+            return
+        labels = []
+        abandoned = 0
+        disabled_at = None
+        tag = 0
+        for scan, (wait, idle, pushes, dropped) in enumerate(SCAN_SERIES):
+            # host samples while disabled
+            await ClockCycles(bench.clock, wait + 1)
+            after = None
+            for index in range(idle):
+                written = await self.push_next()
+                if written is None:
+                    return
+                if index == 0 and disabled_at is not None:
+                    after = written - disabled_at
+            if idle:
+                await self.check_window(f"after {idle} host samples before scan {scan}")
+
+            words = self.frame_words(len(pushes) + 1, start_tag=tag)
+            self.periods = split_frames(words)
+            await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+            self.send_words(words[:1], single=0.0)
+            await bench.drain()
+            for k, count in enumerate(pushes):
+                before = dict(abandoned=abandoned, disabled=idle, after=after) if k == 0 else {}
+                labels.append(dict(scan=scan, frame=k, pushes=count, **before))
+                if not await self.close_frame(k, count):
+                    return
+
+            # the open frame, abandoned by the disable after its host samples
+            self.send_words(self.periods[-1][:-1], single=0.0)
+            await bench.drain()
+            for _ in range(dropped):
+                if await self.push_next() is None:
+                    return
+            await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
+            disabled_at = bench.write_log[-1][0]
+            await bench.drain()
+            abandoned = dropped
+            tag += len(pushes) + 1
+        await self.settle()
+        await self.check_window("after the last scan")
+
+        # the stimulus must reach every source of first-frame samples and tell a prediction of
+        # 0 from the context's own in each first frame
+        firsts = [(index, label) for index, label in enumerate(labels) if label["frame"] == 0]
+        sources = {(label["abandoned"] > 0, label["disabled"] > 0,
+                    None if label["after"] is None else label["after"] < 200)
+                   for _, label in firsts}
+        apart = [index for index, _ in firsts
+                 if threshold_gate(self.history_based[index] >> 4) != threshold_gate(0)]
+        assert len(sources) == 6 and all(not label["pushes"] for _, label in firsts) \
+            and apart == [index for index, _ in firsts], \
+            f"first frames {firsts}, told apart {apart}"
+        self.compare_series(labels)
+
+    def compare_series(self, labels):
+        bench = self.bench
+        history = bench.model.frame_path.history
+        markers = bench.scoreboard.markers_out
+        expected = bench.model.trace.records
+        published = [burst for burst in bench.model.trace.bursts if burst.published]
+        assert len(history) == len(markers) == len(expected) == len(published) == len(labels), \
+            (f"{len(history)} frames closed, {len(markers)} markers and {len(published)} of "
+             f"{len(expected)} records for {len(labels)} frames")
+        for index, label in enumerate(labels):
+            frame = history[index]
+            marker = markers[index][0]
+            want = dict(inline=frame["inline_gate"], chat=frame["chat"], ahat=frame["ahat"],
+                        residual=frame["residual"])
+            before = ""
+            if label["frame"] == 0:
+                before = (f", {label['abandoned']} in the abandoned frame before the scan and "
+                          f"{label['disabled']} while disabled")
+                if label["after"] is not None and label["disabled"]:
+                    before += f" (the first of them {label['after']} cycles after the disable)"
+            line = (f"scan {label['scan']} frame {label['frame']}: {label['pushes']} host "
+                    f"samples ahead of it in the scan{before}; yhat from the context's samples "
+                    f"{self.history_based[index]}; model {want}; record "
+                    f"{record_prediction(published[index].words)}; marker inline gate "
+                    f"{(marker.seen >> 34) & 0xF}")
+            self.log.info(line)
+            if published[index].words != expected[index][1] or marker.seen != marker.word:
+                bench.error(f"host-sample prediction differs from the model, {line}")
+
+
+# launch of each push against the closing beat of its frame, in cycles: ahead of the frame, a
+# sweep through the closing cycle, points inside the processing, and a sweep around the cycle
+# after the marker, offset from the shortest marker latency of the frames before
+AHEAD = -200
+CLOSE_SWEEP = tuple(range(-10, 11))
+INSIDE = (30, 90, 200)
+MARKER_SWEEP = tuple(range(-5, 4))
+PUSH_SCHEDULE = ((("close", AHEAD),) + tuple(("close", d) for d in CLOSE_SWEEP)
+                 + tuple(("close", d) for d in INSIDE)
+                 + tuple(("marker", e) for e in MARKER_SWEEP) + (("close", AHEAD),))
+CLOSE_CYCLES = (-1, 0, 1, 2)
+
+
+def allowed_frames(cycle, closes, markers):
+    """First and last frame that a host sample taken in cycle may count for: the frame in
+    process or the next while one is in process, else the next frame to close."""
+    for frame, (close, marker) in enumerate(zip(closes, markers)):
+        if close <= cycle <= marker + 1:
+            return frame, frame + 1
+    later = [frame for frame, close in enumerate(closes) if close > cycle]
+    frame = later[0] if later else len(closes)
+    return frame, frame
+
+
+@dataclass
+class ReplayState:
+    model: object
+    position: int
+    applied: int
+
+
+class PushReplay:
+    """The writes and beats of the test replayed on a fresh model, with the host pushes counted
+    for chosen frames: the pushes counted up to frame k go in ahead of its closing beat and the
+    others after it. A depth-first search finds counts that give the marker and record seen
+    for every frame."""
+
+    def __init__(self, bench, pushes):
+        self.bench = bench
+        self.pushes = pushes
+        self.group_of = {index: p for p, push in enumerate(pushes) for index in push["writes"]}
+        events = [(cycle, 0, index, "write", (address, data, strb, resp))
+                  for index, (cycle, address, data, strb, resp) in enumerate(bench.write_log)]
+        events += [(cycle, 1, index, "beat", (data, keep, tlast))
+                   for index, (cycle, data, keep, tlast) in enumerate(bench.s_accepted)]
+        self.events = sorted(events)
+        self.replays = 0
+
+    def apply_write(self, model, index):
+        cycle, address, data, strb, resp = self.bench.write_log[index]
+        model.now = cycle
+        model.write(address, data, strb, seen=resp)
+
+    def apply_pushes(self, model, applied, upto):
+        for p in range(applied, upto):
+            for index in self.pushes[p]["writes"]:
+                self.apply_write(model, index)
+        return max(applied, upto)
+
+    def advance(self, state, counted):
+        """Replay up to the next closing beat with pushes 0 .. counted-1 taken ahead of it.
+        Returns the new state, the marker word and the record words, or None."""
+        self.replays += 1
+        model = copy.deepcopy(state.model, {id(state.model.regmap): state.model.regmap})
+        applied = state.applied
+        for position in range(state.position, len(self.events)):
+            cycle, _, index, kind, payload = self.events[position]
+            if kind == "write":
+                group = self.group_of.get(index)
+                if group is None:
+                    self.apply_write(model, index)
+                elif applied <= group < counted and index == self.pushes[group]["writes"][-1]:
+                    applied = self.apply_pushes(model, applied, group + 1)
+                continue
+            data, keep, tlast = payload
+            closes = model.would_close(data, keep)
+            if closes:
+                applied = self.apply_pushes(model, applied, counted)
+            model.now = cycle
+            model.accept_beat(cycle, data, keep, tlast)
+            model.beats.clear()
+            if closes:
+                marker = model.markers.pop()
+                return ReplayState(model, position + 1, applied), marker, model.trace.records[-1]
+        return None
+
+    def start(self):
+        return ReplayState(FwModel(self.bench.variant, FramePath), 0, 0)
+
+    def outcomes(self, counts):
+        """Marker words and record words of every frame with counts[k] pushes counted up to
+        frame k."""
+        state = self.start()
+        markers, records = [], []
+        for counted in counts:
+            state, marker, (_, words) = self.advance(state, counted)
+            markers.append(marker.word)
+            records.append(words)
+        return markers, records
+
+    def search(self, seen_markers, seen_records, bounds):
+        """bounds[k] gives the fewest and most pushes that may count up to frame k. Returns the
+        per-frame choices of the first full match (counted, number of allowed outcomes) and,
+        where none exists, the frame at which every allowed choice failed with its options."""
+        path = []
+        failure = {"frame": -1}
+
+        def visit(state, frame):
+            if frame == len(seen_markers):
+                return True
+            low, high = bounds[frame]
+            options = []
+            for counted in range(max(state.applied, low), high + 1):
+                step = self.advance(state, counted)
+                if step is None:
+                    continue
+                following, marker, (_, words) = step
+                options.append((counted, following, marker, words))
+            outcomes = {(marker.word, tuple(words)) for _, _, marker, words in options}
+            for counted, following, marker, words in options:
+                if marker.word != seen_markers[frame] or words != seen_records[frame]:
+                    continue
+                path.append(dict(counted=counted, outcomes=len(outcomes),
+                                 options=[option[0] for option in options]))
+                if visit(following, frame + 1):
+                    return True
+                path.pop()
+            if frame > failure["frame"]:
+                failure.update(frame=frame, options=options)
+            return False
+
+        if visit(self.start(), 0):
+            return path, None
+        return None, failure
+
+
+@pyuvm.test()
+class test_host_push_in_process(HostScanSeries):
+    """One host sample per frame, pushed at a sweep of cycles around the closing beat and
+    through the frame's processing. Every frame must match the model with each push counted
+    for a frame that the specification allows: the frame in process or the next, while one is
+    in process, and otherwise the next frame to close."""
+
+    seed = 52
+    max_cycles = 800_000
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        bench.scoreboard.deferred_markers = []
+        bench.model.trace.deferred = []
+        frames = len(PUSH_SCHEDULE)
+        if not await self.prepare_host_context(slots=64, samples=frames):
+            return
+        words = self.frame_words(frames)
+        self.periods = split_frames(words)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(words[:1], single=0.0)
+        await bench.drain()
+
+        self.pushes = []
+        self.lead = None
+        for k, launch in enumerate(PUSH_SCHEDULE):
+            if not await self.timed_frame(k, launch):
+                return
+        await self.settle()
+        await self.check_window("after the last frame")
+        self.judge()
+
+    async def timed_frame(self, k, launch):
+        bench = self.bench
+        period = self.periods[k]
+        first_write = len(bench.write_log)
+        await bench.write("HOST_Y", self.samples[self.taken] & 0xFF_FFFF, expect=OKAY)
+        self.taken += 1
+        self.send_words(period[:-1], single=0.0)
+        await bench.wait_sent()
+        await ClockCycles(bench.clock, 8)
+
+        # the offset from the closing beat to BVALID is the launch plus a fixed lead, which
+        # the frames before measure
+        kind, offset = launch
+        if kind == "marker":
+            offset += min(self.latencies()) - self.lead
+        if offset < 0:
+            push = cocotb.start_soon(self.timed_push(first_write))
+            await ClockCycles(bench.clock, -offset)
+            self.send_words(period[-1:], single=0.0)
+        else:
+            self.send_words(period[-1:], single=0.0)
+            await ClockCycles(bench.clock, offset)
+            push = cocotb.start_soon(self.timed_push(first_write))
+        record = await push
+        if record is None:
+            return False
+        await bench.drain()
+        record.update(launch=launch, offset=offset, close=bench.model.close_cycles[-1],
+                      marker=bench.model.marker_cycles[-1])
+        self.lead = record["written"] - record["close"] - offset
+        self.pushes.append(record)
+        return True
+
+    async def timed_push(self, first_write):
+        """Push and poll until taken. Returns the BVALID cycle of the push and the cycles
+        between which it was taken, from the last read of bit 31 as 1 and the first as 0."""
+        bench = self.bench
+        index = len(bench.write_log)
+        resp = await bench.write("HOST_PUSH", HOST_PUSH | HOST_ZONE)
+        if resp != OKAY:
+            self.models.fail(f"push {len(self.pushes)} refused ({resp})")
+            return None
+        written = bench.write_log[index][0]
+        low = written
+        while True:
+            data, read = await bench.read_record("HOST_PUSH")
+            view = read.accepted + config.READ_VIEW_DELAY
+            if not data & HOST_PUSH:
+                return dict(writes=(first_write, index), written=written, low=low, high=view)
+            low = max(low, view)
+            if bench.cycle - written > PUSH_LIMIT:
+                self.models.fail(f"HOST_PUSH still pending {PUSH_LIMIT} cycles after push "
+                                 f"{len(self.pushes)}")
+                return None
+
+    def judge(self):
+        bench = self.bench
+        pushes = self.pushes
+        markers = [marker.seen for marker, _ in bench.scoreboard.markers_out]
+        published = [burst for burst in bench.model.trace.bursts if burst.published]
+        closes = list(bench.model.close_cycles)
+        ends = list(bench.model.marker_cycles)
+        assert len(markers) == len(published) == len(closes) == len(pushes), \
+            f"{len(markers)} markers, {len(published)} records and {len(closes)} closes for " \
+            f"{len(pushes)} frames"
+        assert all(ends[k] + 1 < closes[k + 1] for k in range(len(closes) - 1)), \
+            "a frame closed while the one before was in process"
+
+        # frames each push may count for, and the one the model counts it for
+        for push in pushes:
+            push["first"] = allowed_frames(push["low"], closes, ends)[0]
+            push["last"] = allowed_frames(push["high"], closes, ends)[1]
+            push["model"] = next(k for k, close in enumerate(closes) if close >= push["written"])
+        bounds = [(sum(1 for push in pushes if push["last"] <= k),
+                   sum(1 for push in pushes if push["first"] <= k)) for k in range(len(closes))]
+        replay = PushReplay(bench, pushes)
+        path, failure = replay.search(markers, [burst.words for burst in published], bounds)
+        self.log.info(f"{replay.replays} replays of the scan searched")
+
+        if path is None:
+            self.report_failure(failure, markers, published, closes, ends)
+            return
+        counted = [step["counted"] for step in path]
+        for k, push in enumerate(pushes):
+            frame = next(j for j, count in enumerate(counted) if count > k)
+            push["counted"] = frame
+        for k, (push, step) in enumerate(zip(pushes, path)):
+            self.log.info(
+                f"frame {k}: push {k} ({push['launch'][0]} {push['launch'][1]:+d}) written at "
+                f"close {push['written'] - closes[k]:+d}, taken in close "
+                f"{push['low'] - closes[k]:+d} to {push['high'] - closes[k]:+d}, marker at "
+                f"close {ends[k] - closes[k]:+d}; may count for frames {push['first']} to "
+                f"{push['last']}, counted for frame {push['counted']} (model rule "
+                f"{push['model']}); {step['outcomes']} allowed outcomes of frame {k}, marker "
+                f"inline gate {(markers[k] >> 34) & 0xF}")
+
+        # the sweep must reach the closing cycle and give frames two allowed outcomes that the
+        # check tells apart
+        offsets = {push["written"] - closes[k] for k, push in enumerate(pushes)}
+        either = [k for k, push in enumerate(pushes) if push["first"] != push["last"]]
+        alike = [k for k, step in enumerate(path)
+                 if len(step["options"]) > 1 and step["outcomes"] < 2]
+        other = [k for k, push in enumerate(pushes) if push["counted"] != push["model"]]
+        self.log.info(f"pushes with two allowed frames {either}, counted other than by the "
+                      f"model rule {other} ({len(bench.scoreboard.deferred_markers)} markers "
+                      f"and {len(bench.model.trace.deferred)} records unlike the model's), "
+                      f"frames whose allowed choices give one outcome {alike}")
+        assert set(CLOSE_CYCLES) <= offsets and len(either) >= 10 and not alike, \
+            f"write offsets from the closing beat {sorted(offsets)}, two allowed frames for " \
+            f"pushes {either}, alternatives alike in frames {alike}"
+
+        # the outcomes of a push counted one frame late where only its own frame is allowed,
+        # and one frame early past the allowed frames, must be refused
+        unique = next(k for k in range(1, len(counted)) if bounds[k][0] == bounds[k][1]
+                      and counted[k] - 1 >= counted[k - 1])
+        early = next(k for k in either if k + 1 < len(counted)
+                     and bounds[k][1] < counted[k] + 1 <= counted[k + 1])
+        for frame, change in ((unique, -1), (early, 1)):
+            counts = list(counted)
+            counts[frame] += change
+            control = replay.search(*replay.outcomes(counts), bounds)
+            refused = control[0] is None
+            self.log.info(f"control: {counts[frame]} pushes counted up to frame {frame} "
+                          f"instead of {counted[frame]}, refused at frame "
+                          f"{control[1]['frame'] if refused else None}")
+            bench.check(refused, f"the outcomes with {counts[frame]} pushes counted up to frame "
+                                 f"{frame}, outside its bounds {bounds[frame]}, were accepted")
+
+    def report_failure(self, failure, markers, published, closes, ends):
+        frame = failure["frame"]
+        push = self.pushes[frame]
+        lines = []
+        for counted, _, marker, words in failure.get("options", []):
+            diff = describe_difference(published[frame].words, words, self.zones)
+            lines.append(f"{counted} pushes counted: marker {decode_marker(marker.word)}, "
+                         f"record {record_prediction(words)}, differs in {diff[:4]}")
+        self.bench.error(
+            f"frame {frame}: no allowed count of host samples gives the marker and record "
+            f"seen. Push {frame} written at close {push['written'] - closes[frame]:+d}, "
+            f"taken in close {push['low'] - closes[frame]:+d} to "
+            f"{push['high'] - closes[frame]:+d}, marker at close "
+            f"{ends[frame] - closes[frame]:+d}. Seen marker {decode_marker(markers[frame])}, "
+            f"record {record_prediction(published[frame].words)}. Allowed: "
+            + "; ".join(lines))
