@@ -284,7 +284,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``top_regs_clinical``, ``top_regs_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_regs.py``
-     - 10
+     - 12
    * - ``top_frame_clinical``, ``top_frame_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_frame.py``
@@ -333,7 +333,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``gate``
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
-     - 5
+     - 6
    * - ``geom_shift``
      - ``fw_geom_shift``
      - ``dv/unit/geom/test_geom_shift.py``
@@ -357,7 +357,7 @@ a suite or one test (``suite::test``) can be named on the command line.
    * - ``qrarr_clinical``, ``qrarr_total_body``
      - ``fw_qrarr_tb``
      - ``dv/unit/qrarr/test_qrarr.py``
-     - 12
+     - 13
    * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
      - ``qrarr_smoke_top``
      - ``dv/unit/qrarr_smoke/test_qrarr_smoke.py``
@@ -691,6 +691,38 @@ Register tests
        starts before the first frame of the new scan closes, and every record
        of the new scan is published and equals the model.
      - Reset, Enable, slots write and reset
+   * - ``test_frame_len_limit``
+     - A scan of three-tag frames, and a commit of ``FRAME_LEN`` 65,535 that
+       the close of frame 1 captures. Frame 2 then takes 65,534 tags with an
+       event behind about one tag in 64, and after a drain its closing tag
+       and two more tags follow. A disable abandons frame 3.
+     - One tag before the close, two markers have left and ``FRAME`` reads 2.
+       After the closing tag the marker of frame 2 leaves within 4,096 cycles
+       and equals the model, and ``FRAME`` reads 3. ``CNT_FRAMES``,
+       ``CNT_MARKERS`` and ``CNT_ABORT`` equal the model, and the commit
+       completes.
+     - Scans and frames (upper end of ``FRAME_LEN``)
+   * - ``test_time_hi_wrap``
+     - Tags that each fall below the tag before, from 0xFFFFFFFF down, so
+       every tag after the first increments the high part of the extended
+       time. 65,531 of them pass with the block disabled. The trace writer
+       and one-tag frames are then enabled, and eight more tags follow in
+       three groups with events between them.
+     - ``TIME_HI`` reads 0xFFFA and ``CNT_GAP`` 65,530 before the enable,
+       then 0xFFFF, 0 and 2 after the groups, all equal to the model.
+       ``TIME_LO`` and ``CNT_GAP`` equal the model at the end. The seven
+       records are published, equal the model, and carry the extended times
+       of their closing tags, with high parts 0xFFFC to 0xFFFF, 0, 1 and 2.
+     - Time tags (wrap of ``TIME_HI``), Record layout
+
+The upper ends of ``FRAME_LEN`` and of the high part of the extended time are
+run at the top level, because each takes about 65,000 beats in the clinical
+variant and half as many in the total-body variant, which is under 30 s of
+simulation. The upper ends of ``BLOCK_LEN`` and ``WINDOW_LEN`` are run in the
+QR array and gate testbenches (``test_block_len_limit`` and
+``test_window_len_limit``). At the top level they would need more than a
+thousand frames, each of which takes hundreds of cycles in the frame path and
+the breathing model.
 
 The register map suites (``regmap_clinical``, ``regmap_total_body``) run on
 ``fw_ddg`` itself with the cocotbext-axi ``AxiLiteMaster`` at a 10 ns clock and
@@ -1432,6 +1464,18 @@ and each test logs which shifts it ran.
        reset threshold often enough to move the inline gate at least 20
        times.
      - Reset values of the frame group
+   * - ``test_window_len_limit``
+     - Mode 1 with G = 4 and bins of one amplitude unit, in two scans with
+       ``WINDOW_LEN`` 1,024 and 2,047. Each scan gives 1,024 frames in the
+       low half of the bins and then 400 or 320 frames in the high half, with
+       weights of 1 to 3,999. ``window_len`` of ``frame_cfg_t`` must be at
+       least 11 bits wide.
+     - In both scans the learning flag is set in frames 0 to 1,022 and clear
+       from frame 1,023 on, as for W = 1,024. After the window has filled,
+       every new frame removes the oldest entry, so the model's top
+       threshold moves into the high half, and every marker and result
+       equals the model.
+     - Learning window (upper end and clamp of ``WINDOW_LEN``)
 
 Breathing model tests
 ---------------------
@@ -2086,6 +2130,13 @@ four second places therefore find every slot held.
        total-body variant the even zones take their own u. Steps 2 and 3
        must take the newest u, and every set must hold three references to
        earlier steps.
+   * - ``test_block_len_limit``
+     - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
+       reference plant at order 4. [R | b] and the status word are compared
+       with the model after 1,023, 1,024 and 1,025 samples, where the count
+       must be 1,023, 0 and 1 with exactly one solve. The solve pairs are
+       compared with the model, and the theta formed from them must lie
+       within 1e-3 relative norm of lstsq over the block's 1,024 rows.
 
 Prediction step testbench
 -------------------------
@@ -3456,10 +3507,11 @@ exist for them.
    * - Corner cases
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,
-       ``test_time_tag_wrap``, ``test_event_and_tag_same_beat``,
-       ``test_breath_hold``
+       ``test_time_tag_wrap``, ``test_time_hi_wrap``,
+       ``test_event_and_tag_same_beat``, ``test_breath_hold``
      - Every test runs in both variants. ``test_breath_hold`` makes the model
-       rank-deficient for one block.
+       rank-deficient for one block. ``test_time_hi_wrap`` wraps the high part
+       of the extended time.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
      - ``test_reset_mid_traffic`` (top level and divider),

@@ -924,3 +924,133 @@ class test_reset_all_in_flight(TraceTest):
                     f"{len(frames)} frames")
         bench.check(self.checked_slots >= len(frames),
                     f"{self.checked_slots} slots checked for {len(frames)} frames")
+
+
+FRAME_LEN_MAX = 0xFFFF
+
+
+def tag_beats(bench, rng, tags, event_rate):
+    """Beats of the given time tags, each behind an event with probability event_rate."""
+    words = []
+    for tag in tags:
+        if rng.random() < event_rate:
+            words.append(bench_event(rng, bench.variant))
+        words.append(time_tag_word(tag))
+    return beats_of_words(words, bench.variant.lanes, tlast_every=512)
+
+
+@pyuvm.test()
+class test_frame_len_limit(FwTest):
+    """FRAME_LEN 65,535, the longest frame, committed during a scan of three-tag frames. The
+    long frame is checked one tag before its close and at its close."""
+
+    seed = 31
+    max_cycles = 300_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        table = linear_ring_table(variant.rings)
+        await prepare(bench, random_frame_group(rng, variant, table, frame_len=3), table)
+        bench.scoreboard.latency_limit = 4096
+
+        # frame 0 of three tags, then the commit, captured at the close of frame 1
+        tag = await start_scan(bench, tag=rng.getrandbits(31))
+        tag = send_tags(bench, rng, tag, 4, 2)
+        await bench.drain()
+        await bench.write("FRAME_LEN", FRAME_LEN_MAX, expect=OKAY)
+        await bench.write("COMMIT", 1 << config.COMMIT_FRAME, expect=OKAY)
+        tag = send_tags(bench, rng, tag, 2, 2)
+        await bench.drain()
+        before = len(bench.scoreboard.markers_out)
+        bench.check(before == 2, f"{before} markers before the long frame, expected 2")
+
+        # every tag of the long frame but its last
+        bench.send(tag_beats(bench, rng, range(tag, tag + FRAME_LEN_MAX - 1), 1 / 64))
+        tag += FRAME_LEN_MAX - 1
+        await bench.drain()
+        for name in ("CNT_FRAMES", "FRAME", "CNT_MARKERS"):
+            await bench.read_exact(name)
+        await bench.read("COMMIT")
+        open_frame = await bench.read("FRAME")
+        bench.check(len(bench.scoreboard.markers_out) == before and open_frame == before,
+                    f"{len(bench.scoreboard.markers_out)} markers and frame {open_frame} open "
+                    f"one tag before the close of frame {before}")
+
+        # the closing tag and two tags of the next frame
+        bench.send(tag_beats(bench, rng, range(tag, tag + 3), 0.5))
+        tag += 3
+        await bench.drain()
+        for name in ("CNT_FRAMES", "FRAME", "CNT_MARKERS"):
+            await bench.read_exact(name)
+        open_frame = await bench.read("FRAME")
+        closed = bench.model.closed_frames[-1]
+        bench.check(len(bench.scoreboard.markers_out) == before + 1 and open_frame == before + 1
+                    and closed["events"] > 0,
+                    f"{len(bench.scoreboard.markers_out)} markers and frame {open_frame} open "
+                    f"after the close of frame {before} ({closed['events']} events in it)")
+        await bench.wait_commit(1 << config.COMMIT_FRAME)
+
+        # the next frame of 65,535 tags is abandoned
+        await bench.enable(False)
+        await bench.drain()
+        await bench.read_exact("CNT_ABORT")
+        await bench.read_all()
+        bench.dut._log.info(f"long frame of {FRAME_LEN_MAX} tags with {closed['events']} "
+                            f"events closed, {len(bench.scoreboard.markers_out)} markers")
+
+
+@pyuvm.test()
+class test_time_hi_wrap(TraceTest):
+    """Time tags that each fall below the one before, so every tag after the first counts into
+    TIME_HI, 65,531 of them with the block disabled and then one-tag frames whose closing tags
+    carry the high part through 0xFFFF and its wrap to 0 into the trace records."""
+
+    seed = 32
+    max_cycles = 300_000
+
+    async def run(self):
+        bench = self.bench
+        rng = random.Random(self.seed)
+        await self.setup_scan(frame_len=1, model=False)
+        await self.setup_trace(slots=16)
+
+        # tag i is 2^32 - 1 - i, so the extended time after it has the high part i mod 2^16
+        def tags(first, last):
+            return [0xFFFF_FFFF - i for i in range(first, last)]
+
+        disabled = 0xFFFB
+        bench.send(tag_beats(bench, rng, tags(0, disabled), 0.0))
+        await bench.drain()
+        high = await bench.read_exact("TIME_HI")
+        gaps = await bench.read_exact("CNT_GAP")
+        await bench.read_exact("TIME_LO")
+        bench.check(high == disabled - 1 and gaps == disabled - 1,
+                    f"after {disabled} falling tags: TIME_HI {high:#x} and CNT_GAP {gaps}, "
+                    f"expected {disabled - 1:#x} and {disabled - 1}")
+
+        # frames close on tags 0xFFFC to 0xFFFF, then on the wrap and two more
+        await self.start_scan()
+        wrap_tag = 1 << 16
+        for first, last in ((disabled, wrap_tag), (wrap_tag, wrap_tag + 1),
+                            (wrap_tag + 1, wrap_tag + 3)):
+            bench.send(tag_beats(bench, rng, tags(first, last), 0.7))
+            await bench.drain()
+            high = await bench.read_exact("TIME_HI")
+            bench.check(high == (last - 1) & 0xFFFF,
+                        f"after {last} falling tags: TIME_HI {high:#x}, expected "
+                        f"{(last - 1) & 0xFFFF:#x}")
+        await bench.read_exact("CNT_GAP")
+        await bench.read_exact("TIME_LO")
+        head, overflow, drop = await self.settle()
+
+        # word 1 of record k holds the extended time of the tag that closed frame k
+        expected = [((i & 0xFFFF) << 32) | (0xFFFF_FFFF - i)
+                    for i in range(disabled + 1, wrap_tag + 3)]
+        seen = [self.slot_words(slot)[1] & ((1 << 48) - 1) for slot in range(len(expected))]
+        self.log.info(f"closing times in the records: {[f'{t:012x}' for t in seen]}")
+        bench.check(head == len(expected) and not overflow and not drop,
+                    f"trace head {head}, {overflow} overflows, {drop} dropped, expected "
+                    f"{len(expected)} records")
+        bench.check(seen == expected, f"record times {[f'{t:012x}' for t in seen]}, expected "
+                                      f"{[f'{t:012x}' for t in expected]}")

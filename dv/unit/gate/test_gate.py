@@ -8,7 +8,8 @@ from cocotb.triggers import RisingEdge
 
 from env.packages import frame_path_packages
 from model.config import COEF_WORDS, RATE_BINS, VARIANTS, build_register_map, decode_frame_config
-from model.frame_path import MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, GateStage
+from model.frame_path import (MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, REJECT_LEARNING,
+                              GateStage)
 
 PACKAGES = frame_path_packages()
 FRAME = PACKAGES.layout("frame_sample_t")
@@ -59,6 +60,8 @@ class GateBench:
         self.errors = []
         self.markers = 0
         self.inline_gates = []
+        self.reject_flags = []
+        self.decisions = []
         self.rejects = 0
         self.expected_rejects = 0
         self.taken = 0
@@ -123,6 +126,7 @@ class GateBench:
         decision = self.stage.decide(item["frame"], item["amplitude"], item["low_count"],
                                      pred["irregular"], item["weight"], item["clear_window"],
                                      inline, cfg)
+        self.decisions.append(decision)
         if decision["reject"]:
             self.expected_rejects += 1
         marker = dict(frame=decision["frame"], retro_gate=decision["retro_gate"],
@@ -162,6 +166,7 @@ class GateBench:
     def _check_marker(self, seen):
         self.markers += 1
         self.inline_gates.append(seen["inline_gate"])
+        self.reject_flags.append(seen["reject"])
         if not self.expected:
             self.error(f"cycle {self.cycle}: marker {seen} with no frame")
             return
@@ -341,3 +346,56 @@ async def test_reset_group(dut):
     bench.finish(120)
     changes = sum(a != b for a, b in zip(bench.inline_gates, bench.inline_gates[1:]))
     assert changes >= 20, f"the inline gate changed only {changes} times"
+
+
+def field_width(layout, name):
+    return next(layout._field_width(f) for f in layout.fields if f[0] == name)
+
+
+WINDOW_LIMIT = 1024
+
+
+async def window_limit_scan(bench, window_len, shifted):
+    """A new scan with WINDOW_LEN window_len: 1,024 frames in the low half of the bins, then
+    shifted frames in the high half, so that every admission from the 1,025th on moves the
+    thresholds by the entry it removes. Returns the seen reject flags and the model's
+    thresholds of the frames of this scan."""
+    rng = bench.rng
+    bench.set_config(config(gate_count=4, gate_mode=MODE_EQUAL, window_len=window_len,
+                            amp_min=-128, amp_max=127))
+    bench.abort()
+    first_marker, first_decision = len(bench.reject_flags), len(bench.decisions)
+    for k in range(WINDOW_LIMIT + shifted):
+        amplitude = rng.randrange(-128, 0) if k < WINDOW_LIMIT else rng.randrange(0, 128)
+        bench.frame(k, amplitude, rng.randrange(1, 4000))
+    await bench.drain()
+    return (bench.reject_flags[first_marker:],
+            [d["thresholds"] for d in bench.decisions[first_decision:]])
+
+
+@cocotb.test()
+async def test_window_len_limit(dut):
+    """WINDOW_LEN 1,024, the largest window, then 2,047, which is clamped to 1,024. Each scan
+    learns for 1,023 frames and from the 1,025th frame removes one entry for each it admits."""
+    width = field_width(CONFIG, "window_len")
+    assert width >= 11, f"window_len of frame_cfg_t is {width} bits, WINDOW_LEN has 11"
+    bench = GateBench(dut, 66)
+    bench.marker_ready = 0.9
+    bench.valid_rate = 1.0
+    await bench.start()
+    for window_len, shifted in ((WINDOW_LIMIT, 400), (2047, 320)):
+        flags, thresholds = await window_limit_scan(bench, window_len, shifted)
+        learning = [k for k, reject in enumerate(flags) if reject & REJECT_LEARNING]
+        moved = len({tuple(t) for t in thresholds[WINDOW_LIMIT:]})
+        dut._log.info(f"WINDOW_LEN {window_len}: {len(flags)} markers, learning flag on "
+                      f"{len(learning)} frames up to {max(learning, default=None)}, "
+                      f"{moved} threshold sets after the window filled")
+        assert len(flags) == WINDOW_LIMIT + shifted, \
+            f"WINDOW_LEN {window_len}: {len(flags)} markers for {WINDOW_LIMIT + shifted} frames"
+        assert learning == list(range(WINDOW_LIMIT - 1)), \
+            f"WINDOW_LEN {window_len}: learning flag on {len(learning)} frames (last " \
+            f"{max(learning, default=None)}), expected on frames 0 to {WINDOW_LIMIT - 2}"
+        assert thresholds[-1][-1] >= 0 > thresholds[WINDOW_LIMIT - 1][-1], \
+            f"WINDOW_LEN {window_len}: the top threshold did not move into the shifted " \
+            f"amplitudes ({thresholds[WINDOW_LIMIT - 1]} to {thresholds[-1]})"
+    bench.finish(2 * WINDOW_LIMIT + 720)

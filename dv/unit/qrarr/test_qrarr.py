@@ -12,7 +12,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from model.breathing import (MAX_ORDER, WINDOW_STATUS, Block, Context, ModelGroup,  # noqa: E402
-                             Tap, plant_group, plant_samples, wrap)
+                             Tap, lstsq_theta, plant_group, plant_samples, relative_error,
+                             theta_float, wrap)
 
 VARIANT = int(os.environ.get("FW_DDG_VARIANT", "0"))
 ZONES = 16 if VARIANT else 4
@@ -21,6 +22,10 @@ OPERAND_LANES = 2
 READ_LIMIT = 64
 PUSH_LIMIT = 4_000
 WATCHDOG = 40_000
+
+# largest block length, and the lstsq agreement that the requirements ask of a block solve
+BLOCK_LIMIT = 1024
+LSTSQ_LIMIT = 1e-3
 
 # the specification's bound on the take of the pair at the head of the pair FIFO
 T_TAKE = 40
@@ -1145,3 +1150,35 @@ async def test_taps_past_newest(dut):
                                             f"a prediction step in {sets} sets")
         await bench.compare_state()
     bench.finish("taps past newest")
+
+
+@cocotb.test()
+async def test_block_len_limit(dut):
+    """BLOCK_LEN 1,024, the largest block, on one host-sample context with the reference plant.
+    The status word counts to 1,023, the 1,024th sample ends the block with a solve, and the
+    count starts again from 0."""
+    bench = await setup(dut, 23)
+    unit = 1 << 12
+    group = plant_group(BLOCK_LIMIT, 1.0, unit, host_sample=1)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("block length limit")
+    ys, us = plant_samples(BLOCK_LIMIT + 1, unit)
+    context = bench.block.contexts[0]
+    pushed = 0
+    for point in (BLOCK_LIMIT - 1, BLOCK_LIMIT, BLOCK_LIMIT + 1):
+        for y, u in zip(ys[pushed:point], us[pushed:point]):
+            bench.push(0, y, u)
+        pushed = point
+        await bench.drain()
+        await bench.compare_state([0])
+        bench.check(context.count == point % BLOCK_LIMIT and bench.solves == point // BLOCK_LIMIT,
+                    f"after {point} samples: model count {context.count} and {bench.solves} "
+                    f"solves, expected {point % BLOCK_LIMIT} and {point // BLOCK_LIMIT}")
+    bench.check(len(context.blocks) == 1, f"{len(context.blocks)} blocks ended in the model")
+    for index, record in enumerate(context.blocks):
+        error = relative_error(theta_float(record.theta[:group.order]), lstsq_theta(record, unit))
+        dut._log.info(f"block {index} of {len(record.rows)} samples: theta "
+                      f"{theta_float(record.theta[:group.order])}, {error:.2e} from lstsq")
+        bench.check(len(record.rows) == BLOCK_LIMIT and error < LSTSQ_LIMIT,
+                    f"block {index} of {len(record.rows)} samples: theta {error:.2e} from lstsq")
+    bench.finish("block length limit")
