@@ -384,6 +384,17 @@ case only where it passes. A case with no passing test is marked not covered.
      - data corruption
      - A stage version left by a kept theta counts as free for the load.
      - ``dv/unit/pred/test_pred_solve.py`` ``test_load_after_kept_theta``.
+       At the top level ``dv/top/test_model_blocks.py``
+       ``test_breath_hold_frame_path`` takes a model commit with a full
+       reset at the block end of a solve below the floor, with two frames in
+       process, and compares every marker, record and context with the
+       model. It cannot reach the failing case, which needs the two frame
+       halves and the current theta to hold three different versions. That
+       takes two theta changes in consecutive frames, and a frame-path
+       context ends a block at most once in four frames. A host-sample
+       context reaches it only with host samples taken while frames are in
+       process, which CR-29 leaves without a fixed frame, so the top-level
+       case is not covered.
    * - CR-11
      - A host-sample context fetched twice into one frame half, the second
        time at a lower order, keeps the first fetch's operands for the taps
@@ -393,8 +404,11 @@ case only where it passes. A case with no passing test is marked not covered.
      - Every fetch starts at tap 0 of step 0, which starts a new written
        extent for the context.
      - ``dv/unit/pred/test_pred_step.py``
-       ``test_second_fetch_lower_word_and_horizon`` (CR-23), and the
-       assertion ``fetch_starts_at_first_tap`` (CR-24).
+       ``test_second_fetch_lower_word_and_horizon`` (CR-23), the assertion
+       ``fetch_starts_at_first_tap`` (CR-24), and at the top level
+       ``dv/top/test_model_blocks.py`` ``test_second_fetch_lower_order``
+       (order 6, then order 3 with ``THETA0`` large at taps 4 and 5, in one
+       frame).
    * - CR-12
      - The conditioning tests never use coefficients at the 18-bit extremes,
        cods past 2^24, baselines outside 2 to 8, or a reset in mid-frame.

@@ -291,8 +291,8 @@ a suite or one test (``suite::test``) can be named on the command line.
      - 11
    * - ``top_model_clinical``, ``top_model_total_body``
      - ``fw_ddg_tb``
-     - ``dv/top/test_model.py``
-     - 10
+     - ``dv/top/test_model.py``, ``dv/top/test_model_blocks.py``
+     - 13
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``
@@ -1436,18 +1436,18 @@ and each test logs which shifts it ran.
 Breathing model tests
 ---------------------
 
-The breathing model tests use the host sample port. Each sample is written to
-``HOST_Y`` and ``HOST_U`` and pushed, the test waits for ``HOST_PUSH`` bit 31 to
-clear, and then reads the context through the model window until it equals
-the bit-exact model or 4,096 cycles have passed. Theta is compared bit for bit
-after every block end. [R | b] is read after every row of the first blocks,
-compared bit for bit, and used for the norm check: the squared norm of the
-read-back must grow by the row's squared norm (after the forgetting scale of
-the stored part) less the squared residual that the row keeps in its b
-column, within 2^-20 of the exact figure plus 2(n+1)(n+2) times its square
-root. Each block's theta read back must lie within 1e-3 relative norm of
-``numpy.linalg.lstsq`` on the block's augmented system, built with the theta
-the block started from.
+The breathing model tests of ``dv/top/test_model.py`` use the host sample port.
+Each sample is written to ``HOST_Y`` and ``HOST_U`` and pushed, the test waits
+for ``HOST_PUSH`` bit 31 to clear, and then reads the context through the model
+window until it equals the bit-exact model or 4,096 cycles have passed. Theta
+is compared bit for bit after every block end. [R | b] is read after every row
+of the first blocks, compared bit for bit, and used for the norm check: the
+squared norm of the read-back must grow by the row's squared norm (after the
+forgetting scale of the stored part) less the squared residual that the row
+keeps in its b column, within 2^-20 of the exact figure plus 2(n+1)(n+2) times
+its square root. Each block's theta read back must lie within 1e-3 relative
+norm of ``numpy.linalg.lstsq`` on the block's augmented system, built with the
+theta the block started from.
 
 Samples of the reference plant carry 2^12 LSB per plant unit, so sigma0 = 1
 is ``SIGMA0`` = 0x100000 and the largest plant output stays far inside the
@@ -1521,6 +1521,62 @@ Gaussian noise of variance 0.5 is added to the measured y and u.
        which invalidates its learned state at frame 5.
      - Marker and trace record of every frame against the model, which
        leaves the context and its history as they were at frame 5.
+
+The tests of ``dv/top/test_model_blocks.py`` run in the same suites as those
+of ``dv/top/test_model.py``, from the same build. They cover a breath hold on
+frame-path contexts, a host-sample context fetched twice into one frame half,
+and lstsq agreement at every order and on long blocks.
+
+.. list-table:: ``dv/top/test_model_blocks.py``
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Drives
+     - Checks and covers
+   * - ``test_breath_hold_frame_path``
+     - A directed scan of 56 one-tag frames with every zone enabled,
+       ``PRED_EN``, H = 3, no biquads and ``BASELINE`` 0, so y is the frame
+       to frame change of the cod. Each zone takes its events from two fixed
+       sets, and the share of the second set moves the cod. The even zones
+       keep their share over frames 14 to 23 and 32 to 41, which makes the
+       blocks of frames 18 to 23 and 36 to 41 all zero. Order 3, y taps at
+       lags 1 to 3, blocks of 6, sigma0 0x100 and ``PIVOT_FLOOR`` 0x1000.
+       A model commit to order 2 with its own ``THETA0`` is written in frame
+       37, and frames 37 to 41 are sent back to back.
+     - Markers and records of every frame against the model. At frame 23
+       the model's held contexts, and only they, are below the floor, keep
+       their theta, and would have got another theta from the solve. Every
+       context's theta, status and [R | b] read back equals the model,
+       ``PIVOT_FLAGS`` equals the held zones, ``CNT_PIVOT`` counts one per
+       held context, ``IRQ_STATUS.PIVOT`` and ``o_irq`` are set. After a W1C
+       of the flags, the held zones move again on the kept theta. At frame
+       41 every context takes the group with a full reset, the read-back
+       equals the model, the flags are set again and ``CNT_PIVOT`` counts
+       two per held context. The frames in process at the close of frame 41
+       are logged. Design review CR-10.
+   * - ``test_second_fetch_lower_order``
+     - The host-sample scan of ``dv/top/test_model.py`` with a group of order
+       6 (y taps at lags 1 to 6, blocks of 8) and pushes of 0, 3, 3, 3, 2 and
+       1 samples ahead of frames 0 to 5. In frame 3 one sample, a model
+       commit to order 3 whose ``THETA0`` is large at taps 4 and 5, the
+       sample that ends the block and the first sample after the full reset
+       are taken, 64 cycles apart.
+     - The context read back after the reset equals the model, and the
+       marker and trace record of every frame equal the model. The test
+       requires that the order-6 operands at taps 4 and 5 would move the
+       prediction of frame 3 by at least 64. Design review CR-11.
+   * - ``test_every_order_lstsq``
+     - Orders 1 to 8 in a shuffled sequence, two blocks each on a host
+       context of its own, taps of distinct source and lag with random
+       signs, random sigma0 and ``THETA0``, forgetting on every other order.
+       Blocks of 4 to 16, and of 80 at order 8, with random Gaussian y and u.
+     - Theta bit-exact with the model after every block, and within 1e-3
+       relative norm of lstsq on the block's augmented system. [R | b] read
+       back after each of the first 10 rows of the first block of every
+       order, bit-exact, with the norm growth within its bound. Every order
+       must have both blocks compared, and a block of at least 64 samples
+       with them.
 
 Divider testbench
 -----------------
@@ -3457,9 +3513,11 @@ exist for them.
      - ``test_below_threshold``, ``test_delayed_outnumber_prompts``,
        ``test_polarity_flip``, ``test_corners_predicted``,
        ``test_time_tag_wrap``, ``test_event_and_tag_same_beat``,
-       ``test_breath_hold``
+       ``test_breath_hold``, ``test_breath_hold_frame_path``
      - Every test runs in both variants. ``test_breath_hold`` makes the model
-       rank-deficient for one block.
+       rank-deficient for one block through the host sample port, and
+       ``test_breath_hold_frame_path`` for two blocks of several frame-path
+       contexts.
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it
      - ``test_reset_mid_traffic`` (top level and divider),
@@ -3475,10 +3533,13 @@ exist for them.
        clock domain and one reset.
    * - Breathing model against lstsq, norm growth, 1% by block 20, breath
        hold
-     - ``dv/top/test_model.py``, ``dv/unit/qrarr/test_qrarr.py``
+     - ``dv/top/test_model.py``, ``dv/top/test_model_blocks.py``,
+       ``dv/unit/qrarr/test_qrarr.py``
      - In both variants ``test_plant_noiseless`` checks lstsq agreement,
-       norm growth and theta within 1% at block 20, and ``test_breath_hold``
-       checks the breath hold. The QR array testbench runs in both variants.
+       norm growth and theta within 1% at block 20,
+       ``test_every_order_lstsq`` checks lstsq agreement at every order and
+       on blocks of 80, and ``test_breath_hold`` and
+       ``test_breath_hold_frame_path`` check the breath hold. The QR array testbench runs in both variants.
    * - Motion trace
      - ``dv/top/test_trace.py``, trace writer testbench
      - The trace writer testbench, and the top-level trace tests in both

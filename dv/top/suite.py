@@ -4,6 +4,9 @@ BOTH = ((0, "clinical"), (1, "total_body"))
 SEEDED = ("stream", "trace", "gating", "counters")
 STIMULUS_SEEDS = (2, 3)
 
+# kinds whose tests live in more than one module, all run from the same build
+MODULES = {"model": ("test_model", "test_model_blocks")}
+
 KINDS = (
     ("stream", BOTH),
     ("regs", BOTH),
@@ -24,7 +27,7 @@ SUITES = [
         filelists=["rtl/fw_ddg.f"],
         sources=["dv/tb/fw_ddg_tb.sv"],
         parameters={"VARIANT": variant},
-        test_module=f"test_{kind}",
+        test_module=",".join(MODULES.get(kind, (f"test_{kind}",))),
         seeds=STIMULUS_SEEDS if kind in SEEDED else (),
     )
     for kind, variants in KINDS
