@@ -1107,9 +1107,10 @@ Model group
 
 A context is idle when it is not in host-sample mode and its zone is disabled
 or no scan is running, or when it is in host-sample mode and has taken no
-sample since its last reset. A model commit is taken at once by every idle
-context, with a full reset, and by every running context at its next block end,
-after its solve. A running context whose order, taps, ``HOST_SAMPLE`` or
+sample since its last reset. A model commit is taken by every idle context
+without waiting for a block end, with a full reset (an idle host-sample context
+at once, an idle frame-path context between the open frame and the next, as
+given below), and by every running context at its next block end, after its solve. A running context whose order, taps, ``HOST_SAMPLE`` or
 ``EXT_SOURCE`` bit changed takes a full reset there, and any other running
 context a block reset with the new sigma0, block length, forgetting and pivot
 floor. ``COMMIT.MODEL`` reads 1 until every context has taken the group.
@@ -2409,7 +2410,8 @@ Model group commit
 ~~~~~~~~~~~~~~~~~~
 
 The host writes the model group and then writes 1 to ``COMMIT.MODEL``. Idle
-contexts take the group at once and running contexts at their next block end,
+contexts take the group without waiting for a block end and running contexts
+at their next block end,
 as specified under `Model group`_ of the breathing model. ``COMMIT.MODEL``
 reads 1 until every context has taken the group. It then clears and
 ``IRQ_STATUS.COMMIT_DONE`` is set. The initial data matrix of a reset context
