@@ -48,9 +48,12 @@ case only where it passes. A case with no passing test is marked not covered.
      - A frame that opens and closes inside one beat takes no bank and is
        sent downstream with zero sums.
      - Bank ownership assertions in ``fw_codacc``, and the bank ownership and
-       credit proofs in ``formal/fw_codacc.sby`` (``make formal``), and
+       credit proofs in ``formal/fw_codacc.sby`` (``make formal``),
        ``dv/top/test_stream.py`` ``test_two_closes_one_beat`` in both
-       variants.
+       variants, and ``dv/top/test_trace.py``
+       ``test_double_closes_back_to_back`` (runs of double-close beats back to
+       back, every marker and record against the model and the stimulus) in
+       both variants.
    * - DR-3
      - A model commit while zones or the block are disabled never reaches a
        block boundary. It stays pending and every later model write is
@@ -97,7 +100,10 @@ case only where it passes. A case with no passing test is marked not covered.
      - medium
      - The marker sent after frame k is stamped k - D, with D from
        ``GATE_CTRL.DELAY``.
-     - ``dv/top/test_frame.py`` ``test_marker_delay_stamp``
+     - ``dv/top/test_frame.py`` ``test_marker_delay_stamp`` (D of 0 and of the
+       filter's delay, stamps against the rule, gates against the model, and
+       better agreement with the phantom's true gate at the filter's delay)
+       in both variants.
    * - DR-8
      - A u tap in a multi-step prediction reaches past the newest sample, and
        the RTL and the model would each invent a value.
@@ -253,10 +259,10 @@ case only where it passes. A case with no passing test is marked not covered.
      - The close item goes on at once and waits only for a bank. Each close
        counts from its beat's acceptance, and the beats behind wait while more
        than one frame is in process.
-     - ``dv/top/test_trace.py`` ``test_frames_in_flight_paired_tags``, both
-       variants, and ``test_latency_short_frames`` (no watchdog expiry, every
-       marker and record against the model), passing in the clinical variant
-       and failing in the total-body variant on the marker latency (CR-4).
+     - ``dv/top/test_trace.py`` ``test_frames_in_flight_paired_tags`` with
+       output backpressure and ``test_paired_tags_ready_high`` with
+       ``m_axis.tready`` high (no watchdog expiry, the frame limit at every
+       beat, every marker and record against the model), both variants.
    * - DR-17
      - F = 1 with a held close item: a beat closes frame k two cycles after a
        block-end frame. Its item waits about 3,000 cycles for that frame's

@@ -168,11 +168,13 @@ through a ring table with gaps between detector modules.
 
 The phantom also gives the truth for each frame, the mean breathing value
 over the frame without drift, and the equal-count gate of that value over the
-scan. Agreement with this true gate is reported and not required. For directed
-frames, ``scripted_words`` turns lists of (position, delayed) events into a
-word stream with one closing tag per frame. ``coefficients.py`` designs
-Butterworth, Chebyshev and random stable biquad sets with SciPy and quantizes
-them to the coefficient table format.
+scan. Agreement with this true gate is reported and not required, except that
+``test_marker_delay_stamp`` requires it to be higher with the marker stamp at
+the filter's delay than with no delay. For directed frames, ``scripted_words``
+turns lists of (position, delayed) events into a word stream with one closing
+tag per frame. ``coefficients.py`` designs Butterworth, Chebyshev and random
+stable biquad sets with SciPy and quantizes them to the coefficient table
+format.
 
 Top-level testbench
 -------------------
@@ -891,9 +893,15 @@ same signal scale C to a multiple of y.
        commits, 8 frames with a new configuration and 80 frames.
      - Frame group, DR-1
    * - ``test_marker_delay_stamp``
-     - Two 70-frame phantom scans with ``GATE_CTRL.DELAY`` of 0 and 3.
-     - Marker k carries the frame stamp (k - D) mod 2^16. Agreement with the
-       phantom's true gate is printed for both delays. At least 130 frames.
+     - Two 70-frame phantom scans with a breathing period of 14 frames,
+       two Butterworth sections, and ``GATE_CTRL.DELAY`` of 0 and of the
+       filter's phase delay at the breathing frequency, rounded (3 frames).
+     - Marker k carries the frame stamp (k - D) mod 2^16 in the model and at
+       the output. Agreement of the retrospective gate with the phantom's true
+       gate of the stamped frame is printed for both delays, and must be
+       higher at the filter's delay than at 0, because the stamp at that delay
+       names the frame whose breathing the gate describes. At least 130
+       frames.
      - Marker contents, DR-7
    * - ``test_coef_partial_update``
      - All 16 rate bins loaded with different sets and committed. During the
@@ -1113,6 +1121,33 @@ that was last written to it.
        largest latency is printed. The limit holds at every beat, with a
        marker and a record for every frame and no record lost.
      - Stream timing, DR-16, DR-17
+   * - ``test_paired_tags_ready_high``
+     - The scan of ``test_latency_short_frames``.
+     - The checks of ``test_frames_in_flight_paired_tags``, and markers in
+       frame order. The scan must finish before the cycle watchdog with no
+       port stuck. The marker latency is printed and not checked, so the data
+       and hold checks of this scan count apart from the latency figure.
+     - Input hold, DR-16
+   * - ``test_double_closes_back_to_back``
+     - Frame length 1, ``MIN_COUNT`` 0, the model and frame group of the other
+       trace tests with ``GATE_CTRL.DELAY`` 2, 30% output backpressure, a host
+       memory with 60% ready and responses held 20 to 150 cycles, and a ring
+       of 32 slots that the host releases every 250 cycles. 24 groups of one
+       to three event beats, then two to four beats that each carry two
+       closing tags, one after the other or, in every third group, with one
+       event beat between them. A beat [event, closing tag] may lead a group's
+       tags and a beat [closing tag, event] may follow them. The clinical
+       variant sends every word as a beat of its own. Events are prompts with
+       a TOF bin of 0 at random ring pairs.
+     - Every marker and record equals the model, with no overflow and no
+       drop, and every record is checked in memory. Marker and record k carry
+       frame k and the stamp (k - 2) mod 2^16, and the record the time of tag
+       k + 1. The zone sums sum_w and sum_z and the below-threshold flags of
+       each record equal those of the events that the stimulus places in its
+       frame by word order, and a frame without events has every zone word 0
+       and the low-count flag. In the total-body variant every beat with two
+       tags closes two frames.
+     - Scans and frames, Record layout, DR-2
    * - ``test_two_closes_after_block_end``
      - The model and frame group of ``test_frames_in_flight_paired_tags`` with
        ``m_axis.tready`` high. Scripted one-tag frames with events in every
@@ -3418,7 +3453,9 @@ exist for them.
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
        ``test_gated_full_rate``
      - Fixed thresholds without prediction in the frame tests, and prediction
-       with histogram thresholds in ``test_gated_full_rate``.
+       with histogram thresholds in ``test_gated_full_rate``. No agreement
+       figure with the true gate is required. ``test_marker_delay_stamp``
+       requires only that it rise when the stamp moves to the filter's delay.
    * - Center-of-distribution sums equal the model
      - ``test_cod_sums_exact``, ``test_below_threshold``,
        ``test_delayed_outnumber_prompts``, ``test_trace_records``, ``fw_div``

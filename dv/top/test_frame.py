@@ -212,6 +212,14 @@ def group_delay(words, sections, frequency):
     return float(delay[0])
 
 
+def phase_delay(words, sections, frequency):
+    """Delay in frames of a sinusoid of the given frequency through the quantized cascade."""
+    omega = 2 * np.pi * frequency
+    _, response = signal.freqz(*signal.sos2tf(coefficients.quantized_sos(words, sections)),
+                               worN=np.linspace(0.0, omega, 64))
+    return float(-np.unwrap(np.angle(response))[-1] / omega)
+
+
 def frame_config(sizes, table, regs, words):
     full = {a: r.reset for a, r in build_register_map(sizes).items() if r.access == FRAME_GROUP}
     for name, value in regs.items():
@@ -827,9 +835,12 @@ class test_marker_delay_stamp(FrameTest):
     async def run(self):
         bench = self.bench
         words = coefficients.quantize(coefficients.design("butter_low", 2))
-        phantom = self.phantom(70, 20, 7.5, 14.0)
+        period = 14.0
+        phantom = self.phantom(70, 20, 7.5, period)
         truth = phantom.true_gates(1, 4)
-        for delay in (0, 3):
+        filter_delay = int(round(phase_delay(words, 2, 1 / period)))
+        agreement = {}
+        for delay in (0, filter_delay):
             await bench.enable(False)
             await self.program(self.regs(SECTIONS=2, BASELINE=5,
                                          GATE_CTRL=gate_ctrl(4, delay=delay)), coefs=words)
@@ -846,7 +857,14 @@ class test_marker_delay_stamp(FrameTest):
                     for m, _ in bench.scoreboard.markers_out[first:]]
             assert seen == want[:len(seen)] and len(matched) == len(scan), \
                 f"delay {delay}: marker stamps {seen[:6]}, expected {want[:6]}"
-            true_gate_report(scan, truth, self.log, f"delay {delay}")
+            agreement[delay] = true_gate_report(scan, truth, self.log, f"delay {delay}")
+
+        # the filter lags the breathing by about its phase delay, so the stamp at that delay
+        # names the frame whose breathing the gate describes and must match the truth better
+        assert None not in agreement.values(), f"no frame compared with the phantom, {agreement}"
+        assert agreement[filter_delay] > agreement[0], \
+            f"true gate agreement {agreement[filter_delay]:.3f} at the filter delay " \
+            f"{filter_delay}, not above {agreement[0]:.3f} at delay 0"
         await self.finish(130)
 
 

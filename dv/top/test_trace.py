@@ -1,3 +1,4 @@
+import itertools
 from bisect import bisect_left, bisect_right
 from collections import Counter
 
@@ -12,9 +13,9 @@ from model import config
 from model.config import FRAME_LIMIT
 from model.breathing import ModelGroup, Tap
 from model.fw_model import OKAY
-from model.frame_path import MODE_FIXED, FramePath
-from model.trace import record_length
-from phantom import coefficients, pack_beats, scripted_words, time_tag_word
+from model.frame_path import MODE_FIXED, FramePath, decode_marker
+from model.trace import MASK48, record_length
+from phantom import coefficients, event_word, pack_beats, scripted_words, time_tag_word
 from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
 from test_gating import gating_ctrl, prediction_model
 
@@ -61,9 +62,9 @@ class TraceTest(FrameTest):
         await bench.write("TRACE_SLOTS", slots, expect=0)
 
     async def setup_scan(self, frame_len=1, model=True, sections=2,
-                         gate=gate_ctrl(4, reject=1, delay=2), **fields):
+                         gate=gate_ctrl(4, reject=1, delay=2), min_count=2, **fields):
         await self.load_transaxial()
-        regs = self.regs(FRAME_LEN=frame_len, SECTIONS=sections, BASELINE=4, MIN_COUNT=2,
+        regs = self.regs(FRAME_LEN=frame_len, SECTIONS=sections, BASELINE=4, MIN_COUNT=min_count,
                          GATE_CTRL=gate, RATE_CTRL=(2 << 16) | 20, **fields)
         for i, edge in enumerate((0x40, 0x80, 0xC0)):
             regs[f"RATE_EDGE{i}"] = edge
@@ -560,6 +561,191 @@ class test_latency_short_frames(test_frames_in_flight_paired_tags):
             self.log.info(f"frame {marker.closed} closed at cycle {close}, left after "
                           f"{cycle - close} cycles, in process at its close: "
                           f"{'; '.join(queue) or 'none'}")
+
+
+@pyuvm.test()
+class test_paired_tags_ready_high(test_frames_in_flight_paired_tags):
+    """DR-16: the scan of test_latency_short_frames, every tag doubled and m_axis.tready always
+    high, with the checks of test_frames_in_flight_paired_tags. Every marker and record must
+    equal the model, every beat must keep the frame limit, and the scan must finish before the
+    watchdog with no port stuck. The marker latency is only printed here, because
+    test_latency_short_frames checks it."""
+
+    backpressure = 0.0
+
+    async def run(self):
+        await super().run()
+        bench = self.bench
+        closed = [marker.closed for marker, _ in bench.scoreboard.markers_out]
+        bench.check(closed == list(range(len(closed))),
+                    f"markers out of frame order, frames {closed[:12]}")
+        self.log.info(f"ready high: {len(closed)} markers in frame order, largest latency "
+                      f"{bench.scoreboard.max_latency} cycles (not checked), {bench.cycle} "
+                      f"cycles, watchdog at {self.max_cycles}")
+
+
+def lane_pair(words):
+    """(tdata, tkeep) of one beat from its lane words, None for an empty lane."""
+    data = keep = 0
+    for lane, word in enumerate(words):
+        if word is not None:
+            data |= word << (64 * lane)
+            keep |= 0xFF << (8 * lane)
+    return data, keep
+
+
+@pyuvm.test()
+class test_double_closes_back_to_back(TraceTest):
+    """DR-2: one-tag frames in runs of two to four consecutive beats that each close two
+    frames, and in runs whose double-close beats are kept apart by one event beat, with events
+    beside the tags in the beats at either end of a run. The clinical variant sends each pair
+    of tags as two one-tag beats. Output backpressure, a slow host memory, and a ring of 32
+    slots that the host releases. Every marker and record must equal the model, and every
+    record must carry exactly the events that the stimulus puts in its frame, so a frame that
+    opens and closes inside one beat has zero sums."""
+
+    seed = 52
+    seeded = True
+    backpressure = 0.3
+    ready = 0.6
+    delay = (20, 150)
+    groups = 24
+    gate_delay = 2
+    slots = 32
+
+    def scan_beats(self):
+        """Two-lane beats of the scan as lane words (None for an empty lane), each group made
+        of event beats, an optional beat with an event ahead of a closing tag, a run of
+        double-close beats and an optional beat with an event behind a closing tag."""
+        rng = self.rng
+        rings = self.sizes.rings
+        tags = itertools.count()
+
+        def tag():
+            return time_tag_word(next(tags))
+
+        def event():
+            return event_word(int(rng.integers(0, rings)), int(rng.integers(0, 1024)),
+                              int(rng.integers(0, rings)), int(rng.integers(0, 1024)),
+                              gate=int(rng.integers(0, 16)), reserved=int(rng.integers(0, 512)))
+
+        beats = [[tag(), event()]]
+        for group in range(self.groups):
+            for _ in range(int(rng.integers(1, 4))):
+                beats.append([event(), event()])
+            if rng.random() < 0.5:
+                beats.append([event(), tag()])
+            apart = group % 3 == 2
+            for index in range(int(rng.integers(2, 5))):
+                if apart and index:
+                    beats.append([event(), event()])
+                beats.append([tag(), tag()])
+            if rng.random() < 0.5:
+                beats.append([tag(), event()])
+        beats += [[event(), event()], [tag(), None]]
+        return beats
+
+    @staticmethod
+    def frames_of(beats):
+        """Events of every frame in word order, and the frames that open and close inside
+        one beat."""
+        frames, current, inner = [], None, set()
+        for beat in beats:
+            opened_here = False
+            for word in beat:
+                if word is None:
+                    continue
+                if word >> 62 == 1:
+                    if current is not None:
+                        if opened_here:
+                            inner.add(len(frames))
+                        frames.append(current)
+                    current, opened_here = [], True
+                elif current is not None:
+                    current.append(word)
+        return frames, inner
+
+    def zone_sums(self, events):
+        """Per-zone net count and sum of pos_z of prompts with a TOF bin of 0."""
+        count = [0] * self.zones
+        position_sum = [0] * self.zones
+        for word in events:
+            position = self.table[(word >> 52) & 0x3FF] + self.table[(word >> 32) & 0x3FF]
+            zone = next(z for z, (lo, hi) in enumerate(self.bounds) if lo <= position <= hi)
+            count[zone] += 1
+            position_sum[zone] += position
+        return count, position_sum
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.setup_scan(min_count=0, gate=gate_ctrl(4, reject=1, delay=self.gate_delay))
+        await self.setup_trace(slots=self.slots)
+        beats = self.scan_beats()
+        frames, inner = self.frames_of(beats)
+        doubles = [index for index, beat in enumerate(beats)
+                   if None not in beat and all(word >> 62 == 1 for word in beat)]
+        back_to_back = sum(1 for index in doubles if index - 1 in doubles)
+        if self.lanes == 2:
+            pairs = [lane_pair(beat) for beat in beats]
+        else:
+            pairs = [lane_pair([word]) for beat in beats for word in beat if word is not None]
+
+        await self.start_scan()
+        self.send(pairs)
+        await self.finish_consuming(len(frames), every=250)
+        _, overflow, drop = await self.settle()
+        self.log.info(f"double closes: {len(frames)} frames, {len(doubles)} tag pairs "
+                      f"({back_to_back} right behind another), {len(inner)} frames without "
+                      f"events between the tags of a pair, {self.memory.max_outstanding} bursts "
+                      f"outstanding at most, max marker latency {bench.scoreboard.max_latency}")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(frames),
+                    f"{self.checked_slots} records checked in memory for {len(frames)} frames")
+        if self.lanes == 2:
+            bench.check(bench.coverage.two_closes == len(doubles),
+                        f"{bench.coverage.two_closes} beats closed two frames, "
+                        f"{len(doubles)} sent")
+
+        # markers in frame order with the stamp rule and the low-count flag of the stimulus
+        markers = bench.scoreboard.markers_out
+        bench.check(len(markers) == len(frames), f"{len(markers)} markers for {len(frames)} "
+                                                 f"frames")
+        for frame, (marker, _) in enumerate(markers):
+            stamp = decode_marker(marker.word)["frame"]
+            low = marker.result["reject"] & 1
+            bench.check(marker.closed == frame and stamp == (frame - self.gate_delay) & 0xFFFF,
+                        f"marker {frame} closes frame {marker.closed}, stamped {stamp}")
+            if frame < len(frames):
+                bench.check(low == (not frames[frame]),
+                            f"frame {frame} with {len(frames[frame])} events, low count {low}")
+
+        # every record against the events of its own frame
+        records = {burst.frame: burst.words for burst in bench.model.trace.bursts
+                   if burst.published}
+        per_zone = 6 if self.zones == 16 else 3
+        for frame, events in enumerate(frames):
+            words = records.get(frame)
+            if not bench.check(words is not None, f"no published record of frame {frame}"):
+                continue
+            count, position_sum = self.zone_sums(events)
+            header = words[0]
+            below = [bool(words[3] >> (32 + z) & 1) for z in range(self.zones)]
+            seen = [(words[4 + per_zone * z], words[5 + per_zone * z]) for z in range(self.zones)]
+            want = [(count[z] & MASK48, position_sum[z] & MASK48) for z in range(self.zones)]
+            bench.check(header & 0xFFFF == frame
+                        and header >> 16 & 0xFFFF == (frame - self.gate_delay) & 0xFFFF
+                        and words[1] & MASK48 == frame + 1,
+                        f"record of frame {frame}: header {header:#x}, time "
+                        f"{words[1] & MASK48}")
+            bench.check(seen == want, f"record of frame {frame}: (sum_w, sum_z) {seen}, events "
+                                      f"of the frame give {want}")
+            bench.check(below == [c < 1 for c in count],
+                        f"record of frame {frame}: below-threshold flags {below}, counts {count}")
+            if not events:
+                bench.check(not any(words[4:]),
+                            f"record of frame {frame} without events has zone words "
+                            f"{[hex(w) for w in words[4:] if w][:6]}")
 
 
 def block_end_frames(bench, frame):
