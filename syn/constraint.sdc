@@ -185,6 +185,17 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_req[*]}]
       set_output_delay -max 900 -clock clk {*}$ref [get_ports o_req_valid]
     }
+    fw_geom {
+      # fw_ingress clears the valid of its output register while a closing item waits for a bank
+      # credit, a zero test of its credit count (318 ps in its own netlist)
+      set_input_delay -max 350 -clock clk {*}$ref [get_ports i_valid]
+
+      # fw_codacc negates the positions of a delayed lane into its decode registers (546 ps in its
+      # own netlist at 4 zones, whose decode is that of 16) and decodes the valid and the lane
+      # kinds into its close, zero and abort flags (221 ps)
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_lanes[*]}]
+      set_output_delay -max 250 -clock clk {*}$ref [get_ports o_valid]
+    }
     fw_qr_sched {
       # the retiring operation leaves a CORDIC output register through the OR and 2:1 mux of
       # fw_qr_ctx
