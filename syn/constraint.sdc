@@ -196,6 +196,79 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_lanes[*]}]
       set_output_delay -max 250 -clock clk {*}$ref [get_ports o_valid]
     }
+    fw_cond {
+      # fw_div decodes the result valid from its last stage (217 ps in its own netlist) and gates
+      # the result fields and the held transaxial y quotient by the abort and below flags (259 and
+      # 277 ps)
+      set_input_delay -max 250 -clock clk {*}$ref [get_ports i_res_valid]
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_res[*] i_side[*]}]
+
+      # fw_div adds the credit into its result credit count (218 ps in its own netlist)
+      set_output_delay -max 250 -clock clk {*}$ref [get_ports o_res_credit]
+
+      # fw_pred compares the epoch of a frame sample to take the frame group into its active copy
+      # (315 ps in its own netlist)
+      set_output_delay -max 350 -clock clk {*}$ref [get_ports {o_frame_valid o_frame[*]}]
+
+      # The zone sample loops back through the feeder of fw_qrarr, which compares its frame
+      # number and selects the state of its context into o_zone_ready (1,160 ps, 463 ps from the
+      # valid) and the o_theta_ready of fw_pred (1,146 ps), and takes it into the operand fetch of
+      # its taps (1,549 ps). The FIFO head of this unit keeps 572 ps and its pop 422 ps, so the
+      # loop adds up to the period. The figures come from the clinical netlist of fw_qrarr,
+      # because the total-body array is too large to synthesize alone.
+      set_output_delay -max 950 -clock clk {*}$ref [get_ports o_zone_valid]
+      set_output_delay -max 1650 -clock clk {*}$ref [get_ports {o_zone[*]}]
+      set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_zone_ready]
+    }
+    fw_pred {
+      # fw_cond pushes its zone FIFO from the frame register free (467 ps in its own netlist)
+      set_output_delay -max 500 -clock clk {*}$ref [get_ports o_frame_ready]
+
+      # i_frame_ready is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the frees
+      # of fw_gate (341 ps). It is held to the 522 ps that the 900 ps budget of fw_tag on
+      # o_marker_ready leaves behind fw_gate, and o_frame gets that share on top of the epoch
+      # compare of fw_gate into its frees (235 ps). fw_gate takes o_frame_valid into its active
+      # group (306 ps).
+      set_input_delay -max 1700 -clock clk {*}$ref [get_ports i_frame_ready]
+      set_output_delay -max 800 -clock clk {*}$ref [get_ports {o_frame[*]}]
+      set_output_delay -max 350 -clock clk {*}$ref [get_ports o_frame_valid]
+
+      # fw_div passes the solve valid on to o_cod_ready (181 ps in its own netlist), which
+      # fw_codacc reads with a 600 ps budget, and decodes o_solve_ready from its divider state
+      # (467 ps)
+      set_output_delay -max 850 -clock clk {*}$ref [get_ports o_div_valid]
+      set_input_delay -max 500 -clock clk {*}$ref [get_ports i_div_ready]
+
+      # fw_qrarr selects the pair FIFO head and compares its count (373 and 220 ps in its clinical
+      # netlist), takes the pop into its scheduler credit (221 ps) and the busy halves into its
+      # frame hand-over (382 ps)
+      set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_pair[*]}]
+      set_input_delay -max 250 -clock clk {*}$ref [get_ports i_pair_valid]
+      set_output_delay -max 250 -clock clk {*}$ref [get_ports o_pair_ready]
+      set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_half_busy[*]}]
+
+      # A theta return takes the wait flag of its context in fw_qrarr, whose o_theta_ready also
+      # follows the zone sample of fw_cond through the feeder (1,146 ps after the 572 ps of the
+      # FIFO head of fw_cond) and its own frame compare (1,265 ps). The returned theta goes on
+      # into the operand fetch of the taps (631 ps) and reaches o_theta_ready (273 ps) behind
+      # the 1,472 ps of this unit. This unit keeps 422 ps behind i_theta_ready. The figures come
+      # from the clinical netlist of fw_qrarr.
+      set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_theta_ready]
+      set_output_delay -max 750 -clock clk {*}$ref [get_ports {o_theta[*]}]
+      set_output_delay -max 500 -clock clk {*}$ref [get_ports o_theta_valid]
+
+      # fw_csr_counters add the pivot flag into a 32-bit counter (549 ps in the netlist of fw_csr),
+      # and fw_csr_host sets the pivot flag of the context (216 ps)
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports o_pivot_valid]
+      set_output_delay -max 250 -clock clk {*}$ref [get_ports {o_pivot_ctx[*]}]
+
+      # the model window read of fw_csr is decoded from its read target (260 ps in its own
+      # netlist), and its answer passes the OR and mux of fw_ddg into the read data register of
+      # fw_csr (380 ps for the done flag, 274 ps for the data, in its own netlist)
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports i_host_rd_valid]
+      set_output_delay -max 450 -clock clk {*}$ref [get_ports o_host_rd_valid]
+      set_output_delay -max 350 -clock clk {*}$ref [get_ports {o_host_rd_data[*]}]
+    }
     fw_qr_sched {
       # the retiring operation leaves a CORDIC output register through the OR and 2:1 mux of
       # fw_qr_ctx
