@@ -215,7 +215,12 @@ of its own (a ready through a register slice, a FIFO head, a counter add, the re
 ahead of the CORDIC scale multiplier) gets the share of the period that this logic leaves, so a
 path split between two units adds up to the period. Each share was measured on the neighbour's
 synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
-constraints, read from its RTL. The block's own ports keep their full-block figures. The reset
+constraints, read from its RTL. The total-body `fw_qrarr` is too large to synthesize alone, so
+the shares of its feeder, pair FIFO and theta return come from its clinical netlist. Where a path
+leaves a unit and comes back into it through a neighbour (the zone sample of `fw_cond` through
+the feeder of `fw_qrarr`, the frame of `fw_pred` through `fw_gate` and its theta return through
+`fw_qrarr`), the output and input budgets of that unit are set together, so that the whole loop
+adds up to the period. The block's own ports keep their full-block figures. The reset
 is cut until placement, because its net is buffered only then, and is timed like any other
 input from the clock tree step on. From that step on, every port delay counts from the clock at
 one flop of the piece (`syn/after_place.tcl`), because the neighbours' flops sit on the same
@@ -235,9 +240,9 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its port budgets are the default 200 ps, because the shares of its neighbours' logic have not been measured. |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed on that placement in the same way, with parasitics estimated from the placement, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, it misses by 306.9 ps at `o_zone`, whose FIFO head arrives at 879 ps against the 572 ps that the feeder of `fw_qrarr` leaves it. Every other port meets its budget. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, its worst WC setup slack is 39.7 ps, at `i_theta_ready`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -412,8 +417,22 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not have
   and can only answer SLVERR.
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
-  margin for the wire. A path split between two units is timed only as two halves, one in each
-  unit's layout, and no layout times the whole of it.
+  margin for the wire, and those of the ports to `fw_qrarr` from its clinical netlist. A path split
+  between two units is timed only as two halves, one in each unit's layout, and no layout times the
+  whole of it. The `geom`, `cond` and `pred` runs were made with the default 200 ps on every port
+  and have not been repeated with their measured budgets, with which the routed `cond` misses by
+  306.9 ps at `o_zone` (Layout). The zone sample of `fw_cond` passes about 1,160 ps of the feeder of
+  `fw_qrarr` on its way to `o_zone_ready` and to the `o_theta_ready` of `fw_pred`, which leaves the
+  FIFO head of `fw_cond` and the ready logic of both units the rest of the period. The netlists
+  measured for these budgets also show default figures on a few ports of the other pieces that are
+  below the neighbour's share: `o_geom_valid` and `o_geom_lanes` of `fw_ingress` (258 ps into the
+  table read enables of `fw_geom`), `i_cod_valid`, `i_cod_res` and `i_cod_side` of `fw_trace` (217,
+  259 and 421 ps in `fw_div`, the last at its side FIFO head), `i_host_push_taken` of `fw_csr`
+  (1,203 ps through the feeder of the clinical `fw_qrarr`), `i_solve_res_credit` of `fw_div` (407 ps
+  from `fw_pred`) and `i_pred` of `fw_gate` (353 ps from `fw_pred`). The 650 ps on `o_frame_cfg` of
+  `fw_csr` does not cover the TOF width multiply of `fw_geom` (1,243 ps), and the 600 ps on
+  `i_pair_pop` of `fw_qr_sched` is passed before the AND in `fw_qrarr` (467 ps in `fw_div` and
+  152 ps in `fw_pred`).
 - Some RTL is written more than once where one package function or module could serve: the
   saturation to `SAMPLE_W` (`sat_diff` and `sat_output` of `fw_cond_zone`, `sat_sample` of
   `fw_pred_step`, `sat_combined` of `fw_pkg`), the bit counts of `fw_gate`, `fw_pred_rate` and
