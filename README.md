@@ -240,7 +240,7 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed on that placement in the same way, with parasitics estimated from the placement, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed in OpenROAD on that placement, with parasitics estimated from it and `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, it misses by 306.9 ps at `o_zone`, whose FIFO head arrives at 879 ps against the 572 ps that the feeder of `fw_qrarr` leaves it. Every other port meets its budget. |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, its worst WC setup slack is 39.7 ps, at `i_theta_ready`. |
 
