@@ -132,6 +132,9 @@ module fw_ddg
   frame_result_t                 frame_result;
   logic                          zone_sample_valid;
   zone_sample_t                  zone_sample;
+  logic                          zone_slice_valid;
+  zone_sample_t                  zone_slice;
+  logic                          zone_slice_ready;
   logic                          marker_valid;
   marker_req_t                   marker;
   logic                          marker_ready;
@@ -386,6 +389,21 @@ module fw_ddg
     .i_coef_wr_data   (coef_wr_data)
   );
 
+  // The zone samples reach the array through a register slice. The conditioning FIFO head and
+  // the array's feeder and tap fetch behind it do not fit in one period together.
+  fw_reg_slice #(
+    .WIDTH($bits(zone_sample_t))
+  ) u_zone_slice (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(zone_sample_valid),
+    .i_data (zone_sample),
+    .o_ready(zone_sample_ready),
+    .o_valid(zone_slice_valid),
+    .o_data (zone_slice),
+    .i_ready(zone_slice_ready)
+  );
+
   fw_pred #(
     .VARIANT(VARIANT)
   ) u_pred (
@@ -487,9 +505,9 @@ module fw_ddg
   ) u_qrarr (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
-    .i_zone_valid       (zone_sample_valid),
-    .i_zone             (zone_sample),
-    .o_zone_ready       (zone_sample_ready),
+    .i_zone_valid       (zone_slice_valid),
+    .i_zone             (zone_slice),
+    .o_zone_ready       (zone_slice_ready),
     // a pending frame commit may change the horizon, so every step is fetched until it is taken
     .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - open_delay_r),
     .i_host_push_valid  (host_push_valid),

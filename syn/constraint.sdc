@@ -210,15 +210,11 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # (315 ps in its own netlist)
       set_output_delay -max 350 -clock clk {*}$ref [get_ports {o_frame_valid o_frame[*]}]
 
-      # The zone sample loops back through the feeder of fw_qrarr, which compares its frame
-      # number and selects the state of its context into o_zone_ready (1,160 ps, 463 ps from the
-      # valid) and the o_theta_ready of fw_pred (1,146 ps), and takes it into the operand fetch of
-      # its taps (1,549 ps). The FIFO head of this unit keeps 572 ps and its pop 422 ps, so the
-      # loop adds up to the period. The figures come from the clinical netlist of fw_qrarr,
-      # because the total-body array is too large to synthesize alone.
-      set_output_delay -max 950 -clock clk {*}$ref [get_ports o_zone_valid]
-      set_output_delay -max 1650 -clock clk {*}$ref [get_ports {o_zone[*]}]
-      set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_zone_ready]
+      # The zone samples go into the register slice in fw_ddg, whose ready follows o_zone_ready
+      # of fw_qrarr while it holds a second word. fw_qrarr decodes that ready from its own flops
+      # through the feeder's frame compare and context state (1,279 ps in its clinical netlist,
+      # because the total-body array is too large to synthesize alone), and the slice adds an OR.
+      set_input_delay -max 1350 -clock clk {*}$ref [get_ports i_zone_ready]
     }
     fw_pred {
       # fw_cond pushes its zone FIFO from the frame register free (467 ps in its own netlist)
@@ -248,8 +244,8 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_half_busy[*]}]
 
       # A theta return takes the wait flag of its context in fw_qrarr, whose o_theta_ready also
-      # follows the zone sample of fw_cond through the feeder (1,146 ps after the 572 ps of the
-      # FIFO head of fw_cond) and its own frame compare (1,265 ps). The returned theta goes on
+      # follows the zone sample from the register slice through the feeder (1,146 ps) and its own
+      # frame compare (1,265 ps). The returned theta goes on
       # into the operand fetch of the taps (631 ps) and reaches o_theta_ready (273 ps) behind
       # the 1,472 ps of this unit. This unit keeps 422 ps behind i_theta_ready. The figures come
       # from the clinical netlist of fw_qrarr.

@@ -241,7 +241,7 @@ clock tree, so the insertion delay cancels as it does in the full block.
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed in OpenROAD on that placement, with parasitics estimated from it and `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, it misses by 306.9 ps at `o_zone`, whose FIFO head arrives at 879 ps against the 572 ps that the feeder of `fw_qrarr` leaves it. Every other port meets its budget. |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with the measured shares, it missed by 306.9 ps at `o_zone`, whose FIFO head arrived at 879 ps against the 572 ps that the feeder of `fw_qrarr` left it. The zone samples now pass a register slice in `fw_ddg` on their way to `fw_qrarr`, so `o_zone` meets a flop, and timed again with `syn/constraint.sdc` as it now stands (read as `syn/after_place.tcl` reads it), the routed `cond` has 463.0 ps of WC setup slack (at `i_zone_ready`) and 8.3 ps of BC hold slack. |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, its worst WC setup slack is 39.7 ps, at `i_theta_ready`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
@@ -420,10 +420,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   margin for the wire, and those of the ports to `fw_qrarr` from its clinical netlist. A path split
   between two units is timed only as two halves, one in each unit's layout, and no layout times the
   whole of it. The `geom`, `cond` and `pred` runs were made with the default 200 ps on every port
-  and have not been repeated with their measured budgets, with which the routed `cond` misses by
-  306.9 ps at `o_zone` (Layout). The zone sample of `fw_cond` passes about 1,160 ps of the feeder of
-  `fw_qrarr` on its way to `o_zone_ready` and to the `o_theta_ready` of `fw_pred`, which leaves the
-  FIFO head of `fw_cond` and the ready logic of both units the rest of the period. The netlists
+  and have not been repeated with their measured budgets. The routed `cond` missed by 306.9 ps at
+  `o_zone` with them, so the zone samples now pass a register slice in `fw_ddg`, and it then meets
+  them (Layout). The netlists
   measured for these budgets also show default figures on a few ports of the other pieces that are
   below the neighbour's share: `o_geom_valid` and `o_geom_lanes` of `fw_ingress` (258 ps into the
   table read enables of `fw_geom`), `i_cod_valid`, `i_cod_res` and `i_cod_side` of `fw_trace` (217,
