@@ -456,6 +456,9 @@ valid and ready both high, and valid is held with its data until then.
        ``hdr.last`` on the last zone. ``valid_sample`` marks a zone that gives
        the context a sample, ``restart`` a zone whose learned state is
        invalidated at this frame. An abort is one item with ``hdr.abort``.
+       The items pass a full register slice in ``fw_ddg``, because the FIFO
+       head of ``fw_cond`` and the feeder of ``fw_qrarr`` do not fit in one
+       period together.
    * - ``fw_cond`` to ``fw_pred``
      - ``frame``
      - ``frame_sample_t``

@@ -266,7 +266,7 @@ reduced size keeps all of its distinct paths there.
 | own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | none |
 | own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | none |
 | `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`) |
-| own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the model read mux) | none |
+| own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the register slice of the zone samples, the model read mux) | none |
 
 `fw_qr_ctx` has no piece because its own logic cannot be laid out without its three pipelines, and
 with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
@@ -281,8 +281,8 @@ layouts and a reduced context count. `fw_qrarr` contains `fw_qr_ctx`, so its own
 either, although with `fw_qr_ctx`, `fw_qr_sched` and `fw_qr_taps` as black boxes it is only 12,881
 cells (the three black boxes among them, no macro) in the same kind of run (`make -C syn synth-unit
 UNIT=fw_qrarr VARIANT=1 SYNTH_BLACKBOXES="fw_qr_ctx fw_qr_sched fw_qr_taps"` on 5db173b), and could
-be laid out with those three as hard blocks. The logic of `fw_ddg` itself is one small register and a
-multiplexer between the units.
+be laid out with those three as hard blocks. The logic of `fw_ddg` itself is one small register, the register slice of
+the zone samples and a multiplexer between the units.
 
 Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>` on the commit
 named. Cells after layout leave out tap, filler and decap cells, and utilization is that of the
