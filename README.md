@@ -196,7 +196,9 @@ runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), 
 threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization
 in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
-did not finish its first iteration in three hours).
+did not finish its first iteration in three hours). A piece may also set the margin that the flow's
+hold repair keeps (`gate` keeps 10 ps, because with the default its hold at a register-file pin
+missed by 0.3 ps after routing).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
