@@ -503,13 +503,15 @@ valid and ready both high, and valid is held with its data until then.
        sample, its operands have been written, and any solve that the frame
        started has returned its theta. ``fresh[z]`` is set when context z has
        taken a sample since its last full reset. ``half`` names the bank half
-       that holds the frame's operands, and the halves alternate. ``fw_pred``
+       that holds the frame's operands. The halves alternate after a closed
+       frame, and an abort keeps its half for the next frame. ``fw_pred``
        accepts it whenever that half is not busy.
    * - ``fw_pred`` to ``fw_qrarr``
      - ``half_busy``
      - 2 bits
      - Bit h is set from the ``mframe`` that names half h until the
-       prediction of that frame has read its operands and theta. The tap unit
+       prediction of that frame has read its operands and theta, or until
+       the prediction reaches it for an abort. The tap unit
        starts no fetch into a busy half, and the feeder offers no ``mframe``
        for it.
    * - ``fw_pred`` to ``fw_div``
@@ -643,7 +645,8 @@ of every context.
        the theta of that half.
    * - ``i_release``, ``i_release_half``
      - in
-     - The prediction has read the half.
+     - The prediction has read the half, or has reached an abort that
+       names it.
    * - ``i_pred_rd_en``, ``i_pred_rd_half``, ``i_pred_rd_ctx``,
        ``o_pred_rd_data``
      - in, out
@@ -1574,7 +1577,7 @@ for theta, and then offers ``mframe`` once its bank half is not busy. Updates
 that do not end a block may still be running, because the prediction needs
 only the operands and theta. It takes no item of the next frame before
 ``fw_pred`` has accepted ``mframe``, and the halves change at that handshake in
-both units.
+both units unless the ``mframe`` is an abort.
 
 Model group
 ~~~~~~~~~~~
@@ -1629,6 +1632,13 @@ when both halves hold frames that are not yet predicted. For each half and
 context, flops hold the written extent (a written flag, the highest tap and
 the highest step), which is cleared when the half is released. An operand
 outside the extent reads as zero, as an unwritten entry must.
+
+An abort clears the busy bit of its half but keeps the written extent, and the
+array fills the same half for the next frame. The operands of host samples taken after the last
+closed frame, in the abandoned frame or while the block is disabled, are
+therefore still in the half when the first frame of the next scan is
+predicted, which the host-sample rule of the interface specification
+requires.
 
 Schedule
 ~~~~~~~~

@@ -542,14 +542,22 @@ case only where it passes. A case with no passing test is marked not covered.
        does not say which host samples they take. The model counts every
        host sample since the last closed frame or since reset.
      - medium
-     - None in this release.
-     - Not covered. ``dv/top/test_model.py``
-       ``test_host_context_between_scans`` pushes host samples before the
-       first scan, between scans and in frames that a disable abandons, and
+     - The rule now names the previous closed frame, which can belong to an
+       earlier scan, so a disable discards no host sample. The design
+       discarded them. An abort took a bank half of the operands like a
+       closed frame, and its release cleared the operands of every host
+       sample taken before the abort reached the array feeder, up to 77 to
+       127 cycles after the disable in the total-body variant. An abort now
+       keeps its half for the next frame in ``fw_qrarr`` and ``fw_pred`` and
+       frees it without clearing it. By reading, the abort that a frame
+       commit sends while the block is disabled discarded host samples the
+       same way and now keeps them as well.
+     - ``dv/top/test_model.py`` ``test_host_context_between_scans`` pushes
+       host samples before the first scan, between scans (77 and 1,077
+       cycles after the disable) and in frames that a disable abandons, and
        checks markers, records and the model window against the model. It
-       fails in both variants. A sample taken in the abandoned frame is not
-       counted for the first frame of the next scan, and in the total-body
-       variant neither is a sample pushed 77 cycles after the disable.
+       passes in both variants. No test pushes a host sample before a frame
+       commit applied while the block is disabled.
    * - CR-29
      - A host sample taken while a frame is in process can count for that
        frame or the next, and a sample is counted by the cycle of its take,

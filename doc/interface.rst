@@ -929,10 +929,14 @@ without its ``HOST_SAMPLE`` bit, or to a context at or above ZONES, is accepted
 and discarded. Host samples are taken whether or not the block is enabled.
 
 A host-sample context takes its samples at the host's pace, not once per
-frame. Its samples of frame k are the host samples taken after the marker of
-frame k-1 has left the block and before the closing tag of frame k enters it.
-A host sample taken while a frame is in process (see `Input hold`_) can count
-for that frame or for the next.
+frame. Its samples of a frame are the host samples taken after the marker of
+the previous closed frame has left the block and before the closing tag of the
+frame enters it. The previous closed frame can belong to an earlier scan,
+because a disable discards no host sample. The first frame of a scan therefore
+also counts the host samples taken in the frame that the disable abandoned and
+while the block was disabled, and the first frame after reset counts every
+host sample since reset. A host sample taken while a frame is in process (see
+`Input hold`_) can count for that frame or for the next.
 
 Regressor
 ~~~~~~~~~

@@ -124,7 +124,7 @@ closing tag comes after its write, which the specification allows for a push
 while a frame is in process. The model also counts every host sample taken
 since the last closed frame for the first frame of the next scan, including
 samples taken while the block is disabled and during a frame that a disable
-abandons, a case that the specification does not settle. The model window of
+abandons, as the specification requires. The model window of
 a host-sample context is compared in full once 4,096 cycles have passed since
 the last push or commit, and is free before that, so the tests compare it
 themselves. Pivot events reach ``CNT_PIVOT``, ``PIVOT_FLAGS`` and
@@ -1547,8 +1547,7 @@ Gaussian noise of variance 0.5 is added to the measured y and u.
        counts every host sample since the last closed frame, and the model
        window after the pushes between scans and at the end. In each first
        frame the context's own prediction and a prediction of 0 must fall in
-       different gates, so the test tells the two outcomes apart. Fails in
-       both variants (see the known failures).
+       different gates, so the test tells the two outcomes apart.
    * - ``test_host_push_in_process``
      - One host sample per frame over 35 frames of one scan. The push is
        written at a sweep of cycles from 8 before the closing beat to 12
@@ -3453,13 +3452,6 @@ in ``dv`` is expected to pass.
        operand fetch and the prediction at 261 cycles a frame, 38 of 81
        markers of the short frames leave later than 4,096 cycles at seed 1
        (largest 4,318 cycles).
-   * - ``top_model_clinical``, ``top_model_total_body``
-     - ``test_host_context_between_scans``. A host sample taken in the open
-       frame that a disable then abandons is not counted for the first frame
-       of the next scan, which predicts 0 where the model predicts from the
-       context. In the total-body variant a host sample pushed 77 cycles
-       after the disable is not counted either, and one pushed 1,077 cycles
-       after it is.
 
 Acceptance targets
 ------------------

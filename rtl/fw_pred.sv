@@ -116,6 +116,7 @@ module fw_pred
   logic                                                 mframe_take;
   logic                                                 head_ready;
   logic                                                 release_half;
+  logic                                                 abort_done;
   logic                                                 fill_half_r;
 
   // theta of the frame in prediction, kept by the solve until the half is released
@@ -280,19 +281,21 @@ module fw_pred
   assign o_mframe_ready = !half_busy_r[i_mframe.half];
   assign mframe_take = i_mframe_valid && o_mframe_ready;
   assign head_ready = half_busy_r[head_half_r];
-  assign release_half = ((state_r == ST_MODEL) && head_ready && frame_r.abort) || step_done;
+  assign abort_done = (state_r == ST_MODEL) && head_ready && frame_r.abort;
+  assign release_half = step_done;
   assign step_start = (state_r == ST_MODEL) && head_ready && !frame_r.abort;
   assign o_half_busy = half_busy_r;
 
   // Operands carry no half. They go to the half after that of the last model frame taken,
-  // which is the half the array fills.
+  // which is the half the array fills. An abort frees its half and leaves the operands in it,
+  // so the host samples of an abandoned frame go to the next frame, which takes the same half.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_busy_r <= '0;
       head_half_r <= 1'b0;
       fill_half_r <= 1'b0;
     end else begin
-      if (mframe_take) begin
+      if (mframe_take && !i_mframe.abort) begin
         fill_half_r <= !i_mframe.half;
       end
       if (mframe_take) begin
@@ -301,6 +304,8 @@ module fw_pred
       if (release_half) begin
         half_busy_r[head_half_r] <= 1'b0;
         head_half_r <= !head_half_r;
+      end else if (abort_done) begin
+        half_busy_r[head_half_r] <= 1'b0;
       end
     end
   end
@@ -366,7 +371,7 @@ module fw_pred
       .o_pivot_ctx       (o_pivot_ctx),
       .i_snap            (mframe_take),
       .i_snap_half       (i_mframe.half),
-      .i_release         (release_half),
+      .i_release         (release_half || abort_done),
       .i_release_half    (head_half_r),
       .i_pred_rd_en      (theta_rd_en),
       .i_pred_rd_half    (theta_rd_half),
@@ -434,7 +439,7 @@ module fw_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chat1_valid_r <= 1'b0;
-    end else if ((state_r == ST_MODEL) && head_ready && frame_r.abort) begin
+    end else if (abort_done) begin
       chat1_valid_r <= 1'b0;
     end else if (state_r == ST_RESULT) begin
       chat1_valid_r <= 1'b1;

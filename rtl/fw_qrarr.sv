@@ -514,13 +514,14 @@ module fw_qrarr
   end
 
   // The operands of a frame go to the bank half that the prediction is not reading. The array
-  // waits for that half only when both halves hold frames not yet predicted.
+  // waits for that half only when both halves hold frames not yet predicted. An abort keeps the
+  // half, so the host samples of an abandoned frame count for the next frame.
   assign fill_busy = i_pred_half_busy[fill_half_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_half_r <= 1'b0;
-    end else if (mframe_valid_r && i_mframe_ready) begin
+    end else if (mframe_valid_r && i_mframe_ready && !abort_r) begin
       fill_half_r <= !fill_half_r;
     end
   end
