@@ -127,14 +127,30 @@ and is free before that, so the tests compare it themselves. Pivot events
 reach ``CNT_PIVOT``, ``PIVOT_FLAGS`` and ``IRQ_STATUS.PIVOT`` within the same
 4,096 cycles. A window read may take up to 64 cycles.
 
-Which trace records are lost to an overflow depends on timing that the ports
-do not show. The ring model therefore follows the bursts and responses on
-``m_axi``: each burst must go to the issue slot, must not fill the ring, and
-must carry the next record in frame order, exactly. A record that never
-appears is an overflow, and after the drain ``CNT_TRACE_OVF`` must equal the
-records produced less those published and those dropped after an error.
-``TRACE_HEAD``, both trace counters and interrupt bits 6 and 7 are exact only
-then, and are left out of reads during traffic.
+The ring model follows the bursts and responses on ``m_axi``: each burst must
+go to the issue slot, must not fill the ring, and must carry the next record in
+frame order, exactly. A record that never appears is an overflow, and after the
+drain ``CNT_TRACE_OVF`` must equal the records produced less those published and
+those dropped after an error. ``TRACE_HEAD``, both trace counters and interrupt
+bits 6 and 7 are exact only then, and are left out of reads during traffic.
+
+After each drain the ring model also judges every record against the issue
+rules of the specification. A record is formed at the hand-off of its marker,
+which lies between the closing beat and the cycle in which the marker beat is
+first presented on ``m_axis``, and within 17 cycles before that presentation
+when ``m_axis.tready`` was high all that time. It is held from then until the
+handshake of its last W beat, and certainly until its address is presented.
+A record must be dropped when 8 earlier records are certainly held at its
+formation, or when the ring is certainly full (next(issue) equal to
+``TRACE_TAIL``, or fewer than 2 slots) while the record is certainly next in
+line and no error is drained. It must be written when neither can happen. The
+issue pointer is taken from the addresses, the tail from the ``BVALID`` cycle
+of each ``TRACE_TAIL`` write, and any two events at different ports are
+allowed 4 cycles of skew. A written record that had to be dropped, or a
+missing one that had to be written, is an error. Records whose outcome the
+ports leave open are counted and reported, and a test that requires exact
+drops fails on any such record. A clear of ``CTRL.TRACE_ENABLE`` with records
+waiting is not modelled, and no test makes one.
 
 The inline gate, ``GATE_EVENTS``, ``GATE_DWELL``, ``CNT_MARKERS`` and
 ``IRQ_STATUS.FRAME_DONE`` depend on where markers land in the output stream,
@@ -827,7 +843,8 @@ same signal scale C to a multiple of y.
    * - ``test_filter_vs_sosfilt``
      - Four biquad designs, each in a scan of its own on one zone at weight 1.0
        (Butterworth low pass with 4 sections, Chebyshev with 3, random with 2,
-       Butterworth band pass with 2), phantom scans of 48 frames. Then the
+       Butterworth band pass with 2), phantom scans of 48 frames with
+       ``CTRL.TRACE_ENABLE`` set and a ring of 256 slots. Then the
        same four designs in resolution scans of 48 frames with a uniform ring
        table, where replica zones carry translated copies of one event
        pattern. Clinical: four zones at weight -2.0 behind an added section of
@@ -836,11 +853,16 @@ same signal scale C to a multiple of y.
        eight zones at weight -2.0 with their polarity set, so A = y.
      - The model's filter output y is within 4 LSB of ``scipy.signal.sosfilt``
        run on the same input with the quantized coefficients. In the first
-       scans each marker amplitude satisfies 16A - 4 <= y_sosfilt <=
-       16A + 19. In the resolution scans all replica zones have equal y, A - y
-       is 0 (total-body) or 0 or -1 (clinical), and A lies within 4 LSB
-       (total-body) or 5 LSB (clinical) of ``sosfilt``. Peak y exceeds 200 and
-       A does not saturate in every scan. At least 340 frames.
+       scans the combined signal C of every written record, which is the
+       block's own y for one zone at weight 1.0, is within 4 LSB of
+       ``sosfilt`` in both variants, no record overflows or is dropped, and
+       each marker amplitude satisfies 16A - 4 <= y_sosfilt <= 16A + 19. In
+       the resolution scans all replica zones have equal y, A - y is 0
+       (total-body) or 0 or -1 (clinical), and A lies within 4 LSB
+       (total-body) or 5 LSB (clinical) of ``sosfilt``. The clinical bound is
+       on A = floor(-y' / 2), which can lie 1 LSB below y, so it is not a
+       bound on y. Peak y exceeds 200 and A does not saturate in every scan.
+       At least 340 frames.
      - Biquad cascade
    * - ``test_below_threshold``
      - ``MIN_COUNT`` 20 with zone 1 empty for three frames and every fourth
@@ -1043,13 +1065,15 @@ that was last written to it.
        and responses held 0 to 12 cycles. The host reads the head every 300
        cycles, checks the records up to it and releases them.
      - Every record, including the 48-bit sums of every zone, equals the
-       model. No record is dropped, at least 30 slots are checked in memory,
-       and fewer than half of the records overflow.
+       model. The issue rules decide the outcome of every record, and with
+       these releases every record must be written, so no record overflows or
+       is dropped. At least 30 slots are checked in memory.
      - Motion trace, use case 5
    * - ``test_trace_overflow``
      - A ring of 4 slots that the host never releases.
-     - The head stops at slot 3, every later record is counted in
-       ``CNT_TRACE_OVF``, no published record is corrupted, and
+     - The issue rules decide every record. Records 0 to 2 are written, the
+       head stops at slot 3, every later record is required to overflow and
+       is counted in ``CNT_TRACE_OVF``, no published record is corrupted, and
        ``TRACE_OVERFLOW`` is set.
      - Motion trace, use case 5
    * - ``test_trace_error_rewind``
@@ -1070,11 +1094,19 @@ that was last written to it.
        ring with the head at 4.
      - Reset, Motion trace
    * - ``test_trace_stalled_master``
-     - Every write response held for 14 frames of 8 tags at 540 x LANES
-       events per tag, four sections, output ready high, then released.
-     - Input ready drops at most once per marker, every marker leaves within
-       4,096 cycles, records are lost to overflow and counted, and the records
-       that were published are exact.
+     - Every write response held until 14 markers have left, frames of 8
+       tags at 540 x LANES events per tag, four sections, output ready high,
+       ``AWREADY`` and ``WREADY`` always high, a ring of 32 slots.
+     - Input ready drops at most once per marker and every marker leaves
+       within 4,096 cycles. The first 12 records (four bursts outstanding and
+       eight records held) are written, and so is every record formed after
+       the last beat of record 4 once the responses return. Every other
+       record is formed before the release and must be dropped, at least one
+       such record and one written after the release. The test fails if a
+       record is formed between the release and that last beat. The records
+       written and dropped, ``CNT_TRACE_OVF`` (the dropped count), a zero
+       ``CNT_TRACE_DROP``, the head and ``TRACE_OVERFLOW`` are checked, and
+       the ring model decides every record the same way.
      - DR-5
    * - ``test_frames_in_flight_hold``
      - 64 one-tag phantom frames of 4 x LANES events, a model group of order 8
@@ -3429,10 +3461,11 @@ exist for them.
        both variants. The divider testbench runs in both variants.
    * - Filter output within 4 LSB of ``sosfilt``
      - ``test_filter_vs_sosfilt``
-     - The model's y is checked to 4 LSB. Through A the block's y is resolved
-       exactly in the total-body variant and to one LSB in the clinical
-       variant, and A lies within 4 LSB (total-body) or 5 LSB (clinical) of
-       ``sosfilt``.
+     - The model's y is checked to 4 LSB. The block's y, written exactly as
+       the record's C in the one-zone scans, is checked to 4 LSB in both
+       variants. Through A the block's y is also resolved exactly in the
+       total-body variant and to one LSB in the clinical variant, and A lies
+       within 4 LSB (total-body) or 5 LSB (clinical) of ``sosfilt``.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
      - ``test_latency_order8``, ``test_marker_latency``,
        ``test_latency_short_frames``, ``test_two_closes_after_block_end``
@@ -3482,7 +3515,10 @@ exist for them.
    * - Motion trace
      - ``dv/top/test_trace.py``, trace writer testbench
      - The trace writer testbench, and the top-level trace tests in both
-       variants.
+       variants. At top level every record is judged against the issue rules
+       after each drain, and ``test_trace_records``, ``test_trace_overflow``
+       and ``test_trace_stalled_master`` require every record's outcome to be
+       fixed by them.
 
 Design review cases
 -------------------

@@ -41,6 +41,7 @@ from model.config import (FRAME_LIMIT, READ_RESPONSE_DELAY, READ_VIEW_DELAY, VAR
                           WRITE_RESPONSE_DELAY, register_address)
 from model.frame_path import FramePath, decode_marker
 from model.fw_model import GATE_MASK, GATE_SHIFT, OKAY, SLVERR, TIME_TAG, FwModel
+from model.trace import HANDOFF_SPAN
 
 CLOCK_NS = 2
 PAD_WORD = 20
@@ -145,6 +146,22 @@ class Scoreboard:
             model.beats.popleft()
             self.last_index = expected_beat.index
 
+    def _presentation(self, marker, cycle):
+        """The cycle in which the marker beat that left in cycle was first presented, and the
+        first cycle of its hand-off to the tagger where m_axis.tready was high from there on."""
+        bench = self.bench
+        presented = cycle
+        while presented > 1:
+            flags = bench.flags_at(presented - 1)
+            if not flags & FLAG_M_VALID or flags & FLAG_M_READY:
+                break
+            presented -= 1
+        marker.presented = presented
+        span = HANDOFF_SPAN
+        ready = presented > span and all(bench.flags_at(c) & FLAG_M_READY
+                                         for c in range(presented - span, presented + 1))
+        marker.handoff_from = presented - span if ready else None
+
     def _is_marker_form(self, lanes, tlast):
         if tlast or lanes[0][1] != 0xFF or (lanes[0][0] >> 62) != 2:
             return False
@@ -198,6 +215,7 @@ class Scoreboard:
                     change["tags"] += 1
 
     def _consume_marker(self, marker, cycle):
+        self._presentation(marker, cycle)
         latency = cycle - marker.close_cycle
         self.max_latency = max(self.max_latency, latency)
         if self.last_index < marker.close_beat:

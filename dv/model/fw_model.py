@@ -98,6 +98,8 @@ class ExpectedMarker:
     close_cycle: int
     scan: int
     result: dict = field(default_factory=dict)
+    presented: int = None
+    handoff_from: int = None
 
 
 TRACE_LOCKED = ("TRACE_BASE_LO", "TRACE_BASE_HI", "TRACE_SLOTS")
@@ -545,11 +547,12 @@ class FwModel:
     def _trace_register(self, name):
         trace = self.trace
         if name == "TRACE_TAIL":
-            trace.set_tail(self.reg("TRACE_TAIL"))
+            trace.set_tail(self.reg("TRACE_TAIL"), self.now)
         else:
             base = self.reg("TRACE_BASE_LO") | (self.reg("TRACE_BASE_HI") << 32)
             if name == "TRACE_SLOTS":
-                trace.configure(base, self.reg("TRACE_SLOTS"), self.reg("TRACE_TAIL"))
+                trace.configure(base, self.reg("TRACE_SLOTS"), self.reg("TRACE_TAIL"),
+                                self.now)
             else:
                 trace.base = base & ~0xFFF
 
@@ -1001,20 +1004,24 @@ class FwModel:
             self._count("PIVOT", reach=SOLVE_REACH)
             self.irq_tallies[config.IRQ_PIVOT].add(self.now, reach=SOLVE_REACH)
             self.pivot_flags[zone].add(self.now, reach=SOLVE_REACH)
+        record = None
         if self.reg("CTRL") >> config.CTRL_TRACE_ENABLE & 1:
-            self.trace.produce(self.frame & 0xFFFF,
-                               record_words(self.frame_path.last, self.variant.zones, time))
+            record = self.trace.produce(self.frame & 0xFFFF,
+                                        record_words(self.frame_path.last, self.variant.zones,
+                                                     time), self.now)
             self.trace_produced += 1
             self.trace_settled = False
         self._count("FRAMES")
         self.closed_frames.append(dict(result, closed=self.frame, events=len(self.frame_events),
-                                       scan=self.scan))
+                                       scan=self.scan, trace_record=record))
 
     def _marker(self, closed, index, cycle):
         self.close_cycles.append(cycle)
         word = marker_word(closed)
-        self.markers.append(ExpectedMarker(word, closed["closed"], index, cycle, closed["scan"],
-                                           closed))
+        marker = ExpectedMarker(word, closed["closed"], index, cycle, closed["scan"], closed)
+        if closed.get("trace_record") is not None:
+            closed["trace_record"].marker = marker
+        self.markers.append(marker)
 
     def frames_in_process(self, cycle):
         """Frames in process in cycle, from the closing beats taken and the markers seen so far.
@@ -1058,6 +1065,7 @@ class FwModel:
         """Called once the host memory is idle after a drain, so the trace registers are exact.
         Returns the expected (head, overflow count, drop count)."""
         self.trace_settled = True
+        self.trace.judge(self.now)
         return self.trace.finish(self.trace_produced)
 
     def _trace_counts(self):

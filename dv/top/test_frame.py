@@ -4,8 +4,10 @@ import numpy as np
 import pyuvm
 from scipy import signal
 
+from env.hostmem import HostMemory
 from env.uvm import FwTest
 from env.words import Beat
+from model import config
 from model.config import (COEF_BASE, FRAME_GROUP, build_register_map, decode_frame_config,
                           register_address)
 from model.frame_path import FloatFramePath, FramePath, decode_marker
@@ -16,6 +18,8 @@ from phantom import (BreathingTrace, Phantom, coefficients, event_word, pack_bea
 LATENCY_LIMIT = 4096
 AGREEMENT_TARGET = 0.99
 FILTER_TOLERANCE = 4
+RECORD_BASE = 0x0000_0012_3456_7000
+RECORD_SLOTS = 256
 
 # a section of gain -2, exact because b0 = -2.0 is a power of two in the coefficient format
 GAIN_SECTION = [-(1 << 17), 0, 0, 0, 0]
@@ -119,6 +123,16 @@ class FrameTest(FwTest):
 
     def scanning(self):
         return self.bench.model.scanning
+
+    async def load_transaxial(self):
+        """A transaxial table, so that the total-body sums are defined."""
+        if self.zones != 16:
+            return
+        for crystal in range(1024):
+            x = (crystal % 32) * 3 - 48
+            y = (crystal // 32) * 3 - 48
+            await self.bench.write(config.XTAL_BASE + 4 * crystal,
+                                   (x & 0xFFFF) | ((y & 0xFFFF) << 16), expect=0)
 
     # stimulus
 
@@ -384,6 +398,7 @@ class test_filter_vs_sosfilt(FrameTest):
         designs = [("butter_low", 4, 0), ("cheby_low", 3, zones - 1),
                    ("random", 2, zones // 2), ("butter_band", 2, 1)]
         phantom = self.phantom(48, 12, 11.0, 10.0)
+        await self.record_setup()
         programmed = []
         for kind, sections, zone in designs:
             words = coefficients.quantize(coefficients.design(kind, sections, rng))
@@ -394,43 +409,91 @@ class test_filter_vs_sosfilt(FrameTest):
             await bench.enable(False)
             await self.program(regs, coefs=words)
             first = len(bench.model.frame_path.history)
-            await bench.enable()
+            await bench.write("CTRL", (1 << config.CTRL_ENABLE)
+                              | (1 << config.CTRL_TRACE_ENABLE), expect=OKAY)
             self.send(phantom.beats(self.lanes, single=0.1))
             await bench.drain()
+            await self.memory.wait_idle()
             programmed.append((kind, sections, zone, words, first,
                                len(bench.model.frame_path.history)))
+        await bench.cycles(16)
+        _, overflow, drop = bench.model.trace_settle()
+        for message in bench.model.trace.errors:
+            bench.error(message)
+        assert overflow == 0 and drop == 0, f"{overflow} records overflowed, {drop} dropped"
         resolved = await self.resolution_scans()
         await bench.enable(False)
 
         frames = await self.finish(340)
         failures = []
+        worst = 0.0
         for kind, sections, zone, words, first, last in programmed:
             scan = frames[first:last]
             d = np.array([f["d"][zone] for f in scan], dtype=float)
             y = np.array([f["y"][zone] for f in scan], dtype=float)
             seen = np.array([f["amplitude"] for f in scan], dtype=float)
+            written = self.combined_written(first, scan)
             valid = [i for i, f in enumerate(scan) if not f["below"][zone]]
             assert valid, f"{kind}: zone {zone} never valid"
             start = valid[0]
             reference = signal.sosfilt(coefficients.quantized_sos(words, sections), d[start:])
             model_error = np.max(np.abs(y[start:] - reference))
 
+            # the record carries C, which is y itself for one zone at weight 1.0
+            block_error = np.max(np.abs(written[start:] - reference))
+            worst = max(worst, block_error)
+
             # the marker carries y / 16 rounded down
             low = 16 * seen[start:] - FILTER_TOLERANCE
             high = 16 * seen[start:] + 15 + FILTER_TOLERANCE
             outside = np.nonzero((reference < low) | (reference > high))[0]
             self.log.info(f"{kind} S={sections} zone {zone}: {len(scan)} frames, model "
-                          f"|y - sosfilt| max {model_error:.3f} LSB, peak |y| "
-                          f"{np.max(np.abs(y)):.0f}, markers outside the bound {len(outside)}")
+                          f"|y - sosfilt| max {model_error:.3f} LSB, block |C - sosfilt| max "
+                          f"{block_error:.3f} LSB, peak |y| {np.max(np.abs(y)):.0f}, markers "
+                          f"outside the bound {len(outside)}")
             if model_error > FILTER_TOLERANCE:
                 failures.append(f"{kind}: y differs from sosfilt by {model_error:.2f} LSB")
+            if block_error > FILTER_TOLERANCE:
+                failures.append(f"{kind}: the written C differs from sosfilt by "
+                                f"{block_error:.2f} LSB")
             for i in outside[:5]:
                 failures.append(f"{kind}: frame {scan[start + i]['closed']} amplitude "
                                 f"{seen[start + i]:.0f} vs sosfilt y {reference[i]:.2f}")
             assert np.max(np.abs(y)) > 200, f"{kind}: filter output too small to test"
             assert np.max(np.abs(seen)) < 32767, f"{kind}: amplitude saturated"
+        self.log.info(f"block filter output against sosfilt: worst {worst:.3f} LSB over "
+                      f"{len(programmed)} designs, from the records")
         failures += self.check_resolved(frames, resolved)
         assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+    async def record_setup(self):
+        """A ring for the records of the one-zone scans, large enough for all of them."""
+        bench = self.bench
+        await self.load_transaxial()
+        self.memory = HostMemory(bench, seed=self.seed, ready=1.0, delay=(0, 12))
+        self.memory.start()
+        await bench.write("TRACE_BASE_LO", RECORD_BASE & 0xFFFF_FFFF, expect=OKAY)
+        await bench.write("TRACE_BASE_HI", RECORD_BASE >> 32, expect=OKAY)
+        await bench.write("TRACE_TAIL", 0, expect=OKAY)
+        await bench.write("TRACE_SLOTS", RECORD_SLOTS, expect=OKAY)
+
+    def combined_written(self, first, scan):
+        """The combined signal C of the frames of scan, the first of them frame first of the
+        test, as the block wrote it, read from host memory."""
+        bench = self.bench
+        ring = bench.model.trace
+        values = []
+        for closed, frame in zip(bench.model.closed_frames[first:first + len(scan)], scan):
+            assert closed["closed"] == frame["closed"], \
+                f"closed frame {closed['closed']} against history frame {frame['closed']}"
+            record = closed["trace_record"]
+            assert record is not None and record.burst is not None \
+                and record.burst.published, f"frame {closed['closed']} has no written record"
+            address = ring.slot_address(record.burst.slot)
+            word = self.memory.read_words(address + 16, 1)[0]
+            combined = word & 0xFFFFFF
+            values.append(combined - (1 << 24) if combined >> 23 else combined)
+        return np.array(values, dtype=float)
 
     async def resolution_scans(self):
         """Scans in which the marker amplitude A carries the output y of the filter under test

@@ -13,7 +13,7 @@ from model.config import FRAME_LIMIT
 from model.breathing import ModelGroup, Tap
 from model.fw_model import OKAY
 from model.frame_path import MODE_FIXED, FramePath
-from model.trace import record_length
+from model.trace import OUTSTANDING_MAX, WAITING_MAX, record_length
 from phantom import coefficients, pack_beats, scripted_words, time_tag_word
 from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
 from test_gating import gating_ctrl, prediction_model
@@ -42,16 +42,6 @@ class TraceTest(FrameTest):
         await super().body(bench)
 
     # set-up
-
-    async def load_transaxial(self):
-        """A transaxial table, so that the total-body sums are defined."""
-        if self.zones != 16:
-            return
-        for crystal in range(1024):
-            x = (crystal % 32) * 3 - 48
-            y = (crystal // 32) * 3 - 48
-            await self.bench.write(config.XTAL_BASE + 4 * crystal,
-                                   (x & 0xFFFF) | ((y & 0xFFFF) << 16), expect=0)
 
     async def setup_trace(self, slots, base=TRACE_BASE, tail=0):
         bench = self.bench
@@ -133,11 +123,22 @@ class TraceTest(FrameTest):
         await bench.read_exact("CNT_TRACE_DROP")
         await bench.read("IRQ_STATUS")
         self.check_published()
+        (written, written_open), (dropped, dropped_open) = bench.model.trace.outcomes()
         self.log.info(f"trace: {bench.model.trace_produced} records, head {head}, overflow "
                       f"{overflow}, dropped {drop}, {self.memory.bursts_seen} bursts, at most "
                       f"{self.memory.max_outstanding} outstanding, {self.checked_slots} slots "
-                      f"checked in memory")
+                      f"checked in memory, by the issue rules {len(written)} written and "
+                      f"{len(dropped)} left out as required, {len(written_open)} written and "
+                      f"{len(dropped_open)} left out where timing decides")
         return head, overflow, drop
+
+    def check_decided(self):
+        """Every record's outcome follows from the issue rules, so the drops are exact."""
+        (_, written_open), (dropped, dropped_open) = self.bench.model.trace.outcomes()
+        open_records = sorted(written_open + dropped_open)
+        assert not open_records, f"records {open_records[:8]} are left to timing by the issue " \
+            f"rules, so the stimulus does not fix the drops"
+        return dropped
 
 
 @pyuvm.test()
@@ -158,9 +159,11 @@ class test_trace_records(TraceTest):
         self.send(phantom.beats(self.lanes, single=0.1))
         await self.finish_consuming(45, every=300)
         _, overflow, drop = await self.settle()
+        required = self.check_decided()
         assert drop == 0, f"{drop} records dropped without an error response"
         assert self.checked_slots >= 30, f"only {self.checked_slots} slots checked"
-        assert overflow < bench.model.trace_produced // 2, f"{overflow} overflows"
+        assert overflow == len(required) == 0, \
+            f"{overflow} overflows, {len(required)} required by the releases of the host"
 
 
 @pyuvm.test()
@@ -182,6 +185,9 @@ class test_trace_overflow(TraceTest):
         self.send(phantom.beats(self.lanes))
         frames = await self.finish(19)
         head, overflow, drop = await self.settle()
+        required = self.check_decided()
+        assert required == list(range(slots - 1, len(frames))), \
+            f"records {required} required to overflow"
         assert head == slots - 1, f"head {head}, expected {slots - 1}"
         assert overflow == len(frames) - (slots - 1), f"{overflow} overflows"
         status = await bench.read("IRQ_STATUS")
@@ -257,8 +263,10 @@ class test_trace_reset_midburst(TraceTest):
 @pyuvm.test()
 class test_trace_stalled_master(TraceTest):
     """DR-5: the host holds every write response for 14 frames at full stream rate, longer
-    than the four outstanding bursts and eight held records can cover. Input ready may drop
-    only for markers, and markers keep their latency."""
+    than the four outstanding bursts and eight held records can cover. The first twelve
+    records are written, every record formed after them and before the held responses
+    return is dropped, and every later one is written. Input ready may drop only for markers,
+    and markers keep their latency."""
 
     seed = 46
     seeded = True
@@ -272,26 +280,64 @@ class test_trace_stalled_master(TraceTest):
         await self.setup_scan(frame_len=8, sections=4)
         await self.setup_trace(slots=32)
         phantom = self.phantom(8 * 16, stimulus_seed(46), 540.0 * self.lanes / self.zones, 40.0)
+        await bench.write("IRQ_STATUS", 0xFF, expect=0)
         await self.start_scan()
         bench.count_stalls_strictly()
         stalls_before = bench.ready_stalls
         self.send(phantom.beats(self.lanes))
 
+        released = []
+
         async def release_later():
             while len(bench.scoreboard.markers_out) < 14:
                 await ClockCycles(bench.clock, 64)
+            released.append(bench.cycle)
             self.memory.release()
         cocotb.start_soon(release_later())
         frames = await self.finish(15)
-        _, overflow, _ = await self.settle()
+        head, overflow, drop = await self.settle()
         markers = len(bench.scoreboard.markers_out)
         stalls = bench.ready_stalls - stalls_before
         self.log.info(f"stalled master: {stalls} input-ready drops with output ready, "
                       f"{markers} markers, {overflow} records lost to overflow, max marker "
                       f"latency {bench.scoreboard.max_latency}")
         assert stalls <= markers, f"{stalls} input-ready drops for {markers} markers"
-        assert overflow > 0, "the stalled responses never filled the record queue"
         assert len(frames) == markers
+
+        # four bursts outstanding and eight records held while no response returns
+        ring = bench.model.trace
+        records = ring.records
+        assert len(records) == len(frames), f"{len(records)} records for {len(frames)} frames"
+        kept = OUTSTANDING_MAX + WAITING_MAX
+        release = released[0]
+        freed = records[OUTSTANDING_MAX].burst
+        assert freed is not None and freed.last_beat is not None, \
+            f"record {OUTSTANDING_MAX} was never written"
+        expected = []
+        for index, record in enumerate(records):
+            first, last = record.formed
+            if index < kept or first > freed.last_beat:
+                expected.append("written")
+            elif last < release:
+                expected.append("dropped")
+            else:
+                raise AssertionError(f"record {index} formed in cycles {first} to {last}, "
+                                     f"between the release in cycle {release} and the last "
+                                     f"beat of record {OUTSTANDING_MAX} in cycle "
+                                     f"{freed.last_beat}")
+        seen = ["written" if record.burst is not None else "dropped" for record in records]
+        lost = [index for index, outcome in enumerate(expected) if outcome == "dropped"]
+        self.log.info(f"stalled master: responses released in cycle {release}, records {lost} "
+                      f"dropped as required, head {head}")
+        assert lost and lost == list(range(kept, lost[-1] + 1)) and lost[-1] + 1 < len(records), \
+            f"records {lost} dropped by the rule: the stimulus must drop a run after record " \
+            f"{kept - 1} and write records after it"
+        assert seen == expected, f"records written or dropped {seen}, expected {expected}"
+        assert self.check_decided() == lost
+        assert overflow == len(lost) and drop == 0, f"{overflow} overflows, {drop} dropped"
+        assert head == (len(records) - len(lost)) % 32, f"head {head}"
+        status = await bench.read("IRQ_STATUS")
+        assert status >> config.IRQ_TRACE_OVERFLOW & 1, "TRACE_OVERFLOW not set"
 
 
 class FramesInProcess:
