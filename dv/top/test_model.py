@@ -578,7 +578,7 @@ class HostSampleScan(TraceTest):
         bench = self.bench
         history = bench.model.frame_path.history
         markers = bench.scoreboard.markers_out
-        expected = dict(bench.model.trace.records)
+        expected = {record.frame: record.words for record in bench.model.trace.records}
         seen = {burst.frame: burst.words for burst in bench.model.trace.bursts
                 if burst.published}
         assert len(history) == len(markers) == len(pushes), \
