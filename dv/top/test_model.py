@@ -591,7 +591,7 @@ class HostSampleScan(TraceTest):
         bench = self.bench
         history = bench.model.frame_path.history
         markers = bench.scoreboard.markers_out
-        expected = dict(bench.model.trace.records)
+        expected = {record.frame: record.words for record in bench.model.trace.records}
         seen = {burst.frame: burst.words for burst in bench.model.trace.bursts
                 if burst.published}
         assert len(history) == len(markers) == len(pushes), \
@@ -799,7 +799,7 @@ class test_host_context_between_scans(HostScanSeries):
                     f"{record_prediction(published[index].words)}; marker inline gate "
                     f"{(marker.seen >> 34) & 0xF}")
             self.log.info(line)
-            if published[index].words != expected[index][1] or marker.seen != marker.word:
+            if published[index].words != expected[index].words or marker.seen != marker.word:
                 bench.error(f"host-sample prediction differs from the model, {line}")
 
 
@@ -898,9 +898,9 @@ class PushReplay:
         state = self.start()
         markers, records = [], []
         for counted in counts:
-            state, marker, (_, words) = self.advance(state, counted)
+            state, marker, record = self.advance(state, counted)
             markers.append(marker.word)
-            records.append(words)
+            records.append(record.words)
         return markers, records
 
     def search(self, seen_markers, seen_records, bounds):
@@ -919,8 +919,8 @@ class PushReplay:
                 step = self.advance(state, counted)
                 if step is None:
                     continue
-                following, marker, (_, words) = step
-                options.append((counted, following, marker, words))
+                following, marker, record = step
+                options.append((counted, following, marker, record.words))
             outcomes = {(marker.word, tuple(words)) for _, _, marker, words in options}
             for counted, following, marker, words in options:
                 if marker.word != seen_markers[frame] or words != seen_records[frame]:
