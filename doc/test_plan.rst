@@ -257,9 +257,16 @@ Running the tests
 -----------------
 
 Each folder under ``dv`` with a ``suite.py`` adds suites. ``make test`` runs
-``dv/run_tests.py``, which builds each suite on Verilator in ``build/sim`` and
-runs the suites in parallel. ``python3 dv/run_tests.py --list`` lists them, and
-a suite or one test (``suite::test``) can be named on the command line.
+``dv/run_tests.py``, which builds the Verilator models in ``build/sim`` and runs
+the suites in parallel, each in ``build/sim/<suite>``. Suites with the same top
+module, sources, parameters and build options share one model, which is built
+once in ``build/sim/models`` (the top-level suites use two, one per variant). A
+model of one suite is built in that suite's folder. Builds and runs wait in one
+queue, longest first, by the wall times in ``dv/run_times.txt``. The order
+changes no result. Every run writes its own times to ``build/sim/run_times.txt``
+in the same form, so the table can be refreshed from a full run.
+``python3 dv/run_tests.py --list`` lists the suites, and a suite or one test
+(``suite::test``) can be named on the command line.
 
 .. list-table::
    :header-rows: 1

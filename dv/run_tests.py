@@ -2,8 +2,9 @@
 """Builds every cocotb suite on Verilator and runs them in parallel."""
 
 import argparse
-import concurrent.futures
+import heapq
 import importlib.util
+import itertools
 import os
 import sys
 import threading
@@ -30,6 +31,7 @@ SIM_BUILD_ARGS = [
 COVERAGE_BUILD_ARGS = ["--coverage-line"]
 COVERAGE_FILE = "coverage.dat"
 COVERAGE = True
+TIMES = ROOT / "dv" / "run_times.txt"
 
 
 def read_filelist(path):
@@ -124,53 +126,80 @@ def source_root(path):
     return RTL_ROOT if path.startswith("rtl/") else ROOT
 
 
-def run_suite(suite, seed, testcase=None, after_build=None):
-    name = suite["name"]
-    build_dir = BUILD / name
+def suite_sources(suite):
     sources = []
     for filelist in suite.get("filelists", []):
         sources += read_filelist(source_root(filelist) / filelist)
-    sources += [str(source_root(source) / source) for source in suite.get("sources", [])]
-    runner = get_runner("verilator")
-    log = build_dir / "build.log"
-    build_dir.mkdir(parents=True, exist_ok=True)
+    return sources + [str(source_root(source) / source) for source in suite.get("sources", [])]
 
-    # files left by an earlier run must never pass for this one
-    (build_dir / COVERAGE_FILE).unlink(missing_ok=True)
-    for stale in build_dir.glob("coverage_*.yml"):
+
+def model_key(suite):
+    """What a Verilator model is made of. Suites with the same key share one build."""
+    return (suite["toplevel"], tuple(suite_sources(suite)),
+            tuple(sorted((name, str(value)) for name, value in
+                         suite.get("parameters", {}).items())),
+            tuple(suite.get("build_args", [])))
+
+
+def plan_models(suites):
+    """One model per distinct key, as {key: (folder, suites)}. A model of one suite is built in
+    that suite's folder, and a shared one under models/."""
+    groups = {}
+    for suite in suites:
+        groups.setdefault(model_key(suite), []).append(suite)
+    models = {}
+    taken = set()
+    for key, members in groups.items():
+        if len(members) == 1:
+            folder = BUILD / members[0]["name"]
+        else:
+            toplevel, _, parameters, _ = key
+            name = "_".join([toplevel] + [f"{name}{value}" for name, value in parameters])
+            base = name
+            count = 1
+            while name in taken:
+                count += 1
+                name = f"{base}_{count}"
+            taken.add(name)
+            folder = BUILD / "models" / name
+        models[key] = (folder, members)
+    return models
+
+
+def clear_outputs(folder):
+    """Files left by an earlier run must never pass for this one."""
+    (folder / COVERAGE_FILE).unlink(missing_ok=True)
+    for stale in folder.glob("coverage_*.yml"):
         stale.unlink()
+    (folder / "results.xml").unlink(missing_ok=True)
 
+
+def build_model(suite, folder):
+    runner = get_runner("verilator")
+    folder.mkdir(parents=True, exist_ok=True)
     build_args = SIM_BUILD_ARGS + (COVERAGE_BUILD_ARGS if COVERAGE else [])
     runner.build(
-        sources=sources,
+        sources=suite_sources(suite),
         hdl_toplevel=suite["toplevel"],
         parameters=suite.get("parameters", {}),
         build_args=build_args + suite.get("build_args", []),
-        build_dir=build_dir,
+        build_dir=folder,
         always=True,
-        log_file=log,
+        log_file=folder / "build.log",
     )
-    if after_build is not None:
-        after_build()
-    return run_seed(suite, seed, testcase, runner=runner)
 
 
-def run_seed(suite, seed, testcase=None, folder=None, runner=None):
-    """One run of a built suite. A run in a folder of its own reports its tests as
-    <suite>::<test>@seed<seed>."""
+def run_seed(suite, seed, testcase=None, folder=None, model=None):
+    """One run of a built suite in its own folder, or in seed<N> below it for a stimulus
+    seed. A seed run reports its tests as <suite>::<test>@seed<seed>."""
     name = suite["name"]
-    runner = runner or get_runner("verilator")
-    build_dir = BUILD / name
-    test_dir = build_dir / folder if folder else build_dir
+    runner = get_runner("verilator")
+    build_dir = model or BUILD / name
+    test_dir = BUILD / name / folder if folder else BUILD / name
     label = f"@seed{seed}" if folder else ""
     test_dir.mkdir(parents=True, exist_ok=True)
-    if folder:
-        (test_dir / COVERAGE_FILE).unlink(missing_ok=True)
-        for stale in test_dir.glob("coverage_*.yml"):
-            stale.unlink()
+    clear_outputs(test_dir)
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
     env = dict(suite.get("env", {}))
     try:
         run_tests(runner, suite, build_dir, test_dir, results, seed, testcase, env)
@@ -208,6 +237,99 @@ def parse_results(name, results, label=""):
     if not outcomes:
         outcomes.append((f"{name}::results{label}", False, "no test ran"))
     return outcomes
+
+
+def load_times(path):
+    """Wall times of an earlier full run, by job name. They only set the order of the queue."""
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, seconds = line.partition(" ")
+            if seconds.strip():
+                times[name] = float(seconds)
+    return times
+
+
+def estimate(times, name):
+    """A job missing from the table is taken to be as long as the longest one, so a new suite
+    never ends up at the tail."""
+    return times.get(name, max(times.values(), default=0.0))
+
+
+def suite_runs(suite, args, testcases):
+    """(job name, work) of every run of a suite once its model is built."""
+    testcase = testcases.get(suite["name"]) or None
+    runs = [(suite["name"], lambda model: run_seed(suite, args.seed, testcase, model=model))]
+    if args.stimulus_seeds:
+        for seed in suite.get("seeds", ()):
+            if seed != args.seed:
+                runs.append((f"{suite['name']}@seed{seed}",
+                             lambda model, seed=seed: run_seed(suite, seed, testcase,
+                                                               f"seed{seed}", model)))
+    return runs
+
+
+def model_job(members, folder, runs, estimates):
+    """Builds one model and queues the runs of every suite that uses it. A failed build fails
+    each of those suites."""
+    def work(add):
+        try:
+            build_model(members[0], folder)
+        except Exception as error:
+            note = str(error).splitlines()[0]
+            return [(f"{suite['name']}::build", False, note) for suite in members]
+        for name, run in runs:
+            add(estimate(estimates, name), name, lambda add, run=run: run(folder))
+        return []
+    return work
+
+
+def run_jobs(jobs, count):
+    """Runs (estimate, name, work) jobs on count threads, the longest estimate first. work
+    gets a function that queues further jobs, and returns outcomes. Returns the outcomes and
+    the wall time of every job."""
+    heap = []
+    order = itertools.count()
+    outcomes = []
+    times = []
+    condition = threading.Condition()
+    busy = 0
+
+    def add(seconds, name, work):
+        with condition:
+            heapq.heappush(heap, (-seconds, next(order), name, work))
+            condition.notify()
+
+    def worker():
+        nonlocal busy
+        while True:
+            with condition:
+                while not heap and busy:
+                    condition.wait()
+                if not heap:
+                    condition.notify_all()
+                    return
+                _, _, name, work = heapq.heappop(heap)
+                busy += 1
+            began = time.time()
+            try:
+                found = work(add)
+            except Exception as error:  # a build or run that crashes is a failure
+                found = [(f"{name}::build", False, str(error).splitlines()[0])]
+            with condition:
+                outcomes.extend(found)
+                times.append((name, time.time() - began))
+                busy -= 1
+                condition.notify_all()
+
+    for seconds, name, work in jobs:
+        add(seconds, name, work)
+    threads = [threading.Thread(target=worker) for _ in range(max(1, count))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return outcomes, times
 
 
 def main():
@@ -262,40 +384,22 @@ def main():
             sys.path.insert(0, path)
 
     start = time.time()
-    outcomes = []
-    futures = {}
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-
-        # runs at further stimulus seeds join the queue once their suite is built
-        def queue_seeds(suite, testcase):
-            seeds = suite.get("seeds", ()) if args.stimulus_seeds else ()
-            with lock:
-                for seed in seeds:
-                    if seed != args.seed:
-                        future = pool.submit(run_seed, suite, seed, testcase, f"seed{seed}")
-                        futures[future] = f"{suite['name']}@seed{seed}"
-
-        with lock:
-            for suite in suites:
-                testcase = testcases.get(suite["name"]) or None
-                future = pool.submit(run_suite, suite, args.seed, testcase,
-                                     lambda suite=suite, testcase=testcase:
-                                     queue_seeds(suite, testcase))
-                futures[future] = suite["name"]
-        done = set()
-        while True:
-            with lock:
-                waiting = [future for future in futures if future not in done]
-            if not waiting:
-                break
-            for future in concurrent.futures.as_completed(waiting):
-                done.add(future)
-                try:
-                    outcomes += future.result()
-                except Exception as error:  # a build or run that crashes is a failure
-                    outcomes.append((f"{futures[future]}::build", False,
-                                     str(error).splitlines()[0]))
+    estimates = load_times(TIMES)
+    jobs = []
+    for key, (folder, members) in plan_models(suites).items():
+        for suite in members:
+            clear_outputs(BUILD / suite["name"])
+            for seed in suite.get("seeds", ()):
+                clear_outputs(BUILD / suite["name"] / f"seed{seed}")
+        runs = [run for suite in members for run in suite_runs(suite, args, testcases)]
+        build = f"build:{folder.relative_to(BUILD)}"
+        longest = max((estimate(estimates, name) for name, _ in runs), default=0)
+        jobs.append((estimate(estimates, build) + longest, build,
+                     model_job(members, folder, runs, estimates)))
+    outcomes, times = run_jobs(jobs, args.jobs)
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "run_times.txt").write_text(
+        "".join(f"{name} {seconds:.0f}\n" for name, seconds in sorted(times)))
 
     ran = set()
     for suite in suites:
