@@ -23,6 +23,7 @@ bench.errors, logged as they happen and raised by finish() and by the watchdog.
 """
 
 import itertools
+import logging
 import random
 from collections import deque
 
@@ -35,6 +36,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 
 from env.axil import AxilMaster
 from env.coverage import Coverage
+from env.ports import read_int
 from env.words import Beat, reserved_word
 from model import config
 from model.config import (FRAME_LIMIT, READ_RESPONSE_DELAY, READ_VIEW_DELAY, VARIANTS,
@@ -59,6 +61,37 @@ MASK64 = (1 << 64) - 1
 
 class BenchError(AssertionError):
     pass
+
+
+class ReadySink(AxiStreamSink):
+    """m_axis.tready driver with the tready sequence of AxiStreamSink. It keeps no copy of the
+    output stream, because the sampler checks every output beat from tb_m_beat, and the
+    copy cost more than the checks."""
+
+    async def _run(self):
+        in_frame = False
+        self.active = False
+        clock_edge_event = RisingEdge(self.clock)
+        wake_event = self.wake_event.wait()
+
+        while True:
+            pause_sample = bool(self.pause)
+
+            await clock_edge_event
+
+            tready_sample = read_int(self.bus.tready)
+            tvalid_sample = read_int(self.bus.tvalid)
+            if tready_sample and tvalid_sample:
+                self.active = True
+                in_frame = not read_int(self.bus.tlast)
+            else:
+                self.active = in_frame
+
+            paused = self.full() or pause_sample
+            self.bus.tready.value = not paused
+            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
+                self.wake_event.clear()
+                await wake_event
 
 
 @dataclass
@@ -321,8 +354,11 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                       dut.rst_n, reset_active_level=False)
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
-                                  dut.rst_n, reset_active_level=False)
+        self.sink = ReadySink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
+                              dut.rst_n, reset_active_level=False)
+
+        # a frame log line holds the whole frame, megabytes per test
+        self.source.log.setLevel(logging.WARNING)
         self.set_gaps(self.gaps)
         self.set_backpressure(self.backpressure)
         self.sampler_task = cocotb.start_soon(self._sampler())
@@ -408,7 +444,7 @@ class Bench:
             self.cycle += 1
             cycle = self.cycle
             self.model.now = cycle
-            flags = int(flags_handle.value)
+            flags = read_int(flags_handle)
             self.flag_trace.append(flags)
             rst_n = flags & FLAG_RST_N
             self.irq_levels.append((cycle, 1 if flags & FLAG_IRQ else 0))
@@ -462,7 +498,7 @@ class Bench:
                     bank = not held and self._bank_wait_certain(cycle, flags)
                     self.model.stall_wait(cycle, certain=bank)
             if s_fire:
-                value = int(s_handle.value)
+                value = read_int(s_handle)
                 data = value & data_mask
                 keep = (value >> width) & keep_mask
                 tlast = (value >> (width + width // 8)) & 1
@@ -476,7 +512,7 @@ class Bench:
                     self.s_accepted.append((cycle, data, keep, tlast))
                 self.last_progress = cycle
             if m_fire:
-                value = int(m_handle.value)
+                value = read_int(m_handle)
                 data = value & data_mask
                 keep = (value >> width) & keep_mask
                 tlast = (value >> (width + width // 8)) & 1
@@ -550,15 +586,15 @@ class Bench:
 
     def _sample_axil(self, cycle):
         sig = self.axil.sig
-        if sig["awvalid"].value and sig["awready"].value:
+        if read_int(sig["awvalid"]) and read_int(sig["awready"]):
             self.handshakes.append((cycle, "aw"))
-            self.pending_aw.append((int(sig["awaddr"].value), cycle))
+            self.pending_aw.append((read_int(sig["awaddr"]), cycle))
             self._note_first("aw", cycle)
-        if sig["wvalid"].value and sig["wready"].value:
+        if read_int(sig["wvalid"]) and read_int(sig["wready"]):
             self.handshakes.append((cycle, "w"))
-            self.pending_w.append((int(sig["wdata"].value), int(sig["wstrb"].value), cycle))
+            self.pending_w.append((read_int(sig["wdata"]), read_int(sig["wstrb"]), cycle))
             self._note_first("w", cycle)
-        if sig["bvalid"].value:
+        if read_int(sig["bvalid"]):
             if not self.b_seen:
                 self.b_seen = True
                 self.handshakes.append((cycle, "b"))
@@ -571,7 +607,7 @@ class Bench:
                     if cycle != due:
                         self.error(f"cycle {cycle}: BVALID of write {address:#06x} (AW {aw_cycle}"
                                    f", W {w_cycle}), expected in cycle {due}")
-                    resp = int(sig["bresp"].value)
+                    resp = read_int(sig["bresp"])
                     reason = self.model.slverr_reason(address, data, strb)
                     allowed = self.model.write(address, data, strb, seen=resp)
                     if (address & ~3) == config.register_address("COMMIT") and resp == OKAY \
@@ -585,12 +621,12 @@ class Bench:
                         self.error(f"cycle {cycle}: write {address:#06x} <= {data:#010x} "
                                    f"strb {strb:x} answered {resp}, expected {sorted(allowed)}"
                                    f" ({reason or 'accepted'})")
-            if sig["bready"].value:
+            if read_int(sig["bready"]):
                 self.b_seen = False
         self._evaluate_reads(cycle)
-        if sig["arvalid"].value and sig["arready"].value:
+        if read_int(sig["arvalid"]) and read_int(sig["arready"]):
             self.handshakes.append((cycle, "ar"))
-            record = ReadRecord(int(sig["araddr"].value), cycle)
+            record = ReadRecord(read_int(sig["araddr"]), cycle)
             self.pending_reads.append(record)
             self.read_records.append(record)
             self._note_first("ar", cycle)
@@ -604,10 +640,10 @@ class Bench:
 
     def _sample_rvalid(self, cycle):
         sig = self.axil.sig
-        if not sig["rvalid"].value:
+        if not read_int(sig["rvalid"]):
             return
         if not self.pending_reads:
-            if sig["rready"].value:
+            if read_int(sig["rready"]):
                 self.error(f"cycle {cycle}: RVALID without a read")
             return
         record = self.pending_reads[0]
@@ -623,13 +659,13 @@ class Bench:
             if cycle != due:
                 self.error(f"cycle {cycle}: RVALID of read {record.address:#06x} (AR "
                            f"{record.accepted}), expected in cycle {due}")
-        if not sig["rready"].value:
+        if not read_int(sig["rready"]):
             return
         self.r_seen = False
         self.pending_reads.pop(0)
         expect = record.expect
-        data = int(sig["rdata"].value)
-        resp = int(sig["rresp"].value)
+        data = read_int(sig["rdata"])
+        resp = read_int(sig["rresp"])
         record.data = data
         record.resp = resp
         self.read_log.append((cycle, record.address, data, resp))

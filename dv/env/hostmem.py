@@ -16,6 +16,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi.sparse_memory import SparseMemory
 
+from env.ports import read_int
 from model.trace import DECERR, OKAY, SLVERR
 
 BEAT_BYTES = 8
@@ -42,6 +43,11 @@ class HostMemory:
     def __init__(self, bench, seed=1, ready=0.7, delay=(0, 12), errors=None):
         self.bench = bench
         self.dut = bench.dut
+        self.port = {name: getattr(self.dut, f"m_axi_{name}") for name in (
+            "awaddr", "awlen", "awsize", "awburst", "awcache", "awprot", "awvalid", "awready",
+            "wdata", "wstrb", "wlast", "wvalid", "wready", "bresp", "bvalid", "bready")}
+        self.rst_n = self.dut.rst_n
+        self.driven = {}
         self.rng = random.Random(seed)
         self.ready = ready
         self.delay = delay
@@ -95,16 +101,15 @@ class HostMemory:
         return True
 
     async def _run(self):
-        dut = self.dut
-        edge = RisingEdge(dut.clk)
+        edge = RisingEdge(self.dut.clk)
         while True:
             await edge
             self.cycle += 1
-            if not int(dut.rst_n.value):
+            if not read_int(self.rst_n):
                 self._clear()
-                dut.m_axi_awready.value = 0
-                dut.m_axi_wready.value = 0
-                dut.m_axi_bvalid.value = 0
+                self._set("awready", 0)
+                self._set("wready", 0)
+                self._set("bvalid", 0)
                 continue
             cycle = self.bench.cycle
             self._sample_aw(cycle)
@@ -114,22 +119,22 @@ class HostMemory:
             self._drive(cycle)
 
     def _sample_aw(self, cycle):
-        dut = self.dut
-        valid = int(dut.m_axi_awvalid.value)
+        port = self.port
+        valid = read_int(port["awvalid"])
         if not valid:
             if self.aw_held is not None:
                 self.error(f"cycle {cycle}: AWVALID dropped before AWREADY")
             self.aw_since = None
             self.aw_held = None
             return
-        fields = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value),
-                  int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value),
-                  int(dut.m_axi_awcache.value), int(dut.m_axi_awprot.value))
+        fields = (read_int(port["awaddr"]), read_int(port["awlen"]),
+                  read_int(port["awsize"]), read_int(port["awburst"]),
+                  read_int(port["awcache"]), read_int(port["awprot"]))
         if self.aw_since is None:
             self.aw_since = cycle
         if self.aw_held is not None and self.aw_held != fields:
             self.error(f"cycle {cycle}: AW changed while waiting")
-        if not int(dut.m_axi_awready.value):
+        if not read_int(port["awready"]):
             self.aw_held = fields
             return
         address, length, size, burst_type, cache, prot = fields
@@ -150,17 +155,17 @@ class HostMemory:
         self.max_outstanding = max(self.max_outstanding, outstanding)
 
     def _sample_w(self, cycle):
-        dut = self.dut
-        if not int(dut.m_axi_wvalid.value):
+        port = self.port
+        if not read_int(port["wvalid"]):
             if self.w_held is not None:
                 self.error(f"cycle {cycle}: WVALID dropped before WREADY")
             self.w_held = None
             return
-        beat = (int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
-                int(dut.m_axi_wlast.value))
+        beat = (read_int(port["wdata"]), read_int(port["wstrb"]),
+                read_int(port["wlast"]))
         if self.w_held is not None and self.w_held != beat:
             self.error(f"cycle {cycle}: W changed while waiting")
-        if not int(dut.m_axi_wready.value):
+        if not read_int(port["wready"]):
             self.w_held = beat
             return
         self.w_held = None
@@ -192,22 +197,28 @@ class HostMemory:
                 self.waiting.append(pending)
 
     def _sample_b(self, cycle):
-        dut = self.dut
-        if self.b_valid and int(dut.m_axi_bready.value):
+        port = self.port
+        if self.b_valid and read_int(port["bready"]):
             pending = self.waiting.popleft()
             self.responses += 1
             self.ring.response(pending.resp, cycle)
             self.b_valid = False
 
     def _drive(self, cycle):
-        dut = self.dut
-        dut.m_axi_awready.value = int(self.rng.random() < self.ready)
-        dut.m_axi_wready.value = int(self.rng.random() < self.ready)
+        self._set("awready", int(self.rng.random() < self.ready))
+        self._set("wready", int(self.rng.random() < self.ready))
         if not self.b_valid and self.waiting and not self.hold \
                 and self.waiting[0].due <= cycle:
             self.b_valid = True
-        dut.m_axi_bvalid.value = int(self.b_valid)
-        dut.m_axi_bresp.value = self.waiting[0].resp if self.b_valid else 0
+        self._set("bvalid", int(self.b_valid))
+        self._set("bresp", self.waiting[0].resp if self.b_valid else 0)
+
+    def _set(self, name, value):
+        # the slave is the only writer of these inputs once it runs, so an unchanged value is
+        # not written again, which saves four handle writes per cycle
+        if self.driven.get(name) != value:
+            self.port[name].value = value
+            self.driven[name] = value
 
     def read_words(self, address, count):
         data = self.memory.read(address, count * BEAT_BYTES)

@@ -6,6 +6,7 @@ import pyuvm
 from cocotb.triggers import Lock, RisingEdge
 
 from env.bench import FLAG_M_READY, FLAG_RST_N
+from env.ports import read_int
 from model import config
 from model.breathing import Context, ModelGroup, Tap
 from model.frame_path import (MODE_EQUAL, MODE_FIXED, MODE_QUIESCENT, REJECT_LEARNING,
@@ -888,16 +889,18 @@ class test_reset_mid_prediction(ReconfigTest):
         """Cycles of the last data beat and of the response of every burst since the last
         reset."""
         dut = self.bench.dut
+        rst_n, wvalid, wready, wlast, bvalid, bready = (
+            dut.rst_n, dut.m_axi_wvalid, dut.m_axi_wready, dut.m_axi_wlast, dut.m_axi_bvalid,
+            dut.m_axi_bready)
         while True:
             await RisingEdge(dut.clk)
-            if not int(dut.rst_n.value):
+            if not read_int(rst_n):
                 self.burst_log = {"wlast": [], "b": []}
                 continue
             cycle = self.bench.cycle
-            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value) \
-                    and int(dut.m_axi_wlast.value):
+            if read_int(wvalid) and read_int(wready) and read_int(wlast):
                 self.burst_log["wlast"].append(cycle)
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            if read_int(bvalid) and read_int(bready):
                 self.burst_log["b"].append(cycle)
 
     # one scan from reset

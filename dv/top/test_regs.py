@@ -7,6 +7,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.configs import linear_ring_table, prepare, random_frame_group
+from env.ports import read_int
 from env.uvm import FwTest
 from env.words import Beat, beats_of_words, event_word, reserved_word, time_tag_word
 from model import config
@@ -791,10 +792,10 @@ class ResetWatch:
         previous = 1
         while self.running:
             await RisingEdge(dut.clk)
-            rst_n = int(dut.rst_n.value)
+            rst_n = read_int(dut.rst_n)
             if not rst_n or not previous:
                 self.reset_edges += 1
-                high = [name for name in RESET_LOW if int(getattr(dut, name).value)]
+                high = [name for name in RESET_LOW if read_int(getattr(dut, name))]
                 if high:
                     self.violations.append(f"edge {self.reset_edges} of the reset "
                                            f"(rst_n {rst_n}): {', '.join(high)} high")
@@ -804,14 +805,14 @@ class ResetWatch:
             previous = rst_n
             if not self.after:
                 continue
-            if not int(dut.m_axi_bready.value):
+            if not read_int(dut.m_axi_bready):
                 self.faults.append(f"cycle {self.bench.cycle}: m_axi_bready low outside reset")
             for valid, ready in (("s_axil_bvalid", "s_axil_bready"),
                                  ("s_axil_rvalid", "s_axil_rready")):
-                if int(getattr(dut, valid).value) and not int(getattr(dut, ready).value):
+                if read_int(getattr(dut, valid)) and not read_int(getattr(dut, ready)):
                     self.faults.append(f"cycle {self.bench.cycle}: {valid} with no access "
                                       f"waiting for it")
-            if (int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value)) \
+            if (read_int(dut.m_axi_awvalid) or read_int(dut.m_axi_wvalid)) \
                     and not self.bench.model.closed_frames:
                 self.early_bursts.append(self.bench.cycle)
 
