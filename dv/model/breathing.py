@@ -44,6 +44,11 @@ class RangeError(AssertionError):
     pass
 
 
+# _check bounds at CORDIC_W, tested inline in the iteration loops
+CORDIC_LOW = -(1 << (CORDIC_W - 1))
+CORDIC_HIGH = 1 << (CORDIC_W - 1)
+
+
 def _check(value, bits=CORDIC_W):
     if not fits(value, bits):
         raise RangeError(f"CORDIC intermediate {value} exceeds {bits} bits")
@@ -82,8 +87,9 @@ def vectoring(a, x):
             a, x = a + (x >> k), x - (a >> k)
         else:
             a, x = a - (x >> k), x + (a >> k)
-        _check(a)
-        _check(x)
+        if not (CORDIC_LOW <= a < CORDIC_HIGH and CORDIC_LOW <= x < CORDIC_HIGH):
+            _check(a)
+            _check(x)
     return compensate(a), Direction(p, tuple(directions))
 
 
@@ -98,8 +104,9 @@ def rotation(r, v, direction):
             r, v = r + (v >> k), v - (r >> k)
         else:
             r, v = r - (v >> k), v + (r >> k)
-        _check(r)
-        _check(v)
+        if not (CORDIC_LOW <= r < CORDIC_HIGH and CORDIC_LOW <= v < CORDIC_HIGH):
+            _check(r)
+            _check(v)
     return compensate(r), compensate(v)
 
 
