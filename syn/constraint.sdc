@@ -96,10 +96,13 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # netlist)
       set_input_delay -max 850 -clock clk {*}$ref [get_ports i_beat_ready]
 
-      # fw_geom takes o_geom_valid and the lanes into its first stage register, and fw_tag
-      # takes o_beat_valid into its output slice through the marker select (243 ps in its own
-      # netlist)
+      # fw_tag takes o_beat_valid into its output slice through the marker select (243 ps in its
+      # own netlist)
       set_output_delay -max 300 -clock clk {*}$ref [get_ports o_beat_valid]
+
+      # fw_geom decodes o_geom_valid and the lanes into the read enables of its table macros
+      # (258 ps in its own netlist, with the 50 ps setup of the register file)
+      set_output_delay -max 300 -clock clk {*}$ref [get_ports {o_geom_valid o_geom_lanes[*]}]
 
       # fw_csr_counters add the statistics into 32-bit counters (558 ps in the netlist of fw_csr)
       set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_stats[*]}]
@@ -116,6 +119,10 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
 
       # fw_csr_counters add the reject flag into a 32-bit counter (512 ps in the netlist of fw_csr)
       set_output_delay -max 550 -clock clk {*}$ref [get_ports o_reject]
+
+      # fw_pred gates its prediction registers by the abort flag of the frame (353 ps in its own
+      # netlist)
+      set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_pred[*]}]
     }
     fw_trace {
       # the write master keeps the block's m_axi figures
@@ -125,6 +132,13 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # i_result_valid is the block's m_axis tready (600 ps) through fw_tag (167 ps) and the
       # AND with the marker valid in fw_gate (47 ps, in their own netlists)
       set_input_delay -max 850 -clock clk {*}$ref [get_ports i_result_valid]
+
+      # fw_div decodes the result valid from its last stage (217 ps in its own netlist), gates
+      # the result fields by the abort and below flags (259 ps) and reads the side from the head
+      # of its side FIFO (421 ps)
+      set_input_delay -max 250 -clock clk {*}$ref [get_ports i_cod_valid]
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_cod_res[*]}]
+      set_input_delay -max 450 -clock clk {*}$ref [get_ports {i_cod_side[*]}]
 
       # fw_csr_counters add the overflow and drop flags into 32-bit counters (533 ps in the
       # netlist of fw_csr), and its read mux takes the head pointer (367 ps)
@@ -137,9 +151,15 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 800 -clock clk {*}$ref [get_ports {o_awready o_wready o_b* o_arready o_rdata* o_rresp* o_rvalid}]
       set_output_delay -max 400 -clock clk {*}$ref [get_ports o_irq]
 
-      # the frame group and enable feed the lane parse of fw_ingress (588 ps in its own
-      # netlist) and the window and zone compares of the other frame owners
-      set_output_delay -max 650 -clock clk {*}$ref [get_ports {o_enable o_frame_cfg[*] o_frame_pending}]
+      # the enable and pending flag feed the lane parse of fw_ingress (588 ps in its own netlist)
+      # and the window and zone compares of the other frame owners
+      set_output_delay -max 650 -clock clk {*}$ref [get_ports {o_enable o_frame_pending}]
+
+      # The frame group also sets the TOF width multiply of fw_geom (1,243 ps in its own netlist),
+      # which is longer than any other use of it. This unit drives the group from its flops
+      # (138 ps in its own netlist), so the 200 ps input default of the other units covers it and
+      # the rest of the period goes to the multiply.
+      set_output_delay -max 1300 -clock clk {*}$ref [get_ports {o_frame_cfg[*]}]
 
       # fw_trace compares the ring size and tail with its head pointer (666 ps in its own
       # netlist)
@@ -155,6 +175,10 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
 
       # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
       set_input_delay -max 300 -clock clk {*}$ref [get_ports i_low_zone]
+
+      # fw_qrarr takes a host sample through its feeder, from the zone sample of the register
+      # slice in fw_ddg (1,203 ps in its clinical netlist)
+      set_input_delay -max 1250 -clock clk {*}$ref [get_ports i_host_push_taken]
     }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
@@ -173,6 +197,10 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_csr_counters add the low-zone flag into a 32-bit counter (495 ps in the netlist of
       # fw_csr)
       set_output_delay -max 550 -clock clk {*}$ref [get_ports o_low_zone]
+
+      # fw_pred_solve sends the credit from the count of its result FIFO (407 ps in its own
+      # netlist)
+      set_input_delay -max 450 -clock clk {*}$ref [get_ports i_solve_res_credit]
     }
     fw_codacc {
       # i_req_ready is o_cod_ready of fw_div, decoded from its solve request and divider state
@@ -270,9 +298,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_qr_ctx
       set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_ret_valid i_ret_ctx[*]}]
 
-      # a pair pop is o_solve_ready of fw_div (466 ps in its own netlist) through the OR in
-      # fw_pred_solve and the AND with the pair valid in fw_qrarr
-      set_input_delay -max 600 -clock clk {*}$ref [get_ports i_pair_pop]
+      # a pair pop is o_solve_ready of fw_div (467 ps in its own netlist) through the OR in
+      # fw_pred_solve (152 ps in its own netlist) and the AND with the pair valid in fw_qrarr
+      set_input_delay -max 700 -clock clk {*}$ref [get_ports i_pair_pop]
 
       # a theta take selects the wait flag of the returned context (16:1) in fw_qrarr, behind the
       # head mux of the theta return FIFO in fw_pred_solve
