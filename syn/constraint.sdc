@@ -190,9 +190,12 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 650 -clock clk {*}$ref [get_ports o_solve_ready]
 
       # fw_cond adds a valid result to its credit count as it pushes it into its result FIFO
-      # (360 ps in its own netlist), and fw_pred_solve writes a solve result into its theta store
-      # and return FIFO
-      set_output_delay -max 400 -clock clk {*}$ref [get_ports {o_cod_res_valid o_solve_res_valid}]
+      # (360 ps in its own netlist), and fw_trace decodes it into the enables of its record
+      # registers (677 ps in its routed layout)
+      set_output_delay -max 750 -clock clk {*}$ref [get_ports o_cod_res_valid]
+
+      # fw_pred_solve writes a solve result into its theta store and return FIFO
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports o_solve_res_valid]
 
       # fw_csr_counters add the low-zone flag into a 32-bit counter (495 ps in the netlist of
       # fw_csr)
