@@ -121,8 +121,8 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 550 -clock clk {*}$ref [get_ports o_reject]
 
       # fw_pred gates its prediction registers by the abort flag of the frame (353 ps in its own
-      # netlist)
-      set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_pred[*]}]
+      # netlist, 418 ps in its routed layout)
+      set_input_delay -max 450 -clock clk {*}$ref [get_ports {i_pred[*]}]
     }
     fw_trace {
       # the write master keeps the block's m_axi figures
@@ -201,9 +201,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_csr)
       set_output_delay -max 550 -clock clk {*}$ref [get_ports o_low_zone]
 
-      # fw_pred_solve sends the credit from the count of its result FIFO (407 ps in its own
-      # netlist)
-      set_input_delay -max 450 -clock clk {*}$ref [get_ports i_solve_res_credit]
+      # fw_pred_solve returns a credit as it pops its result FIFO (407 ps in its own netlist,
+      # 507 ps in its routed layout)
+      set_input_delay -max 550 -clock clk {*}$ref [get_ports i_solve_res_credit]
     }
     fw_codacc {
       # i_req_ready is o_cod_ready of fw_div, decoded from its solve request and divider state
@@ -302,8 +302,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_ret_valid i_ret_ctx[*]}]
 
       # a pair pop is o_solve_ready of fw_div (467 ps in its own netlist) through the OR in
-      # fw_pred_solve (152 ps in its own netlist) and the AND with the pair valid in fw_qrarr
-      set_input_delay -max 700 -clock clk {*}$ref [get_ports i_pair_pop]
+      # fw_pred_solve (152 ps in its own netlist, 320 ps in its routed layout) and the AND with
+      # the pair valid in fw_qrarr
+      set_input_delay -max 850 -clock clk {*}$ref [get_ports i_pair_pop]
 
       # a theta take selects the wait flag of the returned context (16:1) in fw_qrarr, behind the
       # head mux of the theta return FIFO in fw_pred_solve
