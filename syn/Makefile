@@ -97,5 +97,21 @@ $(addprefix pnr-,$(PIECES)): pnr-%:
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
 
+# a routed piece timed again with the constraints as they now stand, without a new layout; it
+# fails on a missing summary line or a negative slack
+.PHONY: $(addprefix retime-,$(PIECES))
+
+$(addprefix retime-,$(PIECES)): retime-%:
+	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/retime.txt
+	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/retime.tcl RUN_LOG_NAME_STEM=retime run
+	@awk '$$1 ~ /^(setup_wns|hold_wns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
+	  $$1 == "port" && $$3 < 0 { print "$*: " $$2 " misses by " -$$3 " ps"; failed = 1 } \
+	  END { \
+	    if (!("setup_wns" in value) || !("hold_wns" in value)) { print "$*: retime summary incomplete"; exit 1 } \
+	    printf "$*: WC setup WNS %.1f ps, BC hold WNS %.1f ps\n", value["setup_wns"], value["hold_wns"]; \
+	    if (failed || value["setup_wns"] < 0 || value["hold_wns"] < 0) exit 1 \
+	  }' $(PNR_BUILD)/$*/reports/asap7/$*/base/retime.txt
+
 clean:
 	rm -rf $(BUILD)

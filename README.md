@@ -215,8 +215,13 @@ of its own (a ready through a register slice, a FIFO head, a counter add, the re
 ahead of the CORDIC scale multiplier) gets the share of the period that this logic leaves, so a
 path split between two units adds up to the period. Each share was measured on the neighbour's
 synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
-constraints, read from its RTL. The total-body `fw_qrarr` is too large to synthesize alone, so
-the shares of its feeder, pair FIFO and theta return come from its clinical netlist. Where a path
+constraints, read from its RTL. Where the neighbour has been routed and takes more there, the
+share covers the routed figure too (`port` lines of `make -C syn retime-<piece>`). The
+total-body `fw_qrarr` is too large to synthesize alone, so the shares of its feeder, pair FIFO
+and theta return come from its clinical netlist. Where both ends of a port have logic, the two
+budgets are set from the two figures. The frame group of `fw_csr`, for example, leaves its flops
+after 138 ps and keeps the 200 ps default in `fw_geom`, so the output budget in `fw_csr` is
+1,300 ps, enough for the 1,243 ps of the TOF width multiply that it sets in `fw_geom`. Where a path
 leaves a unit and comes back into it through a neighbour (the zone sample of `fw_cond` through
 the feeder of `fw_qrarr`, the frame of `fw_pred` through `fw_gate` and its theta return through
 `fw_qrarr`), the output and input budgets of that unit are set together, so that the whole loop
@@ -225,6 +230,13 @@ is cut until placement, because its net is buffered only then, and is timed like
 input from the clock tree step on. From that step on, every port delay counts from the clock at
 one flop of the piece (`syn/after_place.tcl`), because the neighbours' flops sit on the same
 clock tree, so the insertion delay cancels as it does in the full block.
+
+A routed piece can be checked against changed budgets without a new layout. `make -C syn
+retime-<piece>` reads the routed database and extracted parasitics of `make pnr-<piece>` from
+`PNR_BUILD`, replaces its port delays with those of `syn/constraint.sdc` as `syn/after_place.tcl`
+reads it (`syn/retime.tcl`), and writes the WC setup and BC hold WNS and the worst setup path of
+every port to `retime.txt` in the reports folder of the run. It fails on a missing line or a
+negative slack.
 
 | piece | module and parameters | size laid out and why |
 | --- | --- | --- |
