@@ -54,7 +54,8 @@ foreach port [get_ports -quiet *] {
   }
 }
 foreach base [lsort [array names worst]] {
-  puts $out [format "port %s %.1f %.1f %.1f %s %s" {*}$worst($base)]
+  lassign $worst($base) slack name first last start end
+  puts $out [format "port %s %.1f %.1f %.1f %s %s" $name $slack $first $last $start $end]
 }
 close $out
 
