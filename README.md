@@ -252,9 +252,9 @@ negative slack.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed in OpenROAD on that placement, with parasitics estimated from it and `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with the measured shares, it missed by 306.9 ps at `o_zone`, whose FIFO head arrived at 879 ps against the 572 ps that the feeder of `fw_qrarr` left it. The zone samples now pass a register slice in `fw_ddg` on their way to `fw_qrarr`, so `o_zone` meets a flop, and timed again with `syn/constraint.sdc` as it now stands (read as `syn/after_place.tcl` reads it), the routed `cond` has 463.0 ps of WC setup slack (at `i_zone_ready`) and 8.3 ps of BC hold slack. |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, its worst WC setup slack is 39.7 ps, at `i_theta_ready`. |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed in OpenROAD on that placement, with parasitics estimated from it and `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. Its own budgets are the same on 85124c0, and it has no routed result to time them on. |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with the measured shares, it missed by 306.9 ps at `o_zone`, whose FIFO head arrived at 879 ps against the 572 ps that the feeder of `fw_qrarr` left it. The zone samples now pass a register slice in `fw_ddg` on their way to `fw_qrarr`, so `o_zone` meets a flop, and timed again by `syn/retime.tcl` with the budgets of 85124c0, the routed `cond` has 463.0 ps of WC setup slack (at `i_zone_ready`) and 8.3 ps of BC hold slack. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again by `syn/retime.tcl` on its routed netlist and parasitics with the budgets of 85124c0, its worst WC setup slack is 39.7 ps, at `i_theta_ready`, and its worst BC hold slack is 15.1 ps. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -305,7 +305,7 @@ standard cells and macros in the core.
 | `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` on a commit that is not recorded, no later than 6e8c255 (no change to `fw_tag` since 627b883) |
 | `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
-| `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since) |
+| `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since), and the same figures from `make pnr-ingress` on 84b91c5 with the budgets of `o_geom_valid` and `o_geom_lanes` raised to 300 ps |
 | `div` | 26,746 | 27,627 | 0 | 11,495.5 | 42.2% | 670.8 | 17.2 | 0 | 0 | `make pnr-div` on e6a2526 (no change to `fw_div` or its constraints since) |
 | `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b (no change to `fw_csr` since) |
@@ -429,21 +429,36 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not have
   and can only answer SLVERR.
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
-  margin for the wire, and those of the ports to `fw_qrarr` from its clinical netlist. A path split
-  between two units is timed only as two halves, one in each unit's layout, and no layout times the
-  whole of it. The `geom`, `cond` and `pred` runs were made with the default 200 ps on every port
-  and have not been repeated with their measured budgets. The routed `cond` missed by 306.9 ps at
-  `o_zone` with them, so the zone samples now pass a register slice in `fw_ddg`, and it then meets
-  them (Layout). The netlists
-  measured for these budgets also show default figures on a few ports of the other pieces that are
-  below the neighbour's share: `o_geom_valid` and `o_geom_lanes` of `fw_ingress` (258 ps into the
-  table read enables of `fw_geom`), `i_cod_valid`, `i_cod_res` and `i_cod_side` of `fw_trace` (217,
-  259 and 421 ps in `fw_div`, the last at its side FIFO head), `i_host_push_taken` of `fw_csr`
-  (1,203 ps through the feeder of the clinical `fw_qrarr`), `i_solve_res_credit` of `fw_div` (407 ps
-  from `fw_pred`) and `i_pred` of `fw_gate` (353 ps from `fw_pred`). The 650 ps on `o_frame_cfg` of
-  `fw_csr` does not cover the TOF width multiply of `fw_geom` (1,243 ps), and the 600 ps on
-  `i_pair_pop` of `fw_qr_sched` is passed before the AND in `fw_qrarr` (467 ps in `fw_div` and
-  152 ps in `fw_pred`).
+  margin for the wire, from the routed layout of the neighbour where that takes more, and for the
+  ports to `fw_qrarr` from the clinical netlist of the array. A path split between two units is
+  timed only as two halves, one in each unit's layout, and no layout times the whole of it. The
+  budgets last changed on 85124c0, after most pieces were routed. The routed pieces in the table
+  below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
+  syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
+  layout. `ingress` was laid out again, `qr_sched` was not (the machine had too little free
+  memory beside the other layouts), and `qr_sched` and `div` were checked before placement, `div`
+  only so, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
+  were not run again. `geom` has no routed result, so it has not been timed with these budgets
+  after routing (see its row under Layout). No changed port misses its budget. Before placement,
+  the slack of a port is the period less its budget and the share that `ports.rpt` gives.
+
+  | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | changed ports, worst WC setup slack (ps) |
+  | --- | --- | --- | --- | --- |
+  | `ingress` | `make -C syn pnr-ingress` on 84b91c5 (its budgets as on 85124c0), ports from `make -C syn retime-ingress` on 821fd76 | 525.9 | 25.6 | `o_geom_valid` 1,583.4, `o_geom_lanes` 1,756.0 |
+  | `qr_sched` | `make -C syn synth-unit UNIT=fw_qr_sched VARIANT=1 PARAMS="CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32"` on 85124c0, before placement | 931.2 | 27.3 | `i_pair_pop` 1,204.6 |
+  | `div` | `make -C syn synth-unit UNIT=fw_div VARIANT=1` on 85124c0, before placement | 762.9 | 23.1 | `i_solve_res_credit` 1,500.1, `o_cod_res_valid` 1,255.3 |
+  | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
+  | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
+  | `gate` | re-timed, routed by `make pnr-gate` on 5db173b | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
+  | `pred` | re-timed | 39.7 | 15.1 | none |
+  | `cond` | re-timed | 463.0 | 8.3 | none |
+  | `codacc` | re-timed | 680.0 | 11.7 | none |
+  | `qr_taps` | re-timed | 1,104.5 | 8.2 | none |
+
+  The routed `gate` misses hold at the fast corner by 0.3 ps at a write data pin of a
+  register-file macro of its histogram, which no port budget touches. The share that
+  `fw_trace` takes behind the result valid of `fw_div` (677 ps) was measured on the routed
+  `trace`, because `fw_trace` had no unit netlist with port figures.
 - Some RTL is written more than once where one package function or module could serve: the
   saturation to `SAMPLE_W` (`sat_diff` and `sat_output` of `fw_cond_zone`, `sat_sample` of
   `fw_pred_step`, `sat_combined` of `fw_pkg`), the bit counts of `fw_gate`, `fw_pred_rate` and
