@@ -435,9 +435,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   budgets last changed on 85124c0, after most pieces were routed. The routed pieces in the table
   below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
-  layout. `ingress` was laid out again, `qr_sched` was not (the machine had too little free
-  memory beside the other layouts), and `qr_sched` and `div` were checked before placement, `div`
-  only so, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
+  layout. `ingress` was laid out again. The layout of `qr_sched` on 821fd76 was stopped in
+  detailed routing and has no result yet, so `qr_sched` and `div` were checked before placement,
+  `div` only so, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
   were not run again. `geom` has no routed result, so it has not been timed with these budgets
   after routing (see its row under Layout). No changed port misses its budget. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
