@@ -304,7 +304,7 @@ standard cells and macros in the core.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` on a commit that is not recorded, no later than 6e8c255 (no change to `fw_tag` since 627b883) |
 | `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
-| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only) |
+| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only), and the same figures from `make pnr-qr_sched` on 19cf2fe with the budget of `i_pair_pop` raised to 850 ps |
 | `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since), and the same figures from `make pnr-ingress` on 84b91c5 with the budgets of `o_geom_valid` and `o_geom_lanes` raised to 300 ps |
 | `div` | 26,746 | 27,627 | 0 | 11,495.5 | 42.2% | 670.8 | 17.2 | 0 | 0 | `make pnr-div` on e6a2526 (no change to `fw_div` or its constraints since) |
 | `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
@@ -435,9 +435,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   budgets last changed on 85124c0, after most pieces were routed. The routed pieces in the table
   below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
-  layout. `ingress` was laid out again. The layout of `qr_sched` on 821fd76 was stopped in
-  detailed routing and has no result yet, so `qr_sched` and `div` were checked before placement,
-  `div` only so, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
+  layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
+  too. `div` was checked before placement only, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
   were not run again. `geom` has no routed result, so it has not been timed with these budgets
   after routing (see its row under Layout). No changed port misses its budget. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
@@ -445,7 +444,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | changed ports, worst WC setup slack (ps) |
   | --- | --- | --- | --- | --- |
   | `ingress` | `make -C syn pnr-ingress` on 84b91c5 (its budgets as on 85124c0), ports from `make -C syn retime-ingress` on 821fd76 | 525.9 | 25.6 | `o_geom_valid` 1,583.4, `o_geom_lanes` 1,756.0 |
+  | `qr_sched` | `make -C syn pnr-qr_sched` on 19cf2fe (its budgets as on 85124c0), ports from `make -C syn retime-qr_sched` on c29c08b | 612.5 | 44.4 | `i_pair_pop` 1,167.6 |
   | `qr_sched` | `make -C syn synth-unit UNIT=fw_qr_sched VARIANT=1 PARAMS="CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32"` on 85124c0, before placement | 931.2 | 27.3 | `i_pair_pop` 1,204.6 |
+  | `ingress` | `make -C syn synth-unit UNIT=fw_ingress VARIANT=1` on 84b91c5 (its budgets as on 85124c0), before placement | 616.9 | 14.5 | `o_geom_valid` 1,604.0, `o_geom_lanes` 1,813.3 |
   | `div` | `make -C syn synth-unit UNIT=fw_div VARIANT=1` on 85124c0, before placement | 762.9 | 23.1 | `i_solve_res_credit` 1,500.1, `o_cod_res_valid` 1,255.3 |
   | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
   | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
