@@ -315,6 +315,8 @@ standard cells and macros in the core.
 | `pred` | 43,465 | 43,906 | 12 | 22,317.7 | 40.8% | 366.1 | 15.1 (15.1 at the macro pins) | 0 | 0 | `make pnr-pred` on 5db173b (no change to `fw_pred` since) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
+| `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
+| `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b with the flow's default hold margin (no change to `fw_gate` since), timed again with the current budgets by `syn/retime.tcl` (Known issues) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
