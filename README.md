@@ -169,19 +169,22 @@ the last `.ci/run` on 774a009, after the prediction moved to one shared product 
 latency of `test_latency_short_frames` did not move with the shorter prediction, so the prediction
 time does not set it.
 
-Full-block synthesis (`make synth`) on 5db173b, before placement. The later commits change no
-synthesized RTL (the scheduler's cover guard is read only where `SYNTHESIS` is not defined).
+Full-block synthesis (`make synth`) on f4bcbff, before placement. The later commits change no
+RTL. Against the run on 5db173b, the zone sample slice and the abort change of `fw_pred` and
+`fw_qrarr` moved the clinical worst path from 271.0 ps to 104.0 ps of slack, now a read of the
+histogram register file of `fw_gate` (a unit that did not change), and the total-body one from
+60.5 ps to 170.0 ps.
 
 | variant | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
 | --- | --- | --- | --- | --- | --- | --- |
-| clinical | 426,129 | 31 | 67,499.6 | 271.0 | -1.9 | 144 |
-| total-body | 581,443 | 96 | 106,177.2 | 60.5 | -2.3 | 195 |
+| clinical | 424,885 | 31 | 67,394.9 | 104.0 | -1.9 | 144 |
+| total-body | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
-`geom_table`, the laid-out piece with macros (Layout), the flow's hold repair closes them. The
-clinical netlist of 5db173b passes the start from X with a one-cycle reset and
-`test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 520 s of Icarus run time for
-the test), and so does the total-body netlist (`make gls-total_body`, 7,847 cycles, 1,221 s).
+the laid-out pieces with macros (Layout), the flow's hold repair closes them, except on `gate`,
+where one pin stays 0.3 ps short. The netlists of f4bcbff pass the start from X with a one-cycle
+reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
+time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
 
 ## Layout
 
