@@ -170,10 +170,9 @@ latency of `test_latency_short_frames` did not move with the shorter prediction,
 time does not set it.
 
 Full-block synthesis (`make synth`) on f4bcbff, before placement. The later commits change no
-RTL. Against the run on 5db173b, the zone sample slice and the abort change of `fw_pred` and
-`fw_qrarr` moved the clinical worst path from 271.0 ps to 104.0 ps of slack, now a read of the
-histogram register file of `fw_gate` (a unit that did not change), and the total-body one from
-60.5 ps to 170.0 ps.
+RTL. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
+of the histogram register file of `fw_gate`, a unit that did not change, and the total-body worst
+slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked into.
 
 | variant | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
 | --- | --- | --- | --- | --- | --- | --- |
