@@ -420,8 +420,30 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   between its samples, and with `PRED_EN` the inline gate of those frames follows it. With a
   nonzero `RESID_LIMIT` the frame after such a frame is then likely flagged irregular. No register
   shows when a frame's marker has left, so a host cannot place its push outside the window in which
-  it may count for either of two frames, and the rule does not say which samples the first frame
-  of a scan takes (design review CR-28 to CR-30).
+  it may count for either of two frames (design review CR-29 and CR-30). A `COMMIT.FRAME` written
+  while the block is disabled sends its abort down the frame path like a disable, and no test
+  pushes a host sample ahead of it (CR-28).
+- The requirement that input ready stays high except for one beat per frame boundary is met for
+  frames of at least 4,096 cycles. Shorter frames hold the input behind their closing beats, so
+  that a marker has at most one frame ahead of it (Fireweed-DDG interface, Input hold). Nothing is
+  lost, and `CNT_STALL` counts the cycles.
+- The ring and transaxial coordinate tables are written only while the block is disabled, and a
+  write while enabled is refused with SLVERR. The requirement that tables change mid-stream is met
+  by the filter coefficient table, whose sets are committed with the frame group. The coordinate
+  memory holds one table of axial positions by ring and one of transaxial positions by crystal
+  within a ring, shared by every ring, so a scanner whose rings are not alike cannot be described.
+- Design review entries without a test of their own: CR-14 (a full reset at a block end under an
+  operand fetch, checked by reading), CR-15 (a hazard for a later change that lets the rows of the
+  next frame start early), CR-25 (a theta load in the cycle of the first solve result, covered by
+  an assertion that every prediction and top-level test runs, but never driven) and CR-26 (the
+  clinical step datapath, run only by the top-level clinical tests).
+- The ring model of the trace tests judges every record drop, but `test_trace_records` never
+  brings the ring near full, so the full boundary is run only by `test_trace_overflow` and
+  `test_trace_error_rewind`. The geometry tests do not pass errors of the ring model on to the
+  testbench, and a clear of `CTRL.TRACE_ENABLE` while records wait is not modelled.
+- `test_marker_delay_stamp` asserts that the stamp at the filter's phase delay (3 frames) agrees
+  with the phantom's true gate better than the stamp at 0. Agreement peaks at 4 frames (the group
+  delay), and a delay applied twice would still pass in the clinical variant.
 - A host read of theta through the model window answers in 2 or more cycles (1 before the theta
   versions).
 - The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
