@@ -429,7 +429,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   lost, and `CNT_STALL` counts the cycles.
 - The ring and transaxial coordinate tables are written only while the block is disabled, and a
   write while enabled is refused with SLVERR. The requirement that tables change mid-stream is met
-  by the filter coefficient table, whose sets are committed with the frame group. The coordinate
+  by the filter coefficient table, whose shadow bank the next frame commit makes active. The coordinate
   memory holds one table of axial positions by ring and one of transaxial positions by crystal
   within a ring, shared by every ring, so a scanner whose rings are not alike cannot be described.
 - Design review entries without a test of their own: CR-14 (a full reset at a block end under an
