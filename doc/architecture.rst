@@ -566,7 +566,8 @@ of every context.
      - Use
    * - ``i_zone_valid``, ``i_zone``, ``o_zone_ready``
      - in
-     - Zone samples from ``fw_cond`` (``zone_sample_t``).
+     - Zone samples from ``fw_cond`` through the register slice in ``fw_ddg``
+       (``zone_sample_t``).
    * - ``i_host_push_valid``, ``i_host_push_ctx``, ``i_host_y``
      - in
      - Host sample push, held until ``o_host_taken`` pulses.
@@ -1628,7 +1629,7 @@ therefore read as zero within their word. The word address is
 {half, context, step / 2, tap / 4}.
 
 Each bank has two halves. The array fills the half after that of the last
-``mframe`` taken, while the prediction reads the other. A half is busy from the
+``mframe`` of a closed frame, while the prediction reads the other. A half is busy from the
 ``mframe`` that names it until the prediction of that frame has read it, and
 the tap unit starts no fetch into a busy half. The array therefore waits only
 when both halves hold frames that are not yet predicted. For each half and

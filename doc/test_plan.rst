@@ -324,11 +324,11 @@ in the same form, so the table can be refreshed from a full run.
    * - ``top_model_clinical``, ``top_model_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_model.py``, ``dv/top/test_model_blocks.py``
-     - 13
+     - 15
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``
-     - 12
+     - 14
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_gating.py``

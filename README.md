@@ -79,6 +79,7 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (warnings as errors, reasoned waivers in the Makefile and `rtl/lint.vlt`) on both variants |
 | `make test` | the known failure rules of the test runner (`dv/test_known_failures.py`), then every cocotb suite on Verilator (`python3 dv/run_tests.py`), both variants, fixed seeds, and the stream, trace, gating and counter suites again at stimulus seeds 2 and 3 |
+| `make test-runner` | the self-test of the test runner's known failure rules (`dv/test_known_failures.py`), which `make test` runs first |
 | `make test-seeds` | the stream, trace, gating and counter suites alone, at `SEED` and at stimulus seeds 2 and 3 |
 | `make coverage` | after `make test`, merges its line and branch coverage and cover points and checks them against the targets |
 | `make elab` | Yosys with the slang front end on both variants: no latch, loop, undriven or multiply driven net. Then every size parameter of a unit out of its range, which must fail elaboration with its bound check's message (`scripts/elab_bounds.sh`) |
@@ -221,14 +222,14 @@ path split between two units adds up to the period. Each share was measured on t
 synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
 constraints, read from its RTL. Where the neighbour has been routed and takes more there, the
 share covers the routed figure too (`port` lines of `make -C syn retime-<piece>`). The
-total-body `fw_qrarr` is too large to synthesize alone, so the shares of its feeder, pair FIFO
-and theta return come from its clinical netlist. Where both ends of a port have logic, the two
+total-body `fw_qrarr` has no unit netlist with port figures on the current sources (its last
+synthesis is from cb6244b), so the shares of its feeder, pair FIFO and theta return come from its
+clinical netlist. Where both ends of a port have logic, the two
 budgets are set from the two figures. The frame group of `fw_csr`, for example, leaves its flops
 after 138 ps and keeps the 200 ps default in `fw_geom`, so the output budget in `fw_csr` is
 1,300 ps, enough for the 1,243 ps of the TOF width multiply that it sets in `fw_geom`. Where a path
-leaves a unit and comes back into it through a neighbour (the zone sample of `fw_cond` through
-the feeder of `fw_qrarr`, the frame of `fw_pred` through `fw_gate` and its theta return through
-`fw_qrarr`), the output and input budgets of that unit are set together, so that the whole loop
+leaves a unit and comes back into it through a neighbour (the frame of `fw_pred` through
+`fw_gate` and its theta return through `fw_qrarr`), the output and input budgets of that unit are set together, so that the whole loop
 adds up to the period. The block's own ports keep their full-block figures. The reset
 is cut until placement, because its net is buffered only then, and is timed like any other
 input from the clock tree step on. From that step on, every port delay counts from the clock at
@@ -239,8 +240,8 @@ A routed piece can be checked against changed budgets without a new layout. `mak
 retime-<piece>` reads the routed database and extracted parasitics of `make pnr-<piece>` from
 `PNR_BUILD`, replaces its port delays with those of `syn/constraint.sdc` as `syn/after_place.tcl`
 reads it (`syn/retime.tcl`), and writes the WC setup and BC hold WNS and the worst setup path of
-every port to `retime.txt` in the reports folder of the run. It fails on a missing line or a
-negative slack.
+every port to `retime.txt` in the reports folder of the run. It fails on a missing WNS line or a
+negative slack. A port with no timed path gets no line.
 
 | piece | module and parameters | size laid out and why |
 | --- | --- | --- |
@@ -256,9 +257,9 @@ negative slack.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed and globally routed with the default 200 ps on every port, before the shares of `fw_ingress` and `fw_codacc` were measured. Timed in OpenROAD on that placement, with parasitics estimated from it and `syn/constraint.sdc` read as `syn/after_place.tcl` reads it, the three ports whose budgets have changed keep at least 1,221 ps of WC setup slack. Its own budgets are the same on 85124c0, and it has no routed result to time them on. |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again in OpenROAD on its routed netlist and parasitics, with the measured shares, it missed by 306.9 ps at `o_zone`, whose FIFO head arrived at 879 ps against the 572 ps that the feeder of `fw_qrarr` left it. The zone samples now pass a register slice in `fw_ddg` on their way to `fw_qrarr`, so `o_zone` meets a flop, and timed again by `syn/retime.tcl` with the budgets of 85124c0, the routed `cond` has 463.0 ps of WC setup slack (at `i_zone_ready`) and 8.3 ps of BC hold slack. |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout below ran with the default 200 ps on every port, before the shares of its neighbours were measured. Timed again by `syn/retime.tcl` on its routed netlist and parasitics with the budgets of 85124c0, its worst WC setup slack is 39.7 ps, at `i_theta_ready`, and its worst BC hold slack is 15.1 ps. |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout ran with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout ran on 5db173b with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). Since then an abort keeps its operand half (7034139), a change of a few gates that has not been laid out. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -314,7 +315,7 @@ standard cells and macros in the core.
 | `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b (no change to `fw_csr` since) |
 | `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
-| `pred` | 43,465 | 43,906 | 12 | 22,317.7 | 40.8% | 366.1 | 15.1 (15.1 at the macro pins) | 0 | 0 | `make pnr-pred` on 5db173b (no change to `fw_pred` since) |
+| `pred` | 43,465 | 43,906 | 12 | 22,317.7 | 40.8% | 366.1 | 15.1 (15.1 at the macro pins) | 0 | 0 | `make pnr-pred` on 5db173b (before the abort change of 7034139) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
@@ -434,16 +435,18 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   within a ring, shared by every ring, so a scanner whose rings are not alike cannot be described.
 - Design review entries without a test of their own: CR-14 (a full reset at a block end under an
   operand fetch, checked by reading), CR-15 (a hazard for a later change that lets the rows of the
-  next frame start early), CR-25 (a theta load in the cycle of the first solve result, covered by
-  an assertion that every prediction and top-level test runs, but never driven) and CR-26 (the
-  clinical step datapath, run only by the top-level clinical tests).
+  next frame start early), CR-25 (a theta load in the cycle of the first solve result, checked by
+  an assertion in every prediction and top-level test, although no test drives it), CR-26 (the
+  clinical step datapath, run only by the top-level clinical tests) and CR-30 (the host-sample item
+  above).
 - The ring model of the trace tests judges every record drop, but `test_trace_records` never
   brings the ring near full, so the full boundary is run only by `test_trace_overflow` and
   `test_trace_error_rewind`. The geometry tests do not pass errors of the ring model on to the
   testbench, and a clear of `CTRL.TRACE_ENABLE` while records wait is not modelled.
 - `test_marker_delay_stamp` asserts that the stamp at the filter's phase delay (3 frames) agrees
-  with the phantom's true gate better than the stamp at 0. Agreement peaks at 4 frames (the group
-  delay), and a delay applied twice would still pass in the clinical variant.
+  with the phantom's true gate better than the stamp at 0. A replay of its scans through the model
+  alone, at stamps of 0 to 7 frames (not part of the testbench), gave the best agreement at 4
+  frames (the group delay), and a delay applied twice would still pass in the clinical variant.
 - A host read of theta through the model window answers in 2 or more cycles (1 before the theta
   versions).
 - The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
@@ -464,12 +467,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
   layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
-  too. `div` was checked before placement only, because its router needs about 9 GB. `tag` and `geom_table` have no changed budget and
+  too. `div` was checked before placement only, because the routed database of its run on e6a2526 is not at hand and a new layout needs about 9 GB in the router. `tag`, `geom_table` and `cordic_vec` have no changed budget and
   were not run again. `geom` has no routed result, so it has not been timed with these budgets
   after routing (see its row under Layout). No changed port misses its budget. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
 
-  | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | changed ports, worst WC setup slack (ps) |
+  | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | ports whose budget differs from that of the layout, worst WC setup slack (ps) |
   | --- | --- | --- | --- | --- |
   | `ingress` | `make -C syn pnr-ingress` on 84b91c5 (its budgets as on 85124c0), ports from `make -C syn retime-ingress` on 821fd76 | 525.9 | 25.6 | `o_geom_valid` 1,583.4, `o_geom_lanes` 1,756.0 |
   | `qr_sched` | `make -C syn pnr-qr_sched` on 19cf2fe (its budgets as on 85124c0), ports from `make -C syn retime-qr_sched` on c29c08b | 612.5 | 44.4 | `i_pair_pop` 1,167.6 |
@@ -479,8 +482,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
   | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
   | `gate` | re-timed, routed by `make pnr-gate` on 5db173b | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
-  | `pred` | re-timed | 39.7 | 15.1 | none |
-  | `cond` | re-timed | 463.0 | 8.3 | none |
+  | `pred` | re-timed | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
+  | `cond` | re-timed | 463.0 | 8.3 | `i_zone_ready` 463.0 |
   | `codacc` | re-timed | 680.0 | 11.7 | none |
   | `qr_taps` | re-timed | 1,104.5 | 8.2 | none |
 
