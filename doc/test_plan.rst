@@ -1558,8 +1558,7 @@ and each test logs which shifts it ran.
        ``WINDOW_LEN`` 1,024 and 2,047. Each scan gives 1,024 frames in the
        low half of the bins and then 400 or 320 frames in the high half, with
        weights of 1 to 3,999. ``window_len`` of ``frame_cfg_t`` must be at
-       least 11 bits wide.
-     - In both scans the learning flag is set in frames 0 to 1,022 and clear
+       least 11 bits wide. In both scans the learning flag is set in frames 0 to 1,022 and clear
        from frame 1,023 on, as for W = 1,024. After the window has filled,
        every new frame removes the oldest entry, so the model's top
        threshold moves into the high half, and every marker and result
