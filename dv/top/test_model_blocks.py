@@ -437,6 +437,7 @@ class test_every_order_lstsq(FwTest):
                                 f"lstsq error {models.lstsq_worst:.2e}")
             bench.check(compared == ORDER_BLOCKS,
                         f"order {order}: {compared} of {ORDER_BLOCKS} blocks compared")
+        models.lstsq_worst = max(worst.values(), default=0.0)
         models.report("every order")
         assert models.failed or (sorted(worst) == list(range(1, MAX_ORDER + 1))
                                  and longest >= 64), \
