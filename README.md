@@ -134,41 +134,41 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 438 of 441, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (1,577 s with 8 jobs in the last `.ci/run` on 774a009, on a machine loaded by one layout) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,054 of 4,092 lines) | | at least 90% | `make coverage` |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 469 of 472, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (1,599 s with 4 jobs in the last `.ci/run` on 17c2585, on a machine loaded by one layout) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,056 of 4,094 lines) | | at least 90% | `make coverage` |
 | branch coverage of the RTL, merged the same way | 99.5% (1,201 of 1,207 arms) | | at least 90% | `make coverage` |
 | cover point bins hit, all suites merged | 407 of 407, none excluded | | all | `make coverage` |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
-| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,980 cycles (4 zones) | 2,788 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,981 cycles (4 zones) | 2,789 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
 | largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 4,318, 4,350 and 4,345 cycles, 38 of 81 markers over the limit | 4,096 cycles | `make test` (`test_latency_short_frames`) |
-| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,903, 2,047 and 446 cycles (two-tag beats sent as consecutive beats) | 2,711, 3,251 and 3,792 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,904, 2,048 and 446 cycles (two-tag beats sent as consecutive beats) | 2,712, 3,252 and 3,793 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
 | prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
 | array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
-| model filter output against `scipy.signal.sosfilt`, worst | 0.499 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
+| filter output of the block (trace record C of a one-zone scan) against `scipy.signal.sosfilt`, worst over four designs | 0.494 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks in 378 s, 103 s of them in `cover_queue` (the last `.ci/run` on 774a009) | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived), 20 rows in control logic and 20 in data, 410 s with 8 jobs (the last `.ci/run` on 774a009) | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
+| formal proofs and cover checks | 19 of 19 tasks in 291 s of task time, 66 s of them in `cover_queue` (the last `.ci/run` on 17c2585) | | all | `make formal` |
+| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived), 20 rows in control logic and 20 in data, 482 s with 4 jobs (the last `.ci/run` on 17c2585) | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
-model tests run in both variants and print the same figures to the precision shown. The filter,
-plant and norm figures come from a full run no later than 6d821d5, whose commit is not
-recorded. They were not read again after the conditioning products moved to `fw_booth_csa`
-(1458fd4) or after any later change. The prediction test prints its figure, while
+model tests run in both variants and print the same figures to the precision shown, and the
+figures above were read from the logs of the last `.ci/run` on 17c2585. The prediction test
+prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
 counts from the last zone sample of a frame. The update rows of one context no longer wait for the operand
 fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
 total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
-the last `.ci/run` on 774a009, after the prediction moved to one shared product tree. The largest
-latency of `test_latency_short_frames` did not move with the shorter prediction, so the prediction
-time does not set it.
+the last `.ci/run` on 17c2585. Against the run on 774a009, the register slice of the zone samples
+added one cycle to those of `test_latency_order8` and `test_two_closes_after_block_end` but for
+the last marker of the latter. The largest latency of `test_latency_short_frames` did not move
+with it, nor with the shorter prediction before it, so neither sets that latency.
 
 Full-block synthesis (`make synth`) on f4bcbff, before placement. The later commits change no
 RTL. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
