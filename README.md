@@ -257,7 +257,7 @@ negative slack. A port with no timed path gets no line.
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was placed with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout ran with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout ran on 5db173b with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). Since then an abort keeps its operand half (7034139), a change of a few gates that has not been laid out. |
 
@@ -319,6 +319,7 @@ standard cells and macros in the core.
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
+| `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
 | `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b with the flow's default hold margin (no change to `fw_gate` since), timed again with the current budgets by `syn/retime.tcl` (Known issues) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
@@ -352,6 +353,46 @@ contexts with pipelines of 2 iterations has 85,468 cells (4 macros, WC setup WNS
 WNS -2.2 ps at 8 endpoints, all at register-file macro pins) from `make -C syn synth-unit
 UNIT=fw_qr_ctx VARIANT=1 PARAMS="CONTEXTS 4 CORDIC_ITERATIONS 2"` on 5db173b.
 The architecture description gives the reasons for the units that are large for their work (Area).
+
+## Release 1.0
+
+Release 1.0 is the block as described under Features, built from one source for both variants.
+Every feature of the specification is in the RTL, wired into `fw_ddg` and checked at the top level
+by the test files below, against the reference model. No known fault corrupts or loses data or
+hangs the block. What is missed or not yet done is in the known issues below, each with its reason.
+
+| feature | top-level tests |
+| --- | --- |
+| words passed in order, gate field of well-formed events written, partial-keep lanes dropped and counted, reserved words and out-of-range events forwarded and counted | `dv/top/test_stream.py` |
+| time-tag extension to 48 bits, gaps counted, frames of 1 to 65,535 tags, an event and a closing tag or two closing tags in one beat | `dv/top/test_stream.py`, `dv/top/test_regs.py`, `dv/top/test_trace.py` |
+| axial center of distribution from the ring table, transaxial centers and the TOF shift in the total-body variant | `dv/top/test_frame.py`, `dv/top/test_geometry.py` |
+| per-zone 48-bit sums in two frame banks, prompts added and delayed events subtracted, minimum count | `dv/top/test_frame.py`, `dv/top/test_trace.py` |
+| conditioning: baseline, up to four biquads chosen by the rate bin, padding delay, polarity, weighted combination | `dv/top/test_frame.py`, `dv/top/test_gating.py` |
+| QR-RLS model per zone, order 1 to 8, blocks of 4 to 1,024, forgetting, covariance resetting, regressor taps, pivot floor, host samples and read-back | `dv/top/test_model.py`, `dv/top/test_model_blocks.py` (blocks of 1,024 in `dv/unit/qrarr`) |
+| prediction up to 8 frames ahead, residual rejection, breathing rate | `dv/top/test_gating.py` |
+| fixed, equal-count and quiescent gating, histogram over a learning window of up to 1,024 frames, hysteresis, reject gate, inline gate | `dv/top/test_gating.py`, `dv/top/test_frame.py` (windows of 1,024 in `dv/unit/gate`) |
+| one gate marker per frame, input ready and the input hold | `dv/top/test_stream.py`, `dv/top/test_gating.py`, `dv/top/test_trace.py` |
+| motion trace records in a host ring buffer, overflow drops, error rewind | `dv/top/test_trace.py` |
+| registers, shadow and active configuration, commits, counters, interrupt, reconfiguration during a scan, reset | `dv/top/test_regs.py`, `dv/top/test_counters.py`, `dv/top/test_reconfig.py` |
+
+Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make gls` run outside it.
+
+| check | result | commit | run |
+| --- | --- | --- | --- |
+| lint | pass, Verilator `-Wall` and slang on both variants | 17c2585 | `make lint` |
+| elab | pass on both variants, and 30 of 30 out-of-range size parameters refused | 17c2585 | `make elab` |
+| test | 469 of 472 passed, 3 known failures, none failed | 17c2585 | `make test` |
+| coverage | 99.1% of lines, 99.5% of branches, 407 of 407 cover point bins | 17c2585 | `make coverage` |
+| formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
+| mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
+| synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
+| pnr | PNR_ROW | PNR_COMMIT | `make pnr-<piece>` |
+| gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
+
+The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
+The commits after 17c2585 change the layout constraints and scripts, the documents and one log
+line of `test_model_blocks.py` (the suites `top_model_clinical` and `top_model_total_body` were run
+again on it and pass). The commits after f4bcbff change no RTL.
 
 ## Known issues
 
@@ -468,8 +509,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
   layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
   too. `div` was checked before placement only, because the routed database of its run on e6a2526 is not at hand and a new layout needs about 9 GB in the router. `tag`, `geom_table` and `cordic_vec` have no changed budget and
-  were not run again. `geom` has no routed result, so it has not been timed with these budgets
-  after routing (see its row under Layout). No changed port misses its budget. Before placement,
+  were not run again. No changed port misses its budget. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
 
   | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | ports whose budget differs from that of the layout, worst WC setup slack (ps) |
@@ -484,6 +524,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | `gate` | re-timed, routed by `make pnr-gate` on 5db173b | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
   | `pred` | re-timed | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
   | `cond` | re-timed | 463.0 | 8.3 | `i_zone_ready` 463.0 |
+  | `geom` | `make -C syn retime-geom` on 719fb56, routed by `make pnr-geom` on 5db173b | 454.7 | 15.6 | `i_valid` 1,254.4, `o_lanes` 1,462.4, `o_valid` 1,814.8 |
   | `codacc` | re-timed | 680.0 | 11.7 | none |
   | `qr_taps` | re-timed | 1,104.5 | 8.2 | none |
 
@@ -503,7 +544,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on 774a009 (lint, elab, 19 formal tasks, 40 mutant rows, test at three
-  stimulus seeds and coverage) passed in 2,419 s (40 minutes) on an 8-core machine loaded by one
-  layout. It has not been timed on an idle machine. Its `make test` alone took 26 minutes, past
-  the ten minutes that lint, test and elab should take together.
+- The last `.ci/run` on 17c2585 (lint, elab, 19 formal tasks, 40 mutant rows, test at three
+  stimulus seeds and coverage) passed in 2,410 s (40 minutes) with 4 jobs on an 8-core machine
+  loaded by one layout and two syntheses. It has not been timed on an idle machine or with 8
+  jobs. Its `make test` alone took 1,599 s, past the ten minutes that lint, test and elab should
+  take together, although the suites now share two top-level builds and the testbench reads its
+  signals more cheaply (about 20% less simulation time on the longest test). Most of the rest is
+  the Python side of the testbench in the long top-level tests.
