@@ -85,10 +85,6 @@ ingress_UTILIZATION := 20
 cordic_vec_UTILIZATION := 30
 cordic_rot_UTILIZATION := 30
 
-# the hold of gate at a register-file pin missed by 0.3 ps after routing with the flow's hold repair
-# at its default margin, so that repair keeps 10 ps for the wires that detailed routing adds
-gate_HOLD_MARGIN := 10
-
 pnr: $(addprefix pnr-,$(PIECES))
 
 .PHONY: $(addprefix pnr-,$(PIECES))
@@ -96,8 +92,7 @@ pnr: $(addprefix pnr-,$(PIECES))
 $(addprefix pnr-,$(PIECES)): pnr-%:
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES) \
-	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION)) \
-	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN))
+	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION))
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*

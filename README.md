@@ -199,9 +199,7 @@ runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), 
 threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization
 in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
-did not finish its first iteration in three hours). A piece may also set the margin that the flow's
-hold repair keeps (`gate` keeps 10 ps, because with the default its hold at a register-file pin
-missed by 0.3 ps after routing).
+did not finish its first iteration in three hours).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
@@ -419,20 +417,19 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- `make pnr` has run only in part. `tag`, `geom_table`, `qr_sched`, `ingress`, `div`, `cond`,
-  `csr`, `qr_taps`, `pred`, `codacc` and `trace` pass. `cordic_rot` has had two attempts without a routed result: it
-  was stopped after 3 hours in its first detailed routing iteration, and in the next run its router
-  was killed by the machine's memory limit in the same iteration (11.9 GB peak with 3 threads,
-  2,567 violations at 70%). `gate` was in detailed routing when an earlier run ended, and in the
-  last run its router was killed by the memory limit at 70% of the first iteration (10.0 GB, 3,872
-  violations) while a second router ran beside it. A further run of `gate` was stopped a few
-  minutes into detailed routing to leave memory for `trace`. `cordic_vec` was stopped at the start of detailed routing in an
-  earlier run, and `geom` has been placed and globally routed on 5db173b but not detail-routed. The
-  detailed router of the flow needs about 9 GB for 25,000 cells (`csr`) and about 16 GB for
-  45,000 cells with register-file macros (`cond` 16.6 GB, `pred` 15.6 GB, 4 threads), so on this
-  24 GB machine one large piece routes at a time. The own logic of `fw_qr_ctx` and `fw_qrarr` has
-  no piece (Layout), so those paths are timed only in synthesis. Release 1.0 is not marked until
-  every piece is laid out or its miss is recorded after two attempts.
+- Layout misses. `gate` routes with no DRC violation and 411.6 ps of WC setup slack, but its BC
+  hold slack is -0.3 ps at a write-data pin of a register file of `fw_gate_hist`, driven straight
+  from a flop (`make pnr-gate` on 5db173b). The second attempt, with the flow's hold repair keeping
+  a 10 ps margin from the clock tree on (`HOLD_SLACK_MARGIN=10`), ended at -3.0 ps at another
+  register file of the same unit. `cordic_rot` has had two attempts without a routed result: the
+  first was stopped after 3 hours in its first detailed routing iteration, and in the second its
+  router was killed by the machine's memory limit in the same iteration (11.9 GB peak with 3
+  threads, 2,567 violations at 70%), both at 40% utilization. It has been placed and globally
+  routed at 30% on acd325b, and its detailed route was not run again. The own logic of `fw_qr_ctx`
+  and `fw_qrarr` has no piece (Layout), so those paths are timed only in synthesis. The detailed
+  router of the flow needs about 9 GB for 25,000 cells (`csr`) and 16 to 18 GB for 45,000 cells
+  with register-file macros (`cond`, `pred`, `geom`), so on this 24 GB machine one large piece
+  routes at a time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
