@@ -318,7 +318,7 @@ standard cells and macros in the core.
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
-| `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b with the flow's default hold margin (no change to `fw_gate` since), timed again with the current budgets by `syn/retime.tcl` (Known issues) |
+| `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (no change to `fw_gate` since), the better of two attempts, timed again with the current budgets by `syn/retime.tcl` (Known issues) |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
