@@ -384,7 +384,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 13 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets). `gate` misses BC hold by 0.3 ps and `cordic_rot` has no routed result, each after two attempts. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 13 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps and `cordic_rot` has no routed result, each after two attempts. `pred` was laid out before the abort change of 7034139. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
