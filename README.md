@@ -257,7 +257,7 @@ negative slack. A port with no timed path gets no line.
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout ran with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its layout ran on 5db173b with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). Since then an abort keeps its operand half (7034139), a change of a few gates that has not been laid out. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. It was laid out again on f4bcbff, after an abort came to keep its operand half (7034139), with its budgets as set in a4a0bd7. Its worst WC setup path starts at `i_theta_ready`, whose budget leaves it the part of the theta return loop through `fw_qrarr` behind the theta FIFO count of `fw_pred_solve`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -313,7 +313,7 @@ standard cells and macros in the core.
 | `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b (no change to `fw_csr` since) |
 | `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
-| `pred` | 43,465 | 43,906 | 12 | 22,317.7 | 40.8% | 366.1 | 15.1 (15.1 at the macro pins) | 0 | 0 | `make pnr-pred` on 5db173b (before the abort change of 7034139) |
+| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | 18.5 (18.5 at the macro pins) | 0 | 0 | `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (no change to `fw_pred` or its budgets since) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
@@ -384,7 +384,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 13 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps and `cordic_rot` has no routed result, each after two attempts. `pred` was laid out before the abort change of 7034139. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 13 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps and `cordic_rot` has no routed result, each after two attempts. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -519,7 +519,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
   | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
   | `gate` | re-timed, routed by `make pnr-gate` on 5db173b | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
-  | `pred` | re-timed | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
+  | `pred` | re-timed, routed by `make pnr-pred` on 5db173b, before its new layout | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
+  | `pred` | laid out again by `make pnr-pred` on f4bcbff, ports from `make -C syn retime-pred` on c0e23aa | 71.1 | 18.5 | `i_theta_ready` 71.1, `i_frame_ready` 362.3 |
   | `cond` | re-timed | 463.0 | 8.3 | `i_zone_ready` 463.0 |
   | `geom` | `make -C syn retime-geom` on 719fb56, routed by `make pnr-geom` on 5db173b | 454.7 | 15.6 | `i_valid` 1,254.4, `o_lanes` 1,462.4, `o_valid` 1,814.8 |
   | `codacc` | re-timed | 680.0 | 11.7 | none |
