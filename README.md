@@ -257,7 +257,7 @@ negative slack. A port with no timed path gets no line.
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout ran with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,465 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. It was laid out again on f4bcbff, after an abort came to keep its operand half (7034139), with its budgets as set in a4a0bd7. Its worst WC setup path starts at `i_theta_ready`, whose budget leaves it the part of the theta return loop through `fw_qrarr` behind the theta FIFO count of `fw_pred_solve`. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,455 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. It was laid out again on f4bcbff, after an abort came to keep its operand half (7034139), with its budgets as set in a4a0bd7. Its worst WC setup path starts at `i_theta_ready`, on the theta return loop through `fw_qrarr`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -333,7 +333,7 @@ only constants or unread outputs at its ports would remove.
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 55,824 | 45,593 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 5db173b, and the synthesis step of `make pnr-cond` (the same flow and constraints) on 5db173b for the total-body variant |
 | `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 5db173b, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
-| `fw_pred` | 38,517 | 43,465 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b, and the synthesis step of `make pnr-pred` on 5db173b for the total-body variant |
+| `fw_pred` | 38,517 | 43,455 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b, and the synthesis step of `make pnr-pred` on f4bcbff for the total-body variant |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
 | `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
@@ -404,7 +404,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   another still adds about 540 cycles of array update and fetch. Two attempts were made: the input
   hold at one frame in process with the four-lane prediction (4,468 cycles), and the update rows
   freed from the operand fetch (4,318). Nothing is lost, and the clinical variant meets the figure.
-- `fw_pred` is 43,465 cells in the total-body variant against its budget of 40,000 (38,517
+- `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its budget of 40,000 (38,517
   clinical), after two attempts (four multiply-accumulate lanes, 62,589 cells, then the four taps
   of one step on one shared Booth tree). `fw_pred_step` alone is 23,931 cells with about 1,500
   flops, so most of it is the tree of four exact 32 x 25 products.
