@@ -404,10 +404,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   another still adds about 540 cycles of array update and fetch. Two attempts were made: the input
   hold at one frame in process with the four-lane prediction (4,468 cycles), and the update rows
   freed from the operand fetch (4,318). Nothing is lost, and the clinical variant meets the figure.
-- `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its budget of 40,000 (38,517
-  clinical), after two attempts (four multiply-accumulate lanes, 62,589 cells, then the four taps
-  of one step on one shared Booth tree). `fw_pred_step` alone is 23,931 cells with about 1,500
-  flops, so most of it is the tree of four exact 32 x 25 products.
+- `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its
+  budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
+  cells, then the four taps of one step on one shared Booth tree). `fw_pred_step` alone is 23,931
+  cells with about 1,500 flops, so most of it is the tree of four exact 32 x 25 products.
 - `fw_cond` is 45,593 cells in the total-body variant against its budget of 40,000 (55,824 in
   the clinical variant, which the budget does not name and which is larger because its two RAMs
   fall under the macro threshold at 4 zones and stay in flops), after two
