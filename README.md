@@ -199,7 +199,8 @@ runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), 
 threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization
 in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
-did not finish its first iteration in three hours).
+did not finish its first iteration in three hours, while at 30% its detailed route and the steps
+after it took 14 minutes).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
@@ -317,6 +318,7 @@ standard cells and macros in the core.
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
+| `cordic_rot` | 41,533 | 40,431 | 0 | 19,050.6 | 30.3% | 239.5 | 12.7 | 0 | 0 | `make pnr-cordic_rot` on acd325b, the third attempt and the first at 30% (no change to `fw_qr_cordic` or its constraints since), also by `make -C syn retime-cordic_rot` on 2132b8d |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
 | `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (no change to `fw_gate` since), the better of two attempts, timed again with the current budgets by `syn/retime.tcl` (Known issues) |
 
@@ -384,7 +386,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 13 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps and `cordic_rot` has no routed result, each after two attempts. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 14 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps after two attempts. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -421,11 +423,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   hold slack is -0.3 ps at a write-data pin of a register file of `fw_gate_hist`, driven straight
   from a flop (`make pnr-gate` on 5db173b). The second attempt, with the flow's hold repair keeping
   a 10 ps margin from the clock tree on (`HOLD_SLACK_MARGIN=10`), ended at -3.0 ps at another
-  register file of the same unit. `cordic_rot` has had two attempts without a routed result: the
-  first was stopped after 3 hours in its first detailed routing iteration, and in the second its
-  router was killed by the machine's memory limit in the same iteration (11.9 GB peak with 3
-  threads, 2,567 violations at 70%), both at 40% utilization. It has been placed and globally
-  routed at 30% on acd325b, and its detailed route was not run again. The own logic of `fw_qr_ctx`
+  register file of the same unit. The own logic of `fw_qr_ctx`
   and `fw_qrarr` has no piece (Layout), so those paths are timed only in synthesis. The detailed
   router of the flow needs about 9 GB for 25,000 cells (`csr`) and 16 to 18 GB for 45,000 cells
   with register-file macros (`cond`, `pred`, `geom`), so on this 24 GB machine one large piece
