@@ -85,6 +85,11 @@ ingress_UTILIZATION := 20
 cordic_vec_UTILIZATION := 30
 cordic_rot_UTILIZATION := 30
 
+# the hold of gate at the write-data pins of its register files, driven straight from flops,
+# missed by 0.3 ps after routing with the flow's default hold repair, and by 3.0 ps with a 10 ps
+# margin, so its repair keeps 30 ps from the clock tree on
+gate_HOLD_MARGIN := 30
+
 pnr: $(addprefix pnr-,$(PIECES))
 
 .PHONY: $(addprefix pnr-,$(PIECES))
@@ -92,7 +97,8 @@ pnr: $(addprefix pnr-,$(PIECES))
 $(addprefix pnr-,$(PIECES)): pnr-%:
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES) \
-	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION))
+	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION)) \
+	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN))
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*

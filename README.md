@@ -181,9 +181,8 @@ slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked int
 | total-body | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
-the laid-out pieces with macros (Layout), the flow's hold repair closes them, except on `gate`,
-where one pin stays 0.3 ps short. The netlists of f4bcbff pass the start from X with a one-cycle
-reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
+the laid-out pieces with macros (Layout), the flow's hold repair closes them (on `gate` with a
+30 ps margin). The netlists of f4bcbff pass the start from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
 time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
 
 ## Layout
@@ -200,7 +199,9 @@ threads of each run, and `RTL_DIR` another source tree. A piece may set its own 
 in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
 did not finish its first iteration in three hours, while at 30% its detailed route and the steps
-after it took 14 minutes).
+after it took 14 minutes). A piece may also set the margin that the flow's hold repair keeps
+(`gate` keeps 30 ps, because its register-file write-data pins, driven straight from flops, missed
+hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps).
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
@@ -320,7 +321,7 @@ standard cells and macros in the core.
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
 | `cordic_rot` | 41,533 | 40,431 | 0 | 19,050.6 | 30.3% | 239.5 | 12.7 | 0 | 0 | `make pnr-cordic_rot` on acd325b, the third attempt and the first at 30% (no change to `fw_qr_cordic` or its constraints since), also by `make -C syn retime-cordic_rot` on 2132b8d |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
-| `gate` (fails) | 33,341 | 32,334 | 10 | 17,970.7 | 40.4% | 411.6 | -0.3 (-0.3 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (no change to `fw_gate` since), the better of two attempts, timed again with the current budgets by `syn/retime.tcl` (Known issues) |
+| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | 11.1 (11.1 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (no change to `fw_gate` since) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -386,7 +387,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 14 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). `gate` misses BC hold by 0.3 ps after two attempts. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -419,12 +420,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- Layout misses. `gate` routes with no DRC violation and 411.6 ps of WC setup slack, but its BC
-  hold slack is -0.3 ps at a write-data pin of a register file of `fw_gate_hist`, driven straight
-  from a flop (`make pnr-gate` on 5db173b). The second attempt, with the flow's hold repair keeping
-  a 10 ps margin from the clock tree on (`HOLD_SLACK_MARGIN=10`), ended at -3.0 ps at another
-  register file of the same unit. The own logic of `fw_qr_ctx`
-  and `fw_qrarr` has no piece (Layout), so those paths are timed only in synthesis. The detailed
+- The own logic of `fw_qr_ctx` and `fw_qrarr` has no layout piece (Layout), so those paths are
+  timed only in synthesis. The hold of `gate` at its register-file write-data pins, driven
+  straight from flops, closed only with a 30 ps margin in the flow's hold repair. The detailed
   router of the flow needs about 9 GB for 25,000 cells (`csr`) and 16 to 18 GB for 45,000 cells
   with register-file macros (`cond`, `pred`, `geom`), so on this 24 GB machine one large piece
   routes at a time.
@@ -516,7 +514,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | `div` | `make -C syn synth-unit UNIT=fw_div VARIANT=1` on 85124c0, before placement | 762.9 | 23.1 | `i_solve_res_credit` 1,500.1, `o_cod_res_valid` 1,255.3 |
   | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
   | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
-  | `gate` | re-timed, routed by `make pnr-gate` on 5db173b | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
+  | `gate` | re-timed, routed by `make pnr-gate` on 5db173b with the default hold margin | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
+  | `gate` | laid out again with the 30 ps hold margin, ports from `make -C syn retime-gate` on 9b58bf1 | 408.9 | 11.1 | `i_pred` 1,601.0 |
   | `pred` | re-timed, routed by `make pnr-pred` on 5db173b, before its new layout | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
   | `pred` | laid out again by `make pnr-pred` on f4bcbff, ports from `make -C syn retime-pred` on c0e23aa | 71.1 | 18.5 | `i_theta_ready` 71.1, `i_frame_ready` 362.3 |
   | `cond` | re-timed | 463.0 | 8.3 | `i_zone_ready` 463.0 |
@@ -524,7 +523,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   | `codacc` | re-timed | 680.0 | 11.7 | none |
   | `qr_taps` | re-timed | 1,104.5 | 8.2 | none |
 
-  The routed `gate` misses hold at the fast corner by 0.3 ps at a write data pin of a
+  The first routed `gate` missed hold at the fast corner by 0.3 ps at a write data pin of a
   register-file macro of its histogram, which no port budget touches. The share that
   `fw_trace` takes behind the result valid of `fw_div` (677 ps) was measured on the routed
   `trace`, because `fw_trace` had no unit netlist with port figures.
