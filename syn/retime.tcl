@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -34,13 +35,7 @@ foreach port [get_ports -quiet *] {
   if {$name eq "i_clk"} {
     continue
   }
-  if {[get_property $port direction] eq "input"} {
-    set path [lindex [find_timing_paths -from $port -path_delay max -scenes WC \
-      -group_path_count 1 -endpoint_path_count 1] 0]
-  } else {
-    set path [lindex [find_timing_paths -to $port -path_delay max -scenes WC \
-      -group_path_count 1 -endpoint_path_count 1] 0]
-  }
+  set path [worst_port_path $port]
   if {$path eq ""} {
     continue
   }

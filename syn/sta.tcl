@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
 load_design 1_synth.odb 1_synth.sdc
 
 # the reset net is buffered only during placement, so before that only data pins are timed
@@ -76,13 +77,7 @@ foreach port $budget_ports {
   if {$name eq "i_clk"} {
     continue
   }
-  if {[get_property $port direction] eq "input"} {
-    set path [lindex [find_timing_paths -from $port -path_delay max -scenes WC \
-      -group_path_count 1 -endpoint_path_count 1] 0]
-  } else {
-    set path [lindex [find_timing_paths -to $port -path_delay max -scenes WC \
-      -group_path_count 1 -endpoint_path_count 1] 0]
-  }
+  set path [worst_port_path $port]
   if {$path eq ""} {
     puts $ports_rpt "$name none"
     continue

@@ -535,8 +535,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   of `fw_qr_comp` and `fw_qr_scale`, and the valid-held-until-ready assertion of each interface.
   They were left as they are because the layouts and the gate-level runs were made on these
   sources. The testbench repeats some code too, for example the scan setup at the start of several
-  top-level tests, two hold checks of the conditioning testbench, the record types of the trace
-  model and the port report shared by `syn/sta.tcl` and `syn/retime.tcl`.
+  top-level tests, the opening steps of the conditioning tests and the summary lines of
+  `syn/pnr_sta.tcl` and `syn/retime.tcl`.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
