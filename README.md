@@ -534,7 +534,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   bank write of `fw_csr` for its three banks, the constant multiply with rounding and saturation
   of `fw_qr_comp` and `fw_qr_scale`, and the valid-held-until-ready assertion of each interface.
   They were left as they are because the layouts and the gate-level runs were made on these
-  sources. The testbench repeats some code too, for example the scan setup at the start of several
+  sources. Some testbench and script code repeats too, for example the scan setup at the start of several
   top-level tests, the opening steps of the conditioning tests and the summary lines of
   `syn/pnr_sta.tcl` and `syn/retime.tcl`.
 - Coverage counts lines and branches only. Toggle and expression coverage are not measured.
