@@ -350,6 +350,7 @@ class Bench:
         self.closing_waits = 0
         self.closing_wait_log = []
         self.closing_held = False
+        self.last_closes = 0
         self.flag_trace = bytearray()
         self.strict_stalls = False
         self.stall_credits = 0
@@ -516,14 +517,16 @@ class Bench:
                 if flags & FLAG_M_READY:
                     self.ready_stalls += 1
                     self.stall_log.append(cycle)
-                # a closing beat is taken at once and the beats behind it wait for its bank or
-                # for the frame limit
+                # a closing beat is taken at once and the beats behind it wait for its bank, for
+                # the frame limit or, behind two closes, until no frame is in process
                 if self.closing_held:
                     self.closing_waits += 1
                     self.closing_wait_log.append(cycle)
-                    held = self.model.frames_in_process(cycle) > FRAME_LIMIT
-                    bank = not held and self._bank_wait_certain(cycle, flags)
-                    self.model.stall_wait(cycle, certain=bank)
+                    count = self.model.frames_in_process(cycle)
+                    held = count > FRAME_LIMIT
+                    drain = not held and self.last_closes > 1 and count > 0
+                    bank = not held and not drain and self._bank_wait_certain(cycle, flags)
+                    self.model.stall_wait(cycle, certain=bank or drain)
             if s_fire:
                 value = read_int(s_handle)
                 data = value & data_mask
@@ -532,6 +535,8 @@ class Bench:
                 self._note_first("s_axis", cycle)
                 closes = self.model.accept_beat(cycle, data, keep, tlast)
                 self.closing_held = bool(closes)
+                if closes:
+                    self.last_closes = len(closes)
                 self._cover_beat()
                 if len(closes) > 1:
                     self.coverage.two_closes += 1
@@ -549,10 +554,11 @@ class Bench:
 
     def count_stalls_strictly(self, on=True):
         """With on, m_axis.tready must stay high from now, so a beat behind a closing beat can
-        wait only for a bank, for the frame limit or for a marker, and each marker takes at most
-        one such cycle. Waits beyond the markers closed since then are certain CNT_STALL
-        increments. Any cycle with m_axis.tready low makes every later wait uncertain again,
-        apart from waits at the frame limit, which are always certain."""
+        wait only for a bank, for the frame limit, for the drain or for a marker, and each
+        marker takes at most one such cycle. Waits beyond the markers closed since then are
+        certain CNT_STALL increments. Any cycle with m_axis.tready low makes every later wait
+        uncertain again, apart from waits at the frame limit and at the drain behind two
+        closes, which are always certain."""
         self.strict_stalls = on
         self.stall_credit_base = len(self.model.closed_frames)
         self.stall_credits = 0
@@ -593,6 +599,7 @@ class Bench:
     def _enter_reset(self):
         self.strict_stalls = False
         self.closing_held = False
+        self.last_closes = 0
         self.model.reset()
         self.scoreboard.reset()
         self.pending_aw.clear()

@@ -90,6 +90,11 @@ def _frame_limit_hold(hit):
     pass
 
 
+@CoverPoint("top.stream.drain_hold", bins=[True])
+def _drain_hold(hit):
+    pass
+
+
 @CoverPoint("top.stream.stall", bins=STALL_BINS)
 def _stall(kind):
     pass
@@ -160,6 +165,7 @@ class Coverage:
         self.slverr = Counter()
         self.two_closes = 0
         self.frame_limit_holds = 0
+        self.drain_holds = 0
         self.markers = 0
         self.stalls = 0
         self.resets = Counter()
@@ -256,6 +262,8 @@ class Coverage:
             _two_closes(True)
         if self.frame_limit_holds:
             _frame_limit_hold(True)
+        if self.drain_holds:
+            _drain_hold(True)
         _markers(marker_bin(self.markers))
         _stall("stalled" if self.stalls else "none")
         for kind in self.resets:

@@ -5,7 +5,7 @@ SEEDED = ("stream", "trace", "gating", "counters")
 STIMULUS_SEEDS = (2, 3)
 
 # kinds whose tests live in more than one module, all run from the same build
-MODULES = {"model": ("test_model", "test_model_blocks")}
+MODULES = {"model": ("test_model", "test_model_blocks"), "trace": ("test_trace", "test_drain")}
 
 KINDS = (
     ("stream", BOTH),

@@ -363,7 +363,9 @@ class LimitCheck:
     """The input hold over the beats accepted from cycle first on, counted at the ports. A
     closing beat is at the limit when it is taken with FRAME_LIMIT frames in process besides
     its own closes, and a hold is such a beat with the beat behind it waiting over the limit
-    while m_axis.tready is high."""
+    while m_axis.tready is high. Behind a beat that closes two frames the input drains: no
+    beat may be taken while a frame is in process, and a drain hold is such a beat with the
+    beat behind it waiting with one frame in process while m_axis.tready is high."""
 
     def __init__(self, bench, first=0):
         process = FramesInProcess(bench)
@@ -372,7 +374,8 @@ class LimitCheck:
         self.beats = len(accepted)
         self.over = [(cycle, process.before(cycle)) for cycle in accepted
                      if process.before(cycle) > FRAME_LIMIT]
-        closed = Counter(close for close in process.closes if close >= first)
+        every_close = Counter(process.closes)
+        closed = Counter({close: count for close, count in every_close.items() if close >= first})
         closes = sorted(closed)
         self.frames = sum(closed.values())
         self.closing_beats = len(closes)
@@ -389,11 +392,35 @@ class LimitCheck:
         self.holds = len(held)
         bench.coverage.frame_limit_holds += self.holds
 
+        # the drain behind every beat that closed two frames
+        closing = sorted(every_close)
+        doubles = {close for close, count in every_close.items() if count > 1}
+
+        def behind_double(cycle):
+            index = bisect_left(closing, cycle) - 1
+            return index >= 0 and closing[index] in doubles
+
+        self.double_beats = sum(1 for close in doubles if close >= first)
+        self.drain_over = [(cycle, process.before(cycle)) for cycle in accepted
+                           if behind_double(cycle) and process.before(cycle) > 0]
+        self.drain_waits = [cycle for cycle in bench.closing_wait_log
+                            if cycle >= first and behind_double(cycle)
+                            and 0 < process.at(cycle) <= FRAME_LIMIT]
+        drained = [bisect_left(closing, cycle) - 1 for cycle in self.drain_waits]
+        self.drained_beats = len(set(drained))
+        self.drain_holds = len({beat for beat, cycle in zip(drained, self.drain_waits)
+                                if bench.flags_at(cycle) & FLAG_M_READY})
+        bench.coverage.drain_holds += self.drain_holds
+
     def check(self, bench, label):
         bench.check(self.beats > 0, f"{label}: no beat accepted")
         bench.check(not self.over, f"{label}: {len(self.over)} beats accepted with more than "
                                    f"{FRAME_LIMIT} frame in process besides their own closes, "
                                    f"(cycle, frames) {self.over[:6]}")
+        bench.check(not self.drain_over,
+                    f"{label}: {len(self.drain_over)} beats accepted with frames in process "
+                    f"behind a beat that closed two frames, (cycle, frames) "
+                    f"{self.drain_over[:6]}")
         bench.check(self.peak <= 1 + self.lanes,
                     f"{label}: {self.peak} frames in process, limit {1 + self.lanes}")
 
@@ -402,7 +429,10 @@ class LimitCheck:
                 f"{self.limit_frames} frames closed at the limit by {self.limit_beats} beats, "
                 f"{self.full_frames} closed with {1 + self.lanes} in process, at most "
                 f"{self.peak} in process, {len(self.waits)} cycles held over the limit, "
-                f"{self.holds} holds with m_axis.tready high")
+                f"{self.holds} holds with m_axis.tready high, {self.double_beats} beats "
+                f"closed two frames, {len(self.drain_waits)} cycles held at the drain behind "
+                f"{self.drained_beats} of them, {self.drain_holds} drain holds with "
+                f"m_axis.tready high")
 
 
 def hold_model():
@@ -495,14 +525,40 @@ class ShortFrameTest(TraceTest):
         await self.commit()
         await self.setup_trace(slots=1024)
 
+    def paired_tags(self, words):
+        """Every tag of the scan followed by a second one in the same beat (lane 1 in the
+        total-body variant, so the frame between them opens and closes in one beat and takes
+        no bank), events two to a beat between them. Tags are renumbered to stay consecutive."""
+        beats = []
+        events = []
+        tag = 0
+        for word in words:
+            if word >> 62 != 1:
+                events.append(word)
+                continue
+            beats += pack_beats(events, self.lanes)
+            events = []
+            beats += self.tag_pair(time_tag_word(tag), time_tag_word(tag + 1))
+            tag += 2
+        return beats + pack_beats(events, self.lanes)
+
+    def tag_pair(self, first, second):
+        """Two tag words in one beat, or in two consecutive one-tag beats in the clinical
+        variant."""
+        if self.lanes == 2:
+            return [(first | (second << 64), 0xFFFF)]
+        return [(first, 0xFF), (second, 0xFF)]
+
 
 @pyuvm.test()
 class test_frames_in_flight_paired_tags(ShortFrameTest):
     """Input hold with every tag doubled (in one beat in the total-body variant, so that the
     inner frame takes no bank): one-tag frames at order 8 with H = 8, every zone, and random
     output backpressure, so frames close far faster than the frame path takes them. Every
-    beat must be taken with at most one frame in process besides its own closes, the closing
-    beats must take the count to 1 + LANES, and every marker and record is checked."""
+    beat must be taken with at most one frame in process besides its own closes, and in the
+    total-body variant with none behind a beat that closed two frames. The clinical closing
+    beats must take the count to 1 + LANES, the total-body ones must drain the input, and every
+    marker and record is checked."""
 
     seed = 47
     backpressure = 0.3
@@ -518,11 +574,18 @@ class test_frames_in_flight_paired_tags(ShortFrameTest):
                       f"{bench.scoreboard.max_latency}")
 
         # each pair closes a few beats after the last, long before a marker can leave
-        bench.check(limit.full_frames >= self.tags,
-                    f"only {limit.full_frames} of {len(frames)} frames closed with "
-                    f"{1 + self.lanes} in process")
-        bench.check(stall >= len(limit.waits) and stall > 0,
-                    f"CNT_STALL {stall}, {len(limit.waits)} cycles waited over the limit")
+        if self.lanes == 1:
+            bench.check(limit.full_frames >= self.tags,
+                        f"only {limit.full_frames} of {len(frames)} frames closed with "
+                        f"{1 + self.lanes} in process")
+        else:
+            bench.check(limit.drained_beats >= self.tags - 2,
+                        f"the input was held at the drain behind only {limit.drained_beats} "
+                        f"of {limit.double_beats} beats that closed two frames")
+        waits = len(limit.waits) + len(limit.drain_waits)
+        bench.check(stall >= waits and stall > 0,
+                    f"CNT_STALL {stall}, {len(limit.waits)} cycles waited over the limit and "
+                    f"{len(limit.drain_waits)} at the drain")
         bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
                     f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
                     f"{limit.frames} closes")
@@ -546,26 +609,6 @@ class test_frames_in_flight_paired_tags(ShortFrameTest):
         _, overflow, drop = await self.settle()
         self.log.info(f"{len(frames)} frames in {bench.cycle - start} cycles")
         return start, frames, overflow, drop
-
-    def paired_tags(self, words):
-        """Every tag of the scan followed by a second one in the same beat (lane 1 in the
-        total-body variant, so the frame between them opens and closes in one beat and takes
-        no bank), events two to a beat between them. Tags are renumbered to stay consecutive."""
-        beats = []
-        events = []
-        tag = 0
-        for word in words:
-            if word >> 62 != 1:
-                events.append(word)
-                continue
-            beats += pack_beats(events, self.lanes)
-            events = []
-            if self.lanes == 2:
-                beats.append((time_tag_word(tag) | (time_tag_word(tag + 1) << 64), 0xFFFF))
-            else:
-                beats += [(time_tag_word(tag), 0xFF), (time_tag_word(tag + 1), 0xFF)]
-            tag += 2
-        return beats + pack_beats(events, self.lanes)
 
 
 @pyuvm.test()
@@ -883,6 +926,7 @@ class LimitWaitTest(ShortFrameTest):
 
     backpressure = 0.2
     frames_before = 8
+    hold = "the frame limit"
 
     def short_frames(self, count, seed):
         phantom = self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
@@ -901,18 +945,18 @@ class LimitWaitTest(ShortFrameTest):
         bench = self.bench
         await bench.until(lambda: len(bench.model.closed_frames) >= self.frames_before
                           and self.waiting(bench.cycle), limit,
-                          lambda: "the input never waited at the frame limit")
+                          lambda: f"the input never waited at {self.hold}")
         return bench.cycle
 
     async def write_in_wait(self, register, value):
-        """The write as soon as a beat waits at the limit. It must take effect in the wait."""
+        """The write as soon as a beat waits at the hold. It must take effect in the wait."""
         bench = self.bench
         wait = await self.wait_at_limit()
         await bench.write(register, value, expect=OKAY)
         effect = bench.write_log[-1][0]
         bench.check(self.waiting(effect),
                     f"{register} took effect in cycle {effect}, after the beat that waited at "
-                    f"the limit from cycle {wait} was taken")
+                    f"{self.hold} from cycle {wait} was taken")
         return wait, effect
 
     def check_scan(self, first, frame_count, label):

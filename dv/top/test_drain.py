@@ -1,0 +1,392 @@
+from bisect import bisect_left
+
+import pyuvm
+
+from env.bench import FLAG_M_READY
+from env.uvm import stimulus_seed
+from model import config
+from model.config import FRAME_LIMIT
+from model.frame_path import MODE_FIXED
+from phantom import pack_beats, scripted_words, time_tag_word
+from test_frame import LATENCY_LIMIT
+from test_gating import gating_ctrl, prediction_model
+from test_trace import LimitCheck, LimitWaitTest, ShortFrameTest, block_end_frames
+
+
+@pyuvm.test()
+class test_drain_after_block_end(ShortFrameTest):
+    """A beat that closes two frames, the second of which ends a block in every context, and
+    right behind it a second beat that closes two frames, at order 8 with blocks of 4, H = 8,
+    eight taps with lags up to 32 and every zone, m_axis.tready high. The first rounds start
+    with the stream drained, the later ones follow the round before at once. The clinical run
+    sends each pair of tags as two consecutive one-tag beats, so it meets the frame limit
+    instead of the drain. Every marker must leave within 4,096 cycles of its closing tag."""
+
+    seed = 53
+    rounds = 6
+    drained_rounds = 3
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup(block_len=4)
+
+        # frames 0 to 2 and the frame ahead of every round carry events in every zone, and
+        # round r closes frames 4r + 2 to 4r + 5 with the block end at 4r + 3
+        busy = {0, 1, 2} | {4 * r + 2 for r in range(self.rounds)}
+        frames = [self.zone_events(self.rng.integers(4, 9, self.zones), [0] * self.zones)
+                  if frame in busy else [] for frame in range(4 * self.rounds + 2)]
+        words = scripted_words(self.table, frames, self.rng, frame_len=1)
+        tags = [index for index, word in enumerate(words) if word >> 62 == 1]
+
+        await self.start_scan()
+        start = bench.cycle
+        bench.scoreboard.latency_limit = LATENCY_LIMIT
+        self.send(pack_beats(words[:tags[2] + 1], self.lanes))
+        ends = []
+        for round_index in range(self.rounds):
+            end = 4 * round_index + 3
+            ends.append(end)
+            self.send(pack_beats(words[tags[end - 1] + 1:tags[end]], self.lanes))
+            if round_index < self.drained_rounds:
+                await bench.drain()
+            self.send(self.tag_pair(words[tags[end]], words[tags[end + 1]])
+                      + self.tag_pair(words[tags[end + 2]], words[tags[end + 3]]))
+        closed = await self.finish(len(frames))
+        _, overflow, drop = await self.settle()
+
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "two closes after a block end")
+        left = {marker.closed: (marker.close_cycle, cycle)
+                for marker, cycle in bench.scoreboard.markers_out}
+        latencies = [(out - close, frame) for frame, (close, out) in left.items()]
+        worst = max(latencies)
+        report = []
+        for end in ends:
+            ended = block_end_frames(bench, end)
+            bench.check(len(ended) == self.zones,
+                        f"frame {end} ends a block in contexts {ended} only")
+            first_beat = left[end][0]
+            second_beat = left[end + 2][0]
+            block_left = left[end][1]
+            report.append((end, first_beat, block_left, second_beat,
+                           [left[frame][1] - left[frame][0] for frame in range(end - 1, end + 3)]))
+
+            # the second beat waits until the block end has left
+            if self.lanes == 2:
+                waited = [cycle for cycle in limit.drain_waits
+                          if first_beat < cycle < second_beat
+                          and bench.flags_at(cycle) & FLAG_M_READY]
+                bench.check(second_beat > block_left + 1 and waited,
+                            f"round at frame {end}: second beat taken in cycle {second_beat}, "
+                            f"the block end left in cycle {block_left}, {len(waited)} cycles "
+                            f"held at the drain")
+        self.log.info(f"two closes after a block end: (block end, first beat, block end left, "
+                      f"second beat, latencies of frames end - 1 to end + 2) {report}")
+        self.log.info(f"{len(latencies)} markers, largest latency {worst[0]} cycles (frame "
+                      f"{worst[1]}), {limit.describe()}")
+        bench.check(worst[0] <= LATENCY_LIMIT, f"largest marker latency {worst[0]} cycles")
+        bench.check(len(left) == len(closed) == limit.frames,
+                    f"{len(left)} markers, {len(closed)} frames, {limit.frames} closes")
+        if self.lanes == 2:
+            bench.check(limit.double_beats == 2 * self.rounds,
+                        f"{limit.double_beats} beats closed two frames, {2 * self.rounds} sent")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(closed),
+                    f"{self.checked_slots} records checked for {len(closed)} frames")
+
+
+@pyuvm.test()
+class test_drain_backpressure(ShortFrameTest):
+    """One-tag frames at order 8 with H = 8 and every zone, about half of the tags doubled in
+    one beat and the rest alone or beside events, under random m_axis backpressure of 15%, 40%
+    and 70%. No beat may be taken while a frame is in process behind a beat that closed two
+    frames. The clinical run sends each pair of tags as two consecutive one-tag beats and
+    checks the frame limit only."""
+
+    seed = 54
+    seeded = True
+    backpressure = 0.15
+    phases = (0.15, 0.4, 0.7)
+    tags = 24
+    pair = 0.5
+
+    def mixed_beats(self, words):
+        """Each tag of the phantom after the first of the scan doubled with probability pair,
+        tags renumbered to stay consecutive. A tag that stays single is packed with the events
+        around it. Returns the beats and the tags doubled."""
+        beats = []
+        events = []
+        tag = self.next_tag
+        pairs = 0
+        for word in words:
+            if word >> 62 != 1:
+                events.append(word)
+                continue
+            if tag and self.rng.random() < self.pair:
+                beats += pack_beats(events, self.lanes, self.rng, 0.2)
+                beats += self.tag_pair(time_tag_word(tag), time_tag_word(tag + 1))
+                events = []
+                tag += 2
+                pairs += 1
+            else:
+                events.append(time_tag_word(tag))
+                tag += 1
+        self.next_tag = tag
+        return beats + pack_beats(events, self.lanes, self.rng, 0.2), pairs
+
+    @staticmethod
+    def double_closes(beats):
+        """Two-lane beats that carry two tags, none of them the tag that starts the scan."""
+        return sum(1 for data, keep in beats
+                   if keep == 0xFFFF and data >> 62 & 3 == 1 and data >> 126 == 1
+                   and data & 0xFFFF_FFFF)
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        start = bench.cycle
+        self.next_tag = 0
+        pairs = doubles = 0
+        for phase, backpressure in enumerate(self.phases):
+            bench.set_backpressure(backpressure)
+            phantom = self.phantom(self.tags, stimulus_seed(54 + phase),
+                                   4.0 * self.lanes / self.zones, 12.0)
+            beats, count = self.mixed_beats(phantom.words)
+            pairs += count
+            doubles += self.double_closes(beats)
+            self.send(beats)
+            await bench.wait_sent()
+        frames = await self.finish(self.next_tag - 1)
+        _, overflow, drop = await self.settle()
+        stall = await bench.read("CNT_STALL")
+
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "drain under backpressure")
+        self.log.info(f"drain under backpressure: {pairs} tag pairs, {limit.describe()}, "
+                      f"CNT_STALL {stall}, largest marker latency "
+                      f"{bench.scoreboard.max_latency}")
+        bench.check(stall >= len(limit.waits) + len(limit.drain_waits),
+                    f"CNT_STALL {stall}, below the {len(limit.waits)} cycles held over the "
+                    f"limit and {len(limit.drain_waits)} held at the drain")
+        if self.lanes == 2:
+            bench.check(limit.double_beats == doubles >= pairs,
+                        f"{limit.double_beats} beats closed two frames, {doubles} sent with "
+                        f"two tags for {pairs} tag pairs")
+            bench.check(limit.drain_holds >= pairs // 2,
+                        f"the input was held at the drain with m_axis.tready high behind "
+                        f"only {limit.drain_holds} of {pairs} beats that closed two frames")
+        else:
+            bench.check(limit.limit_frames >= pairs,
+                        f"only {limit.limit_frames} frames closed at the limit for {pairs} "
+                        f"tag pairs")
+        bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
+                    f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
+                    f"{limit.frames} closes")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(frames),
+                    f"{self.checked_slots} records checked in memory for {len(frames)} frames")
+
+
+class DrainWaitTest(LimitWaitTest):
+    """Frames closed in pairs of tags, and a change that arrives while the input waits on the
+    drain behind a beat that closed two frames. The clinical variant has no such beat, so it
+    sends each pair as two consecutive one-tag beats and takes the change while the input waits
+    at the frame limit behind them."""
+
+    @property
+    def hold(self):
+        return "the drain" if self.lanes == 2 else "the frame limit"
+
+    def paired_frames(self, count, seed):
+        phantom = self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
+        return self.paired_tags(phantom.words)
+
+    def waiting(self, cycle):
+        """A beat waits in cycle behind a beat that closed two frames, with a frame in process
+        but no more than FRAME_LIMIT, so that only the drain holds it."""
+        if self.lanes == 1:
+            return super().waiting(cycle)
+        bench = self.bench
+        log = bench.closing_wait_log
+        index = bisect_left(log, cycle)
+        if index == len(log) or log[index] != cycle:
+            return False
+        closes = bench.model.close_cycles
+        last = bisect_left(closes, cycle)
+        double = last >= 2 and closes[last - 1] == closes[last - 2]
+        return double and 0 < bench.model.frames_in_process(cycle) <= FRAME_LIMIT
+
+    def released(self, effect):
+        """The first cycle from effect on in which the waiting beat may be taken."""
+        allowed = FRAME_LIMIT if self.lanes == 1 else 0
+        free = effect
+        while self.bench.model.frames_in_process(free) > allowed:
+            free += 1
+        return free
+
+    def check_pairs(self, first, pairs, label):
+        """The hold over a scan of tag pairs from cycle first on: held at the drain behind at
+        least half of the pairs, or at the frame limit for half of the frames in the clinical
+        variant."""
+        bench = self.bench
+        limit = LimitCheck(bench, first)
+        limit.check(bench, label)
+        self.log.info(f"{label}: {limit.describe()}")
+        if self.lanes == 2:
+            bench.check(limit.drained_beats >= pairs // 2,
+                        f"{label}: held at the drain behind {limit.drained_beats} of "
+                        f"{limit.double_beats} beats that closed two frames")
+        else:
+            bench.check(limit.limit_frames >= pairs,
+                        f"{label}: only {limit.limit_frames} of {limit.frames} frames closed "
+                        f"at the limit")
+
+
+@pyuvm.test()
+class test_drain_wait_disable(DrainWaitTest):
+    """A disable while the input waits on the drain ends the scan at once. The frames in
+    process still finish, the waiting beat is taken only once none is left, and a new scan of
+    tag pairs follows."""
+
+    seed = 55
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.paired_frames(16, 55))
+        wait, effect = await self.write_in_wait("CTRL", 1 << config.CTRL_TRACE_ENABLE)
+        await bench.drain()
+
+        free = self.released(effect)
+        taken = next(cycle for cycle, *_ in bench.s_accepted if cycle > effect)
+        self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: waiting "
+                      f"beat free from cycle {free}, taken in cycle {taken}")
+        bench.check(taken >= free,
+                    f"the beat held at {self.hold} was taken in cycle {taken}, before cycle "
+                    f"{free}, the first that allows it after the disable in cycle {effect}")
+        await bench.read_exact("CNT_ABORT")
+        closed = len(bench.model.closed_frames)
+        self.check_pairs(start, 4, "before the disable")
+
+        second = bench.cycle
+        await self.start_scan()
+        self.send(self.paired_frames(12, 56))
+        await self.finish(closed + 2 * 12 - 2)
+        _, overflow, drop = await self.settle()
+        self.check_pairs(second, 12, "after the disable")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_drain_wait_frame_commit(DrainWaitTest):
+    """A frame commit while the input waits on the drain, with a new gate count, floor and
+    thresholds. The next tag taken captures it, the frame that tag opens closes it, and every
+    marker and record equals the model."""
+
+    seed = 57
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.paired_frames(24, 57))
+        change = dict(MIN_COUNT=4, GATE_CTRL=gating_ctrl(6, mode=MODE_FIXED, delay=7))
+        for index, value in enumerate((-900, -300, 300, 900, 1500)):
+            change[f"THRESHOLD{index}"] = value & 0xFFFF
+        await bench.write_many(change)
+        wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_FRAME)
+        frames = await self.finish(2 * 24 - 2)
+        await bench.wait_commit(1 << config.COMMIT_FRAME)
+        _, overflow, drop = await self.settle()
+
+        # the frame opened by the next tag taken is the first of the new group
+        entry = bench.model.commit_log[-1]
+        captured = entry["captured"]
+        later = [marker for marker, _ in bench.scoreboard.markers_out
+                 if captured is not None and marker.close_cycle > captured]
+        self.log.info(f"frame commit in cycle {effect} during the wait from cycle {wait}: "
+                      f"captured in cycle {captured}, closed in cycle {entry['closed']}, "
+                      f"{len(later)} of {len(frames)} markers on the new group")
+        bench.check(captured is not None and captured > effect and entry["closed"] is not None,
+                    f"frame commit written in cycle {effect}: log {entry}")
+        bench.check(len(later) >= 8, f"only {len(later)} frames closed on the new group")
+        self.check_pairs(start, 24, "frame commit")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_drain_wait_model_commit(DrainWaitTest):
+    """A model commit while the input waits on the drain, with a new order and block length.
+    Every context takes it at a later block end or at the end of the scan, and the stream and
+    records stay exact."""
+
+    seed = 58
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        group = prediction_model(order=6, block_len=6, lags=(1, 3, 6, 10, 18, 30))
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.paired_frames(24, 58))
+        await bench.write_many(group.registers())
+        wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_MODEL)
+        await self.finish(2 * 24 - 2)
+
+        # a zone that never had a valid cod keeps its context running until the scan ends
+        await bench.write("CTRL", 1 << config.CTRL_TRACE_ENABLE, expect=0)
+        await bench.wait_commit(1 << config.COMMIT_MODEL)
+        _, overflow, drop = await self.settle()
+
+        contexts = bench.model.breathing.contexts
+        old = [context.index for context in contexts if context.group.order != group.order]
+        self.log.info(f"model commit in cycle {effect} during the wait from cycle {wait}, "
+                      f"contexts still on the old group {old}")
+        bench.check(not old, f"contexts {old} never took the model group")
+        self.check_pairs(start, 24, "model commit")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_drain_wait_reset(DrainWaitTest):
+    """A reset while the input waits on the drain, a beat, a write and a read in the first
+    cycle after it, and a new scan of tag pairs from the reset state."""
+
+    seed = 59
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        self.send(self.paired_frames(16, 59))
+        wait = await self.wait_at_limit()
+
+        # first access on every port in the first cycle it may be accepted
+        bench.set_backpressure(0.0)
+        cycles = int(self.rng.integers(1, 6))
+        await bench.reset_first_access(cycles)
+        self.log.info(f"reset of {cycles} cycles from the wait at {self.hold} in cycle {wait}")
+        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
+        bench.set_backpressure(self.backpressure)
+
+        # tables are kept through reset, but the model starts from nothing
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        await self.order8_setup()
+        await self.start_scan()
+        second = bench.cycle
+        self.send(self.paired_frames(12, 60))
+        await self.finish(2 * 12 - 2)
+        _, overflow, drop = await self.settle()
+        self.check_pairs(second, 12, "after the reset")
+        self.check_records(overflow, drop)
