@@ -132,6 +132,7 @@ module fw_ingress
   logic           [    FRAMES_W-1:0] frames_nxt;
   logic           [             1:0] accept_closes;
   logic                              frames_full_r;
+  logic                              drain_r;
 
   // beat towards the tagger
   stream_lane_t   [       LANES-1:0] beat_lanes;
@@ -280,7 +281,8 @@ module fw_ingress
   // m_axis.tready through the register slices. Reset is ANDed in because the flops behind
   // tready still hold their old state in the first cycle of a reset.
   assign close_wait = geom_valid_r && geom_close_r && (credit_r == '0);
-  assign o_s_tready = i_rst_n && slice_ready && !close_wait && !frames_full_r && !abort_held_r;
+  assign o_s_tready = i_rst_n && slice_ready && !close_wait && !frames_full_r && !drain_r &&
+      !abort_held_r;
   assign accept = i_s_tvalid && o_s_tready;
   assign close_taken = accept && close_any;
 
@@ -464,13 +466,18 @@ module fw_ingress
   assign accept_closes = count_lanes(lane_close & {LANES{accept}});
   assign frames_nxt    = frames_r + FRAMES_W'(accept_closes) - FRAMES_W'(i_marker_sent);
 
+  // The input is held after a beat that closes two frames until no frame is in process, so the
+  // frame ahead of a marker is never the second frame of such a beat. Such a beat leaves at least
+  // one frame in process, so the set never meets the clear.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frames_r      <= '0;
       frames_full_r <= 1'b0;
+      drain_r       <= 1'b0;
     end else begin
       frames_r      <= frames_nxt;
       frames_full_r <= frames_nxt > FRAMES_LIMIT;
+      drain_r       <= (drain_r || (accept_closes == 2'd2)) && (frames_nxt != '0);
     end
   end
 
@@ -480,7 +487,7 @@ module fw_ingress
     stats_nxt.keep_drop = count_lanes(lane_partial & {LANES{accept}});
     stats_nxt.bad_type  = count_lanes(lane_reserved & {LANES{accept}});
     stats_nxt.bad_range = count_lanes(lane_bad_range & {LANES{accept}});
-    stats_nxt.stall     = (close_wait || frames_full_r || abort_held_r) && i_s_tvalid;
+    stats_nxt.stall     = (close_wait || frames_full_r || drain_r || abort_held_r) && i_s_tvalid;
     stats_nxt.frames    = accept_closes;
     stats_nxt.abort     = abort_now;
   end
@@ -639,7 +646,7 @@ module fw_ingress
 
   ready_unless_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slice_ready && !close_wait && !frames_full_r && !abort_held_r |-> o_s_tready);
+    slice_ready && !close_wait && !frames_full_r && !drain_r && !abort_held_r |-> o_s_tready);
 
   // a waiting close holds its item and takes no beat
   close_held :
@@ -741,9 +748,46 @@ module fw_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     geom_valid_r |-> geom_close_r == (item_close_lanes != '0));
 
+  // drain after a beat that closes two frames
+  logic two_closes;
+  logic last_two_r;
+
+  assign two_closes = accept && ($countones(lane_close) == 2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_two_r <= 1'b0;
+    end else if (accept && close_any) begin
+      last_two_r <= two_closes;
+    end
+  end
+
+  no_accept_while_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !accept);
+
+  drain_after_two_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) two_closes |=> drain_r);
+
+  drain_only_after_two_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !drain_r && !two_closes |=> !drain_r);
+
+  drain_holds_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> frames_r != '0);
+
+  drain_ends_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_r && (frames_nxt == '0) |=> !drain_r);
+
+  accept_after_two_closes_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && last_two_r |-> frames_r == '0);
+
   frame_limit_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     frames_full_r && !close_wait && slice_ready && i_s_tvalid);
+
+  drain_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_r && !frames_full_r && !close_wait && slice_ready && i_s_tvalid);
 
   close_bank_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) close_wait && i_s_tvalid);

@@ -3,10 +3,12 @@ from collections import deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from env.ports import start_in_reset
 
-# beats wait while more than FRAME_LIMIT frames are in process (Input hold)
+# beats wait while more than FRAME_LIMIT frames are in process, and after a beat that closes two
+# frames until none is (Input hold)
 FRAME_LIMIT = 1
 LANE_W = 68
 KIND_CLOSE = 2
@@ -19,6 +21,20 @@ WATCHDOG = 400_000
 
 def tag_word(count):
     return TAG | (count & 0xFFFF_FFFF)
+
+
+@CoverPoint("ingress.drain_hold", bins=[True])
+def _drain_hold(hit):
+    pass
+
+
+def write_cover(bench, name):
+    """A cover file for a test that held a beat on the drain alone. cocotb-coverage keeps one
+    database per simulator process, so the count in a file also holds the hits of earlier tests
+    of the suite, and only a test that hit the bin writes one."""
+    if bench.drain_holds:
+        _drain_hold(True)
+        coverage_db.export_to_yaml(filename=f"coverage_{name}.yml")
 
 
 class FramePathModel:
@@ -101,8 +117,11 @@ class HoldBench:
         self.pending = deque()
         self.started = False
         self.enabled = True
+        self.draining = False
+        self.last_two = False
         self.discarded = 0
         self.action = None
+        self.held_before = None
 
         # what was reached
         self.cycle = 0
@@ -119,6 +138,13 @@ class HoldBench:
         self.disables = []
         self.extra_waits = 0
         self.resets = 0
+        self.drains = 0
+        self.drain_holds = 0
+        self.drain_cycles = 0
+        self.drained_takes = 0
+        self.last_close_cycle = None
+        self.reset_release = None
+        self.first_after_reset = None
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -139,8 +165,10 @@ class HoldBench:
 
     def sample_stats(self):
         stats = int(self.dut.o_stats.value)
-        self.stalls += (stats >> STALL_BIT) & 1
+        stall = (stats >> STALL_BIT) & 1
+        self.stalls += stall
         self.frames_counted += (stats >> FRAMES_SHIFT) & 3
+        return stall
 
     def item_closes(self):
         if not int(self.dut.o_geom_valid.value):
@@ -190,17 +218,27 @@ class HoldBench:
             self.peak = max(self.peak, in_process)
             bank_wait = bool(self.pending) and (self.credit == 0 or self.pending[0][2] > 0)
             count_hold = in_process > FRAME_LIMIT
-            blocked = bank_wait or count_hold
+            if in_process == 0:
+                self.draining = False
+            blocked = bank_wait or count_hold or self.draining
             ready = int(dut.o_s_tready.value)
             tagger_free = not int(dut.o_beat_valid.value) or beat_ready
             self.check_ready(ready, blocked, tagger_free, in_process)
-            self.sample_stats()
+
+            # the stall increment of a cycle shows in the next one
+            stall = self.sample_stats()
+            if self.held_before is not None and stall != self.held_before:
+                state = "held" if self.held_before else "not held"
+                self.error(f"stall pulse {stall} for a beat {state} in the cycle before")
+            self.held_before = presented and blocked
 
             if presented and blocked:
                 self.blocked_valid += 1
                 self.count_holds += count_hold
+                self.drain_holds += self.draining and not count_hold and not bank_wait
             if bank_wait:
                 self.bank_wait_cycles += 1
+            self.drain_cycles += self.draining
 
             # the close item goes on as soon as a bank is free, whatever the count
             closes = self.item_closes()
@@ -228,11 +266,22 @@ class HoldBench:
                 self.started = self.started or tags > 0
                 if in_process > FRAME_LIMIT:
                     self.error(f"beat accepted with {in_process} frames in process")
+                if self.last_two and in_process:
+                    self.error(f"beat accepted with {in_process} frames in process behind a beat "
+                               f"that closed two")
+                if self.resets and self.first_after_reset is None:
+                    self.first_after_reset = self.cycle
                 if beat_closes:
                     if in_process == FRAME_LIMIT:
                         self.at_limit += 1
+                    if self.last_two:
+                        self.drained_takes += 1
                     self.closed += beat_closes
                     self.pending.append((beat_closes, 0, 0))
+                    self.last_two = beat_closes == 2
+                    self.draining = self.last_two
+                    self.drains += self.last_two
+                    self.last_close_cycle = self.cycle
                 self.accepted += 1
                 index += 1
                 presented = False
@@ -292,7 +341,11 @@ class HoldBench:
         self.credit = 1
         self.started = False
         self.enabled = True
+        self.draining = False
+        self.last_two = False
+        self.held_before = None
         self.resets += 1
+        self.reset_release = self.cycle
 
     def check_ready(self, ready, blocked, tagger_free, in_process):
         if ready and blocked:
@@ -309,6 +362,7 @@ class HoldBench:
             f"peak {self.peak} frames in process, {self.at_limit} closing beats taken at the "
             f"limit, {self.count_holds} cycles held for the count, {self.bank_wait_cycles} "
             f"cycles and {self.bank_waited_items} close items waiting for a bank, "
+            f"{self.drains} two-close beats, {self.drain_holds} cycles held by the drain alone, "
             f"{self.stalls} stall pulses")
         for message in self.errors[:10]:
             dut._log.error(message)
@@ -445,3 +499,185 @@ async def test_reset_during_wait(dut):
     bench.finish(min_at_limit=1, min_bank_waits=1, reach=False)
     assert bench.resets == 1, f"{bench.resets} resets"
     assert bench.discarded == 1, f"{bench.discarded} closes discarded in reset"
+
+
+def paired_tag_beats(lanes, pairs, rng, p_events):
+    """Every tag doubled. The total-body variant carries both tags of a pair in one beat, so
+    every pair after the first closes two frames in one beat, and the clinical variant sends
+    them in consecutive beats. A beat of events follows a pair with probability p_events."""
+    beats = []
+    for pair in range(pairs):
+        first, second = tag_word(2 * pair), tag_word(2 * pair + 1)
+        if lanes == 2:
+            beats.append(([first, second], 0xFFFF, 2))
+        else:
+            beats += [([first], 0xFF, 1), ([second], 0xFF, 1)]
+        if rng.random() < p_events:
+            beats.append(([rng.getrandbits(62) for _ in range(lanes)], (1 << 8 * lanes) - 1, 0))
+    return beats
+
+
+def in_process(bench):
+    return bench.closed - bench.markers_seen
+
+
+def hold_trigger(lanes, after):
+    """A beat held by the drain flag alone (one frame in process) in the total-body variant, and
+    in the clinical variant, where no beat closes two frames, a beat held for the count. Either
+    once after closes have been accepted, with no close item waiting for a bank."""
+    if lanes == 2:
+        return lambda b: (b.closed >= after and b.draining and 0 < in_process(b) <= FRAME_LIMIT
+                          and not b.pending)
+    return lambda b: b.closed >= after and in_process(b) > FRAME_LIMIT and not b.pending
+
+
+def hold_released(lanes):
+    if lanes == 2:
+        return lambda b: not b.draining
+    return lambda b: in_process(b) <= FRAME_LIMIT
+
+
+def check_drains(bench, pairs):
+    """Every pair after the first closes two frames in one total-body beat, and the beat behind
+    each of them is held by the drain alone for at least one cycle, since markers leave one a
+    cycle. No clinical beat closes two frames, so the flag must never hold the input there."""
+    if bench.lanes == 2:
+        assert bench.drains >= pairs, f"only {bench.drains} beats closed two frames"
+        assert bench.drain_holds >= bench.drains, \
+            f"{bench.drain_holds} cycles held by the drain alone for {bench.drains} drains"
+        assert bench.drained_takes >= pairs - 1, \
+            f"only {bench.drained_takes} closing beats taken behind a drain"
+    else:
+        assert bench.drains == 0 and bench.drain_cycles == 0, \
+            f"{bench.drains} two-close beats in the clinical variant"
+        assert bench.count_holds > 0, "no beat held for the count"
+
+
+@cocotb.test()
+async def test_drain_after_two_closes(dut):
+    """Every tag doubled with the input valid in every cycle and the tagger always ready, so a
+    two-close beat follows at once behind the last one. Markers leave 100 to 300 cycles after
+    their close item. tready must follow the rule exactly in every cycle: after a beat that
+    closes two frames it stays low until no frame is in process, and the stall flag counts
+    every held cycle, the drain included."""
+    rng = random.Random(101)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 40), (100, 300)), exact=True)
+    await bench.reset()
+    beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.3)
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    check_drains(bench, 30)
+    assert bench.peak == FRAME_LIMIT + bench.lanes, \
+        f"peak of {bench.peak} frames in process, {FRAME_LIMIT + bench.lanes} reachable"
+    write_cover(bench, "test_drain_after_two_closes")
+
+
+@cocotb.test()
+async def test_drain_backpressure(dut):
+    """The scan of test_drain_after_two_closes with gaps on the input, a tagger ready 60% of
+    the time, and credits and markers back after 2 to 300 and 20 to 500 cycles. tready must be
+    low whenever the rule holds the input and high whenever nothing holds it and the tagger
+    can take a beat."""
+    rng = random.Random(107)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (2, 300), (20, 500)), exact=False)
+    await bench.reset()
+    beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.5)
+    await bench.run(beats, p_valid=0.7, p_ready=0.6)
+    bench.finish(min_at_limit=0, min_bank_waits=5, reach=False)
+    check_drains(bench, 30)
+    write_cover(bench, "test_drain_backpressure")
+
+
+@cocotb.test()
+async def test_disable_while_draining(dut):
+    """The enable is cleared while a beat is held by the drain flag alone. The frames in
+    process still finish, so the beat behind waits until none is in process, exactly as
+    without the disable, and passes through closing nothing. The enable is set again once the
+    flag has cleared, and the new scan drains again behind its two-close beats."""
+    rng = random.Random(109)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 400)), exact=True)
+    await bench.reset()
+    bench.action = waiting_action(hold_trigger(bench.lanes, 8), disable_now,
+                                  hold_released(bench.lanes))
+    beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    assert len(bench.disables) == 1, f"{len(bench.disables)} disables"
+    cycle, waiting, frames = bench.disables[0]
+    expected = range(1, FRAME_LIMIT + 1) if bench.lanes == 2 else range(FRAME_LIMIT + 1, 3)
+    assert frames in expected and not waiting, \
+        f"disable in cycle {cycle} with {frames} frames in process, bank wait {waiting}"
+    assert bench.extra_waits == 0, f"{bench.extra_waits} extra wait cycles after the disable"
+    check_drains(bench, 10)
+
+
+@cocotb.test()
+async def test_reset_while_draining(dut):
+    """Reset for 4 cycles while a beat is held by the drain flag alone, with the beat still
+    presented. tready must be low in reset and in the first cycle after it, the flag must be
+    clear after it, so the held beat is taken in the next cycle, and the new scan drains again
+    behind its two-close beats."""
+    rng = random.Random(113)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 400)), exact=True)
+    await bench.reset()
+    bench.action = waiting_action(hold_trigger(bench.lanes, 8), reset_now, lambda b: False)
+    beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    assert bench.resets == 1, f"{bench.resets} resets"
+    assert bench.first_after_reset == bench.reset_release, \
+        f"first beat after the reset taken in cycle {bench.first_after_reset}, tready allowed " \
+        f"from cycle {bench.reset_release}"
+    check_drains(bench, 10)
+
+
+def commit_action(trigger):
+    """Raises i_frame_pending once trigger(bench) holds. o_frame_taken must stay low until the
+    next closing beat is accepted, pulse once in the cycle after it, and stay low after the
+    commit is dropped."""
+    state = dict(raised=None, closed=None, taken=[], missed=False)
+
+    async def action(bench):
+        dut = bench.dut
+        taken = int(dut.o_frame_taken.value)
+        if state["raised"] is None:
+            if taken:
+                bench.error("frame group taken with no commit pending")
+            if trigger(bench):
+                dut.i_frame_pending.value = 1
+                state["raised"] = bench.cycle
+                state["closed"] = bench.closed
+            return False
+        if taken:
+            state["taken"].append(bench.cycle)
+            if bench.closed == state["closed"] or bench.last_close_cycle != bench.cycle - 1:
+                bench.error(f"frame group taken with no closing beat in the cycle before "
+                            f"(last in cycle {bench.last_close_cycle})")
+            dut.i_frame_pending.value = 0
+        elif not state["taken"] and bench.closed > state["closed"] and not state["missed"]:
+            state["missed"] = True
+            bench.error(f"frame group not taken with the closing beat of cycle "
+                        f"{bench.last_close_cycle}")
+        return False
+
+    return action, state
+
+
+@cocotb.test()
+async def test_commit_while_draining(dut):
+    """A frame group commit arrives while a beat is held by the drain flag alone. It must be
+    taken with the next closing beat, which is accepted only once no frame is in process, and
+    the scan goes on draining behind its two-close beats."""
+    rng = random.Random(127)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 400)), exact=True)
+    await bench.reset()
+    bench.action, state = commit_action(hold_trigger(bench.lanes, 8))
+    beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.3)
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    assert state["raised"] is not None, "no commit raised during a hold"
+    assert len(state["taken"]) == 1, f"frame group taken in cycles {state['taken']}"
+    assert state["taken"][0] > state["raised"] + 1, \
+        f"commit raised in cycle {state['raised']} taken in cycle {state['taken'][0]}, " \
+        f"within the hold"
+    check_drains(bench, 10)
