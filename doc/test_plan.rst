@@ -327,8 +327,8 @@ in the same form, so the table can be refreshed from a full run.
      - 15
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
-     - ``dv/top/test_trace.py``
-     - 14
+     - ``dv/top/test_trace.py``, ``dv/top/test_drain.py``
+     - 20
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_gating.py``
@@ -1178,7 +1178,8 @@ that was last written to it.
      - Frames in process are counted at the ports, from the cycle in which a
        closing tag is accepted to the cycle after its marker is accepted. No
        beat is accepted with more than one frame in process besides the frames
-       it closes, and never more than 1 + LANES are in process. Every frame
+       it closes, none with a frame in process behind a beat that closed two
+       frames, and never more than 1 + LANES are in process. Every frame
        closes a few beats after the one before, long before the earlier
        frame's marker can be formed, so at least half of the frames must close
        with one frame in process, and at least a quarter as many closing beats
@@ -1194,18 +1195,22 @@ that was last written to it.
        each tag doubled (in one beat in the total-body variant, so that the
        inner frame takes no bank), 30% output backpressure and a ring of
        1,024 slots with fast responses.
-     - The limit is checked as in ``test_frames_in_flight_hold``. Each pair of
-       tags closes a few beats after the last, so at least 40 of the 81
-       frames must close with 1 + LANES frames in process. ``CNT_STALL`` is
-       above 0 and at least the number of cycles waited over the limit, and
-       every record lands and equals the model, with no overflow and no drop.
+     - The limit and the drain are checked as in
+       ``test_frames_in_flight_hold``. Each pair of tags closes a few beats
+       after the last, so in the clinical variant at least 40 of the 81
+       frames must close with 1 + LANES frames in process, and in the
+       total-body variant the beat behind at least 38 of the 40 beats that
+       close two frames must wait at the drain. ``CNT_STALL`` is above 0 and
+       at least the number of cycles waited over the limit and at the drain,
+       and every record lands and equals the model, with no overflow and no
+       drop.
      - Input hold, DR-16, Motion trace
    * - ``test_latency_short_frames``
      - The scan of ``test_frames_in_flight_paired_tags`` with
        ``m_axis.tready`` always high.
      - Every marker leaves within 4,096 cycles of its closing tag, and the
-       largest latency is printed. The limit holds at every beat, with a
-       marker and a record for every frame and no record lost.
+       largest latency is printed. The limit and the drain hold at every
+       beat, with a marker and a record for every frame and no record lost.
      - Stream timing, DR-16, DR-17
    * - ``test_paired_tags_ready_high``
      - The scan of ``test_latency_short_frames``.
@@ -1278,6 +1283,94 @@ that was last written to it.
        handshakes happen in the second cycle in which ``i_rst_n`` is sampled
        high. The new scan keeps the limit and closes at least half of its
        frames at it, and every word, marker and record equals the model.
+     - Reset, Input hold
+
+The drain tests run the model and frame group of
+``test_frames_in_flight_paired_tags`` with a ring of 1,024 slots. Behind every
+beat accepted after one that closed two frames, the frames in process counted at
+the ports must be 0, and this is checked at every accepted beat together with
+the frame limit. A beat that carries two closing tags exists only in the
+total-body variant, so the clinical runs send each pair of tags as two
+consecutive one-tag beats. They meet the frame limit instead of the drain and
+check the limit only.
+
+.. list-table:: ``dv/top/test_drain.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_drain_after_block_end``
+     - Scripted one-tag frames with events in every zone in frames 0 to 2
+       and 4r + 2, and ``m_axis.tready`` high. In each of six rounds a beat
+       closes frames 4r + 2 and 4r + 3, the second of which ends a block in
+       every context, and a second beat closing frames 4r + 4 and 4r + 5
+       follows at once. The first three rounds start once the stream has
+       drained, and the last three follow the round before at once.
+     - Every context ends a block at each frame 4r + 3. Every marker leaves
+       within 4,096 cycles of its closing tag, and the largest latency and
+       the latencies of each round are printed. In the total-body variant the
+       second beat of a round waits at the drain with ``m_axis.tready`` high
+       and is taken after the cycle that follows the block end's marker, and
+       12 beats close two frames. Every marker, inline gate and record equals
+       the model, with no record lost.
+     - Input hold, Stream timing
+   * - ``test_drain_backpressure``
+     - One-tag phantom frames of 4 x LANES events, three phases of 24 tags
+       with 15%, 40% and 70% output backpressure. Each tag after the first
+       is doubled with a probability of 0.5, and a tag left single is packed
+       with the events around it.
+     - The frame limit and the drain hold at every accepted beat. In the
+       total-body variant the beats with two tags are the beats that close
+       two frames, and at least half as many of them as tag pairs hold the
+       beat behind them at the drain with ``m_axis.tready`` high. In the
+       clinical variant at least as many frames as tag pairs close at the
+       limit. ``CNT_STALL`` is at least the number of cycles held over the
+       limit and at the drain, and every marker and record equals the model.
+     - Input hold, DR-16
+   * - ``test_drain_wait_disable``
+     - Tag pairs from one-tag phantom frames of 4 x LANES events, 20% output
+       backpressure. After 8 frames, ``CTRL.ENABLE`` is cleared as soon as a
+       beat waits at the drain with a frame in process (at the frame limit in
+       the clinical variant). A new scan of 12 tag pairs follows.
+     - The disable takes effect while the beat waits, and the beat is taken
+       no earlier than the first cycle with no frame in process (at most one
+       in the clinical variant). ``CNT_ABORT`` matches the model. Both scans
+       keep the limit and the drain, the input is held at the drain behind at
+       least half of the pairs of the second scan (at the limit for as many
+       frames as pairs in the clinical variant), and every word, marker and
+       record equals the model.
+     - Input hold, Scans and frames
+   * - ``test_drain_wait_frame_commit``
+     - The same traffic for 24 tag pairs. A new gate count, low-count floor
+       and thresholds are written to the shadow during the scan and
+       committed as soon as a beat waits at the drain after 8 frames.
+     - The commit takes effect while the beat waits, is captured by a later
+       tag and closes, and at least 8 frames close on the new group. The
+       scan keeps the limit and the drain as above, and every word, marker
+       and record equals the model.
+     - Input hold, Frame group
+   * - ``test_drain_wait_model_commit``
+     - The same traffic for 24 tag pairs. A model group of order 6 with block
+       length 6 is written to the shadow during the scan and committed as
+       soon as a beat waits at the drain after 8 frames.
+     - The commit takes effect while the beat waits. Every context has taken
+       the new order once the scan is ended by a disable, and ``COMMIT.MODEL``
+       clears. The scan keeps the limit and the drain as above, and every
+       word, marker and record equals the model.
+     - Input hold, Model group commit
+   * - ``test_drain_wait_reset``
+     - The same traffic for 16 tag pairs, and a reset of 1 to 5 cycles as
+       soon as a beat waits at the drain after 8 frames. A beat, a write and
+       a read are presented in the first cycle in which they may be accepted.
+       The tables, both groups and the ring are loaded again, and a new scan
+       of 12 tag pairs follows.
+     - The reset rule holds, and the first ``s_axis``, AW, W and AR
+       handshakes happen in the second cycle in which ``i_rst_n`` is sampled
+       high. The new scan keeps the limit and the drain as above, and every
+       word, marker and record equals the model.
      - Reset, Input hold
 
 Geometry tests
@@ -2513,6 +2606,11 @@ collect no cover points.
      - A beat held behind a closing beat with more than one frame in process
        and ``m_axis.tready`` high (``test_frames_in_flight_hold`` and the
        other tests of the input hold)
+   * - ``top.stream.drain_hold``
+     - hit
+     - A beat held behind a beat that closed two frames with one frame in
+       process and ``m_axis.tready`` high (``test_drain_backpressure`` and the
+       other tests of the input hold, total-body variant)
    * - ``top.reset.traffic``
      - idle, mid traffic
      - Each reset, mid traffic when beats, markers or a register access were
@@ -2575,6 +2673,9 @@ when missed.
      - At least 32 of the 64 frames close with one frame in process, and at
        least 16 closing beats hold the input at the frame limit with
        ``m_axis.tready`` high.
+   * - ``test_drain_backpressure``
+     - In the total-body variant, at least half as many beats as tag pairs
+       hold the input at the drain with ``m_axis.tready`` high.
    * - ``test_reset_mid_traffic``
      - Beats accepted before each reset.
    * - ``test_enable_with_marker_held``
@@ -3617,21 +3718,8 @@ Known failures
 --------------
 
 Tests that fail are listed with their reasons in ``dv/known_failures.txt``.
-They stay in their suites and cover nothing until they pass. Every other test
-in ``dv`` is expected to pass.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Suites
-     - Failing tests
-   * - ``top_trace_total_body``
-     - ``test_latency_short_frames`` at stimulus seeds 1, 2 and 3. With the
-       input hold at one frame in process, the update rows freed from the
-       operand fetch and the prediction at 261 cycles a frame, 38 of 81
-       markers of the short frames leave later than 4,096 cycles at seed 1
-       (largest 4,318 cycles).
+They stay in their suites and cover nothing until they pass. The list is
+empty at present, and every test in ``dv`` is expected to pass.
 
 Acceptance targets
 ------------------
@@ -3683,13 +3771,15 @@ exist for them.
        within 4 LSB (total-body) or 5 LSB (clinical) of ``sosfilt``.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
      - ``test_latency_order8``, ``test_marker_latency``,
-       ``test_latency_short_frames``, ``test_two_closes_after_block_end``
+       ``test_latency_short_frames``, ``test_two_closes_after_block_end``,
+       ``test_drain_after_block_end``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
-       configuration with one-tag frames, and
+       configuration with one-tag frames at stimulus seeds 1 to 3,
        ``test_two_closes_after_block_end`` closes two frames behind a block
-       end of every context. ``test_latency_short_frames`` fails in the
-       total-body variant at stimulus seeds 1 to 3 (`Known failures`_).
+       end of every context, and ``test_drain_after_block_end`` closes two
+       frames, the second of which ends a block of every context, with a
+       second such beat right behind.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,

@@ -178,6 +178,10 @@ class test_drain_backpressure(ShortFrameTest):
             bench.check(limit.drain_holds >= pairs // 2,
                         f"the input was held at the drain with m_axis.tready high behind "
                         f"only {limit.drain_holds} of {pairs} beats that closed two frames")
+
+            # a beat that closed one frame drains nothing
+            bench.check(limit.limit_beats >= pairs // 4,
+                        f"only {limit.limit_beats} closing beats taken with a frame in process")
         else:
             bench.check(limit.limit_frames >= pairs,
                         f"only {limit.limit_frames} frames closed at the limit for {pairs} "
