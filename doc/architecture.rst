@@ -345,11 +345,16 @@ Frame limit
 adds one in the cycle of acceptance, so a beat with two closing tags adds two.
 The marker-sent pulse of ``fw_tag``, which comes in the cycle after the marker
 is accepted on ``m_axis``, takes one off in the following cycle. Tready is low
-while the count is above ``FRAME_LIMIT`` of ``fw_pkg``, which is 1. The
-comparison is registered beside the count, so tready still reads only flops
-and the output-ready pass-through. A beat is therefore accepted only with at
-most one frame in process besides its own, and the count never exceeds
-1 + LANES (2 in the clinical variant and 3 in the total-body variant).
+while the count is above ``FRAME_LIMIT`` of ``fw_pkg``, which is 1, and while
+the drain flag is set. The flag is set by the acceptance of a beat that closes
+two frames and cleared when the next count is zero. Such a beat leaves at least
+one frame in process, so the set and the clear never meet. The comparison and
+the flag are registered beside the count, so tready still reads only flops and
+the output-ready pass-through. A beat is therefore accepted only with at most
+one frame in process besides its own, and with none behind a beat that closed
+two, and the count never exceeds 1 + LANES (2 in the clinical variant and 3 in
+the total-body variant). A clinical beat closes at most one frame, so the
+clinical flag is never set.
 
 The close item of an accepted beat is never held for the count. It goes on at
 once and waits only for a bank credit. A close item held for the count would
@@ -358,37 +363,54 @@ its frame would pay the whole latency of that frame on top of its own. The hold
 falls on the beats behind instead, while the frames already closed overlap in
 the frame path.
 
-The limit keeps every marker within 4,096 cycles of its closing tag, whatever
-the frame length. A frame has at most two frames ahead of it, one from an
-earlier beat and, in the total-body variant, the first frame of its own beat.
-A frame that follows another through the QR array and the prediction adds the
-longer of its own update and its prediction to the marker time of the frame
-ahead. In the `Latency budget`_ that is the update of 600 cycles, or 2,200
-cycles at its own block end, where the solve pass and the parameter divisions
-follow the update.
+The two rules keep every marker within 4,096 cycles of its closing tag,
+whatever the frame length. A frame has at most two frames ahead of it, one from
+an earlier beat and, in the total-body variant, the first frame of its own
+beat. When a beat is accepted, the frame from an earlier beat is the only one
+in process, so everything ahead of it has left. With the drain rule it is never
+the second frame of a beat that closed two frames. A frame that follows another
+through the QR array and the prediction adds the longer of its own update and
+its prediction to the marker time of the frame ahead.
 
-The worst case is a beat that closes two frames while a block end of every
-context is in process. The block-end frame leaves about 2,750 cycles after its
-closing tag, and the two frames of the beat add 600 cycles each. The second
-marker therefore leaves about 3,950 cycles after the closing tag of the
-block-end frame, and its own closing tag is accepted no earlier. A block end in
-the first frame of the beat gives the same total (1,150 + 2,200 + 600 cycles),
-because the frame ahead then skips the 1,600 cycles of solve pass and
-parameter divisions that the block-end frame adds. The clinical variant, with
-one close per beat and 4 contexts, stays well below. The measured figures come
-from ``test_latency_short_frames``, ``test_two_closes_after_block_end`` and
-``test_latency_order8`` (``make test``).
+The steps below were measured with ``make test`` in the total-body variant at
+order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
+``m_axis.tready`` high, by ``test_ready_rule_order8`` and
+``test_two_closes_after_block_end``.
 
-Measured, a frame behind another adds about 540 cycles in the total-body
-variant, and the two frames of a beat right behind a block end of every context
-leave within the limit. The derivation above still misses one case. With every
-tag doubled and a block of 4 frames, the block-end frame can itself be the
-second frame of a beat, so its update starts only after the frame ahead of it,
-and the beat behind it is accepted as soon as that earlier frame's marker has
-left. The second frame of that beat then waits for the rest of the block end
-and for two updates, and ``test_latency_short_frames`` measures it above 4,096
-cycles. A limit that also holds the beats behind a two-close beat until no
-frame is in process would remove that case. It is not built.
+.. list-table:: Marker times in the total-body variant
+   :header-rows: 1
+
+   * - Frame
+     - Cycles from its closing tag to its marker
+   * - Nothing ahead
+     - 929
+   * - Nothing ahead, block end of every context
+     - 2,712
+   * - First frame of a beat accepted right behind that block end
+     - 3,252
+   * - Second frame of that beat
+     - 3,793
+
+A frame behind another therefore adds about 540 cycles, and a block end of
+every context about 1,780 cycles more. The worst case is a beat that closes two
+frames right behind a block end of every context that has nothing ahead of it.
+Its second marker leaves 3,793 cycles after its closing tag, 303 cycles within
+the limit. A block end in either frame of the beat, behind a frame with nothing
+ahead, gives the same sum of steps (929 + 540 + 1,780 + 540 cycles), because
+the frame ahead then skips the block-end work. The clinical variant has one
+close per beat and 4 contexts, and its two frames in consecutive beats right
+behind a block end leave at most 2,048 cycles after their closing tags.
+
+Without the drain rule the block-end frame can itself be the second frame of a
+beat. Its block end then starts only after the update of the first frame of
+that beat, and the beat behind is accepted as soon as that first frame's
+marker has left. The second frame of the beat behind waits for the rest of the
+block end and for two updates. ``test_latency_short_frames`` (one-tag frames,
+every tag doubled in one beat, blocks of 4) measured 38 of 81 markers late in
+that case, the largest 4,318, 4,350 and 4,345 cycles at stimulus seeds 1, 2
+and 3. With the drain rule the same test measures at most 2,869, 2,900 and
+2,899 cycles in the total-body variant and 2,209, 2,198 and 2,221 cycles in the
+clinical variant, where the rule never applies.
 
 Bank waits remain reachable under the limit. With one-tag frames the beat
 right behind a closing beat is accepted while the frame ahead still drains its
@@ -404,8 +426,9 @@ rounded up to a power of two for the pointer wrap. Staged frames and the 8
 taken records that the writer may hold take at most 11 of the 16 slots of the
 record buffer, so no frame is lost for want of a slot. The count cannot leak.
 Every closed frame yields a marker, a disable abandons only the open frame,
-which was never counted, and reset clears the count with the rest of the frame
-path.
+which was never counted, and reset clears the count and the drain flag with the
+rest of the frame path. A disable leaves the flag as it is, and the flag clears
+once the markers of the frames already closed have left.
 
 Divider credits
 ~~~~~~~~~~~~~~~

@@ -505,43 +505,61 @@ that cycle.
 
 ``o_s_axis_tready`` depends on the state of the block and on
 ``i_m_axis_tready`` only, never on the beat presented, so any wait falls on the
-beats behind a closing beat. They wait, with ``o_s_axis_tready`` low, while
-either of these holds:
+beats behind a closing beat. They wait, with ``o_s_axis_tready`` low, while any
+of these holds:
 
 * More than one frame is in process (the frame limit F = 1).
+* The last accepted beat that closed a frame closed two, and a frame is still
+  in process (the drain rule). Only the total-body variant can close two frames
+  in one beat, so the clinical variant never drains.
 * A closing beat already accepted waits for a free frame bank. Frame sums are
   kept in two banks, and a bank is free again once the frame that used it has
   been drained.
 
-The beat behind is accepted in the first cycle in which neither holds and the
-tagger can take it. A beat is therefore accepted only in a cycle in which at
-most one frame is in process, not counting the frames that the beat itself
-closes, so at most 1 + LANES frames are in process at any time (two in the
-clinical variant, three in the total-body variant). The frames of an accepted
-beat go on into the frame path at once and wait only for a bank, never for the
+The beat behind is accepted in the first cycle in which none of them holds and
+the tagger can take it. A beat is therefore accepted only in a cycle in which
+at most one frame is in process, not counting the frames that the beat itself
+closes, and in which no frame is in process when the last closing beat before
+it closed two frames. At most 1 + LANES frames are in process at any time (two
+in the clinical variant, three in the total-body variant). Three are reached
+only when a beat that closes two frames is accepted while the frame of an
+earlier beat that closed one is in process. The frames of an accepted beat go
+on into the frame path at once and wait only for a bank, never for the
 count.
 
-The limit bounds the frames ahead of a marker. A frame has at most one frame
+The drain rule is kept by a flag that is set by the acceptance of a beat that
+closes two frames and cleared in the first cycle in which no frame is in
+process. Reset clears the flag with the count, so the first beat after reset
+is accepted as described under `Reset`_. A disable leaves the flag as it is.
+The frames already closed still finish and their markers still leave, so the
+flag clears once the last of them has left, and the beats behind are accepted
+from that cycle on (while disabled they pass through and close nothing). The
+drain after a disable therefore ends like any other drain, once
+``i_m_axis_tready`` has let the markers of the frames in process leave.
+
+The holds bound the frames ahead of a marker. A frame has at most one frame
 ahead of it from an earlier beat, and in the total-body variant one more that
-its own beat closes. When a beat closes two frames while a block end of every
-context is in process, its second frame's marker leaves after the rest of that
-block end and the model update and prediction of both frames, which stays
-within the marker latency of `Tagger`_ at order 8 with 16 zones and H = 8.
-The limit does not keep that latency for every sequence of short frames. In
-the total-body variant, one-tag frames with every tag doubled, at order 8 with
-blocks of 4 and H = 8, leave some markers later than 4,096 cycles after their
-closing beats, when the block-end frame ahead is itself the second frame of
-its beat. This miss is a known issue of the release. The clinical variant
-meets the latency with the same frames.
+its own beat closes. The frame ahead from an earlier beat is never the second
+frame of a beat that closed two, because the drain rule accepts no beat behind
+such a beat before both its markers have left. The worst case is a beat that
+closes two frames while a block end of every context is in process, with
+nothing ahead of that block end. The second frame's marker then leaves after
+the rest of that block end and the model update and prediction of both frames
+of the beat, which stays within the marker latency of `Tagger`_ at order 8 with
+16 zones and H = 8. The derivation and the measured figures are given in the
+Fireweed-DDG architecture, Frame limit.
 
 When every frame is at least 4,096 cycles long and ``i_m_axis_tready`` is high,
 the marker of a frame has left before the next frame closes, so only the marker
-insertion itself holds the input (`Tagger`_). Shorter frames, and markers held
-back by ``i_m_axis_tready``, hold the input behind their closing beats. Nothing
-is lost. ``CNT_STALL`` counts every cycle in which ``i_s_axis_tvalid`` is high
-and a beat waits for either reason, and ``IRQ_STATUS.STALL`` is set when it
-increments. A disable during a wait for a bank ends the scan at once, and that
-wait then lasts one cycle longer.
+insertion itself holds the input (`Tagger`_). A beat that closes two frames
+makes a frame with no duration (the frame between its two tags), so a scan
+whose frames are all at least 4,096 cycles long never reaches the drain rule,
+and the input ready requirement of `Tagger`_ is not changed by it. Shorter
+frames, and markers held back by ``i_m_axis_tready``, hold the input behind
+their closing beats. Nothing is lost. ``CNT_STALL`` counts every cycle in which
+``i_s_axis_tvalid`` is high and a beat waits for any of the three reasons, and
+``IRQ_STATUS.STALL`` is set when it increments. A disable during a wait for a
+bank ends the scan at once, and that wait then lasts one cycle longer.
 
 Geometry and accumulation
 -------------------------
@@ -1841,7 +1859,8 @@ Register map
      - CNT
      - 0
      - Cycles with ``i_s_axis_tvalid`` high in which a beat waits behind a
-       closing beat for a bank or for the frame limit (`Input hold`_).
+       closing beat for a bank, for the frame limit or for the drain rule
+       (`Input hold`_).
    * - 0x054
      - ``CNT_FRAMES``
      - CNT
@@ -2501,7 +2520,8 @@ stream resource. Where the order is free, it says so.
    * - Two closing tags in the same beat
      - Two frames close. The inner frame holds no event and gets its own
        marker.
-   * - Closing beat with no free bank or at the frame limit
+   * - Closing beat with no free bank, at the frame limit, or closing two
+       frames
      - The closing beat is accepted and the beats behind it wait
        (`Input hold`_). ``CNT_STALL`` counts the cycles.
    * - Marker and input beat ready at the tagger in the same cycle
