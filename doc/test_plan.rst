@@ -1236,8 +1236,9 @@ that was last written to it.
        k + 1. The zone sums sum_w and sum_z and the below-threshold flags of
        each record equal those of the events that the stimulus places in its
        frame by word order, and a frame without events has every zone word 0
-       and the low-count flag. In the total-body variant every beat with two
-       tags closes two frames.
+       and the low-count flag. The limit and the drain hold at every beat. In
+       the total-body variant every beat with two tags closes two frames, and
+       the beat behind each of them but the last must wait at the drain.
      - Scans and frames, Record layout, DR-2
    * - ``test_two_closes_after_block_end``
      - The model and frame group of ``test_frames_in_flight_paired_tags`` with
@@ -1317,6 +1318,19 @@ check the limit only.
        12 beats close two frames. Every marker, inline gate and record equals
        the model, with no record lost.
      - Input hold, Stream timing
+   * - ``test_drain_staggered_block_ends``
+     - Scripted one-tag frames with every tag doubled from the scan start and
+       ``m_axis.tready`` high, 24 beats of two tags. Every odd frame carries
+       events, the zones of even index from frame 1 and the others from frame
+       3, so that every even frame from 4 on, the second frame of its beat,
+       ends a block in half of the contexts.
+     - The model ends a block at each even frame from 4 on in exactly the
+       contexts that the stimulus gives. Every marker leaves within 4,096
+       cycles of its closing tag, and the largest latency is printed. The
+       limit and the drain hold at every beat, in the total-body variant the
+       beat behind at least 22 of the 23 beats that close two frames waits at
+       the drain, and every marker, inline gate and record equals the model.
+     - Input hold, Stream timing
    * - ``test_drain_backpressure``
      - One-tag phantom frames of 4 x LANES events, three phases of 24 tags
        with 15%, 40% and 70% output backpressure. Each tag after the first
@@ -1324,10 +1338,11 @@ check the limit only.
        with the events around it.
      - The frame limit and the drain hold at every accepted beat. In the
        total-body variant the beats with two tags are the beats that close
-       two frames, and at least half as many of them as tag pairs hold the
-       beat behind them at the drain with ``m_axis.tready`` high. In the
-       clinical variant at least as many frames as tag pairs close at the
-       limit. ``CNT_STALL`` is at least the number of cycles held over the
+       two frames, at least half as many of them as tag pairs hold the beat
+       behind them at the drain with ``m_axis.tready`` high, and at least a
+       quarter as many closing beats as tag pairs are taken with one frame in
+       process. In the clinical variant at least as many frames as tag pairs
+       close at the limit. ``CNT_STALL`` is at least the number of cycles held over the
        limit and at the drain, and every marker and record equals the model.
      - Input hold, DR-16
    * - ``test_drain_wait_disable``

@@ -97,6 +97,82 @@ class test_drain_after_block_end(ShortFrameTest):
 
 
 @pyuvm.test()
+class test_drain_staggered_block_ends(ShortFrameTest):
+    """Every tag doubled from the scan start, at order 8 with blocks of 4, H = 8, eight taps
+    with lags up to 32 and m_axis.tready high. Half of the zones get events from frame 1 and
+    the other half from frame 3, so that from frame 4 on the second frame of every beat ends a
+    block in half of the contexts. Without the drain rule the beat behind such a frame is taken
+    while it is still in process, and its second frame waits for that block end and its own.
+    Every marker must leave within 4,096 cycles of its closing tag. The clinical run sends
+    each pair of tags as two consecutive one-tag beats."""
+
+    seed = 60
+    pairs = 24
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup(block_len=4)
+
+        # the frame between the two tags of a beat is even and has no event
+        starts = [1 + 2 * (zone % 2) for zone in range(self.zones)]
+        frames = []
+        for frame in range(2 * self.pairs - 1):
+            counts = [int(self.rng.integers(4, 9)) if frame % 2 and frame >= start else 0
+                      for start in starts]
+            frames.append(self.zone_events(counts, [0] * self.zones) if any(counts) else [])
+        words = scripted_words(self.table, frames, self.rng, frame_len=1)
+        beats = []
+        events = []
+        first = None
+        for word in words:
+            if word >> 62 != 1:
+                events.append(word)
+            elif first is None:
+                beats += pack_beats(events, self.lanes)
+                events = []
+                first = word
+            else:
+                beats += self.tag_pair(first, word)
+                first = None
+
+        await self.start_scan()
+        start = bench.cycle
+        self.send(beats)
+        closed = await self.finish(len(frames))
+        _, overflow, drop = await self.settle()
+
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "staggered block ends")
+        for frame in range(4, len(frames), 2):
+            wanted = [zone for zone, begin in enumerate(starts)
+                      if frame >= begin + 3 and (frame - begin + 1) % 4 == 0]
+            ended = block_end_frames(bench, frame)
+            bench.check(ended == wanted and wanted,
+                        f"frame {frame} ends a block in contexts {ended}, the stimulus "
+                        f"expects {wanted}")
+        markers = bench.scoreboard.markers_out
+        latencies = [(cycle - marker.close_cycle, marker.closed) for marker, cycle in markers]
+        late = [pair for pair in latencies if pair[0] > LATENCY_LIMIT]
+        worst = max(latencies)
+        self.log.info(f"staggered block ends: {len(markers)} markers, largest latency "
+                      f"{worst[0]} cycles (frame {worst[1]}), {len(late)} over {LATENCY_LIMIT}, "
+                      f"{limit.describe()}")
+        bench.check(not late, f"{len(late)} markers later than {LATENCY_LIMIT} cycles, "
+                              f"(latency, frame) {late[:6]}")
+        if self.lanes == 2:
+            bench.check(limit.double_beats == self.pairs - 1 and
+                        limit.drained_beats >= self.pairs - 2,
+                        f"{limit.double_beats} beats closed two frames, the input was held at "
+                        f"the drain behind {limit.drained_beats} of them")
+        bench.check(len(markers) == len(closed) == limit.frames,
+                    f"{len(markers)} markers, {len(closed)} frames, {limit.frames} closes")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == len(closed),
+                    f"{self.checked_slots} records checked for {len(closed)} frames")
+
+
+@pyuvm.test()
 class test_drain_backpressure(ShortFrameTest):
     """One-tag frames at order 8 with H = 8 and every zone, about half of the tags doubled in
     one beat and the rest alone or beside events, under random m_axis backpressure of 15%, 40%

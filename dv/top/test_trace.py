@@ -781,13 +781,17 @@ class test_double_closes_back_to_back(TraceTest):
             pairs = [lane_pair([word]) for beat in beats for word in beat if word is not None]
 
         await self.start_scan()
+        start = bench.cycle
         self.send(pairs)
         await self.finish_consuming(len(frames), every=250)
         _, overflow, drop = await self.settle()
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "double closes")
         self.log.info(f"double closes: {len(frames)} frames, {len(doubles)} tag pairs "
                       f"({back_to_back} right behind another), {len(inner)} frames without "
                       f"events between the tags of a pair, {self.memory.max_outstanding} bursts "
-                      f"outstanding at most, max marker latency {bench.scoreboard.max_latency}")
+                      f"outstanding at most, max marker latency {bench.scoreboard.max_latency}, "
+                      f"{limit.describe()}")
         bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
         bench.check(self.checked_slots == len(frames),
                     f"{self.checked_slots} records checked in memory for {len(frames)} frames")
@@ -795,6 +799,9 @@ class test_double_closes_back_to_back(TraceTest):
             bench.check(bench.coverage.two_closes == len(doubles),
                         f"{bench.coverage.two_closes} beats closed two frames, "
                         f"{len(doubles)} sent")
+            bench.check(limit.drained_beats >= len(doubles) - 1,
+                        f"the input was held at the drain behind only {limit.drained_beats} of "
+                        f"{len(doubles)} beats that closed two frames")
 
         # markers in frame order with the stamp rule and the low-count flag of the stimulus
         markers = bench.scoreboard.markers_out
