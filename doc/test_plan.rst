@@ -167,8 +167,10 @@ changes at each marker and at the first beat of each scan.
 ``CNT_STALL`` and ``IRQ_STATUS.STALL`` are tallied from the cycles in which a
 beat is held on ``s_axis`` with ``tready`` low right behind an accepted beat
 that closed a frame. The model counts the frames in process from the closing
-beats it has taken and the markers seen on ``m_axis``, and a held cycle with
-more than one frame in process must be counted. Otherwise the beat can also
+beats it has taken and the markers seen on ``m_axis``. A held cycle with more
+than one frame in process must be counted, and so must a held cycle with a
+frame in process behind a beat that closed two frames (the drain). Otherwise
+the beat can also
 wait for a marker slot or for output backpressure, which the ports do not tell
 apart from a missing bank. A test can therefore ask for strict counting while
 ``m_axis.tready`` stays high. Each frame closed since then excuses one held
@@ -328,7 +330,7 @@ in the same form, so the table can be refreshed from a full run.
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``, ``dv/top/test_drain.py``
-     - 20
+     - 21
    * - ``top_gating_clinical``, ``top_gating_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_gating.py``
@@ -1342,8 +1344,9 @@ check the limit only.
        behind them at the drain with ``m_axis.tready`` high, and at least a
        quarter as many closing beats as tag pairs are taken with one frame in
        process. In the clinical variant at least as many frames as tag pairs
-       close at the limit. ``CNT_STALL`` is at least the number of cycles held over the
-       limit and at the drain, and every marker and record equals the model.
+       close at the limit. ``CNT_STALL`` is at least the number of cycles
+       held over the limit and at the drain, and every marker and record
+       equals the model.
      - Input hold, DR-16
    * - ``test_drain_wait_disable``
      - Tag pairs from one-tag phantom frames of 4 x LANES events, 20% output
@@ -3890,8 +3893,9 @@ Not verified
    * - ``CNT_STALL``
      - Exact in ``test_stall_count_exact``. ``test_short_frames_stall``
        bounds it from both sides, and ``test_ready_rule`` and
-       ``test_ready_rule_order8`` require it to be 0. Elsewhere a read is bounded from below only by the waits with more
-       than one frame in process.
+       ``test_ready_rule_order8`` require it to be 0. Elsewhere a read is
+       bounded from below only by the waits with more than one frame in
+       process and the waits at the drain.
    * - Seeds
      - The stream, trace, gating and counter tests run at three stimulus
        seeds and the reconfiguration tests at one in ``make test``. Every other
