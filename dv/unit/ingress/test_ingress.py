@@ -681,3 +681,73 @@ async def test_commit_while_draining(dut):
         f"commit raised in cycle {state['raised']} taken in cycle {state['taken'][0]}, " \
         f"within the hold"
     check_drains(bench, 10)
+
+
+class LoggedFramePath(FramePathModel):
+    """FramePathModel that keeps the cycles of its marker pulses."""
+
+    def __init__(self, rng, credit_delay, marker_delay):
+        super().__init__(rng, credit_delay, marker_delay)
+        self.marker_cycles = set()
+
+    def pulses(self, cycle):
+        credit, marker = super().pulses(cycle)
+        if marker:
+            self.marker_cycles.add(cycle)
+        return credit, marker
+
+
+@cocotb.test()
+async def test_two_closes_at_marker_pulse(dut):
+    """A beat that closes one frame, N event beats, then a beat that closes two, for N around
+    the marker delay of the first frame, with the input valid in every cycle, credits back in 4
+    cycles and markers exactly 30 cycles after their close item. The two-close beat is then
+    taken before, in and after the cycle of the first frame's marker pulse, so the drain flag is
+    set together with the frame limit, with a pulse, and alone, and the beat behind each drain is
+    presented in the cycle in which the count reaches zero. tready and the stall flag must follow
+    the rule exactly in every cycle."""
+    rng = random.Random(131)
+    delay = 30
+    model = LoggedFramePath(rng, (4, 4), (delay, delay))
+    bench = HoldBench(dut, rng, model, exact=True)
+    await bench.reset()
+    lanes = bench.lanes
+    events = (1 << 8 * lanes) - 1
+    tags = iter(range(1 << 20))
+
+    def event_beat():
+        return ([rng.getrandbits(62) for _ in range(lanes)], events, 0)
+
+    beats = [([tag_word(next(tags))] + [rng.getrandbits(62)] * (lanes - 1), events, 1)]
+    for gap in range(delay - 4, delay + 5):
+        beats.append(([rng.getrandbits(62)] * (lanes - 1) + [tag_word(next(tags))], events, 1))
+        beats += [event_beat() for _ in range(gap)]
+        if lanes == 2:
+            beats.append(([tag_word(next(tags)), tag_word(next(tags))], events, 2))
+        else:
+            beats += [([tag_word(next(tags))], 0xFF, 1), ([tag_word(next(tags))], 0xFF, 1)]
+        beats += [event_beat() for _ in range(3)]
+
+    taken = []
+
+    async def watch(b):
+        if b.last_close_cycle == b.cycle - 1 and b.last_two:
+            taken.append((b.last_close_cycle, b.closed - b.markers_seen))
+        return False
+
+    bench.action = watch
+    await bench.run(beats, p_valid=1.0, p_ready=1.0)
+    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    if lanes == 1:
+        assert bench.drains == 0 and bench.drain_cycles == 0, \
+            f"{bench.drains} two-close beats in the clinical variant"
+        return
+    at_pulse = [cycle for cycle, _ in taken if cycle in model.marker_cycles]
+    frames_after = sorted({frames for _, frames in taken})
+    dut._log.info(f"two-close beats taken (cycle, frames in process after): {taken}, "
+                  f"{len(at_pulse)} in the cycle of a marker pulse")
+    assert len(taken) == 9, f"{len(taken)} two-close beats taken, 9 sent"
+    assert at_pulse, "no two-close beat taken in the cycle of a marker pulse"
+    assert frames_after == [2, 3], f"frames in process after a two-close beat: {frames_after}"
+    assert bench.drain_holds >= 9 and bench.count_holds > 0, \
+        f"{bench.drain_holds} cycles held by the drain alone, {bench.count_holds} for the count"
