@@ -367,10 +367,12 @@ The two rules keep every marker within 4,096 cycles of its closing tag,
 whatever the frame length. A frame has at most two frames ahead of it, one from
 an earlier beat and, in the total-body variant, the first frame of its own
 beat. When a beat is accepted, the frame from an earlier beat is the only one
-in process, so everything ahead of it has left. With the drain rule it is never
-the second frame of a beat that closed two frames. A frame that follows another
-through the QR array and the prediction adds the longer of its own update and
-its prediction to the marker time of the frame ahead.
+in process, and with the drain rule it is never the second frame of a beat that
+closed two frames. That frame may still carry work that it queued behind a
+frame that has already left, so the bound rests on the measured chains below
+and not on the count alone. A frame that follows another through the QR array
+and the prediction adds the longer of its own update and its prediction to the
+marker time of the frame ahead.
 
 The steps below were measured with ``make test`` in the total-body variant at
 order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
@@ -400,6 +402,14 @@ ahead, gives the same sum of steps (929 + 540 + 1,780 + 540 cycles), because
 the frame ahead then skips the block-end work. The clinical variant has one
 close per beat and 4 contexts, and its two frames in consecutive beats right
 behind a block end leave at most 2,048 cycles after their closing tags.
+A chain of four frames closed one per beat ahead of a beat that closes two
+frames, with a block end among them, gave at most 3,404 cycles, and the beat
+that closes two frames sent 0 to 2,650 cycles after a block end of every
+context gave markers that fall from 3,793 cycles as the distance grows. These
+runs were made with directed top-level tests that are not part of the
+testbench. ``test_drain_after_block_end`` and
+``test_drain_staggered_block_ends`` of ``make test`` measure at most 3,253 and
+2,824 cycles.
 
 Without the drain rule the block-end frame can itself be the second frame of a
 beat. Its block end then starts only after the update of the first frame of
