@@ -142,7 +142,8 @@ are lines of the latency budget in the architecture description.
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
 | largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,981 cycles (4 zones) | 2,789 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
-| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 4,318, 4,350 and 4,345 cycles, 38 of 81 markers over the limit | 4,096 cycles | `make test` (`test_latency_short_frames`) |
+| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 2,869, 2,900 and 2,899 cycles | 4,096 cycles | `make test` (`test_latency_short_frames`) |
+| largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,206 cycles (tags sent as consecutive beats) | 3,253 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
 | markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,904, 2,048 and 446 cycles (two-tag beats sent as consecutive beats) | 2,712, 3,252 and 3,793 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
 | prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
@@ -167,8 +168,11 @@ fetch of another, so a frame behind another adds about 540 cycles to the marker 
 total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
 the last `.ci/run` on 17c2585. Against the run on 774a009, the register slice of the zone samples
 added one cycle to those of `test_latency_order8` and `test_two_closes_after_block_end` but for
-the last marker of the latter. The largest latency of `test_latency_short_frames` did not move
-with it, nor with the shorter prediction before it, so neither sets that latency.
+the last marker of the latter. The drain rule of the input hold (Fireweed-DDG interface, Input
+hold) brought the largest latency of `test_latency_short_frames` in the total-body variant from
+4,318, 4,350 and 4,345 cycles at seeds 1 to 3 (38 of 81 markers late) to the figures above, and
+moved no other latency figure of the table. The architecture description gives the derivation
+(Frame limit).
 
 Full-block synthesis (`make synth`) on f4bcbff, before placement. The later commits change no
 RTL. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
@@ -400,13 +404,6 @@ again on it and pass). The commits after f4bcbff change no RTL.
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
 their failing case in `dv/known_failures.txt`, so `make test` reports them as known.
 
-- Marker latency in the total-body variant with one-tag frames: `test_latency_short_frames` (every
-  tag doubled, order 8, blocks of 4, H = 8, 16 zones, `m_axis.tready` high) measures up to 4,350 cycles at stimulus seeds 1 to 3 (38 of 81 markers late)
-  against the specification's 4,096 cycles. The second frame of a closing beat waits for the frame
-  ahead, its own beat's first frame and a block end every fourth frame, and each frame behind
-  another still adds about 540 cycles of array update and fetch. Two attempts were made: the input
-  hold at one frame in process with the four-lane prediction (4,468 cycles), and the update rows
-  freed from the operand fetch (4,318). Nothing is lost, and the clinical variant meets the figure.
 - `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its
   budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
   cells, then the four taps of one step on one shared Booth tree). `fw_pred_step` alone is 23,931
@@ -460,8 +457,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   pushes a host sample ahead of it (CR-28).
 - The requirement that input ready stays high except for one beat per frame boundary is met for
   frames of at least 4,096 cycles. Shorter frames hold the input behind their closing beats, so
-  that a marker has at most one frame ahead of it (Fireweed-DDG interface, Input hold). Nothing is
-  lost, and `CNT_STALL` counts the cycles.
+  that a marker has at most one frame ahead of it, and after a beat that closes two frames the
+  input waits until no frame is in process (Fireweed-DDG interface, Input hold). Nothing is lost,
+  and `CNT_STALL` counts the cycles.
 - The ring and transaxial coordinate tables are written only while the block is disabled, and a
   write while enabled is refused with SLVERR. The requirement that tables change mid-stream is met
   by the filter coefficient table, whose shadow bank the next frame commit makes active. The coordinate
