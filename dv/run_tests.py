@@ -12,7 +12,7 @@ import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
@@ -28,10 +28,27 @@ SIM_BUILD_ARGS = [
     "-O2",
 ]
 
+# The per-cycle code of a model is compiled at -O2 rather than Verilator's -Os, which takes a fifth
+# off the run time of the top-level suites for 40% more compile time and leaves the same coverage
+# counts. A run too short to repay the compile, such as a mutant row's, can keep -Os.
+OPT_FAST = "-O2"
+
 COVERAGE_BUILD_ARGS = ["--coverage-line"]
 COVERAGE_FILE = "coverage.dat"
 COVERAGE = True
 TIMES = ROOT / "dv" / "run_times.txt"
+
+
+class Runner(Verilator):
+    """cocotb's Verilator runner with OPT_FAST on the make command line, the only place where
+    Verilator's makefile takes it."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        make = commands[-1]
+        if make[0] != "make":
+            raise RuntimeError("the cocotb Verilator build no longer ends in make")
+        return commands[:-1] + [make + [f"OPT_FAST={OPT_FAST}"]]
 
 
 def read_filelist(path):
@@ -175,7 +192,7 @@ def clear_outputs(folder):
 
 
 def build_model(suite, folder):
-    runner = get_runner("verilator")
+    runner = Runner()
     folder.mkdir(parents=True, exist_ok=True)
     build_args = SIM_BUILD_ARGS + (COVERAGE_BUILD_ARGS if COVERAGE else [])
     runner.build(
@@ -193,7 +210,7 @@ def run_seed(suite, seed, testcase=None, folder=None, model=None):
     """One run of a built suite in its own folder, or in seed<N> below it for a stimulus
     seed. A seed run reports its tests as <suite>::<test>@seed<seed>."""
     name = suite["name"]
-    runner = get_runner("verilator")
+    runner = Runner()
     build_dir = model or BUILD / name
     test_dir = BUILD / name / folder if folder else BUILD / name
     label = f"@seed{seed}" if folder else ""
@@ -333,6 +350,7 @@ def run_jobs(jobs, count):
 
 
 def main():
+    global BUILD, RTL_ROOT, COVERAGE, OPT_FAST
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*", help="suite names (default: all)")
     parser.add_argument("--seed", type=int, default=1)
@@ -347,10 +365,14 @@ def main():
     parser.add_argument("--build", help="build folder (default build/sim)")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build without line and branch coverage")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile the per-cycle model code at -Os, for runs too short to "
+                        "repay -O2")
     args = parser.parse_args()
 
-    global BUILD, RTL_ROOT, COVERAGE
     COVERAGE = not args.no_coverage
+    if args.quick_build:
+        OPT_FAST = "-Os"
     if args.rtl_root:
         RTL_ROOT = Path(args.rtl_root).resolve()
     if args.build:
@@ -411,7 +433,9 @@ def main():
     print("\n".join(lines))
     print(f"time {time.time() - start:.0f} s")
     passed = sum(1 for _, ok, _ in outcomes if ok)
-    print(f"{passed} passed, {failed} failed, {errors} known failure list errors")
+    print(f"known failure list errors: {errors}")
+    # the summary stays alone on the last line, where CI reads the count
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed or errors else 0
 
 

@@ -254,7 +254,8 @@ def check_row(row, limit):
         return row, "line moved"
     code, output = run_limited(
         [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", "1", "--no-coverage",
-         "--rtl-root", str(work), "--build", str(work / "sim"), row["test"]], limit, work / "run.log")
+         "--quick-build", "--rtl-root", str(work), "--build", str(work / "sim"), row["test"]],
+        limit, work / "run.log")
     if code is None:
         return row, "time-out"
     verdict = test_verdict(row, output)
