@@ -15,7 +15,13 @@ with separate row and fetch sequencers, was then
 reviewed independently of its design (CR-1 to CR-17).
 The conditioning products in Booth rows, the two prediction fixes and the
 prediction datapath shared by the four taps of a step were reviewed the same
-way (CR-18 onwards).
+way (CR-18 to CR-30). The drain rule of the input hold was reviewed against
+the measured miss of the short frames before its design began (DR-20 and
+DR-21), and independently of its design once it was built (CR-31 to CR-34).
+That review also worked a beat that closes two frames in the cycle of the
+marker pulse of the frame ahead, from 4 cycles before the pulse to 4 after,
+and found the rule kept, which ``dv/unit/ingress/test_ingress.py``
+``test_two_closes_at_marker_pulse`` checks.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -239,10 +245,10 @@ case only where it passes. A case with no passing test is marked not covered.
      - medium
      - The frame limit of the input hold is one frame in process (DR-16,
        DR-17), and the prediction overlaps the array with four multipliers
-       (DR-18, DR-19). The clinical variant meets the figure. The total-body
-       variant still misses it, and the miss is in the known-issues list.
-     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in the
-       clinical variant and failing in the total-body variant.
+       (DR-18, DR-19). The clinical variant met the figure with these, and
+       the total-body variant meets it with the drain rule (DR-20).
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in
+       both variants at stimulus seeds 1 to 3.
    * - AR-2
      - The bank credits hold the input before the frame path holds 8 frames,
        so no traffic at the ports reaches the frame limit of the input hold,
@@ -265,16 +271,18 @@ case only where it passes. A case with no passing test is marked not covered.
        than one frame is in process.
      - ``dv/top/test_trace.py`` ``test_frames_in_flight_paired_tags`` with
        output backpressure and ``test_paired_tags_ready_high`` with
-       ``m_axis.tready`` high (no watchdog expiry, the frame limit at every
-       beat, every marker and record against the model), both variants.
+       ``m_axis.tready`` high (no watchdog expiry, the frame limit and the
+       drain at every beat, every marker and record against the model), both
+       variants.
    * - DR-17
      - F = 1 with a held close item: a beat closes frame k two cycles after a
        block-end frame. Its item waits about 3,000 cycles for that frame's
        marker, then frame k takes its own latency, 4,420 cycles in all.
      - missed figure
      - The same fix as DR-16, so the hold falls on the beats behind.
-     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in the
-       clinical variant and failing in the total-body variant (CR-4).
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames``, passing in
+       both variants at stimulus seeds 1 to 3 since the drain rule (CR-4,
+       DR-20).
    * - DR-18
      - Operand banks that hold one frame: the fetch for frame k overwrites
        the operands that the prediction of the frame ahead still reads, or the
@@ -299,8 +307,39 @@ case only where it passes. A case with no passing test is marked not covered.
        A prediction takes 261 cycles at 16 contexts, H = 8 and eight taps.
      - ``dv/unit/pred/test_pred_step.py`` ``test_fetch_overlaps_prediction``
        for the prediction time, and ``dv/top/test_trace.py``
-       ``test_two_closes_after_block_end`` (largest 3,792 cycles in the
+       ``test_two_closes_after_block_end`` (largest 3,793 cycles in the
        total-body variant).
+   * - DR-20
+     - Frame limit alone. A beat closes two frames, and the second of them
+       (B) ends a block in every context. The next beat that closes two
+       frames (C and D) is taken as soon as the marker of the first frame
+       leaves, so D waits for the rest of the block end of B and for the
+       updates of C and D, 4,350 cycles at order 8 with 16 zones and blocks
+       of 4.
+     - missed figure
+     - The drain rule. A flag beside the count is set by a beat that closes
+       two frames, and ``s_axis.tready`` then stays low until no frame is in
+       process.
+     - ``dv/top/test_trace.py`` ``test_latency_short_frames`` at stimulus
+       seeds 1 to 3 in both variants, passing (largest 2,869, 2,900 and 2,899
+       cycles in the total-body variant), ``dv/top/test_drain.py``
+       ``test_drain_after_block_end`` and ``test_drain_staggered_block_ends``,
+       and the drain tests of ``dv/unit/ingress/test_ingress.py``. On the RTL
+       without the rule, ``test_drain_staggered_block_ends`` leaves 21 of 47
+       markers late, up to 4,271 cycles.
+   * - DR-21
+     - The latency budget adds up to about 3,980 cycles for the worst case
+       with the drain rule (a block end with nothing ahead, then a beat that
+       closes two frames), 116 cycles within the limit, and cannot be
+       reconciled with the 4,350 cycles measured without the rule.
+     - missed figure (margin)
+     - The derivation that the specification refers to uses the measured
+       marker time of each step (Fireweed-DDG architecture, Frame limit), and
+       the worst case is measured with the drain rule in place.
+     - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end`` (3,793
+       cycles in the total-body variant, 2,048 in the clinical variant) and
+       ``dv/top/test_drain.py`` ``test_drain_after_block_end`` (3,253 and
+       2,206 cycles).
    * - CR-1
      - Nothing in simulation checks that a freed pair slot goes to the oldest
        waiting place. A fault that lets a newly ready place take it first
@@ -339,11 +378,11 @@ case only where it passes. A case with no passing test is marked not covered.
      - The update rows of the tap unit no longer wait for the operand fetch
        of other contexts, so a frame behind another adds about 540 cycles and
        the two frames behind a block end leave within 3,792 cycles. The short
-       frames still reach 4,318 cycles, when the block-end frame ahead is
-       itself the second frame of its beat. That miss is in the known-issues
-       list.
-     - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end``, passing,
-       and ``test_latency_short_frames``, failing in the total-body variant.
+       frames still reached 4,318 cycles, when the block-end frame ahead was
+       itself the second frame of its beat. The drain rule removes that case
+       (DR-20).
+     - ``dv/top/test_trace.py`` ``test_two_closes_after_block_end`` and
+       ``test_latency_short_frames``, both passing in both variants.
    * - CR-5
      - The top-level hold and stall tests still expected the limit of 8, so
        their checks could not fail with the new limit.
@@ -606,3 +645,46 @@ case only where it passes. A case with no passing test is marked not covered.
      - medium
      - Listed in the known issues of the release.
      - Not covered.
+   * - CR-31
+     - ``test_frames_in_flight_paired_tags`` and
+       ``test_paired_tags_ready_high`` of ``dv/top/test_trace.py`` still
+       required at least 40 of the 81 frames to close with three frames in
+       process in the total-body variant. The drain rule leaves only 2 such
+       frames, so the trace suite failed.
+     - high
+     - ``LimitCheck`` checks the drain at every accepted beat, and in the
+       total-body variant both tests require the beat behind at least 38 of
+       the 40 beats that close two frames to wait at the drain.
+     - Both tests, passing at stimulus seeds 1 to 3.
+   * - CR-32
+     - No top-level test checked the drain rule. ``LimitCheck`` knew only the
+       frame limit, and the bench took the cycles held at the drain as
+       uncertain ``CNT_STALL`` increments.
+     - medium
+     - ``LimitCheck`` checks the drain at every accepted beat, and the bench
+       counts every cycle held at the drain as a certain ``CNT_STALL``
+       increment, like a cycle held over the limit.
+     - ``dv/top/test_drain.py`` ``test_drain_backpressure`` and the trace
+       suites.
+   * - CR-33
+     - The list of known failures still held ``test_latency_short_frames``
+       of the total-body variant at three seeds, and the documents still
+       described the miss, after the drain rule had met the figure. The
+       runner fails a listed test that passes.
+     - medium
+     - The entries were removed, and the specification, the architecture
+       description and the test plan describe the drain rule.
+     - ``make test`` (the runner's check of the list, CR-17).
+   * - CR-34
+     - The derivation said that everything ahead of a beat has left once it
+       is accepted. That alone does not bound the remaining work of the frame
+       ahead, which may have queued behind a frame that has left. The
+       measured chains stay within the limit, and four frames closed one per
+       beat ahead of a beat that closes two gave at most 3,404 cycles.
+     - low
+     - The Frame limit section of the architecture description says so and
+       gives the measured chains.
+     - ``dv/top/test_drain.py`` ``test_drain_staggered_block_ends`` and
+       ``dv/top/test_trace.py`` ``test_two_closes_after_block_end``. The
+       chains of four frames were measured by directed runs that are not
+       part of the testbench.

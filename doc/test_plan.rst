@@ -170,12 +170,11 @@ that closed a frame. The model counts the frames in process from the closing
 beats it has taken and the markers seen on ``m_axis``. A held cycle with more
 than one frame in process must be counted, and so must a held cycle with a
 frame in process behind a beat that closed two frames (the drain). Otherwise
-the beat can also
-wait for a marker slot or for output backpressure, which the ports do not tell
-apart from a missing bank. A test can therefore ask for strict counting while
-``m_axis.tready`` stays high. Each frame closed since then excuses one held
-cycle, for its marker, and every further held cycle must be counted. Any
-other held cycle raises only the upper bound.
+the beat can also wait for a marker slot or for output backpressure, which the
+ports do not tell apart from a missing bank. A test can therefore ask for
+strict counting while ``m_axis.tready`` stays high. Each frame closed since
+then excuses one held cycle, for its marker, and every further held cycle must
+be counted. Any other held cycle raises only the upper bound.
 
 Phantom
 -------
@@ -379,7 +378,7 @@ in the same form, so the table can be refreshed from a full run.
    * - ``ingress_clinical``, ``ingress_total_body``
      - ``fw_ingress``
      - ``dv/unit/ingress/test_ingress.py``
-     - 5
+     - 11
    * - ``pred_step``
      - ``fw_pred_step``
      - ``dv/unit/pred/test_pred_step.py``
@@ -2167,15 +2166,26 @@ The testbench keeps its own count of frames in process from the Input hold
 section of the specification. A frame counts from the cycle in which its beat
 is accepted up to and including the cycle of its marker pulse, and a beat is
 checked against the frames of earlier beats only. A close item waits for a
-bank while no credit is held. In every cycle the testbench checks that:
+bank while no credit is held. The testbench also keeps the drain of the rule.
+It starts with the acceptance of a beat that closes two frames and ends in the
+first cycle with no frame in process. Reset ends it, and a disable does not.
+In every cycle the testbench checks that:
 
-* ``o_s_axis_tready`` is low while more than one frame is in process or a
-  close item waits for a bank,
+* ``o_s_axis_tready`` is low while more than one frame is in process, while a
+  close item waits for a bank and during a drain,
 * every beat is accepted with at most one frame in process besides its own,
+  and with none when the last closing beat before it closed two frames,
 * a waiting close item leaves in the first cycle in which a credit is held,
   whatever the count, and carries the closes of its beat,
-* the stall increments equal the cycles held for either reason with a beat
-  presented, and the frame increments equal the closes.
+* the stall increments equal the cycles held for any of the three reasons
+  with a beat presented, and the frame increments equal the closes.
+
+The drain tests send every tag doubled. The total-body variant carries both
+tags of a pair in one beat, so every pair after the first closes two frames
+in one beat, and the clinical variant sends them in two consecutive beats,
+which meet the count instead of the drain. A test that held a beat by the
+drain alone, with one frame in process and no bank wait, hits the cover point
+``ingress.drain_hold``.
 
 .. list-table:: ``dv/unit/ingress/test_ingress.py``
    :header-rows: 1
@@ -2228,6 +2238,69 @@ bank while no credit is held. In every cycle the testbench checks that:
        pulse of the last cycles before reset is not checked, because reset
        clears the counter.
      - Input hold, reset
+   * - ``test_drain_after_two_closes``
+     - 40 tag pairs, each followed by a beat of events with a probability of
+       0.3, with the input valid in every cycle and the tagger always ready.
+       Credits return 4 to 40 cycles and markers 100 to 300 cycles after a
+       close item leaves. ``o_s_axis_tready`` must also be high in every
+       other cycle. In the total-body variant at least 30 beats close two
+       frames, the drain alone holds the input for at least as many cycles
+       as there are such beats, and at least 29 closing beats are taken
+       behind a drain. In the clinical variant the drain never starts and
+       the count holds the input. 1 + LANES frames are in process at the
+       peak.
+     - Input hold, ``ingress.drain_hold``
+   * - ``test_drain_backpressure``
+     - 40 tag pairs, each followed by a beat of events with a probability of
+       0.5, with the input valid 70% of the time and the tagger ready 60%.
+       Credits return after 2 to 300 cycles and markers after 20 to 500.
+       ``o_s_axis_tready`` must be high whenever nothing holds the input and
+       the tagger can take a beat. The drains are counted as in
+       ``test_drain_after_two_closes``.
+     - Input hold, ``ingress.drain_hold``
+   * - ``test_disable_while_draining``
+     - 16 tag pairs with the input valid in every cycle, credits back 4
+       cycles and markers 150 to 400 cycles after a close item leaves. After
+       8 frames ``i_enable`` is cleared as soon as a beat is held by the drain
+       alone (in the clinical variant, by the count with two frames in
+       process), and set again once that hold has ended. ``o_scanning`` must
+       be low in the next cycle, ``o_s_axis_tready`` must stay low until no
+       frame is in process (at most one in the clinical variant) with no
+       extra cycle, and the beats taken while disabled close nothing. The
+       drains are counted as in ``test_drain_after_two_closes``, with at
+       least 10 beats that close two frames in the total-body variant.
+     - Input hold, disable
+   * - ``test_reset_while_draining``
+     - The traffic of ``test_disable_while_draining``, and ``i_rst_n`` held
+       low for 4 cycles as soon as a beat is held as there, with the beat
+       presented. ``o_s_axis_tready`` must be low in reset and in the first
+       cycle after it. The drain must be over after reset, so the held beat is
+       taken in the cycle after the first one with ``i_rst_n`` high. The
+       drains are counted as in ``test_disable_while_draining``.
+     - Input hold, reset
+   * - ``test_commit_while_draining``
+     - The traffic of ``test_disable_while_draining`` with a beat of events
+       after a pair with a probability of 0.3. ``i_frame_pending`` is raised
+       as soon as a beat is held as there. ``o_frame_taken`` must pulse once,
+       in the cycle after the next closing beat is accepted, which comes only
+       once the hold has ended, and never before or after it. The drains are
+       counted as in ``test_disable_while_draining``.
+     - Input hold, frame group commit
+   * - ``test_two_closes_at_marker_pulse``
+     - A beat that closes one frame, 26 to 34 beats of events, a beat that
+       closes two frames and 3 beats of events, nine times, with the input
+       valid in every cycle, the tagger always ready, credits back in 4
+       cycles and markers exactly 30 cycles after their close item. The beat
+       that closes two frames is therefore taken before, in and after the
+       cycle of the marker pulse of the frame ahead, and the beat behind each
+       drain is presented in the cycle in which the count reaches zero.
+       ``o_s_axis_tready`` and the stall increments must follow the rule
+       exactly in every cycle. In the total-body variant all nine beats close
+       two frames, at least one is taken in the cycle of a marker pulse, both
+       two and three frames are in process in the cycle after such a beat,
+       the drain alone holds the input for at least 9 cycles, and the count
+       holds it too. The clinical variant never drains.
+     - Input hold
 
 Trace writer testbench
 ----------------------
@@ -2663,6 +2736,26 @@ collect no cover points.
      - as above
      - Gate count and inline gate of each closed frame
 
+The ingress testbench adds one cover point of its own, in
+``dv/unit/ingress/test_ingress.py``.
+
+.. list-table:: Cover points of the ingress testbench
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Cover point
+     - Bins
+     - Sampled from
+   * - ``ingress.drain_hold``
+     - hit
+     - A beat held by the drain alone, with one frame in process and no bank
+       wait (``test_drain_after_two_closes`` and ``test_drain_backpressure``,
+       total-body variant)
+
+Its file, ``build/sim/ingress_total_body/coverage_<test>.yml``, is written
+only by a test that hit the bin. The ingress suite runs in one simulator
+process, so the file can also hold the hits of earlier tests of the suite.
+
 ``make coverage`` forms the union of these files over all suites and requires
 every bin to be hit (see `Code coverage`_). Some tests also assert that
 their stimulus reached the intended condition, and these checks fail the test
@@ -2732,6 +2825,15 @@ when missed.
    * - ``test_reset_mid_traffic`` (divider)
      - Divisions in flight when the reset comes, and four cycles checked
        quiet.
+   * - ``test_drain_after_two_closes``, ``test_drain_backpressure``
+       (ingress)
+     - In the total-body variant at least 30 beats close two frames, at
+       least 29 closing beats are taken behind a drain, and the drain alone
+       holds the input for at least as many cycles as there are drains.
+   * - ``test_two_closes_at_marker_pulse`` (ingress)
+     - In the total-body variant a beat that closes two frames is taken in
+       the cycle of a marker pulse, and both two and three frames are in
+       process in the cycle after such beats.
 
 Code coverage
 -------------
