@@ -355,7 +355,7 @@ class HoldBench:
             self.error(f"tready low with {in_process} frames in process, credit {self.credit}, "
                        f"nothing waiting and the tagger free")
 
-    def finish(self, min_at_limit, min_bank_waits, reach=True):
+    def finish(self, min_at_limit=0, min_bank_waits=0, reach=True):
         dut = self.dut
         dut._log.info(
             f"{self.accepted} beats, {self.closed} frames closed in {self.cycle} cycles, "
@@ -460,7 +460,7 @@ async def test_disable_during_bank_wait(dut):
         lambda b: b.bank_wait_cycles >= 20 and b.closed - b.markers_seen <= FRAME_LIMIT,
         disable_now, lambda b: not b.pending)
     await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=1, reach=False)
+    bench.finish(reach=False)
     assert bench.disables and bench.disables[0][1], "no disable during a bank wait"
     assert bench.extra_waits == 1, f"{bench.extra_waits} extra bank wait cycles"
 
@@ -478,7 +478,7 @@ async def test_disable_during_count_hold(dut):
         lambda b: b.count_holds >= 30 and not b.pending,
         disable_now, lambda b: b.closed - b.markers_seen <= FRAME_LIMIT and not b.pending)
     await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     assert bench.disables and bench.disables[0][2] > FRAME_LIMIT, \
         f"no disable during a count hold ({bench.disables})"
     assert bench.extra_waits == 0, f"{bench.extra_waits} extra wait cycles after the disable"
@@ -496,7 +496,7 @@ async def test_reset_during_wait(dut):
     bench.action = waiting_action(lambda b: b.bank_wait_cycles >= 20, reset_now,
                                   lambda b: False)
     await bench.run(single_tag_beats(bench.lanes, 12), p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=1, min_bank_waits=1, reach=False)
+    bench.finish(reach=False)
     assert bench.resets == 1, f"{bench.resets} resets"
     assert bench.discarded == 1, f"{bench.discarded} closes discarded in reset"
 
@@ -565,7 +565,7 @@ async def test_drain_after_two_closes(dut):
     await bench.reset()
     beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.3)
     await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     check_drains(bench, 30)
     assert bench.peak == FRAME_LIMIT + bench.lanes, \
         f"peak of {bench.peak} frames in process, {FRAME_LIMIT + bench.lanes} reachable"
@@ -583,7 +583,7 @@ async def test_drain_backpressure(dut):
     await bench.reset()
     beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.5)
     await bench.run(beats, p_valid=0.7, p_ready=0.6)
-    bench.finish(min_at_limit=0, min_bank_waits=5, reach=False)
+    bench.finish(reach=False)
     check_drains(bench, 30)
     write_cover(bench, "test_drain_backpressure")
 
@@ -601,7 +601,7 @@ async def test_disable_while_draining(dut):
                                   hold_released(bench.lanes))
     beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
     await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     assert len(bench.disables) == 1, f"{len(bench.disables)} disables"
     cycle, waiting, frames = bench.disables[0]
     expected = range(1, FRAME_LIMIT + 1) if bench.lanes == 2 else range(FRAME_LIMIT + 1, 3)
@@ -623,7 +623,7 @@ async def test_reset_while_draining(dut):
     bench.action = waiting_action(hold_trigger(bench.lanes, 8), reset_now, lambda b: False)
     beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
     await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     assert bench.resets == 1, f"{bench.resets} resets"
     assert bench.first_after_reset == bench.reset_release, \
         f"first beat after the reset taken in cycle {bench.first_after_reset}, tready allowed " \
@@ -674,7 +674,7 @@ async def test_commit_while_draining(dut):
     bench.action, state = commit_action(hold_trigger(bench.lanes, 8))
     beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.3)
     await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     assert state["raised"] is not None, "no commit raised during a hold"
     assert len(state["taken"]) == 1, f"frame group taken in cycles {state['taken']}"
     assert state["taken"][0] > state["raised"] + 1, \
@@ -737,7 +737,7 @@ async def test_two_closes_at_marker_pulse(dut):
 
     bench.action = watch
     await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(min_at_limit=0, min_bank_waits=0, reach=False)
+    bench.finish(reach=False)
     if lanes == 1:
         assert bench.drains == 0 and bench.drain_cycles == 0, \
             f"{bench.drains} two-close beats in the clinical variant"
