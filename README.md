@@ -314,8 +314,8 @@ standard cells and macros in the core.
 | `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` on a commit that is not recorded, no later than 6e8c255 (no change to `fw_tag` since 627b883) |
 | `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only), and the same figures from `make pnr-qr_sched` on 19cf2fe with the budget of `i_pair_pop` raised to 850 ps |
-| `ingress` | 4,206 | 4,651 | 0 | 3,376.1 | 21.7% | 525.9 | 25.6 | 0 | 0 | `make pnr-ingress` on 545f72a (no change to `fw_ingress` since), and the same figures from `make pnr-ingress` on 84b91c5 with the budgets of `o_geom_valid` and `o_geom_lanes` raised to 300 ps |
-| `div` | 26,746 | 27,627 | 0 | 11,495.5 | 42.2% | 670.8 | 17.2 | 0 | 0 | `make pnr-div` on e6a2526 (no change to `fw_div` or its constraints since) |
+| `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | 20.1 | 0 | 0 | `make pnr-ingress` on de02475, after the drain rule of the input hold |
+| `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | 24.4 | 0 | 0 | `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
 | `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b (no change to `fw_csr` since) |
 | `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
@@ -391,7 +391,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets, which `div` met before placement only). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -499,7 +499,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
   layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
-  too. `div` was checked before placement only, because the routed database of its run on e6a2526 is not at hand and a new layout needs about 9 GB in the router. `tag`, `geom_table` and `cordic_vec` have no changed budget and
+  too. `div` was laid out again on d1345a6 with those budgets and passes (Layout). `tag`, `geom_table` and `cordic_vec` have no changed budget and
   were not run again. No changed port misses its budget. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
 
