@@ -508,6 +508,9 @@ module fw_cond
           abort: 1'b1,
           low_count: 1'b0,
           clear_window: 1'b0,
+          polarity: MAX_ZONES'(polarity_r),
+          lock: 1'b0,
+          disagree: '0,
           weight: '0,
           combined: '0,
           amplitude: '0
@@ -519,6 +522,9 @@ module fw_cond
           abort: 1'b0,
           low_count: low_count_r,
           clear_window: (restart_r != '0),
+          polarity: MAX_ZONES'(polarity_r),
+          lock: 1'b0,
+          disagree: '0,
           weight: net_clamped,
           combined: combined,
           amplitude: amplitude

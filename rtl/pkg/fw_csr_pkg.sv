@@ -35,6 +35,7 @@ package fw_csr_pkg;
   localparam int TRACE_BASE_ALIGN = 12;
   localparam int HIST_SHIFT_W = 4;
   localparam int TOF_CTRL_W = 32;
+  localparam int POL_FLOOR_W = 32;
   localparam int MIN_GATES = 2;
   localparam int MIN_BLOCK_LEN = 4;
   localparam int MAX_BLOCK_LEN = 1024;
@@ -91,6 +92,8 @@ package fw_csr_pkg;
   localparam int SLOT_RING_COUNT = slot_of(REG_RING_COUNT, REG_ID);
   localparam int SLOT_XTAL_COUNT = slot_of(REG_XTAL_COUNT, REG_ID);
   localparam int SLOT_INLINE_GATE = slot_of(REG_INLINE_GATE, REG_ID);
+  localparam int SLOT_POL_EFFECTIVE = slot_of(REG_POL_EFFECTIVE, REG_ID);
+  localparam int SLOT_POL_DISAGREE = slot_of(REG_POL_DISAGREE, REG_ID);
 
   localparam logic [CONTROL_SLOTS-1:0] CONTROL_WRITABLE = CONTROL_SLOTS'(
       (1 << SLOT_CTRL) | (1 << SLOT_COMMIT) | (1 << SLOT_IRQ_STATUS) | (1 << SLOT_IRQ_ENABLE) |
@@ -101,6 +104,8 @@ package fw_csr_pkg;
 
   // counter slots
   localparam int SLOT_CNT_ABORT = slot_of(REG_CNT_ABORT, REG_CNT_KEEP);
+  localparam int SLOT_CNT_POL_FLIP = slot_of(REG_CNT_POL_FLIP, REG_CNT_KEEP);
+  localparam int SLOT_CNT_POL_DISAGREE = slot_of(REG_CNT_POL_DISAGREE, REG_CNT_KEEP);
   localparam int SLOT_GATE_EVENTS = slot_of(REG_GATE_EVENTS, REG_CNT_KEEP);
 
   // frame group slots
@@ -122,6 +127,9 @@ package fw_csr_pkg;
   localparam int SLOT_RATE_CTRL = slot_of(REG_RATE_CTRL, REG_FRAME_LEN);
   localparam int SLOT_HIST_SHIFT = slot_of(REG_HIST_SHIFT, REG_FRAME_LEN);
   localparam int SLOT_TOF_CTRL = slot_of(REG_TOF_CTRL, REG_FRAME_LEN);
+  localparam int SLOT_POL_CTRL = slot_of(REG_POL_CTRL, REG_FRAME_LEN);
+  localparam int SLOT_POL_LOCK = slot_of(REG_POL_LOCK, REG_FRAME_LEN);
+  localparam int SLOT_POL_FLOOR = slot_of(REG_POL_FLOOR, REG_FRAME_LEN);
   localparam int SLOT_THRESHOLD = slot_of(REG_THRESHOLD, REG_FRAME_LEN);
   localparam int SLOT_WEIGHT = slot_of(REG_WEIGHT, REG_FRAME_LEN);
   localparam int SLOT_ZONE_LO = slot_of(REG_ZONE_LO, REG_FRAME_LEN);
@@ -174,6 +182,22 @@ package fw_csr_pkg;
   ) << RATE_CTRL_HYST_LSB) | (ones(
       RATE_CTRL_SMOOTH_W
   ) << RATE_CTRL_SMOOTH_LSB);
+  localparam logic [DATA_W-1:0] POL_CTRL_MASK = (ones(
+      POL_CTRL_AUTO_W
+  ) << POL_CTRL_AUTO_LSB) | bit_at(
+      POL_CTRL_REARM
+  ) | bit_at(
+      POL_CTRL_REF_SIGN
+  ) | (ones(
+      POL_CTRL_K_W
+  ) << POL_CTRL_K_LSB);
+  localparam logic [DATA_W-1:0] POL_LOCK_MASK = (ones(
+      POL_LOCK_LEN_W
+  ) << POL_LOCK_LEN_LSB) | (ones(
+      POL_LOCK_HOLD_W
+  ) << POL_LOCK_HOLD_LSB) | (ones(
+      POL_LOCK_RHO2_W
+  ) << POL_LOCK_RHO2_LSB);
   localparam logic [DATA_W-1:0] HOST_PUSH_MASK = (ones(
       HOST_PUSH_CONTEXT_W
   ) << HOST_PUSH_CONTEXT_LSB) | bit_at(

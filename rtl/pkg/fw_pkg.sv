@@ -116,6 +116,14 @@ package fw_pkg;
   localparam int DIV_QUO_W = 32;
   localparam int DIV_TAG_W = 16;
 
+  // automatic polarity, per zone: means with 8 fraction bits, second moments, warm-up count;
+  // the common shift brings every term of the test within SAMPLE_W bits signed
+  localparam int POL_MEAN_W = 32;
+  localparam int POL_MEAN_FRAC = 8;
+  localparam int POL_MOMENT_W = 48;
+  localparam int POL_WARM_W = 16;
+  localparam int POL_TERM_W = SAMPLE_W;
+
   // TOF shift, Newton steps of its reciprocal square root and the latencies they set
   localparam int RSQRT_STEPS = 2;
 
@@ -260,6 +268,9 @@ package fw_pkg;
     logic                       abort;
     logic                       low_count;
     logic                       clear_window;
+    logic [MAX_ZONES-1:0]       polarity;
+    logic                       lock;
+    logic [MAX_ZONES-1:0]       disagree;
     logic [ACC_W-1:0]           weight;
     logic signed [SAMPLE_W-1:0] combined;
     logic signed [AMP_W-1:0]    amplitude;

@@ -21,6 +21,8 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_RING_COUNT = 16'h0028;
   localparam logic [ADDR_W-1:0] REG_XTAL_COUNT = 16'h002C;
   localparam logic [ADDR_W-1:0] REG_INLINE_GATE = 16'h0030;
+  localparam logic [ADDR_W-1:0] REG_POL_EFFECTIVE = 16'h0034;
+  localparam logic [ADDR_W-1:0] REG_POL_DISAGREE = 16'h0038;
 
   // counters, cleared by any write
   localparam logic [ADDR_W-1:0] REG_CNT_KEEP = 16'h0040;
@@ -36,6 +38,8 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_TRACE_OVF = 16'h0068;
   localparam logic [ADDR_W-1:0] REG_CNT_TRACE_DROP = 16'h006C;
   localparam logic [ADDR_W-1:0] REG_CNT_ABORT = 16'h0070;
+  localparam logic [ADDR_W-1:0] REG_CNT_POL_FLIP = 16'h0074;
+  localparam logic [ADDR_W-1:0] REG_CNT_POL_DISAGREE = 16'h0078;
   localparam logic [ADDR_W-1:0] REG_GATE_EVENTS = 16'h0080;
   localparam logic [ADDR_W-1:0] REG_GATE_DWELL = 16'h00C0;
 
@@ -60,6 +64,9 @@ package fw_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_WEIGHT = 16'h0180;
   localparam logic [ADDR_W-1:0] REG_HIST_SHIFT = 16'h01C0;
   localparam logic [ADDR_W-1:0] REG_TOF_CTRL = 16'h01C4;
+  localparam logic [ADDR_W-1:0] REG_POL_CTRL = 16'h01C8;
+  localparam logic [ADDR_W-1:0] REG_POL_LOCK = 16'h01CC;
+  localparam logic [ADDR_W-1:0] REG_POL_FLOOR = 16'h01D0;
   localparam logic [ADDR_W-1:0] REG_ZONE_LO = 16'h0200;
   localparam logic [ADDR_W-1:0] REG_ZONE_HI = 16'h0204;
   localparam logic [ADDR_W-1:0] REG_RATE_EDGE = 16'h0280;
@@ -111,7 +118,9 @@ package fw_reg_pkg;
   localparam int CONFIG_ZONES_LSB = 8;
   localparam int CONFIG_ZONES_W = 8;
   localparam int CONFIG_RINGS_LSB = 16;
-  localparam int CONFIG_RINGS_W = 16;
+  localparam int CONFIG_RINGS_W = 12;
+  localparam int CONFIG_REC_VERSION_LSB = 28;
+  localparam int CONFIG_REC_VERSION_W = 4;
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_TRACE_ENABLE = 1;
@@ -124,7 +133,7 @@ package fw_reg_pkg;
   localparam int STATUS_FRAME_PENDING = 2;
   localparam int STATUS_MODEL_PENDING = 3;
 
-  localparam int IRQ_W = 8;
+  localparam int IRQ_W = 9;
   localparam int IRQ_FRAME_DONE = 0;
   localparam int IRQ_MALFORMED = 1;
   localparam int IRQ_TAG_GAP = 2;
@@ -133,6 +142,7 @@ package fw_reg_pkg;
   localparam int IRQ_PIVOT = 5;
   localparam int IRQ_TRACE_ERROR = 6;
   localparam int IRQ_TRACE_OVERFLOW = 7;
+  localparam int IRQ_POLARITY = 8;
 
   localparam int GATE_CTRL_COUNT_LSB = 0;
   localparam int GATE_CTRL_COUNT_W = 5;
@@ -156,6 +166,20 @@ package fw_reg_pkg;
   localparam int RATE_CTRL_HYST_W = 16;
   localparam int RATE_CTRL_SMOOTH_LSB = 16;
   localparam int RATE_CTRL_SMOOTH_W = 4;
+
+  localparam int POL_CTRL_AUTO_LSB = 0;
+  localparam int POL_CTRL_AUTO_W = 16;
+  localparam int POL_CTRL_REARM = 16;
+  localparam int POL_CTRL_REF_SIGN = 17;
+  localparam int POL_CTRL_K_LSB = 20;
+  localparam int POL_CTRL_K_W = 4;
+
+  localparam int POL_LOCK_LEN_LSB = 0;
+  localparam int POL_LOCK_LEN_W = 16;
+  localparam int POL_LOCK_HOLD_LSB = 16;
+  localparam int POL_LOCK_HOLD_W = 8;
+  localparam int POL_LOCK_RHO2_LSB = 24;
+  localparam int POL_LOCK_RHO2_W = 8;
 
   localparam int HOST_PUSH_CONTEXT_LSB = 0;
   localparam int HOST_PUSH_CONTEXT_W = 4;
@@ -206,6 +230,14 @@ package fw_reg_pkg;
     logic [RATE_CTRL_SMOOTH_W-1:0]             rate_smooth;
     logic [3:0]                                hist_shift;
     logic [31:0]                               tof_ctrl;
+    logic [MAX_ZONES-1:0]                      pol_auto;
+    logic                                      pol_rearm;
+    logic                                      pol_ref_sign;
+    logic [POL_CTRL_K_W-1:0]                   pol_k;
+    logic [POL_LOCK_LEN_W-1:0]                 pol_lock_len;
+    logic [POL_LOCK_HOLD_W-1:0]                pol_hold;
+    logic [POL_LOCK_RHO2_W-1:0]                pol_rho2;
+    logic [31:0]                               pol_floor;
   } frame_cfg_t;
 
   typedef struct packed {
