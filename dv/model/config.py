@@ -81,7 +81,8 @@ IRQ_COMMIT_DONE = 4
 IRQ_PIVOT = 5
 IRQ_TRACE_ERROR = 6
 IRQ_TRACE_OVERFLOW = 7
-IRQ_BITS = 8
+IRQ_POLARITY = 8
+IRQ_BITS = 9
 
 # status bits
 CTRL_ENABLE = 0
@@ -96,7 +97,19 @@ COMMIT_FRAME = 0
 COMMIT_MODEL = 1
 
 COUNTERS = ["KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "LOW_ZONE",
-            "REJECT", "PIVOT", "TRACE_OVF", "TRACE_DROP", "ABORT"]
+            "REJECT", "PIVOT", "TRACE_OVF", "TRACE_DROP", "ABORT", "POL_FLIP", "POL_DISAGREE"]
+
+# record layout version in CONFIG, with the polarity bits in the total-body record
+CONFIG_REC_VERSION_SHIFT = 28
+REC_VERSION = {VARIANT_CLINICAL: 0, VARIANT_TOTAL_BODY: 1}
+
+# automatic polarity fields
+POL_CTRL_MASK = 0x00F3_FFFF
+POL_REARM_BIT = 16
+POL_REF_SIGN_BIT = 17
+POL_K_SHIFT = 20
+POL_HOLD_SHIFT = 16
+POL_RHO2_SHIFT = 24
 
 
 @dataclass(frozen=True)
@@ -104,7 +117,8 @@ class Register:
     """One 32-bit register: byte address, access type, writable bits and reset value.
 
     ``check`` returns True when a written value (already masked) is legal, ``width_zones``
-    marks registers whose writable bits are the variant's zone bits.
+    marks registers whose writable bits are the variant's zone bits, and ``clinical_mask``
+    replaces the writable bits in the clinical variant.
     """
 
     name: str
@@ -114,10 +128,13 @@ class Register:
     reset: int = 0
     check: object = None
     width_zones: bool = False
+    clinical_mask: int = None
 
     def writable(self, variant):
         if self.width_zones:
             return (1 << variant.zones) - 1
+        if self.clinical_mask is not None and variant.number == VARIANT_CLINICAL:
+            return self.clinical_mask
         return self.mask
 
 
@@ -139,16 +156,19 @@ def _tap_legal(value):
 
 def build_register_map(variant):
     """All registers of a variant keyed by byte address (windows excluded)."""
+    irq_mask = (1 << IRQ_BITS) - 1
+    clinical_irq = (1 << IRQ_POLARITY) - 1
     regs = [
         Register("ID", 0x000, RO, reset=ID_VALUE),
         Register("CONFIG", 0x004, RO,
                  reset=variant.number | (variant.lanes << 4) | (variant.zones << 8)
-                 | (variant.rings << 16)),
+                 | (variant.rings << 16)
+                 | (REC_VERSION[variant.number] << CONFIG_REC_VERSION_SHIFT)),
         Register("CTRL", 0x008, RW, mask=0x3),
         Register("COMMIT", 0x00C, COMMIT, mask=0x3),
         Register("STATUS", 0x010, RO),
-        Register("IRQ_STATUS", 0x014, W1C, mask=0xFF),
-        Register("IRQ_ENABLE", 0x018, RW, mask=0xFF),
+        Register("IRQ_STATUS", 0x014, W1C, mask=irq_mask, clinical_mask=clinical_irq),
+        Register("IRQ_ENABLE", 0x018, RW, mask=irq_mask, clinical_mask=clinical_irq),
         Register("TIME_LO", 0x01C, RO),
         Register("TIME_HI", 0x020, RO, mask=0xFFFF),
         Register("FRAME", 0x024, RO, mask=0xFFFF),
@@ -157,6 +177,8 @@ def build_register_map(variant):
         Register("XTAL_COUNT", 0x02C, RW, mask=0x7FF, reset=variant.xtals,
                  check=lambda v, x=variant.xtals: v <= x),
         Register("INLINE_GATE", 0x030, RO, mask=0xF),
+        Register("POL_EFFECTIVE", 0x034, RO, mask=0xFFFF),
+        Register("POL_DISAGREE", 0x038, W1C, mask=0xFFFF, clinical_mask=0),
     ]
     for i, name in enumerate(COUNTERS):
         regs.append(Register("CNT_" + name, 0x040 + 4 * i, CNT))
@@ -183,6 +205,9 @@ def build_register_map(variant):
         Register("RATE_CTRL", 0x13C, FRAME_GROUP, 0xFFFFF),
         Register("HIST_SHIFT", 0x1C0, FRAME_GROUP, 0xF),
         Register("TOF_CTRL", 0x1C4, FRAME_GROUP, 0xFFFF),
+        Register("POL_CTRL", 0x1C8, FRAME_GROUP, POL_CTRL_MASK, clinical_mask=0),
+        Register("POL_LOCK", 0x1CC, FRAME_GROUP, clinical_mask=0),
+        Register("POL_FLOOR", 0x1D0, FRAME_GROUP, clinical_mask=0),
     ]
     frame += [Register(f"THRESHOLD{i}", 0x140 + 4 * i, FRAME_GROUP, 0xFFFF)
               for i in range(THRESHOLDS)]
@@ -275,6 +300,14 @@ class FrameConfig:
     rate_smooth: int = 0
     hist_shift: int = 0
     tof_width: int = 0
+    pol_auto: int = 0
+    pol_rearm: int = 0
+    pol_ref_sign: int = 0
+    pol_k: int = 0
+    pol_lock_len: int = 0
+    pol_hold: int = 0
+    pol_rho2: int = 0
+    pol_floor: int = 0
     threshold: list = field(default_factory=lambda: [0] * THRESHOLDS)
     weight: list = field(default_factory=lambda: [0] * MAX_ZONES)
     zone_lo: list = field(default_factory=lambda: [0] * MAX_ZONES)
@@ -303,6 +336,8 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None, xtal_table=None
         return regs.get(register_address(name), 0) & 0xFFFF_FFFF
 
     gate_ctrl = get("GATE_CTRL")
+    pol_ctrl = get("POL_CTRL")
+    pol_lock = get("POL_LOCK")
     return FrameConfig(
         frame_len=get("FRAME_LEN") & 0xFFFF,
         axial_lo=get("AXIAL_LO") & 0x1FFFF,
@@ -327,6 +362,14 @@ def decode_frame_config(regs, coef_bank, ring_table, zones=None, xtal_table=None
         rate_smooth=(get("RATE_CTRL") >> 16) & 0xF,
         hist_shift=get("HIST_SHIFT") & 0xF,
         tof_width=get("TOF_CTRL") & 0xFFFF if register_address("TOF_CTRL") in regs else 0,
+        pol_auto=pol_ctrl & zone_mask,
+        pol_rearm=(pol_ctrl >> POL_REARM_BIT) & 1,
+        pol_ref_sign=(pol_ctrl >> POL_REF_SIGN_BIT) & 1,
+        pol_k=(pol_ctrl >> POL_K_SHIFT) & 0xF,
+        pol_lock_len=pol_lock & 0xFFFF,
+        pol_hold=(pol_lock >> POL_HOLD_SHIFT) & 0xFF,
+        pol_rho2=(pol_lock >> POL_RHO2_SHIFT) & 0xFF,
+        pol_floor=get("POL_FLOOR"),
         threshold=[sext(get(f"THRESHOLD{i}"), 16) for i in range(THRESHOLDS)],
         weight=[sext(get(f"WEIGHT{z}"), 16) for z in range(MAX_ZONES)],
         zone_lo=[get(f"ZONE_LO{z}") & 0x1FFFF for z in range(MAX_ZONES)],

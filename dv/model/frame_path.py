@@ -1,3 +1,4 @@
+import dataclasses
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -7,6 +8,7 @@ from model.breathing import Block, ModelGroup
 from model.config import VARIANTS
 from model.fixed import divide_toward_zero, saturate, wrap
 from model.geometry import positions
+from model.polarity import AutoPolarity, FrameVector
 
 REJECT_LOW_COUNT = 1 << 0
 REJECT_IRREGULAR = 1 << 1
@@ -158,11 +160,13 @@ def frame_weight(sum_w, enabled):
 
 
 def learned_state_zones(old, new, zones):
-    """Zones whose past samples change meaning between two frame configurations."""
+    """Zones whose past samples change meaning between two frame configurations. A change of
+    POL_AUTO[z] counts as a change of POLARITY[z]."""
     changed = set()
     for z in range(zones):
         bit = 1 << z
         if ((old.polarity ^ new.polarity) & bit or (old.zone_enable ^ new.zone_enable) & bit
+                or (old.pol_auto ^ new.pol_auto) & bit
                 or signed16(old.weight[z]) != signed16(new.weight[z])
                 or old.zone_lo[z] != new.zone_lo[z] or old.zone_hi[z] != new.zone_hi[z]):
             changed.add(z)
@@ -234,7 +238,7 @@ class GateStage:
         self.window_key = None
 
     def decide(self, frame, amplitude, low_count, irregular, weight, clear_window,
-               inline_amplitude, cfg):
+               inline_amplitude, cfg, lock=False):
         # a new window length, AMP_MIN or bin shift empties the window, as does the caller
         key = (cfg.window_len, cfg.amp_min, cfg.hist_shift)
         if clear_window or (self.window_key is not None and key != self.window_key):
@@ -252,7 +256,8 @@ class GateStage:
             if bin_index >= HIST_BINS:
                 flags |= REJECT_AMPLITUDE
         if histogram:
-            if not flags:
+            # a frame of the polarity lock phase is not admitted
+            if not flags and not lock:
                 self.window.admit(bin_index, weight, window_length(cfg))
             thresholds = self.window.thresholds(cfg)
             if len(self.window.entries) < window_length(cfg):
@@ -345,9 +350,11 @@ class FramePath:
         self.pending_restart = set()
         self.gate = GateStage()
         self.rate = RateEstimate()
+        self.polarity = AutoPolarity(self.zones)
         self.abort()
 
     def abort(self, cfg=None):
+        self.polarity.restart()
         self.state = [ZoneState() for _ in range(self.zones)]
         self.inline_gate = 0
         self.enabled_before = 0
@@ -361,10 +368,11 @@ class FramePath:
         enabled = [(cfg.zone_enable >> z) & 1 == 1 for z in range(zones)]
 
         # learned state invalidated at the stamped frame
+        previous = self.previous_cfg
         restart = set(self.pending_restart)
         self.pending_restart = set()
-        if self.previous_cfg is not None:
-            restart |= learned_state_zones(self.previous_cfg, cfg, zones)
+        if previous is not None:
+            restart |= learned_state_zones(previous, cfg, zones)
         self.previous_cfg = cfg
 
         # newly enabled zones start over
@@ -382,6 +390,10 @@ class FramePath:
         cod_y = [0 if below[z] else self._cod(sum_y[z], sum_w[z]) for z in range(zones)]
         self.low_zone += sum(1 for z in range(zones) if enabled[z] and below[z])
 
+        # effective polarity of the frame
+        auto = self._polarity_frame(cfg, previous)
+        vector = auto.vector
+
         rate_bin = self.rate.rate_bin
         d = [0] * zones
         y = [0] * zones
@@ -389,14 +401,19 @@ class FramePath:
         v = [0] * zones
         for z in range(zones):
             if enabled[z]:
+                first = not self.state[z].valid
                 d[z], y[z] = self._condition(z, below[z], cod[z], cfg, rate_bin)
                 v[z] = self._transaxial(z, below[z], cod_y[z], cfg)
-                s[z] = self._polarity(y[z], z, cfg)
+                s[z] = self._polarity(y[z], z, cfg, vector)
+                if (cfg.pol_auto >> z) & 1 and not below[z]:
+                    self._polarity_zone(auto, z, d[z], v[z], first and self.state[z].valid,
+                                        cfg)
+        self._polarity_end(auto)
         combined, amplitude = self._combine(s, enabled, cfg)
         low_count = all(below[z] for z in range(zones) if enabled[z])
 
         # prediction
-        prediction = self._predict(frame, y, v, enabled, restart, cfg)
+        prediction = self._predict(frame, y, v, enabled, restart, cfg, vector)
         if prediction is None:
             chat = ahat = residual = None
         else:
@@ -412,7 +429,8 @@ class FramePath:
 
         weight = frame_weight(sum_w, enabled)
         decision = self.gate.decide(frame, amplitude, low_count, irregular, weight,
-                                    bool(restart), ahat if cfg.pred_en else amplitude, cfg)
+                                    bool(restart) or auto.rearm,
+                                    ahat if cfg.pred_en else amplitude, cfg, lock=auto.lock)
         if decision["reject"]:
             self.rejected_frames += 1
         retro = decision["retro_gate"]
@@ -429,7 +447,11 @@ class FramePath:
                          period=self.rate.period_field, rate_bin=next_bin, used_bin=rate_bin,
                          weight=weight, thresholds=thresholds, window=decision["window"],
                          restart=sorted(restart), zone_enable=cfg.zone_enable,
-                         pivots=list(getattr(self.models, "pivots", [])))
+                         pivots=list(getattr(self.models, "pivots", [])),
+                         polarity=vector, lock=auto.lock, rearm=auto.rearm,
+                         lock_count=auto.lock_count, flips=auto.flips,
+                         disagree=auto.disagree, broken=auto.broken,
+                         verdicts=auto.verdicts, effective=self.polarity.effective)
         self.history.append(self.last)
         return result
 
@@ -437,6 +459,7 @@ class FramePath:
         """A frame group made active. Its changes of learned state reach the next closed
         frame, even where a later commit outside a scan restores the old values."""
         self.pending_restart |= learned_state_zones(old, new, self.zones)
+        self.polarity.note_commit(old, new)
 
     # steps
 
@@ -446,15 +469,25 @@ class FramePath:
     def _cod(self, sum_z, sum_w):
         return saturate(divide_toward_zero(sum_z << 8, sum_w), 32)
 
-    def _polarity(self, value, zone, cfg):
-        return saturate(-value, 24) if (cfg.polarity >> zone) & 1 else value
+    def _polarity(self, value, zone, cfg, vector=None):
+        polarity = cfg.polarity if vector is None else vector
+        return saturate(-value, 24) if (polarity >> zone) & 1 else value
+
+    def _polarity_frame(self, cfg, previous):
+        return self.polarity.begin(cfg, previous)
+
+    def _polarity_zone(self, frame, zone, a, v, first, cfg):
+        self.polarity.zone(frame, zone, a, v, first, cfg)
+
+    def _polarity_end(self, frame):
+        self.polarity.end(frame)
 
     def _combine(self, s, enabled, cfg):
         total = sum(signed16(cfg.weight[z]) * s[z] for z in range(self.zones) if enabled[z])
         combined = saturate(total >> 14, 24)
         return combined, saturate(combined >> 4, 16)
 
-    def _predict(self, frame, y, v, enabled, restart, cfg):
+    def _predict(self, frame, y, v, enabled, restart, cfg, vector=None):
         models = self.models
         if models is None:
             return None
@@ -486,8 +519,8 @@ class FramePath:
                     return None
                 final[z] = steps[horizon - 1]
                 first[z] = steps[0]
-        s_final = [self._polarity(final[z], z, cfg) for z in range(self.zones)]
-        s_first = [self._polarity(first[z], z, cfg) for z in range(self.zones)]
+        s_final = [self._polarity(final[z], z, cfg, vector) for z in range(self.zones)]
+        s_first = [self._polarity(first[z], z, cfg, vector) for z in range(self.zones)]
         chat, ahat = self._combine(s_final, enabled, cfg)
         chat_one, _ = self._combine(s_first, enabled, cfg)
         return chat, ahat, chat_one
@@ -563,6 +596,40 @@ class FloatFramePath(FramePath):
 
     float_arithmetic = True
 
+    def __init__(self, variant, models="default", leader=None):
+        self.leader = leader
+        self.own_leader = None
+        super().__init__(variant, models)
+
+    def abort(self, cfg=None):
+        super().abort(cfg)
+        if self.own_leader is not None:
+            self.own_leader.abort(cfg)
+
+    def note_commit(self, old, new):
+        super().note_commit(old, new)
+        if self.own_leader is not None:
+            self.own_leader.note_commit(old, new)
+
+    def close_frame(self, frame, events, cfg):
+        # without a leader the vector comes from a bit-exact path of its own
+        if self.leader is None:
+            if self.own_leader is None:
+                self.own_leader = FramePath(self.variant, models=None)
+            self.own_leader.close_frame(frame, events, dataclasses.replace(cfg, pred_en=0))
+        return super().close_frame(frame, events, cfg)
+
+    # the polarity vector, lock flag and re-arm of the bit-exact path
+    def _polarity_frame(self, cfg, previous):
+        last = (self.leader or self.own_leader).last
+        return FrameVector(last["polarity"], last["lock"], last["rearm"], last["lock_count"])
+
+    def _polarity_zone(self, frame, zone, a, v, first, cfg):
+        pass
+
+    def _polarity_end(self, frame):
+        pass
+
     def _zone_state(self):
         state = ZoneState()
         state.sections = [[0.0] * 4 for _ in range(SECTIONS_MAX)]
@@ -583,8 +650,9 @@ class FloatFramePath(FramePath):
         state.baseline_y += delta / (1 << cfg.baseline)
         return delta
 
-    def _polarity(self, value, zone, cfg):
-        return -value if (cfg.polarity >> zone) & 1 else value
+    def _polarity(self, value, zone, cfg, vector=None):
+        polarity = cfg.polarity if vector is None else vector
+        return -value if (polarity >> zone) & 1 else value
 
     def _combine(self, s, enabled, cfg):
         combined = sum(signed16(cfg.weight[z]) / 16384.0 * s[z]

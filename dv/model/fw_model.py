@@ -109,7 +109,7 @@ TRACE_LOCKED = ("TRACE_BASE_LO", "TRACE_BASE_HI", "TRACE_SLOTS")
 TALLY_COUNTERS = ("KEEP", "TYPE", "RANGE", "GAP", "STALL", "FRAMES", "MARKERS", "ABORT",
                   "PIVOT")
 TALLY_IRQS = (config.IRQ_FRAME_DONE, config.IRQ_MALFORMED, config.IRQ_TAG_GAP,
-              config.IRQ_STALL, config.IRQ_PIVOT)
+              config.IRQ_STALL, config.IRQ_PIVOT, config.IRQ_POLARITY)
 
 # a disable counts CNT_ABORT as part of the write, in its BVALID cycle
 EFFECT_REACH = (0, 0)
@@ -117,6 +117,9 @@ BEAT_REACH = (REACH_MIN, REACH_MAX)
 
 # a host sample and its solve finish within MODEL_SETTLE cycles of the push
 SOLVE_REACH = (0, MODEL_SETTLE)
+
+# a frame sets its results while it is processed, within COMMIT_PROCESSING cycles of its close
+FRAME_REACH = (0, COMMIT_PROCESSING)
 
 
 class Tally:
@@ -303,6 +306,10 @@ class FwModel:
         self.trace_clear = dict(overflow=0, drop=0, error=False, overflow_irq=0)
         self.low_zone_base = 0
         self.reject_base = 0
+        self.pol_flip_base = 0
+        self.pol_disagree_base = 0
+        self.pol_disagree = [Tally() for _ in range(16)]
+        self.effective_known = True
         self.beats = deque()
         self.markers = deque()
         self.beat_index = 0
@@ -515,6 +522,10 @@ class FwModel:
             for context, tally in enumerate(self.pivot_flags):
                 if (value >> context) & 1:
                     tally.clear(self.now)
+        elif reg.name == "POL_DISAGREE":
+            for zone, tally in enumerate(self.pol_disagree):
+                if (value >> zone) & 1:
+                    tally.clear(self.now)
         elif reg.name == "HOST_PUSH":
             self.regs[address] = value & 0xF
             if (value >> HOST_PUSH_BIT) & 1:
@@ -572,6 +583,10 @@ class FwModel:
             return
         if key == "LOW_ZONE":
             self.low_zone_base = -self.frame_path.low_zone
+        elif key == "POL_FLIP":
+            self.pol_flip_base = -self.frame_path.polarity.flips
+        elif key == "POL_DISAGREE":
+            self.pol_disagree_base = -self.frame_path.polarity.disagreements
         elif key == "REJECT":
             self.reject_base = -self.frame_path.rejected_frames
         else:
@@ -667,6 +682,10 @@ class FwModel:
             self._expect_irq_status(expect)
         elif name == "PIVOT_FLAGS":
             self._expect_flags(expect, self.pivot_flags)
+        elif name == "POL_DISAGREE":
+            self._expect_flags(expect, self.pol_disagree)
+        elif name == "POL_EFFECTIVE":
+            self._expect_effective(expect)
         elif name == "HOST_PUSH":
             expect.value = (self.regs[reg.address] & 0xF) | (
                 int(self.push_pending != IDLE) << HOST_PUSH_BIT)
@@ -716,9 +735,24 @@ class FwModel:
             return self.inline_gate
         return self.regs[reg.address]
 
+    def _expect_effective(self, expect):
+        """The vector after the last conditioned frame, 0 after reset. It is exact once the
+        stream has drained, except between a scan start and its first closed frame."""
+        if self.variant.number == config.VARIANT_CLINICAL:
+            expect.value = 0
+        elif not self.quiescent or not self.effective_known:
+            expect.care = 0
+        else:
+            expect.value = self.frame_path.polarity.effective
+
     def _counter_value(self, name):
         if name == "CNT_LOW_ZONE":
             return self._low_zone()
+        if name == "CNT_POL_FLIP":
+            return (self.pol_flip_base + self.frame_path.polarity.flips) & 0xFFFF_FFFF
+        if name == "CNT_POL_DISAGREE":
+            return (self.pol_disagree_base
+                    + self.frame_path.polarity.disagreements) & 0xFFFF_FFFF
         if name == "CNT_REJECT":
             return (self.reject_base + self.frame_path.rejected_frames) & 0xFFFF_FFFF
         return self.counters[name[4:]]
@@ -970,6 +1004,7 @@ class FwModel:
         if not self.scanning:
             self.scanning = True
             self.scan_start_cycle = self.now
+            self.effective_known = False
             self.frame_path.abort(None)
             self.frame = 0
             self._frame_start()
@@ -1005,6 +1040,13 @@ class FwModel:
             self._count("PIVOT", reach=SOLVE_REACH)
             self.irq_tallies[config.IRQ_PIVOT].add(self.now, reach=SOLVE_REACH)
             self.pivot_flags[zone].add(self.now, reach=SOLVE_REACH)
+        disagree = self.frame_path.last.get("disagree", 0)
+        if disagree:
+            self.irq_tallies[config.IRQ_POLARITY].add(self.now, reach=FRAME_REACH)
+            for zone, tally in enumerate(self.pol_disagree):
+                if (disagree >> zone) & 1:
+                    tally.add(self.now, reach=FRAME_REACH)
+        self.effective_known = True
         record = None
         if self.reg("CTRL") >> config.CTRL_TRACE_ENABLE & 1:
             record = self.trace.produce(self.frame & 0xFFFF,

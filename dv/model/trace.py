@@ -56,13 +56,16 @@ def record_words(frame, zones, time):
         (_field(residual, 25, 0) | _field(below_flags, 16, 32)
          | _field(frame["zone_enable"], 16, 48)),
     ]
+    polarity = frame.get("polarity", 0)
+    disagree = frame.get("disagree", 0)
     for z in range(zones):
         cod = 0 if frame["below"][z] else frame["cod"][z]
         if zones == 16:
             words += [frame["sum_w"][z] & MASK48, frame["sum_z"][z] & MASK48,
                       frame["sum_x"][z] & MASK48, frame["sum_y"][z] & MASK48,
                       _field(cod, 32, 0) | _field(frame["cod_x"][z], 32, 32),
-                      _field(frame["cod_y"][z], 32, 0)]
+                      (_field(frame["cod_y"][z], 32, 0) | _field(polarity >> z, 1, 32)
+                       | _field(disagree >> z, 1, 33))]
         else:
             words += [frame["sum_w"][z] & MASK48, frame["sum_z"][z] & MASK48,
                       _field(cod, 32, 0)]

@@ -16,7 +16,8 @@ class Source:
     motion is the displacement at a breathing value of 1 (signed, so a source can move against
     the others), drift scales the slow drift, rate is the mean count per time-tag period, and a
     delayed source stands in for randoms (prompt randoms come from a prompt source with the same
-    spread).
+    spread). The ap_ fields place the source in pos_y (anterior-posterior) the same way, and
+    are used only by a scan with a transaxial table. A negative ap_spread spreads it uniformly.
     """
 
     center: float
@@ -25,6 +26,10 @@ class Source:
     drift: float = 0.0
     rate: float = 1.0
     delayed: bool = False
+    ap_center: float = 0.0
+    ap_spread: float = 0.0
+    ap_motion: float = 0.0
+    ap_drift: float = 0.0
 
 
 def ring_table(rings, pitch=32, module=8, gap=6, offset=200):
@@ -53,6 +58,59 @@ def default_sources(ring_z, zones, rate=40.0, randoms=0.25):
         sources.append(Source(center=(lo + hi) / 2, spread=width / 10, motion=sign * width / 6,
                               drift=width / 12, rate=trues / zones))
     uniform = dict(center=(low + high) / 2, spread=-(high - low) / 2)
+    sources.append(Source(rate=rate * randoms, **uniform))
+    sources.append(Source(rate=rate * randoms, delayed=True, **uniform))
+    return sources
+
+
+class TransaxialTable:
+    """Crystals on a line in y with x on a short ramp, so that the sum of two crystals' y can
+    take every multiple of pitch in [-1024 pitch, 1022 pitch]. pos_y of an event is then placed
+    by its crystal pair."""
+
+    def __init__(self, crystals=1024, pitch=1, x_pitch=5):
+        self.crystals = crystals
+        self.pitch = pitch
+        self.middle = crystals // 2
+        self.y = [pitch * (c - self.middle) for c in range(crystals)]
+        self.x = [x_pitch * ((c % 64) - 32) for c in range(crystals)]
+
+    def words(self):
+        return [(x & 0xFFFF) | ((y & 0xFFFF) << 16) for x, y in zip(self.x, self.y)]
+
+    def pairs(self, pos_y, rng):
+        """Crystal pairs whose summed y comes closest to each pos_y, in random order."""
+        last = self.crystals - 1
+        total = np.clip(np.round(np.asarray(pos_y, dtype=float) / self.pitch), -2 * self.middle,
+                        2 * (last - self.middle)).astype(np.int64) + 2 * self.middle
+        low = np.maximum(0, total - last)
+        high = np.minimum(last, total)
+        first = low + np.floor(rng.random(len(total)) * (high - low + 1)).astype(np.int64)
+        return first, total - first
+
+
+def polarity_sources(ring_z, zones, rate=40.0, randoms=0.25, opposite=(), still=(),
+                     ap_motion=120.0, ap_spread=60.0, drift_signs=None):
+    """One source per zone for automatic polarity. Every source moves the same way in pos_y
+    (anterior-posterior) with the breath, and the zones in opposite move axially against it,
+    as activity above and below the diaphragm does. The zones in still have no AP motion, so
+    their transaxial signal is noise. Axial and AP drift have opposite signs, and the sign of
+    both alternates from zone to zone unless drift_signs gives one per zone. The true polarity
+    of a zone with the reference sign 0 is 1 exactly for the zones in opposite."""
+    bounds, (low, high) = zone_bounds(ring_z, zones)
+    width = (high - low) / zones
+    sources = []
+    trues = rate * (1 - randoms)
+    for z, (lo, hi) in enumerate(bounds):
+        sign = -1.0 if z in opposite else 1.0
+        drift = drift_signs[z] if drift_signs is not None else (1.0 if z % 2 == 0 else -1.0)
+        sources.append(Source(center=(lo + hi) / 2, spread=width / 10, motion=sign * width / 6,
+                              drift=drift * width / 8, rate=trues / zones,
+                              ap_center=40.0 * ((z % 5) - 2), ap_spread=ap_spread,
+                              ap_motion=0.0 if z in still else ap_motion,
+                              ap_drift=-drift * 0.75 * ap_motion))
+    uniform = dict(center=(low + high) / 2, spread=-(high - low) / 2, ap_center=0.0,
+                   ap_spread=-4 * ap_spread)
     sources.append(Source(rate=rate * randoms, **uniform))
     sources.append(Source(rate=rate * randoms, delayed=True, **uniform))
     return sources
@@ -149,7 +207,8 @@ class Phantom:
     """
 
     def __init__(self, ring_z, periods, seed, sources=None, zones=4, rate=40.0, start_tag=0,
-                 rings_used=None, xtals=1024, max_ring_difference=12, trace=None, **trace_args):
+                 rings_used=None, xtals=1024, max_ring_difference=12, trace=None,
+                 transaxial=None, **trace_args):
         self.rng = np.random.default_rng(seed)
         self.ring_z = np.asarray(ring_z, dtype=np.int64)
         self.rings = len(ring_z) if rings_used is None else rings_used
@@ -158,6 +217,7 @@ class Phantom:
         self.start_tag = start_tag
         self.xtals = xtals
         self.max_ring_difference = max_ring_difference
+        self.transaxial = transaxial
         self.sources = sources if sources is not None else default_sources(ring_z, zones, rate)
         self.trace = trace or BreathingTrace(periods, self.rng, **trace_args)
         self.words, self.times = self._generate()
@@ -166,7 +226,7 @@ class Phantom:
         rng = self.rng
         low = 2 * self.ring_z[0]
         high = 2 * self.ring_z[self.rings - 1]
-        times, positions, delayed = [], [], []
+        times, positions, delayed, lateral = [], [], [], []
         for source in self.sources:
             count = rng.poisson(source.rate * self.periods)
             t = rng.uniform(0.0, self.periods, count)
@@ -180,6 +240,8 @@ class Phantom:
             times.append(t)
             positions.append(np.clip(pos, low, high))
             delayed.append(np.full(count, int(source.delayed)))
+            if self.transaxial is not None:
+                lateral.append(self._lateral(source, breathing, drift, count))
         times = np.concatenate(times)
         positions = np.concatenate(positions)
         delayed = np.concatenate(delayed)
@@ -189,8 +251,11 @@ class Phantom:
         ring_a, ring_b = rings_for(self.ring_z[:self.rings], positions, rng,
                                    self.max_ring_difference)
         count = len(times)
-        xtal_a = rng.integers(0, self.xtals, count)
-        xtal_b = rng.integers(0, self.xtals, count)
+        if self.transaxial is None:
+            xtal_a = rng.integers(0, self.xtals, count)
+            xtal_b = rng.integers(0, self.xtals, count)
+        else:
+            xtal_a, xtal_b = self.transaxial.pairs(np.concatenate(lateral)[order], rng)
         tof = rng.integers(-128, 128, count)
         gate = rng.integers(0, 16, count)
         reserved = rng.integers(0, 512, count)
@@ -209,6 +274,15 @@ class Phantom:
                                         int(gate[i]), int(reserved[i])))
                 stamps.append(float(times[i]))
         return words, stamps
+
+    def _lateral(self, source, breathing, drift, count):
+        rng = self.rng
+        if source.ap_spread < 0:
+            pos = rng.uniform(source.ap_center + source.ap_spread,
+                              source.ap_center - source.ap_spread, count)
+        else:
+            pos = rng.normal(source.ap_center, source.ap_spread, count)
+        return pos + source.ap_motion * breathing + source.ap_drift * drift
 
     def frame_events(self, frame_len):
         """Event words of each closed frame, for a scan that starts at the first tag."""

@@ -37,7 +37,7 @@ class TwinFramePath(FramePath):
     """The bit-exact frame path with the floating-point twin run on the same frames."""
 
     def __init__(self, variant):
-        self.twin = FloatFramePath(variant)
+        self.twin = FloatFramePath(variant, leader=self)
         super().__init__(variant)
 
     def abort(self, cfg=None):
