@@ -44,12 +44,16 @@ One source builds two variants, selected by the top-level parameter
    * - Transaxial coordinate table
      - none
      - 1024 crystals
+   * - Automatic polarity
+     - none
+     - per zone
 
 Availability
 ------------
 
 The block contains all of its units: the stream path and tagger, the
-registers, the frame path from geometry through conditioning, the QR-RLS
+registers, the frame path from geometry through conditioning (with automatic
+polarity in the total-body variant), the QR-RLS
 breathing model, prediction and the rate estimate to the gate with fixed and
 histogram thresholds, and the motion trace writer.
 
@@ -746,18 +750,168 @@ Polarity and combination
 
 ::
 
-   s_z = POLARITY[z] ? sat24(-y_z) : y_z
+   s_z = P[z] ? sat24(-y_z) : y_z
    C   = sat24( (sum over enabled zones of WEIGHT[z] * s_z) >>> 14 )
    A   = sat16( C >>> 4 )
 
-``WEIGHT[z]`` is signed 16-bit with 14 fraction bits. The sum is exact. A frame
-is low-count when every enabled zone is below threshold, which includes a frame
-with no zone enabled.
+P is the polarity vector of the frame. It equals ``POLARITY`` except where
+`Automatic polarity`_ sets it otherwise. ``WEIGHT[z]`` is signed 16-bit with 14
+fraction bits. The sum is exact. A frame is low-count when every enabled zone
+is below threshold, which includes a frame with no zone enabled.
 
 A frame commit affects zone z (see `Changes that invalidate learned state`_)
-when it changes the zone's own entry of ``POLARITY``, ``WEIGHT``,
-``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES. The learning
-window is cleared at the stamped frame when any zone is affected.
+when it changes the zone's own entry of ``POLARITY``, ``POL_CTRL.AUTO``,
+``WEIGHT``, ``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI``, for z below ZONES.
+The learning window is cleared at the stamped frame when any zone is affected.
+
+Automatic polarity
+~~~~~~~~~~~~~~~~~~
+
+The axial center of a zone can move either way on inspiration, depending on
+where its activity lies against the diaphragm, while the anterior-posterior
+motion has the same sign everywhere. In the total-body variant a zone can
+therefore set its own polarity from the correlation of its axial signal with
+its transaxial signal. The clinical variant has no transaxial signal and no
+automatic polarity. Its polarity vector is the active ``POLARITY`` in every
+frame, and the registers and record bits of this section are 0 there.
+
+Every closed frame k has a polarity vector P(k) with one bit per zone, which
+the combination of frame k and its prediction use (`Prediction`_). A zone
+takes part when its bit of ``POL_CTRL.AUTO`` is set. A zone that does not take
+part has P(k)[z] = ``POLARITY[z]`` in every frame. Registers named in this
+section are those active for frame k.
+
+Each zone keeps five leaky averages, a warm-up count and a count of wrong
+frames:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Format
+     - Meaning
+   * - Ma, Mv
+     - signed 32-bit, 8 fraction bits
+     - means of a and v
+   * - Saa, Svv
+     - signed 48-bit
+     - mean squares of the deviations of a and v from their means
+   * - Sav
+     - signed 48-bit
+     - mean product of the two deviations
+   * - n
+     - unsigned 16-bit
+     - frames averaged since the last clear, at most 2^K
+   * - w
+     - unsigned 8-bit
+     - consecutive wrong frames
+
+The signals are a = d24 of the zone (`Baseline removal`_) and v = v_z
+(`Transaxial signal`_), both signed 24-bit, and K = ``POL_CTRL.K`` (0 to 15).
+A clear sets the five averages, n and w to 0.
+
+The zone is updated in a frame in which it is enabled, takes part and is not
+below threshold. In the frame of its first valid cod (`Hold`_) it is cleared
+and does nothing else. In every later frame in which it is updated, with the
+means from before the frame:
+
+::
+
+   ma  = Ma >>> 8;  mv = Mv >>> 8                  signed 24-bit
+   ea  = sat24(a - ma);  ev = sat24(v - mv)
+   Saa = Saa + ((ea * ea - Saa) >>> K)
+   Svv = Svv + ((ev * ev - Svv) >>> K)
+   Sav = Sav + ((ea * ev - Sav) >>> K)
+   Ma  = Ma + (((a << 8) - Ma) >>> K)
+   Mv  = Mv + (((v << 8) - Mv) >>> K)
+   n   = min(n + 1, 2^K)
+
+The products are exact (47-bit signed), and the shift rounds every step of an
+average towards minus infinity. A frame in which the zone is not updated
+changes none of its state, w included.
+
+The test compares the three second moments after one right shift s common to
+all of them, which brings each within signed 24 bits:
+
+::
+
+   s  = smallest s >= 0 with Sav >>> s, Saa >>> s and Svv >>> s
+        all in [-2^23, 2^23 - 1]
+   c  = Sav >>> s;  pa = Saa >>> s;  pv = Svv >>> s
+
+After its update, a zone with n = 2^K makes the test when all of the following
+hold, with ``POL_FLOOR`` unsigned 32-bit, RHO2 = ``POL_LOCK.RHO2`` unsigned
+8-bit and every product exact:
+
+::
+
+   Saa >= POL_FLOOR  and  Svv >= POL_FLOOR
+   Sav != 0
+   (c * c) << 8  >=  RHO2 * (pa * pv)
+
+The last line compares the squared correlation coefficient with
+rho^2 = RHO2 / 256. With R = ``POL_CTRL.REF_SIGN``, the frame is wrong when
+
+::
+
+   wrong = (Sav < 0) xor P(k)[z] xor R
+
+R = 0 asks for a polarized axial signal that rises with v, and R = 1 for one
+that falls with v. A wrong frame increments w and a right frame sets it to 0.
+A frame in which no test is made leaves w as it is.
+
+When w reaches H = max(``POL_LOCK.HOLD``, 1), w is set to 0 and the zone
+either flips or raises a disagreement:
+
+- In a frame of the lock phase it flips, P(k+1)[z] = not P(k)[z], and
+  ``CNT_POL_FLIP`` increments.
+- In any other frame it keeps its polarity. ``POL_DISAGREE[z]`` and
+  ``IRQ_STATUS.POLARITY`` are set, ``CNT_POL_DISAGREE`` increments, and the
+  trace record of frame k carries the disagreement (`Record layout`_).
+
+P(k+1) is P(k) with the flips of frame k, unless a frame commit stamped on frame
+k+1 sets a bit (see below). A flip therefore applies from frame k+1, and frame
+k is combined and predicted with P(k).
+
+The lock phase is counted by a frame count L, which is 0 in the first frame of
+a scan and in the stamped frame of a re-arm, and increments by one in every
+later closed frame, saturating at 65,535. Frame k is in the lock phase when
+``POL_CTRL.AUTO`` is not 0 (whatever ``ZONE_ENABLE`` holds) and L <
+``POL_LOCK.LEN``. With LEN = 0 there is no lock phase. The learning window
+takes no frame in the lock phase (`Learning window`_). Zones flip only in the
+lock phase, so after it only a frame commit changes the polarity vector. The
+tests go on, and a zone that would flip raises a disagreement instead.
+
+Clears and the polarity set by a commit take place at the start of their
+frame, so the update of that frame is the first one after the clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Effect at frame k
+   * - Scan start (frame 0)
+     - P(0) = ``POLARITY``. Every zone is cleared, and L = 0.
+   * - Frame commit with ``POL_CTRL.REARM`` set
+     - Every zone that takes part is cleared, L = 0, and the learning window
+       is emptied. REARM is not a pulse. It stays as written, and every frame
+       commit with it set re-arms.
+   * - Frame commit that changes ``POLARITY[z]`` or ``POL_CTRL.AUTO[z]``
+     - P(k)[z] = ``POLARITY[z]``, which overrides a flip of zone z decided in
+       frame k-1. Zone z is cleared and counts as affected (`Changes that
+       invalidate learned state`_).
+   * - Frame commit that enables zone z
+     - The zone waits for its first valid cod (`Hold`_), which clears it.
+       P(k)[z] is kept.
+   * - Frame commit of any other change
+     - The new values apply from frame k and clear no polarity state. A new
+       LEN is compared with L as it stands.
+   * - Reset
+     - The state of every zone, P, L and ``POL_DISAGREE`` are 0.
+
+After frame k has been conditioned, ``POL_EFFECTIVE`` reads P(k) with the
+flips of frame k. It keeps its value between scans.
 
 Gating
 ------
@@ -1330,14 +1484,14 @@ pushes more slowly than the frames close therefore gets yhat_z = 0 in the
 frames between its samples.
 
 The predicted combined signal and amplitude follow `Polarity and combination`_
-with yhat_z in place of y_z and the polarity, weights and zone enables of frame
-k:
+with yhat_z in place of y_z and the polarity vector P(k), weights and zone
+enables of frame k:
 
 ::
 
    Chat = sat24( (sum over enabled zones of WEIGHT[z] * s(yhat_z)) >>> 14 )
    Ahat = sat16( Chat >>> 4 )
-   s(y) = POLARITY[z] ? sat24(-y) : y
+   s(y) = P(k)[z] ? sat24(-y) : y
 
 A frame with no zone enabled has Chat = Ahat = 0. The prediction of frame k is
 formed for every closed frame, low-count or not, and whether or not
@@ -1349,7 +1503,7 @@ Residual
 
 After frame k-1 the block also forms the one-step combined prediction Chat1,
 exactly like Chat but with yhat(k) of step 1 in place of yhat_z, and with the
-configuration of frame k-1. The residual of frame k compares the measured
+configuration and polarity vector of frame k-1. The residual of frame k compares the measured
 combined signal with it:
 
 ::
@@ -1441,7 +1595,8 @@ its weight, where
 
 The weight of a frame is its net count over the enabled zones, clamped to
 0 .. 2^48 - 1. In modes 1 and 2 a frame is admitted when none of the
-low-count, irregular and out-of-range flags is set. Admitting a frame to a
+low-count, irregular and out-of-range flags is set and the frame is not in the
+lock phase of `Automatic polarity`_. Admitting a frame to a
 window that holds W frames removes the oldest entry. The window total T is the
 sum of the weights in the window. The histogram sums and T are 58 bits wide,
 so they never wrap.
@@ -1454,6 +1609,7 @@ frame can be the first entry of the new window.
 - at reset and at every scan start
 - at the frame that changes the learned state (see `Changes that invalidate
   learned state`_)
+- at the stamped frame of a frame commit with ``POL_CTRL.REARM`` set
 - at the first frame of a frame group in which ``WINDOW_LEN``, ``AMP_MIN`` or
   ``HIST_SHIFT`` differs from the previous group
 
@@ -1664,7 +1820,7 @@ configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
      - [47:0] sum_z
      - [47:0] sum_z
    * - 2
-     - [31:0] cod
+     - [31:0] cod, [32] polarity, [33] disagreement
      - [47:0] sum_x
    * - 3
      -
@@ -1674,11 +1830,17 @@ configuration active for frame k. Zone z occupies words 4 + 3z to 6 + 3z
      - [31:0] cod, [63:32] cod_x
    * - 5
      -
-     - [31:0] cod_y
+     - [31:0] cod_y, [32] polarity, [33] disagreement
 
 The sums are the frame's 48-bit zone sums (`Geometry and accumulation`_) and
 the centers are those of `Center of distribution`_. Every zone is written,
 enabled or not. A below-threshold zone carries its sums and centers of 0.
+
+The polarity bit of zone z is P(k)[z], the bit of the polarity vector with
+which frame k was combined, and the disagreement bit is set when the zone
+raised a disagreement in frame k (`Automatic polarity`_). Both are 0 in the
+clinical variant. ``CONFIG.REC_VERSION`` gives the layout, 1 for records that
+carry the two bits and 0 for records in which they are always 0.
 
 Registers
 ---------
@@ -1731,9 +1893,11 @@ on ``m_axis``). A counter clear or W1C write removes every occurrence caused by 
 beat accepted more than four cycles before its ``BVALID`` cycle and keeps every
 occurrence caused by a beat accepted in or after that cycle. Occurrences from
 beats in between can fall on either side. ``CNT_ABORT`` counts within four cycles
-of the ``BVALID`` cycle of the disable. The frame-path counters ``CNT_LOW_ZONE``
-and ``CNT_REJECT`` count while the frame is processed, no later than 4,096
-cycles after its closing tag is accepted.
+of the ``BVALID`` cycle of the disable. The frame-path counters ``CNT_LOW_ZONE``,
+``CNT_REJECT``, ``CNT_POL_FLIP`` and ``CNT_POL_DISAGREE`` count while the frame
+is processed, no later than 4,096 cycles after its closing tag is accepted.
+``POL_EFFECTIVE``, ``POL_DISAGREE`` and ``IRQ_STATUS.POLARITY`` change within
+the same time.
 
 Address bits [1:0] are ignored, so every access addresses a whole 32-bit
 register. An address outside the map below is unmapped.
@@ -1816,6 +1980,18 @@ Register map
      - 0
      - [3:0] inline gate held by the tagger, as set by the last marker or
        first beat of a scan that it has taken.
+   * - 0x034
+     - ``POL_EFFECTIVE``
+     - RO
+     - 0
+     - [15:0] polarity vector after the last conditioned frame. Total-body
+       only.
+   * - 0x038
+     - ``POL_DISAGREE``
+     - W1C
+     - 0
+     - [15:0] one bit per zone, a disagreement of automatic polarity.
+       Total-body only.
    * - 0x040
      - ``CNT_KEEP``
      - CNT
@@ -1882,6 +2058,16 @@ Register map
      - CNT
      - 0
      - Frames abandoned by a disable.
+   * - 0x074
+     - ``CNT_POL_FLIP``
+     - CNT
+     - 0
+     - Flips of automatic polarity. Total-body only.
+   * - 0x078
+     - ``CNT_POL_DISAGREE``
+     - CNT
+     - 0
+     - Disagreements of automatic polarity. Total-body only.
    * - 0x080 + 4g
      - ``GATE_EVENTS[g]``
      - CNT
@@ -1994,6 +2180,23 @@ Register map
      - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
        fraction bits. [31:16] are stored and have no effect. Total-body
        only, no effect in the clinical variant.
+   * - 0x1C8
+     - ``POL_CTRL``
+     - SH frame
+     - 0
+     - Automatic polarity zones, re-arm, reference sign and K. See fields.
+       Total-body only.
+   * - 0x1CC
+     - ``POL_LOCK``
+     - SH frame
+     - 0
+     - Lock length, HOLD and RHO2. See fields. Total-body only.
+   * - 0x1D0
+     - ``POL_FLOOR``
+     - SH frame
+     - 0
+     - [31:0] variance floor of automatic polarity, unsigned. Total-body
+       only.
    * - 0x200 + 8z
      - ``ZONE_LO[z]``
      - SH frame
@@ -2120,6 +2323,10 @@ Register map
      - undefined
      - 0x4000 to 0x5FFF. Model read-back, see `Model read-back`_.
 
+Registers marked total-body only keep their address and access type in the
+clinical variant, where their fields read as 0 and writes change nothing. The
+same holds for bit 8 of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
 Zone-indexed registers (``WEIGHT``, ``ZONE_LO``, ``ZONE_HI``) exist for 16
 zones in both variants. Entries at or above ZONES read back what was written and
 have no effect. The model group registers are used as described under
@@ -2148,14 +2355,18 @@ Register fields
      - ZONES
      - 4
      - 16
-   * - [31:16]
+   * - [27:16]
      - RINGS
      - 256
      - 1024
+   * - [31:28]
+     - REC_VERSION, trace record layout (`Record layout`_)
+     - 0
+     - 1
    * - 
      - whole register
      - 0x01000410
-     - 0x04001021
+     - 0x14001021
 
 .. list-table:: ``CTRL``
    :header-rows: 1
@@ -2236,6 +2447,10 @@ OKAY.
    * - 7
      - TRACE_OVERFLOW
      - A trace record is dropped for a full ring or buffer, see `Issue`_.
+   * - 8
+     - POLARITY
+     - A zone raises a disagreement of automatic polarity, see `Automatic
+       polarity`_. Total-body only.
 
 ``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. A status bit is
 set by its event whether or not it is enabled.
@@ -2263,6 +2478,41 @@ set by its event whether or not it is enabled.
    * - [18:16]
      - DELAY
      - Filter delay compensation D in frames, 0 to 7.
+
+.. list-table:: ``POL_CTRL``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [15:0]
+     - AUTO
+     - One bit per zone, 1 lets the zone set its polarity.
+   * - [16]
+     - REARM
+     - 1 re-arms at every frame commit (`Automatic polarity`_).
+   * - [17]
+     - REF_SIGN
+     - 0 when the polarized axial signal rises with v_z, 1 when it falls.
+   * - [23:20]
+     - K
+     - Averaging shift, 0 to 15. The averages span about 2^K frames.
+
+.. list-table:: ``POL_LOCK``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [15:0]
+     - LEN
+     - Lock phase in frames, 0 for none.
+   * - [23:16]
+     - HOLD
+     - Consecutive wrong frames for a flip, 1 to 255. 0 acts as 1.
+   * - [31:24]
+     - RHO2
+     - Least squared correlation coefficient, unsigned, 8 fraction bits.
 
 .. list-table:: ``TAP[i]``
    :header-rows: 1
@@ -2427,12 +2677,15 @@ is sigma0^-2 I.
 Changes that invalidate learned state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame commit that changes ``POLARITY``, ``WEIGHT``, ``ZONE_ENABLE``,
-``ZONE_LO`` or ``ZONE_HI`` changes the meaning of past samples. At the stamped
-frame the histogram learning window is cleared, and the model contexts of the
-affected zones are reset with their regressor history, even in the middle of a
-block. Conditioning state is not cleared, except that a zone that becomes
-enabled starts from the no-valid-cod state of `Hold`_.
+A frame commit that changes ``POLARITY``, ``POL_CTRL.AUTO``, ``WEIGHT``,
+``ZONE_ENABLE``, ``ZONE_LO`` or ``ZONE_HI`` changes the meaning of past
+samples. At the stamped frame the histogram learning window is cleared, and the
+model contexts of the affected zones are reset with their regressor history,
+even in the middle of a block. Conditioning state is not cleared, except that a
+zone that becomes enabled starts from the no-valid-cod state of `Hold`_ and
+that automatic polarity clears its own state as given under `Automatic
+polarity`_. A flip of automatic polarity and a re-arm reset no model context,
+because the model fits the zone signal before polarity.
 
 A host-sample context ignores the frame path, and a change of its zone's
 learned state leaves its [R | b], theta and history as they are. It takes a
@@ -2468,7 +2721,8 @@ stream resource. Where the order is free, it says so.
      - The increment is kept, so the counter reads the increment after the
        clear. No occurrence is lost. Seen from the ports, beats within four
        cycles before the clear's ``BVALID`` cycle can fall on either side.
-   * - W1C write of an ``IRQ_STATUS`` bit in the cycle hardware sets it
+   * - W1C write of an ``IRQ_STATUS`` or ``POL_DISAGREE`` bit in the cycle
+       hardware sets it
      - The bit stays set. Seen from the ports, beats within four cycles before
        the W1C's ``BVALID`` cycle can fall on either side.
    * - Shadow register write while its group's commit is pending
@@ -2491,6 +2745,10 @@ stream resource. Where the order is free, it says so.
        disable, and the open frame is abandoned without a marker.
    * - Disable after a captured commit
      - The abandoned frame carries the group, and the commit completes.
+   * - Flip of zone z decided in frame k-1 and a frame commit stamped on
+       frame k that changes ``POLARITY[z]`` or ``POL_CTRL.AUTO[z]``
+     - The commit wins, and P(k)[z] = ``POLARITY[z]``. The flip stays counted
+       in ``CNT_POL_FLIP``.
    * - Enable and time tag in the same cycle
      - A tag accepted in the ``BVALID`` cycle of the enable starts the scan.
    * - Register write and stream beat
