@@ -45,7 +45,8 @@ Units
        count threshold
      - one division per cycle
    * - ``fw_cond``
-     - hold, baseline, biquad cascade, polarity, weight, combined signal
+     - hold, baseline, biquad cascade, automatic polarity (total-body),
+       polarity, weight, combined signal
      - one biquad section per cycle
    * - ``fw_gate``
      - learning window, Fenwick tree histogram, thresholds, hysteresis,
@@ -274,6 +275,65 @@ the frame's first result when the results arrive back to back, and 91 cycles
 after it when they arrive every third cycle, as the total-body divider sends
 them (``cond_total_body::test_conditioning_latency``, ``make test``).
 
+Automatic polarity
+~~~~~~~~~~~~~~~~~~
+
+Automatic polarity is built only in the total-body variant, under a generate
+on ``VARIANT`` in ``fw_cond``. The clinical ``fw_cond`` sends the active
+``POLARITY`` as the frame's vector, with the lock flag and the disagreement
+bits at 0, so the units downstream are the same in both variants.
+
+The state of a zone is one row of 232 bits (the means Ma and Mv, the moments
+Saa, Svv and Sav, the warm-up count n and the wrong count w), kept in a
+per-zone register file beside the zone RAM. It is read when the zone's result
+enters and written back once per frame, so the rule that a frame starts only
+after the previous one has left the filter and weight stages also keeps its
+reads behind the previous write-back. The vector in use P(k), the vector being
+formed for the next frame, and the lock count L are flops in ``fw_cond``.
+
+The update and the test run behind the zone sample, in a pipeline of their own
+beside the biquad loop. The load and step stages of ``fw_cond_zone`` already
+form a (d24) and v_z, and pass them with the zone's enable, threshold and
+first-valid-cod flags to that pipeline, so its work overlaps the biquad
+sections of the same zone and of the zones behind it. The pipeline forms the
+deviations from the old means, the three products of the update, the new
+averages, the common shift, the two products of the test and the RHO2
+compare, and then updates w. The shift is a leading-bit search over the three
+new moments, so every term of the test fits the signed 24-bit operands of the
+shared ``fw_booth_csa`` rows. A shift that only brought the largest term
+within 24 bits unsigned would leave a top bit that the Booth rows read as a
+sign. Zones can enter at one per cycle when results have queued ahead of the
+frame, so the rows shared by the update and the test must keep that pace or
+hold the zone entry back, and such a hold counts against the added latency.
+The frame sample waits for the last zone's test, because it carries the
+frame's disagreement bits, and this wait must stay within 20 cycles at 16
+zones.
+
+A test that decides a flip writes the next vector, never P(k), so every zone of
+frame k is polarized with the same vector. At the start of frame k+1 the next
+vector becomes P(k+1), after the group taken with the frame's epoch has set the
+zones whose ``POLARITY`` or ``POL_CTRL.AUTO`` bit changed to their
+``POLARITY``. The commit therefore overrides a flip of the frame before. The
+same comparison of the taken group with the active copy that finds the zones
+for the model restart finds these zones. A taken group with ``POL_CTRL.REARM``
+set restarts L, sets ``clear_window`` in the frame sample and clears the state
+of every zone that takes part. State rows are cleared through a valid bit per
+zone, as the biquad state is, so no clear has to write the register file. A
+scan start is the first frame after reset or after an abort item, as for the
+rest of the scan state in ``fw_cond``.
+
+The vector travels in band with the frame, as the epoch does. The frame
+sample carries P(k) as ``polarity``, the lock phase as ``lock`` and the zones
+that raised a disagreement as ``disagree``. ``fw_pred`` forms both combined
+predictions of frame k, Chat and the one-step prediction for the residual of
+frame k+1, with that vector in place of its own copy of ``POLARITY``.
+``fw_gate`` admits no frame with ``lock`` set to the learning window and
+passes the vector and the disagreement bits to ``fw_trace`` in the frame
+result. Flips and disagreements go to ``fw_csr`` one zone per cycle as the
+tests end, so the counters take at most one of each per cycle. ``fw_csr``
+also keeps the sticky bits and shows the vector after the last conditioned
+frame as ``POL_EFFECTIVE``.
+
 Histogram engine
 ~~~~~~~~~~~~~~~~
 
@@ -463,7 +523,8 @@ valid and ready both high, and valid is held with its data until then.
      - ``frame``
      - ``frame_sample_t``
      - One per closed frame or abort, once its zone items are in the zone
-       output FIFO. It can be taken before they leave.
+       output FIFO. It can be taken before they leave. It carries the
+       frame's polarity vector, lock flag and disagreement bits.
    * - ``fw_pred`` to ``fw_cond``
      - ``rate``
      - bin, valid
@@ -773,7 +834,8 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
    * - ``i_frame``
      - in
      - ``frame_sample_t``
-     - Frame number, epoch, abort, low count, clear_window, weight, C and A.
+     - Frame number, epoch, abort, low count, clear_window, polarity vector,
+       lock flag, disagreement bits, weight, C and A.
    * - ``i_pred``
      - in
      - ``pred_fields_t``
@@ -795,8 +857,9 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
    * - ``o_result``
      - out
      - ``frame_result_t``
-     - Frame k, stamp, gates, reject flags, C, A, the prediction fields and
-       the frame's ``ZONE_ENABLE``. Valid with ``o_result_valid``.
+     - Frame k, stamp, gates, reject flags, C, A, the prediction fields, the
+       frame's ``ZONE_ENABLE``, polarity vector and disagreement bits. Valid
+       with ``o_result_valid``.
    * - ``i_frame_cfg``
      - in
      - ``frame_cfg_t``
@@ -1012,6 +1075,10 @@ RAMs
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
+   * - polarity state
+     - ``fw_cond``
+     - ZONES x 232 (five averages, warm-up and wrong counts), total-body
+       only
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
