@@ -1,7 +1,9 @@
 """pyuvm layer of the top-level testbench.
 
 A test subclasses FwTest, sets class attributes for the bench (seed, gaps, backpressure,
-max_cycles, frame_path_factory) and writes its stimulus and checks in body(bench). FwEnv holds the
+max_cycles, frame_path_factory, auto_polarity) and writes its stimulus and checks in
+body(bench). auto_polarity, a dict of automatic polarity registers, is written to the shadows
+before the body runs, so the body's first frame commit turns the feature on. FwEnv holds the
 Bench of env/bench.py; run_phase starts it, runs body, drains nothing by itself, and check_phase
 raises on every error the bench collected:
 
@@ -23,6 +25,7 @@ import cocotb
 from pyuvm import uvm_component, uvm_env, uvm_test
 
 from env.bench import Bench, BenchError
+from env.polarity import arm
 from model.frame_path import FramePath
 
 
@@ -57,6 +60,7 @@ class FwTest(uvm_test):
     backpressure = 0.0
     max_cycles = 200_000
     frame_path_factory = FramePath
+    auto_polarity = None
 
     def build_phase(self):
         if self.seeded:
@@ -70,6 +74,8 @@ class FwTest(uvm_test):
         bench = self.env.bench
         try:
             await bench.start()
+            if self.auto_polarity is not None:
+                await arm(bench, self.auto_polarity)
             await self.body(bench)
         except BenchError as error:
             self.failure = error

@@ -309,7 +309,6 @@ class FwModel:
         self.pol_flip_base = 0
         self.pol_disagree_base = 0
         self.pol_disagree = [Tally() for _ in range(16)]
-        self.effective_known = True
         self.beats = deque()
         self.markers = deque()
         self.beat_index = 0
@@ -736,11 +735,11 @@ class FwModel:
         return self.regs[reg.address]
 
     def _expect_effective(self, expect):
-        """The vector after the last conditioned frame, 0 after reset. It is exact once the
-        stream has drained, except between a scan start and its first closed frame."""
+        """The vector after the last conditioned frame, kept between scans and 0 after reset.
+        It is exact once the stream has drained."""
         if self.variant.number == config.VARIANT_CLINICAL:
             expect.value = 0
-        elif not self.quiescent or not self.effective_known:
+        elif not self.quiescent:
             expect.care = 0
         else:
             expect.value = self.frame_path.polarity.effective
@@ -1004,7 +1003,6 @@ class FwModel:
         if not self.scanning:
             self.scanning = True
             self.scan_start_cycle = self.now
-            self.effective_known = False
             self.frame_path.abort(None)
             self.frame = 0
             self._frame_start()
@@ -1046,7 +1044,6 @@ class FwModel:
             for zone, tally in enumerate(self.pol_disagree):
                 if (disagree >> zone) & 1:
                     tally.add(self.now, reach=FRAME_REACH)
-        self.effective_known = True
         record = None
         if self.reg("CTRL") >> config.CTRL_TRACE_ENABLE & 1:
             record = self.trace.produce(self.frame & 0xFFFF,
