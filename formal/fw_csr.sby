@@ -19,14 +19,15 @@ cover: depth 16
 smtbmc yices
 
 [script]
-clinical: read_slang -DSYNTHESIS -GVARIANT=0 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr_host.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
-total_body: read_slang -DSYNTHESIS -GVARIANT=1 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr_host.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
+clinical: read_slang -DSYNTHESIS -GVARIANT=0 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_trace_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr_host.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
+total_body: read_slang -DSYNTHESIS -GVARIANT=1 fw_pkg.sv fw_reg_pkg.sv fw_csr_pkg.sv fw_trace_pkg.sv fw_csr_axil.sv fw_csr_decode.sv fw_csr_counters.sv fw_csr_host.sv fw_csr.sv fw_csr_harness.sv --top fw_csr_harness
 prep -top fw_csr_harness
 
 [files]
 ../rtl/pkg/fw_pkg.sv
 ../rtl/pkg/fw_reg_pkg.sv
 ../rtl/pkg/fw_csr_pkg.sv
+../rtl/pkg/fw_trace_pkg.sv
 ../rtl/fw_csr_axil.sv
 ../rtl/fw_csr_decode.sv
 ../rtl/fw_csr_counters.sv

@@ -28,7 +28,11 @@ module fw_csr_harness
     input logic [            15:0] i_trace_head,
     input logic                    i_trace_ovf,
     input logic [             2:0] i_trace_drop,
-    input logic                    i_trace_error
+    input logic                    i_trace_error,
+    input logic [   MAX_ZONES-1:0] i_pol_effective,
+    input logic                    i_pol_event_valid,
+    input logic [      ZONE_W-1:0] i_pol_event_zone,
+    input logic                    i_pol_event_flip
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -146,6 +150,10 @@ module fw_csr_harness
       .i_marker_sent  (1'b0),
       .i_gate_stats   ('0),
       .i_inline_gate  ('0),
+      .i_pol_effective(i_pol_effective),
+      .i_pol_event_valid(i_pol_event_valid),
+      .i_pol_event_zone(i_pol_event_zone),
+      .i_pol_event_flip(i_pol_event_flip),
       .o_irq          (irq)
   );
 

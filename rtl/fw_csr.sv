@@ -90,18 +90,27 @@ module fw_csr
     input gate_stats_t                  i_gate_stats,
     input logic           [ GATE_W-1:0] i_inline_gate,
 
+    // automatic polarity, effective vector and one event per flip or disagreement
+    input logic [MAX_ZONES-1:0] i_pol_effective,
+    input logic                 i_pol_event_valid,
+    input logic [   ZONE_W-1:0] i_pol_event_zone,
+    input logic                 i_pol_event_flip,
+
     output logic o_irq
 );
 
   localparam int LANES = lanes_of(VARIANT);
   localparam int ZONES = zones_of(VARIANT);
   localparam int RINGS = rings_of(VARIANT);
+  localparam bit POLARITY = polarity_of(VARIANT);
+  localparam logic [IRQ_W-1:0] IRQ_BUILT = POLARITY ? '1 : ~(IRQ_W'(1) << IRQ_POLARITY);
 
   typedef struct packed {
-    logic [15:0] rings;
-    logic [7:0]  zones;
-    logic [3:0]  lanes;
-    logic [3:0]  variant;
+    logic [CONFIG_REC_VERSION_W-1:0] rec_version;
+    logic [CONFIG_RINGS_W-1:0]       rings;
+    logic [7:0]                      zones;
+    logic [3:0]                      lanes;
+    logic [3:0]                      variant;
   } config_word_t;
 
   // front end
@@ -153,6 +162,9 @@ module fw_csr
   logic    [       IRQ_W-1:0]             irq_set;
   logic    [       IRQ_W-1:0]             irq_clear;
   logic                                   irq_r;
+  logic    [       ZONES-1:0]             disagree_r;
+  logic                                   pol_flip;
+  logic                                   pol_disagree;
   logic    [        RING_W:0]             ring_count_r;
   logic    [        XTAL_W:0]             xtal_count_r;
   logic    [ FRAME_SLOTS-1:0][DATA_W-1:0] frame_reg_r;
@@ -290,7 +302,7 @@ module fw_csr
         ctrl_r <= wr_data[1:0];
       end
       if (int'(wr_decoded.index) == SLOT_IRQ_ENABLE) begin
-        irq_enable_r <= wr_data[IRQ_W-1:0];
+        irq_enable_r <= wr_data[IRQ_W-1:0] & IRQ_BUILT;
       end
       if (int'(wr_decoded.index) == SLOT_RING_COUNT) begin
         ring_count_r <= wr_data[RING_W:0];
@@ -306,7 +318,7 @@ module fw_csr
     frame_reg_nxt = frame_reg_r;
     for (int i = 0; i < FRAME_SLOTS; i++) begin
       if (frame_write && int'(wr_decoded.index) == i) begin
-        frame_reg_nxt[i] = wr_data & frame_mask(i, ZONES);
+        frame_reg_nxt[i] = wr_data & frame_mask(i, ZONES, POLARITY);
       end
     end
   end
@@ -448,8 +460,45 @@ module fw_csr
     end
   end
 
+  // automatic polarity events, none where polarity is not built
+  if (POLARITY) begin : g_polarity
+    logic [ZONES-1:0] disagree_set;
+
+    always_comb begin
+      disagree_set = '0;
+      disagree_set[i_pol_event_zone[$clog2(ZONES)-1:0]] = pol_disagree;
+    end
+
+    // a set wins over a clear in the same cycle
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        disagree_r <= '0;
+      end else if (control_write && int'(wr_decoded.index) == SLOT_POL_DISAGREE) begin
+        disagree_r <= (disagree_r & ~wr_data[ZONES-1:0]) | disagree_set;
+      end else begin
+        disagree_r <= disagree_r | disagree_set;
+      end
+    end
+
+    assign pol_flip = i_pol_event_valid && i_pol_event_flip;
+    assign pol_disagree = i_pol_event_valid && !i_pol_event_flip;
+  end else begin : g_no_polarity
+    // the ports are left unread
+    `pragma diagnostic push
+    `pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_pol;
+    `pragma diagnostic pop
+
+    assign unused_pol = ^{i_pol_effective, i_pol_event_valid, i_pol_event_zone, i_pol_event_flip};
+    assign disagree_r = '0;
+    assign pol_flip = 1'b0;
+    assign pol_disagree = 1'b0;
+  end
+
   // counters
-  fw_csr_counters u_counters (
+  fw_csr_counters #(
+      .POLARITY(POLARITY)
+  ) u_counters (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ingress_stats(i_ingress_stats),
@@ -460,6 +509,8 @@ module fw_csr
       .i_pivot        (i_pivot_valid),
       .i_trace_ovf    (i_trace_ovf),
       .i_trace_drop   (i_trace_drop),
+      .i_pol_flip     (pol_flip),
+      .i_pol_disagree (pol_disagree),
       .i_clear_valid  (counter_clear),
       .i_clear_slot   (wr_decoded.index[COUNTER_SLOT_W-1:0]),
       .i_read_slot    (rd_decoded.index[COUNTER_SLOT_W-1:0]),
@@ -478,11 +529,12 @@ module fw_csr
     irq_set[IRQ_PIVOT] = i_pivot_valid;
     irq_set[IRQ_TRACE_ERROR] = i_trace_error;
     irq_set[IRQ_TRACE_OVERFLOW] = i_trace_ovf;
+    irq_set[IRQ_POLARITY] = pol_disagree;
   end
 
   assign irq_clear = (control_write && int'(wr_decoded.index) == SLOT_IRQ_STATUS) ?
       wr_data[IRQ_W-1:0] : '0;
-  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+  assign irq_status_nxt = ((irq_status_r & ~irq_clear) | irq_set) & IRQ_BUILT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,7 +553,8 @@ module fw_csr
       SLOT_ID: control_value = ID_VALUE;
       SLOT_CONFIG:
       control_value = config_word_t'{
-          rings: 16'(RINGS),
+          rec_version: CONFIG_REC_VERSION_W'(fw_trace_pkg::record_version_of(VARIANT)),
+          rings: CONFIG_RINGS_W'(RINGS),
           zones: 8'(ZONES),
           lanes: 4'(LANES),
           variant: 4'(VARIANT)
@@ -525,6 +578,8 @@ module fw_csr
       SLOT_RING_COUNT: control_value = DATA_W'(ring_count_r);
       SLOT_XTAL_COUNT: control_value = DATA_W'(xtal_count_r);
       SLOT_INLINE_GATE: control_value = DATA_W'(i_inline_gate);
+      SLOT_POL_EFFECTIVE: control_value = POLARITY ? DATA_W'(i_pol_effective[ZONES-1:0]) : '0;
+      SLOT_POL_DISAGREE: control_value = DATA_W'(disagree_r);
       default: control_value = '0;
     endcase
   end
@@ -593,6 +648,14 @@ module fw_csr
         frame_reg_r[SLOT_RATE_CTRL][RATE_CTRL_SMOOTH_LSB+:RATE_CTRL_SMOOTH_W];
     o_frame_cfg.hist_shift = frame_reg_r[SLOT_HIST_SHIFT][HIST_SHIFT_W-1:0];
     o_frame_cfg.tof_ctrl = frame_reg_r[SLOT_TOF_CTRL];
+    o_frame_cfg.pol_auto = frame_reg_r[SLOT_POL_CTRL][POL_CTRL_AUTO_LSB+:POL_CTRL_AUTO_W];
+    o_frame_cfg.pol_rearm = frame_reg_r[SLOT_POL_CTRL][POL_CTRL_REARM];
+    o_frame_cfg.pol_ref_sign = frame_reg_r[SLOT_POL_CTRL][POL_CTRL_REF_SIGN];
+    o_frame_cfg.pol_k = frame_reg_r[SLOT_POL_CTRL][POL_CTRL_K_LSB+:POL_CTRL_K_W];
+    o_frame_cfg.pol_lock_len = frame_reg_r[SLOT_POL_LOCK][POL_LOCK_LEN_LSB+:POL_LOCK_LEN_W];
+    o_frame_cfg.pol_hold = frame_reg_r[SLOT_POL_LOCK][POL_LOCK_HOLD_LSB+:POL_LOCK_HOLD_W];
+    o_frame_cfg.pol_rho2 = frame_reg_r[SLOT_POL_LOCK][POL_LOCK_RHO2_LSB+:POL_LOCK_RHO2_W];
+    o_frame_cfg.pol_floor = frame_reg_r[SLOT_POL_FLOOR][POL_FLOOR_W-1:0];
   end
 
   // model group fields
@@ -717,6 +780,23 @@ module fw_csr
   // a second push while one is pending is refused
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_exec && wr_is_push && push_pending |-> wr_error);
+
+  // a disagreement sets its sticky bit and the interrupt cause, and nothing of automatic
+  // polarity is built without it
+  if (POLARITY) begin : g_polarity_check
+    pol_disagree_sticky :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pol_disagree |=> disagree_r[$past(
+        i_pol_event_zone[$clog2(ZONES)-1:0]
+    )] && irq_status_r[IRQ_POLARITY]);
+  end else begin : g_no_polarity_check
+    pol_fields_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !irq_status_r[IRQ_POLARITY] && !irq_enable_r[IRQ_POLARITY] && o_frame_cfg.pol_auto == '0 &&
+        !o_frame_cfg.pol_rearm && !o_frame_cfg.pol_ref_sign && o_frame_cfg.pol_k == '0 &&
+        o_frame_cfg.pol_lock_len == '0 && o_frame_cfg.pol_hold == '0 &&
+        o_frame_cfg.pol_rho2 == '0 && o_frame_cfg.pol_floor == '0);
+  end
 
   // trace base and size hold while the writer is enabled
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

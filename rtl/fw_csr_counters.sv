@@ -2,8 +2,9 @@ module fw_csr_counters
   import fw_pkg::*;
   import fw_reg_pkg::*;
 #(
-    localparam int SLOTS  = (int'(REG_FRAME_LEN) - int'(REG_CNT_KEEP)) >> 2,
-    localparam int SLOT_W = $clog2(SLOTS)
+    parameter  bit POLARITY = 1'b0,
+    localparam int SLOTS    = (int'(REG_FRAME_LEN) - int'(REG_CNT_KEEP)) >> 2,
+    localparam int SLOT_W   = $clog2(SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,6 +18,8 @@ module fw_csr_counters
     input logic           i_pivot,
     input logic           i_trace_ovf,
     input logic [2:0]     i_trace_drop,
+    input logic           i_pol_flip,
+    input logic           i_pol_disagree,
 
     // register access
     input  logic              i_clear_valid,
@@ -44,11 +47,18 @@ module fw_csr_counters
   localparam int SLOT_TRACE_OVF = slot_of(REG_CNT_TRACE_OVF);
   localparam int SLOT_TRACE_DROP = slot_of(REG_CNT_TRACE_DROP);
   localparam int SLOT_ABORT = slot_of(REG_CNT_ABORT);
+  localparam int SLOT_POL_FLIP = slot_of(REG_CNT_POL_FLIP);
+  localparam int SLOT_POL_DISAGREE = slot_of(REG_CNT_POL_DISAGREE);
   localparam int SLOT_GATE_EVENTS = slot_of(REG_GATE_EVENTS);
   localparam int SLOT_GATE_DWELL = slot_of(REG_GATE_DWELL);
 
+  function automatic logic polarity_slot(int slot);
+    return slot == SLOT_POL_FLIP || slot == SLOT_POL_DISAGREE;
+  endfunction
+
+  // the polarity counters read 0 where polarity is not built
   function automatic logic counted(int slot);
-    return slot == SLOT_KEEP || slot == SLOT_TYPE || slot == SLOT_RANGE || slot == SLOT_GAP ||
+    return (POLARITY && polarity_slot(slot)) || slot == SLOT_KEEP || slot == SLOT_TYPE || slot == SLOT_RANGE || slot == SLOT_GAP ||
         slot == SLOT_STALL || slot == SLOT_FRAMES || slot == SLOT_MARKERS ||
         slot == SLOT_LOW_ZONE || slot == SLOT_REJECT || slot == SLOT_ABORT ||
         slot == SLOT_PIVOT || slot == SLOT_TRACE_OVF || slot == SLOT_TRACE_DROP ||
@@ -76,6 +86,8 @@ module fw_csr_counters
     step[SLOT_PIVOT] = STEP_W'(i_pivot);
     step[SLOT_TRACE_OVF] = STEP_W'(i_trace_ovf);
     step[SLOT_TRACE_DROP] = i_trace_drop;
+    step[SLOT_POL_FLIP] = STEP_W'(i_pol_flip);
+    step[SLOT_POL_DISAGREE] = STEP_W'(i_pol_disagree);
     for (int g = 0; g < MAX_GATES; g++) begin
       if (i_gate_stats.valid && int'(i_gate_stats.gate) == g) begin
         step[SLOT_GATE_EVENTS+g] = STEP_W'(i_gate_stats.events);
@@ -118,7 +130,14 @@ module fw_csr_counters
   // clears come only from mapped counter addresses
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> counted(
       int'(i_clear_slot)
+  ) || polarity_slot(
+      int'(i_clear_slot)
   ));
+
+  // no polarity event where polarity is not built
+  if (!POLARITY) begin : g_no_polarity_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pol_flip && !i_pol_disagree);
+  end
 `endif
 
 endmodule

@@ -43,7 +43,7 @@ module fw_csr_decode
     case (target.space)
       SPACE_CONTROL: return slot < CONTROL_SLOTS && CONTROL_READABLE[slot];
       SPACE_COUNTER: return counter_mapped(slot);
-      SPACE_FRAME: return frame_mask(slot, ZONES) != '0;
+      SPACE_FRAME: return frame_mapped(slot, ZONES);
       SPACE_MODEL: return model_mask(slot) != '0;
       SPACE_HOST: return host_mask(slot) != '0;
       SPACE_TRACE: return slot == SLOT_TRACE_HEAD || trace_mask(slot) != '0;
@@ -58,7 +58,7 @@ module fw_csr_decode
     case (target.space)
       SPACE_CONTROL: return slot < CONTROL_SLOTS && CONTROL_WRITABLE[slot];
       SPACE_COUNTER: return counter_mapped(slot);
-      SPACE_FRAME: return frame_mask(slot, ZONES) != '0;
+      SPACE_FRAME: return frame_mapped(slot, ZONES);
       SPACE_MODEL: return model_mask(slot) != '0;
       SPACE_HOST: return host_mask(slot) != '0;
       SPACE_TRACE: return trace_mask(slot) != '0;

@@ -200,6 +200,12 @@ module fw_ddg
   gate_stats_t                   gate_stats;
   logic [GATE_W-1:0]             inline_gate;
 
+  // automatic polarity status from conditioning
+  logic [MAX_ZONES-1:0]          pol_effective;
+  logic                          pol_event_valid;
+  logic [ZONE_W-1:0]             pol_event_zone;
+  logic                          pol_event_flip;
+
   fw_csr #(
     .VARIANT(VARIANT)
   ) u_csr (
@@ -271,6 +277,10 @@ module fw_ddg
     .i_marker_sent    (marker_sent),
     .i_gate_stats     (gate_stats),
     .i_inline_gate    (inline_gate),
+    .i_pol_effective  (pol_effective),
+    .i_pol_event_valid(pol_event_valid),
+    .i_pol_event_zone (pol_event_zone),
+    .i_pol_event_flip (pol_event_flip),
     .o_irq            (o_irq)
   );
 

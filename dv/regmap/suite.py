@@ -16,6 +16,7 @@ SUITES = [
             "rtl/pkg/fw_pkg.sv",
             "rtl/pkg/fw_reg_pkg.sv",
             "rtl/pkg/fw_csr_pkg.sv",
+            "rtl/pkg/fw_trace_pkg.sv",
             "rtl/fw_csr_axil.sv",
             "rtl/fw_csr_decode.sv",
             "rtl/fw_csr_counters.sv",

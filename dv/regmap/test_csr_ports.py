@@ -4,6 +4,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiResp
 
+from env.packages import frame_path_packages
+
 from regmap.test_regmap import (CLOCK_NS, HEADER, PREFIX, RegisterMap, axil_master,
                                 clock_and_reset, load_header, respond)
 
@@ -14,7 +16,8 @@ QUIET_INPUTS = ("i_frame_taken", "i_model_taken", "i_host_push_taken", "i_model_
                 "i_model_rd_data", "i_pivot_valid", "i_pivot_ctx", "i_trace_head",
                 "i_trace_ovf", "i_trace_drop", "i_trace_error", "i_ingress_stats",
                 "i_last_time", "i_open_frame", "i_scanning", "i_low_zone", "i_frame_reject",
-                "i_marker_sent", "i_gate_stats", "i_inline_gate", "i_awprot", "i_arprot")
+                "i_marker_sent", "i_gate_stats", "i_inline_gate", "i_awprot", "i_arprot",
+                "i_pol_effective", "i_pol_event_valid", "i_pol_event_zone", "i_pol_event_flip")
 
 
 class PulseCounter:
@@ -273,3 +276,131 @@ async def test_transaxial_writes(dut):
     await bench.write(crystal, 0x1, resp=AxiResp.SLVERR)
     await ClockCycles(dut.i_clk, 2)
     assert len(writes.seen) == (1 if bench.variant == 1 else 0), f"port saw {writes.seen}"
+
+
+CONFIG_LAYOUT = frame_path_packages().layout("frame_cfg_t")
+
+# register fields of automatic polarity and the frame_cfg_t members that carry them
+POLARITY_FIELDS = {
+    "POL_CTRL_AUTO": "pol_auto",
+    "POL_CTRL_REARM": "pol_rearm",
+    "POL_CTRL_REF_SIGN": "pol_ref_sign",
+    "POL_CTRL_K": "pol_k",
+    "POL_LOCK_LEN": "pol_lock_len",
+    "POL_LOCK_HOLD": "pol_hold",
+    "POL_LOCK_RHO2": "pol_rho2",
+}
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_polarity_events(dut):
+    """Flip and disagreement events count CNT_POL_FLIP and CNT_POL_DISAGREE, a disagreement
+    sets POL_DISAGREE[z] and IRQ_STATUS.POLARITY, POL_EFFECTIVE reads the port. In the clinical
+    variant every one of them reads 0 and the writes are accepted and change nothing, except
+    the write to the read-only POL_EFFECTIVE, which is refused in both variants."""
+    bench = Bench(dut)
+    await bench.reset()
+    total_body = bench.variant == 1
+    polarity_irq = bench.regmap.fields["IRQ_POLARITY"][1]
+
+    flips = [(3, 1), (bench.zones - 1, 1)]
+    disagreements = [(2, 0), (bench.zones - 1, 0), (2, 0), (0, 0)]
+    for zone, flip in flips:
+        await bench.pulse(i_pol_event_valid=1, i_pol_event_zone=zone, i_pol_event_flip=flip)
+    await ClockCycles(dut.i_clk, 4)
+    assert await bench.read(bench.address("POL_DISAGREE")) == 0, "a flip set POL_DISAGREE"
+    status = await bench.read(bench.address("IRQ_STATUS"))
+    assert not status & polarity_irq, f"a flip set IRQ_STATUS.POLARITY: 0x{status:x}"
+    for zone, flip in disagreements:
+        await bench.pulse(i_pol_event_valid=1, i_pol_event_zone=zone, i_pol_event_flip=flip)
+    # an event without valid changes nothing
+    await bench.pulse(i_pol_event_valid=0, i_pol_event_zone=7, i_pol_event_flip=0)
+    await ClockCycles(dut.i_clk, 4)
+
+    expected_bits = sum(1 << z for z in {z for z, _ in disagreements}) if total_body else 0
+    counts = (len(flips), len(disagreements)) if total_body else (0, 0)
+    assert await bench.read(bench.address("CNT_POL_FLIP")) == counts[0]
+    assert await bench.read(bench.address("CNT_POL_DISAGREE")) == counts[1]
+    bits = await bench.read(bench.address("POL_DISAGREE"))
+    assert bits == expected_bits, f"POL_DISAGREE 0x{bits:x}, expected 0x{expected_bits:x}"
+    status = await bench.read(bench.address("IRQ_STATUS"))
+    assert bool(status & polarity_irq) == total_body, f"IRQ_STATUS 0x{status:x}"
+
+    # write 1 to clear, one bit at a time, and the counters clear on any write
+    await bench.write(bench.address("POL_DISAGREE"), 1 << 2)
+    bits = await bench.read(bench.address("POL_DISAGREE"))
+    assert bits == expected_bits & ~(1 << 2), f"POL_DISAGREE 0x{bits:x} after clearing bit 2"
+    await bench.write(bench.address("CNT_POL_FLIP"), 0x1234)
+    await bench.write(bench.address("CNT_POL_DISAGREE"), 0)
+    assert await bench.read(bench.address("CNT_POL_FLIP")) == 0
+    assert await bench.read(bench.address("CNT_POL_DISAGREE")) == 0
+
+    # the interrupt follows IRQ_ENABLE bit 8, which the clinical variant does not keep
+    await bench.write(bench.address("IRQ_ENABLE"), polarity_irq)
+    enabled = await bench.read(bench.address("IRQ_ENABLE"))
+    assert enabled == (polarity_irq if total_body else 0), f"IRQ_ENABLE 0x{enabled:x}"
+    await ClockCycles(dut.i_clk, 2)
+    assert int(dut.o_irq.value) == int(total_body), "o_irq does not follow POLARITY"
+    await bench.write(bench.address("IRQ_STATUS"), polarity_irq)
+    await ClockCycles(dut.i_clk, 2)
+    assert int(dut.o_irq.value) == 0, "o_irq after clearing IRQ_STATUS.POLARITY"
+
+    # effective vector from the port, read only
+    dut.i_pol_effective.value = 0xA5C3
+    value = await bench.read(bench.address("POL_EFFECTIVE"))
+    expected = 0xA5C3 & ((1 << bench.zones) - 1) if total_body else 0
+    assert value == expected, f"POL_EFFECTIVE 0x{value:x}, expected 0x{expected:x}"
+    await bench.write(bench.address("POL_EFFECTIVE"), 0xFFFF, resp=AxiResp.SLVERR)
+
+    # CONFIG.REC_VERSION
+    config = await bench.read(bench.address("CONFIG"))
+    shift, mask = bench.regmap.fields["CONFIG_REC_VERSION"]
+    name = "TOTAL_BODY" if total_body else "CLINICAL"
+    version = bench.regmap.macros[f"{PREFIX}TRACE_REC_VERSION_{name}"]
+    assert (config & mask) >> shift == version, f"CONFIG 0x{config:08x}"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_polarity_group(dut):
+    """POL_CTRL, POL_LOCK and POL_FLOOR reach the frame group port field by field, are refused
+    with SLVERR while the frame commit is pending and are accepted again once every owner has
+    taken it. The clinical variant keeps none of their bits."""
+    bench = Bench(dut)
+    await bench.reset()
+    total_body = bench.variant == 1
+    values = {"POL_CTRL": 0x00A3_5A5A, "POL_LOCK": 0x9C07_0123, "POL_FLOOR": 0xDEAD_BEEF}
+
+    async def check(written):
+        await ClockCycles(dut.i_clk, 2)
+        cfg = CONFIG_LAYOUT.unpack(int(dut.o_frame_cfg.value))
+        for field, member in POLARITY_FIELDS.items():
+            register = "POL_CTRL" if field.startswith("POL_CTRL") else "POL_LOCK"
+            shift, mask = bench.regmap.fields[field]
+            expected = (written[register] & mask) >> shift if total_body else 0
+            assert cfg[member] == expected, f"{member} {cfg[member]:#x}, expected {expected:#x}"
+        expected = written["POL_FLOOR"] if total_body else 0
+        assert cfg["pol_floor"] == expected, f"pol_floor {cfg['pol_floor']:#x}"
+        for register, value in written.items():
+            mask = bench.regmap.register_mask(register) if total_body else 0
+            read = await bench.read(bench.address(register))
+            assert read == value & mask, f"{register} reads 0x{read:08x}"
+
+    for register, value in values.items():
+        await bench.write(bench.address(register), value)
+    await check(values)
+
+    # refused while the frame commit is pending, in both variants
+    commit = bench.address("COMMIT")
+    frame_bit = bench.field("COMMIT_FRAME", 1)
+    await bench.write(commit, frame_bit)
+    for register, value in values.items():
+        await bench.write(bench.address(register), ~value & 0xFFFF_FFFF, resp=AxiResp.SLVERR)
+    await check(values)
+
+    owners = len(dut.i_frame_taken)
+    await bench.pulse(i_frame_taken=(1 << owners) - 1)
+    assert await bench.read(commit) == 0
+    changed = {register: value ^ 0x0F0F_0F0F for register, value in values.items()}
+    for register, value in changed.items():
+        await bench.write(bench.address(register), value)
+    await check(changed)

@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, SimTimeoutError, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 from cocotbext.axi.axil_channels import (
     AxiLiteARBus,
@@ -129,6 +129,12 @@ ENTRY_COUNTS = {
 
 # registers whose reset the header cannot give as one number, checked against the block
 VARIANT_RESETS = {"CONFIG", "RING_COUNT"}
+
+# registers and fields of the total-body variant alone; the clinical variant keeps their
+# addresses and access types, reads them as 0 and changes nothing on a write
+TOTAL_BODY_ONLY = {"POL_EFFECTIVE", "POL_DISAGREE", "CNT_POL_FLIP", "CNT_POL_DISAGREE",
+                   "POL_CTRL", "POL_LOCK", "POL_FLOOR"}
+TOTAL_BODY_ONLY_FIELDS = {"IRQ_POLARITY"}
 
 PREFIX = "FW_DDG_"
 WORD_MASK = 0xFFFF_FFFF
@@ -304,6 +310,18 @@ class RegisterMap:
 
     def reset(self, register):
         return self.macros.get(f"{PREFIX}{register}_RESET")
+
+    def variant_mask(self, register, variant):
+        """The register mask less what the variant does not build."""
+        if variant == 1:
+            return self.register_mask(register)
+        if register in TOTAL_BODY_ONLY:
+            return 0
+        mask = self.register_mask(register)
+        for field in TOTAL_BODY_ONLY_FIELDS:
+            if field.startswith(register.split("_")[0] + "_"):
+                mask &= ~self.fields[field][1]
+        return mask
 
 
 def both_ways(kind, header, package, differ):
@@ -601,7 +619,9 @@ async def test_identity_and_reset(dut):
 
     config = await harness.read(regmap.offsets["CONFIG"])
     expected = {"VARIANT": harness.variant, "LANES": sizes["lanes"], "ZONES": sizes["zones"],
-                "RINGS": sizes["rings"]}
+                "RINGS": sizes["rings"],
+                "REC_VERSION": regmap.macros[PREFIX + "TRACE_REC_VERSION_" +
+                                             ("TOTAL_BODY" if harness.variant else "CLINICAL")]}
     for name, number in expected.items():
         shift, mask = regmap.fields["CONFIG_" + name]
         assert (config & mask) >> shift == number, f"CONFIG.{name} = {(config & mask) >> shift}"
@@ -647,7 +667,7 @@ async def test_shadow_readback(dut):
         for register, address in targets:
             raw = {"ones": WORD_MASK, "zeros": 0}.get(pattern, random_source.getrandbits(32))
             value = legal(regmap, register, raw, sizes)
-            mask = regmap.register_mask(register)
+            mask = regmap.variant_mask(register, harness.variant)
             if register in ("ZONE_ENABLE", "POLARITY"):
                 mask &= zone_mask
             await harness.write(address, value)
@@ -717,3 +737,78 @@ async def test_ports_outside_groups(dut):
     await harness.write(ctrl, 0)
     await harness.write(regmap.offsets["TRACE_SLOTS"], 65)
     assert await harness.read(regmap.offsets["TRACE_SLOTS"]) == 65
+
+
+async def send_time_tag(harness, tag):
+    """One beat with a time tag in lane 0, held until it is accepted."""
+    dut = harness.dut
+    dut.i_s_axis_tdata.value = (1 << 62) | tag
+    dut.i_s_axis_tkeep.value = 0xFF
+    dut.i_s_axis_tlast.value = 0
+    dut.i_s_axis_tvalid.value = 1
+    for _ in range(RESPONSE_CYCLES):
+        await RisingEdge(dut.i_clk)
+        if dut.o_s_axis_tready.value == 1:
+            break
+    else:
+        raise AssertionError("time tag not accepted")
+    dut.i_s_axis_tvalid.value = 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_polarity_registers(dut):
+    """The registers of automatic polarity at the header's addresses: the shadows keep their
+    mask in the total-body variant and nothing in the clinical one, with OKAY in both; the
+    status registers read 0 after reset, POL_DISAGREE and the counters accept writes, and
+    POL_EFFECTIVE refuses them. With a scan running and the frame commit pending, every write
+    of the three shadows is refused in both variants and changes nothing."""
+    harness = Harness(dut)
+    regmap = RegisterMap(load_header(HEADER))
+    await harness.reset()
+    rng = random.Random(harness.variant + 10)
+    shadows = ("POL_CTRL", "POL_LOCK", "POL_FLOOR")
+
+    written = {}
+    for register in shadows:
+        value = rng.getrandbits(32)
+        await harness.write(regmap.offsets[register], value)
+        written[register] = value & regmap.variant_mask(register, harness.variant)
+    for register, value in written.items():
+        read = await harness.read(regmap.offsets[register])
+        assert read == value, f"{register} reads 0x{read:08x}, expected 0x{value:08x}"
+
+    for register in ("POL_EFFECTIVE", "POL_DISAGREE", "CNT_POL_FLIP", "CNT_POL_DISAGREE"):
+        assert await harness.read(regmap.offsets[register]) == 0, f"{register} after reset"
+    for register in ("POL_DISAGREE", "CNT_POL_FLIP", "CNT_POL_DISAGREE"):
+        assert await harness.write_resp(regmap.offsets[register], WORD_MASK) == AxiResp.OKAY
+        assert await harness.read(regmap.offsets[register]) == 0, f"{register} after a write"
+    resp = await harness.write_resp(regmap.offsets["POL_EFFECTIVE"], WORD_MASK)
+    assert resp == AxiResp.SLVERR, f"POL_EFFECTIVE write: {resp}"
+    assert await harness.read(regmap.offsets["POL_EFFECTIVE"]) == 0
+
+    # one tag starts a scan, and the frame commit waits for a close that never comes
+    await harness.write(regmap.offsets["CTRL"], regmap.fields["CTRL_ENABLE"][1])
+    await send_time_tag(harness, 100)
+    status = await harness.read(regmap.offsets["STATUS"])
+    assert status & regmap.fields["STATUS_SCANNING"][1], f"STATUS 0x{status:x}, no scan"
+    commit = regmap.offsets["COMMIT"]
+    await harness.write(commit, regmap.fields["COMMIT_FRAME"][1])
+    await ClockCycles(dut.i_clk, 20)
+    assert await harness.read(commit) == regmap.fields["COMMIT_FRAME"][1], "commit not pending"
+    for register in shadows:
+        resp = await harness.write_resp(regmap.offsets[register], ~written[register])
+        assert resp == AxiResp.SLVERR, f"{register} written while the commit is pending: {resp}"
+    for register, value in written.items():
+        read = await harness.read(regmap.offsets[register])
+        assert read == value, f"{register} changed to 0x{read:08x} while pending"
+
+    # the disable completes the commit, and the shadows take writes again
+    await harness.write(regmap.offsets["CTRL"], 0)
+    for _ in range(100):
+        if await harness.read(commit) == 0:
+            break
+    else:
+        raise AssertionError("frame commit still pending after the disable")
+    for register in shadows:
+        await harness.write(regmap.offsets[register], 0)
+        assert await harness.read(regmap.offsets[register]) == 0

@@ -97,10 +97,11 @@ package fw_csr_pkg;
 
   localparam logic [CONTROL_SLOTS-1:0] CONTROL_WRITABLE = CONTROL_SLOTS'(
       (1 << SLOT_CTRL) | (1 << SLOT_COMMIT) | (1 << SLOT_IRQ_STATUS) | (1 << SLOT_IRQ_ENABLE) |
-      (1 << SLOT_RING_COUNT) | (1 << SLOT_XTAL_COUNT));
+      (1 << SLOT_RING_COUNT) | (1 << SLOT_XTAL_COUNT) | (1 << SLOT_POL_DISAGREE));
   localparam logic [CONTROL_SLOTS-1:0] CONTROL_READABLE = CONTROL_WRITABLE | CONTROL_SLOTS'(
       (1 << SLOT_ID) | (1 << SLOT_CONFIG) | (1 << SLOT_STATUS) | (1 << SLOT_TIME_LO) |
-      (1 << SLOT_TIME_HI) | (1 << SLOT_FRAME) | (1 << SLOT_INLINE_GATE));
+      (1 << SLOT_TIME_HI) | (1 << SLOT_FRAME) | (1 << SLOT_INLINE_GATE) |
+      (1 << SLOT_POL_EFFECTIVE));
 
   // counter slots
   localparam int SLOT_CNT_ABORT = slot_of(REG_CNT_ABORT, REG_CNT_KEEP);
@@ -211,8 +212,14 @@ package fw_csr_pkg;
       TAP_NEGATE
   );
 
-  // implemented bits of each slot; a slot without bits is unmapped
-  function automatic logic [DATA_W-1:0] frame_mask(int slot, int zones);
+  // automatic polarity is built in the total-body variant only
+  function automatic logic polarity_of(int variant);
+    return variant == VARIANT_TOTAL_BODY;
+  endfunction
+
+  // implemented bits of each slot; a slot without bits is unmapped, except that the automatic
+  // polarity slots stay mapped with no bits where polarity is not built
+  function automatic logic [DATA_W-1:0] frame_mask(int slot, int zones, logic polarity);
     logic [DATA_W-1:0] mask;
     mask = '0;
     if (slot == SLOT_FRAME_LEN) begin
@@ -240,6 +247,12 @@ package fw_csr_pkg;
       mask = ones(HIST_SHIFT_W);
     end else if (slot == SLOT_TOF_CTRL) begin
       mask = ones(TOF_CTRL_W);
+    end else if (slot == SLOT_POL_CTRL) begin
+      mask = polarity ? POL_CTRL_MASK : '0;
+    end else if (slot == SLOT_POL_LOCK) begin
+      mask = polarity ? POL_LOCK_MASK : '0;
+    end else if (slot == SLOT_POL_FLOOR) begin
+      mask = polarity ? ones(POL_FLOOR_W) : '0;
     end else if (slot >= SLOT_THRESHOLD && slot < SLOT_THRESHOLD + MAX_GATES - 1) begin
       mask = ones(AMP_W);
     end else if (slot >= SLOT_WEIGHT && slot < SLOT_WEIGHT + MAX_ZONES) begin
@@ -367,8 +380,12 @@ package fw_csr_pkg;
     return target;
   endfunction
 
+  function automatic logic frame_mapped(int slot, int zones);
+    return frame_mask(slot, zones, 1'b1) != '0;
+  endfunction
+
   function automatic logic counter_mapped(int slot);
-    return slot <= SLOT_CNT_ABORT || (slot >= SLOT_GATE_EVENTS && slot < COUNTER_SLOTS);
+    return slot <= SLOT_CNT_POL_DISAGREE || (slot >= SLOT_GATE_EVENTS && slot < COUNTER_SLOTS);
   endfunction
 
 endpackage

@@ -14,6 +14,15 @@ package fw_trace_pkg;
     return HDR_WORDS + zones_of(variant) * zone_words_of(variant);
   endfunction
 
+  // polarity bits in the last zone word, total-body only
+  localparam int REC_POLARITY_BIT = 32;
+  localparam int REC_DISAGREE_BIT = 33;
+
+  // record layout version, 1 where the last zone word carries the polarity bits
+  function automatic int record_version_of(int variant);
+    return (variant == VARIANT_TOTAL_BODY) ? 1 : 0;
+  endfunction
+
   // slot size in bytes as a power of two: 128 and 1,024
   function automatic int slot_shift_of(int variant);
     return (variant == VARIANT_TOTAL_BODY) ? 10 : 7;
