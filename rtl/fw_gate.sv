@@ -267,7 +267,9 @@ module fw_gate
           combined: i_frame.combined,
           amplitude: i_frame.amplitude,
           pred: i_pred,
-          zone_enable: '0
+          zone_enable: '0,
+          polarity: i_frame.polarity,
+          disagree: i_frame.disagree
       };
     end
   end

@@ -71,7 +71,10 @@ module fw_trace_rec
   cod_side_t                                  cod_side_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       result_valid_r;
+  // the clinical record carries no polarity bits
+  /* verilator lint_off UNUSEDSIGNAL */
   frame_result_t                              result_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // slot pool
   logic          [             BUF_SLOTS-1:0] free_r;
@@ -379,6 +382,34 @@ module fw_trace_rec
   end
 
   if (VARIANT == VARIANT_TOTAL_BODY) begin : g_word_total_body
+    logic [$clog2(ZONES)-1:0] rd_zone_r;
+    logic [      2*ZONES-1:0] polarity_rd_data;
+    logic [        ZONES-1:0] rd_polarity;
+    logic [        ZONES-1:0] rd_disagree;
+
+    // polarity and disagreement vectors of each slot, read beside its zone words
+    fw_ram_1r1w #(
+        .WIDTH(2 * ZONES),
+        .DEPTH(BUF_SLOTS)
+    ) u_polarity_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (take),
+        .i_wr_addr(staged_out.slot),
+        .i_wr_data({result_r.disagree[ZONES-1:0], result_r.polarity[ZONES-1:0]}),
+        .i_rd_en  (i_rd_valid && !i_rd.header),
+        .i_rd_addr(i_rd.slot),
+        .o_rd_data(polarity_rd_data)
+    );
+
+    assign rd_polarity = polarity_rd_data[ZONES-1:0];
+    assign rd_disagree = polarity_rd_data[2*ZONES-1:ZONES];
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_valid) begin
+        rd_zone_r <= i_rd.zone[$clog2(ZONES)-1:0];
+      end
+    end
+
     always_comb begin
       rd_zone_word = '0;
       case (rd_word_r)
@@ -387,7 +418,11 @@ module fw_trace_rec
         3'd2: rd_zone_word[ACC_W-1:0] = rd_zone[2*ACC_W+:ACC_W];
         3'd3: rd_zone_word[ACC_W-1:0] = rd_zone[3*ACC_W+:ACC_W];
         3'd4: rd_zone_word = rd_zone[4*ACC_W+:2*COD_W];
-        default: rd_zone_word[COD_W-1:0] = rd_zone[4*ACC_W+2*COD_W+:COD_W];
+        default: begin
+          rd_zone_word[COD_W-1:0] = rd_zone[4*ACC_W+2*COD_W+:COD_W];
+          rd_zone_word[REC_POLARITY_BIT] = rd_polarity[rd_zone_r];
+          rd_zone_word[REC_DISAGREE_BIT] = rd_disagree[rd_zone_r];
+        end
       endcase
     end
   end else begin : g_word_clinical

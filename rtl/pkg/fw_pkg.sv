@@ -473,6 +473,8 @@ package fw_pkg;
     logic signed [AMP_W-1:0]    amplitude;
     pred_fields_t               pred;
     logic [MAX_ZONES-1:0]       zone_enable;
+    logic [MAX_ZONES-1:0]       polarity;
+    logic [MAX_ZONES-1:0]       disagree;
   } frame_result_t;
 
   // fw_ingress to fw_trace, extended time of each closing tag

@@ -20,7 +20,8 @@ PRED_FIELDS = [
 ]
 RESULT_FIELDS = [
     ("frame", 16), ("stamp", 16), ("retro_gate", 4), ("inline_gate", 4), ("reject", 4),
-    ("combined", 24), ("amplitude", 16), ("pred", 86), ("zone_enable", 16),
+    ("combined", 24), ("amplitude", 16), ("pred", 86), ("zone_enable", 16), ("polarity", 16),
+    ("disagree", 16),
 ]
 
 HEADER = Path(__file__).resolve().parents[3] / "include" / "fw_ddg_regs.h"
@@ -76,12 +77,15 @@ class Frame:
             r["combined"] | p["pred_combined"] << 24 | p["pred_amplitude"] << 48,
             p["residual"] | below << 32 | r["zone_enable"] << 48,
         ]
-        for z in self.zones:
+        for index, z in enumerate(self.zones):
             cod = 0 if z["below"] else z["cod"]
             cod_x = 0 if z["below"] else z["cod_x"]
             cod_y = 0 if z["below"] else z["cod_y"]
             if variant.total_body:
-                words += [z["net"], z["sum_z"], z["sum_x"], z["sum_y"], cod | cod_x << 32, cod_y]
+                # effective polarity and disagreement of the zone in bits 32 and 33
+                flags = ((r["polarity"] >> index) & 1) << 32 | ((r["disagree"] >> index) & 1) << 33
+                words += [z["net"], z["sum_z"], z["sum_x"], z["sum_y"], cod | cod_x << 32,
+                          cod_y | flags]
             else:
                 words += [z["net"], z["sum_z"], cod]
         return words
@@ -792,3 +796,9 @@ async def test_header_layout(dut):
                     f"zone {z} {key}"
             cod_word = macros["COD_WORD_" + name]
             assert field(words, base + cod_word, 0, cods) == zone["cod"], f"zone {z} COD"
+            # the polarity bits are carried in the total-body record only
+            for key, vector in (("POLARITY", r["polarity"]), ("DISAGREE", r["disagree"])):
+                expected = (vector >> z) & 1 if variant.total_body else 0
+                got = field(words, base + macros[f"{key}_WORD_{name}"], macros[key + "_LSB"],
+                            macros[key + "_BITS"])
+                assert got == expected, f"zone {z} {key}"
