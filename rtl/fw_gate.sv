@@ -79,6 +79,7 @@ module fw_gate
   logic                                           in_done_r;
   logic                                           in_abort_r;
   logic                                           in_low_count_r;
+  logic                                           in_lock_r;
   logic                                           in_clear_r;
   logic        [            ACC_W-1:0]            in_weight_r;
   frame_result_t                                  in_result_r;
@@ -256,6 +257,7 @@ module fw_gate
     if (frame_take) begin
       in_abort_r <= i_frame.abort;
       in_low_count_r <= i_frame.low_count;
+      in_lock_r <= i_frame.lock;
       in_clear_r <= i_frame.abort || i_frame.clear_window || (cfg_swap && window_cfg_changed);
       in_weight_r <= i_frame.weight;
       in_result_r <= '{
@@ -281,8 +283,9 @@ module fw_gate
   assign in_above = in_result_r.amplitude > active_amp_max_r;
   assign in_bin_over = in_bin_wide[DIFF_W-1:HIST_BIN_W] != '0;
   assign in_irregular = active_pred_en_r && in_result_r.pred.irregular;
-  assign in_admit = histogram && !in_abort_r && !in_low_count_r && !in_irregular && !in_below &&
-      !in_above && !in_bin_over;
+  // a frame in a polarity lock phase is kept out of the window
+  assign in_admit = histogram && !in_abort_r && !in_low_count_r && !in_lock_r && !in_irregular &&
+      !in_below && !in_above && !in_bin_over;
 
   assign hist_req_valid = in_valid_r && !in_sent_r;
 
@@ -493,6 +496,10 @@ module fw_gate
   a_hist_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hist_done |-> in_valid_r && in_sent_r && !in_done_r);
+
+  // a frame of a polarity lock phase is never admitted
+  a_lock_not_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_req_valid && in_lock_r |-> !in_admit);
 
   // one result per marker request taken
   a_result_marker :

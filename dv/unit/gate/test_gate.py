@@ -37,6 +37,21 @@ def config(**fields):
     return model, CONFIG.pack(values)
 
 
+class LockGateStage(GateStage):
+    """The gate stage with the lock flag of a frame: a frame of a polarity lock phase takes no
+    place in the learning window and is otherwise decided as any other frame."""
+
+    def decide(self, *args, lock=0):
+        if not lock:
+            return super().decide(*args)
+        admit = self.window.admit
+        self.window.admit = lambda *_: None
+        try:
+            return super().decide(*args)
+        finally:
+            self.window.admit = admit
+
+
 def reset_config():
     """The frame group that reset leaves active, from the reset values of the register map."""
     regs = {address: register.reset
@@ -65,7 +80,7 @@ class GateBench:
         self.rejects = 0
         self.expected_rejects = 0
         self.taken = 0
-        self.stage = GateStage()
+        self.stage = LockGateStage()
         self.epoch = 0
         self.active = None
         self.shadow = None
@@ -102,11 +117,14 @@ class GateBench:
         self.dut.i_frame_cfg.value = cfg[1]
 
     def frame(self, k, amplitude, weight, low_count=0, irregular=0, clear=0, ahat=0,
-              combined=None, abort=0):
+              combined=None, abort=0, lock=0):
         combined = amplitude * 16 if combined is None else combined
         item = dict(frame=k & 0xFFFF, epoch=self.epoch, abort=abort, low_count=low_count,
                     clear_window=clear, weight=weight, combined=combined,
-                    amplitude=amplitude)
+                    amplitude=amplitude, lock=lock)
+        # the polarity fields pass through to the frame result
+        if FRAME.has("polarity"):
+            item.update(polarity=self.rng.getrandbits(16), disagree=self.rng.getrandbits(16))
         pred = dict(irregular=irregular, pred_combined=ahat * 16, pred_amplitude=ahat,
                     residual=self.rng.randrange(-(1 << 24), 1 << 24),
                     period=self.rng.randrange(1 << 16), rate_bin=self.rng.randrange(16))
@@ -125,7 +143,7 @@ class GateBench:
         inline = pred["pred_amplitude"] if cfg.pred_en else item["amplitude"]
         decision = self.stage.decide(item["frame"], item["amplitude"], item["low_count"],
                                      pred["irregular"], item["weight"], item["clear_window"],
-                                     inline, cfg)
+                                     inline, cfg, lock=item["lock"])
         self.decisions.append(decision)
         if decision["reject"]:
             self.expected_rejects += 1
@@ -136,6 +154,8 @@ class GateBench:
                       retro_gate=decision["retro_gate"], inline_gate=decision["inline_gate"],
                       reject=decision["reject"], combined=item["combined"],
                       amplitude=item["amplitude"], pred=pred, zone_enable=cfg.zone_enable)
+        if RESULT.has("polarity"):
+            result.update(polarity=item["polarity"], disagree=item["disagree"])
         self.expected.append((marker, result, decision))
 
     async def _run(self):
@@ -399,3 +419,53 @@ async def test_window_len_limit(dut):
             f"WINDOW_LEN {window_len}: the top threshold did not move into the shifted " \
             f"amplitudes ({thresholds[WINDOW_LIMIT - 1]} to {thresholds[-1]})"
     bench.finish(2 * WINDOW_LIMIT + 720)
+
+
+@cocotb.test()
+async def test_lock_frames(dut):
+    """Frames of a polarity lock phase are not admitted into the learning window: a lock phase
+    at the scan start, then a window clear with a new lock phase behind it as a re-arm makes
+    it, in both histogram modes and with fixed thresholds, with lock frames below threshold and
+    a window clear inside a lock phase."""
+    bench = GateBench(dut, 67)
+    bench.marker_ready = 0.8
+    await bench.start()
+    rng = bench.rng
+    window = 12
+    lock_len = 20
+    k = 0
+    for mode in (MODE_EQUAL, MODE_QUIESCENT, MODE_FIXED):
+        bench.set_config(config(gate_count=4, gate_mode=mode, window_len=window, amp_min=-128,
+                                amp_max=127, quiescent=0x8000, reject_en=1,
+                                threshold=sorted(rng.randrange(-100, 100) for _ in range(15))))
+        bench.abort()
+        first = len(bench.reject_flags)
+        locks = []
+        for phase in range(2):
+            for index in range(lock_len + 2 * window):
+                lock = int(index < lock_len)
+                # the re-arm clears the window at the first frame of its lock phase
+                clear = int((phase == 1 and index == 0) or (lock and rng.random() < 0.05))
+                bench.frame(k, rng.randrange(-100, 100), rng.randrange(1, 3000), lock=lock,
+                            clear=clear, low_count=int(lock and rng.random() < 0.1))
+                locks.append((lock, clear))
+                k += 1
+        await bench.drain()
+
+        # learning flag from the rule alone: set until WINDOW_LEN frames outside a lock phase
+        # have been admitted since the last clear
+        flags = bench.reject_flags[first:]
+        assert len(flags) == len(locks), f"{len(flags)} markers for {len(locks)} frames"
+        admitted = 0
+        for number, ((lock, clear), reject) in enumerate(zip(locks, flags)):
+            admitted = 0 if clear else admitted
+            admitted += int(not lock)
+            learning = mode != MODE_FIXED and admitted < window
+            assert bool(reject & REJECT_LEARNING) == learning, \
+                f"mode {mode}, frame {number} of the scan (lock {lock}): reject flags {reject}, " \
+                f"{admitted} frames admitted"
+        lock_learning = sum(1 for (lock, _), reject in zip(locks, flags)
+                            if lock and reject & REJECT_LEARNING)
+        dut._log.info(f"mode {mode}: {len(flags)} frames, {lock_learning} lock frames flagged "
+                      f"as learning")
+    bench.finish(3 * 2 * (lock_len + 2 * window))
