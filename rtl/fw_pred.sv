@@ -93,7 +93,6 @@ module fw_pred
 
   // active frame group
   logic          [         ZONES-1:0]                   zone_enable_r;
-  logic          [         ZONES-1:0]                   polarity_r;
   logic          [         ZONES-1:0][WEIGHT_W-1:0]     weight_r;
   logic          [ PRED_STEP_W-1:0]                     last_step_r;
   logic                                                 pred_en_r;
@@ -140,6 +139,7 @@ module fw_pred
   logic                                                 sel_valid_r;
   logic                                                 sel_first_r;
   logic                                                 sel_last_r;
+  logic          [         ZONES-1:0]                   frame_polarity;
   logic signed   [      SAMPLE_W-1:0]                   sel_value_r;
   logic signed   [      WEIGHT_W-1:0]                   sel_weight_r;
   logic                                                 prod_valid_r;
@@ -215,7 +215,6 @@ module fw_pred
       epoch_r       <= 1'b0;
       taken_r       <= 1'b0;
       zone_enable_r <= '0;
-      polarity_r    <= '0;
       weight_r      <= '0;
       last_step_r   <= '0;
       pred_en_r     <= 1'b0;
@@ -228,7 +227,6 @@ module fw_pred
       if (take) begin
         epoch_r       <= i_frame.epoch;
         zone_enable_r <= i_frame_cfg.zone_enable[ZONES-1:0];
-        polarity_r    <= i_frame_cfg.polarity[ZONES-1:0];
         weight_r      <= i_frame_cfg.weight[ZONES-1:0];
         last_step_r   <= i_frame_cfg.delay_comp;
         pred_en_r     <= i_frame_cfg.pred_en;
@@ -404,10 +402,13 @@ module fw_pred
     end
   end
 
+  // polarity in band with the frame
+  assign frame_polarity = frame_r.polarity[ZONES-1:0];
+
   always_ff @(posedge i_clk) begin
     sel_first_r  <= (result_step == '0);
     sel_last_r   <= (result_step == last_step_r);
-    sel_value_r  <= polarize(result, polarity_r[result_ctx]);
+    sel_value_r  <= polarize(result, frame_polarity[result_ctx]);
     sel_weight_r <= $signed(weight_r[result_ctx]);
   end
 
@@ -503,6 +504,33 @@ module fw_pred
   rate_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_OUT) && !frame_r.abort |-> !rate_go_r);
+
+  // Every product of a combination uses the polarity vector that came in with the frame being
+  // combined, checked against a copy taken at the input port.
+  logic [    ZONES-1:0] port_polarity_r;
+  logic [  FRAME_W-1:0] port_frame_r;
+  logic                 sel_check_r;
+  logic                 sel_polarity_r;
+  logic signed [SAMPLE_W-1:0] sel_result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      port_polarity_r <= i_frame.polarity[ZONES-1:0];
+      port_frame_r <= i_frame.frame;
+    end
+    sel_check_r <= result_valid && predict_r[result_ctx];
+    sel_polarity_r <= port_polarity_r[result_ctx];
+    sel_result_r <= result;
+  end
+
+  combines_with_frame_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sel_check_r |-> (sel_value_r == polarize(sel_result_r, sel_polarity_r)));
+
+  combines_frame_of_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid |-> (state_r inside {ST_ISSUE, ST_COMBINE}) &&
+      (mframe_r[head_half_r].frame == port_frame_r));
 
   frame_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
