@@ -727,8 +727,8 @@ of every context.
        of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
-delay, prediction enable, residual limit, rate registers, polarity and weights
-of each frame.
+delay, prediction enable, residual limit, rate registers and weights of each
+frame. The polarity of a frame comes with its frame sample.
 
 Register block ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -811,6 +811,18 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
      - out
      - 1, 10, 32
      - Transaxial table write, total-body only and only while disabled.
+   * - ``i_pol_effective``
+     - in
+     - 16
+     - Polarity vector after the last conditioned frame, read as
+       ``POL_EFFECTIVE``. Unread in the clinical variant.
+   * - ``i_pol_event_valid``, ``i_pol_event_zone``, ``i_pol_event_flip``
+     - in
+     - 1, 4, 1
+     - Pulse per flip (flip 1) or disagreement (flip 0) of one zone. A flip
+       counts ``CNT_POL_FLIP``. A disagreement counts ``CNT_POL_DISAGREE`` and
+       sets the zone's ``POL_DISAGREE`` bit and ``IRQ_STATUS.POLARITY``.
+       Unread in the clinical variant.
 
 ``fw_gate`` ports
 ~~~~~~~~~~~~~~~~~
@@ -1082,6 +1094,10 @@ RAMs
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
+   * - trace polarity bits
+     - ``fw_trace``
+     - 16 slots x 32 (vector and disagreement bits), 1R1W in flops,
+       total-body only
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes
@@ -1817,7 +1833,10 @@ below-threshold flags go into a staged queue.
 The frame result pops the staged queue and the close queue in the same cycle
 and forms the header. The record is taken when ``CTRL.TRACE_ENABLE`` is set,
 the frame was not lost and fewer than 8 taken records are held. A taken record
-writes its header into the slot and its slot number into the record queue.
+writes its header into the slot and its slot number into the record queue. In
+the total-body variant it also writes the frame's polarity vector and
+disagreement bits into a 16 x 32 register file by slot, which is read with
+every zone word and gives bits 32 and 33 of the last word of each zone.
 Otherwise the slot is freed, and the record counts as an overflow if the
 enable was set. A slot is freed again when the write master has read its last
 beat or has left the record out. Staging therefore always has a free slot,

@@ -304,11 +304,11 @@ in the same form, so the table can be refreshed from a full run.
    * - ``regmap_clinical``, ``regmap_total_body``
      - ``fw_ddg``
      - ``dv/regmap/test_regmap.py``
-     - 4
+     - 5
    * - ``csr_ports_clinical``, ``csr_ports_total_body``
      - ``fw_csr``
      - ``dv/regmap/test_csr_ports.py``
-     - 6
+     - 8
    * - ``top_stream_clinical``, ``top_stream_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_stream.py``
@@ -365,7 +365,7 @@ in the same form, so the table can be refreshed from a full run.
    * - ``gate``
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
-     - 6
+     - 7
    * - ``geom_shift``
      - ``fw_geom_shift``
      - ``dv/unit/geom/test_geom_shift.py``
@@ -385,6 +385,10 @@ in the same form, so the table can be refreshed from a full run.
    * - ``pred_solve``
      - ``fw_pred_solve``
      - ``dv/unit/pred/test_pred_solve.py``
+     - 1
+   * - ``pred_clinical``, ``pred_total_body``
+     - ``fw_pred``
+     - ``dv/unit/pred/test_pred_frame.py``
      - 1
    * - ``qrarr_clinical``, ``qrarr_total_body``
      - ``fw_qrarr_tb``
@@ -791,15 +795,26 @@ past its simulated time limit (2 ms, or 5 ms for ``test_shadow_readback``).
        the block.
      - Register map, Register fields
    * - ``test_identity_and_reset``
-     - ``ID`` matches, the ``CONFIG`` fields give the variant, LANES, ZONES and
-       RINGS, ``RING_COUNT`` resets to RINGS, and over 100 registers read
-       their header reset values.
+     - ``ID`` matches, the ``CONFIG`` fields give the variant, LANES, ZONES,
+       RINGS and REC_VERSION, ``RING_COUNT`` resets to RINGS, and over 100
+       registers read their header reset values.
      - Register map, Reset
    * - ``test_shadow_readback``
      - Each RW, frame-group and model-group register, written with all ones,
        all zeros and two random patterns made legal, reads back the value
-       under its header mask.
+       under its header mask. In the clinical variant the total-body only
+       registers and ``IRQ_ENABLE`` bit 8 read 0.
      - Register map, Access
+   * - ``test_polarity_registers``
+     - ``POL_CTRL``, ``POL_LOCK`` and ``POL_FLOOR`` keep their mask in the
+       total-body variant and nothing in the clinical one, with OKAY in both.
+       ``POL_EFFECTIVE``, ``POL_DISAGREE`` and the two polarity counters read 0
+       after reset, writes to the last three answer OKAY, and a write to
+       ``POL_EFFECTIVE`` gives SLVERR. With one time tag sent, so a scan runs
+       and the frame commit waits for a close, every write to the three
+       shadows gives SLVERR in both variants and changes nothing, and after
+       the disable they take writes again.
+     - Register map, Automatic polarity, SLVERR
    * - ``test_ports_outside_groups``
      - ``HOST_PUSH`` keeps its context, ``PIVOT_FLAGS`` reads 0 after a clear,
        model window reads answer OKAY and writes SLVERR, transaxial writes are
@@ -853,6 +868,21 @@ in the architecture description.
        the total-body variant while disabled, and is refused while enabled and
        in the clinical variant.
      - Table windows
+   * - ``test_polarity_events``
+     - Two flip events and four disagreement events (one zone twice) give
+       ``CNT_POL_FLIP`` 2, ``CNT_POL_DISAGREE`` 4, one ``POL_DISAGREE`` bit per
+       zone and ``IRQ_STATUS.POLARITY``, which flips leave clear. A W1C write
+       clears only its bit, counter writes clear, ``IRQ_ENABLE`` bit 8 drives
+       ``o_irq``, ``POL_EFFECTIVE`` reads its input and refuses writes, and
+       ``CONFIG.REC_VERSION`` matches the header. The clinical variant reads
+       0 everywhere and drops the events.
+     - Automatic polarity, Counters, Interrupts
+   * - ``test_polarity_group``
+     - Every field of ``POL_CTRL`` and ``POL_LOCK`` and ``POL_FLOOR`` reaches
+       its ``frame_cfg_t`` member, the three shadows are refused and unchanged
+       while the frame commit is pending and written again after every owner
+       has taken it. The clinical variant keeps no bit.
+     - Automatic polarity, Frame group
 
 Frame path tests
 ----------------
@@ -1517,8 +1547,10 @@ against them first. Items are presented with random gaps, and marker requests
 are taken with random backpressure. Each marker request and each frame result
 is compared with ``GateStage``, in order. A configuration change travels with
 a new epoch on the next item, and an abort item starts a new scan.
-``o_reject`` pulses are counted against the frames with a flag set.
-``HIST_SHIFT`` is driven only when ``frame_cfg_t`` has a ``hist_shift`` field,
+``o_reject`` pulses are counted against the frames with a flag set. Every
+item carries random polarity and disagreement vectors, which the frame result
+must carry. The lock flag of an item keeps it out of the learning window of
+``GateStage``. ``HIST_SHIFT`` is driven only when ``frame_cfg_t`` has a ``hist_shift`` field,
 and each test logs which shifts it ran.
 
 .. list-table:: ``dv/unit/gate/test_gate.py``
@@ -1564,6 +1596,14 @@ and each test logs which shifts it ran.
        threshold moves into the high half, and every marker and result
        equals the model.
      - Learning window (upper end and clamp of ``WINDOW_LEN``)
+   * - ``test_lock_frames``
+     - Modes 1, 2 and 0 with a window of 12 frames. Each scan has a lock
+       phase of 20 frames at its start and a second one behind a window
+       clear, as a re-arm gives, with some clears and low-count frames inside
+       the lock phases. Besides the model, the learning flag of every frame
+       must follow the rule alone: set until 12 frames outside a lock phase
+       have been admitted since the last clear.
+     - Automatic polarity (lock phase), Learning window
 
 Breathing model tests
 ---------------------
@@ -2125,7 +2165,8 @@ The trace writer testbench (``dv/unit/trace``) drives ``fw_trace`` in both
 variants (suites ``trace_clinical`` and ``trace_total_body``). A frame source
 presents closes (two in one beat now and then in the total-body variant),
 zone results with random sums, centers and below-threshold flags, abort items
-between frames, and frame results, in the order of the unit interface table
+between frames, and frame results with random polarity and disagreement
+vectors, in the order of the unit interface table
 and with up to 1 + LANES frames between close and frame result, the most that
 the Input hold of the specification lets into the frame path. The host memory is an AXI4 write slave
 written in the test with random ready on AW and W, random ``BVALID`` delay,
@@ -2197,7 +2238,8 @@ AXI4, never from the design:
      - Reset
    * - ``test_header_layout``
      - The record layout macros of the register header against the record
-       built from the specification's tables.
+       built from the specification's tables, the polarity and disagreement
+       bits of the last zone word included.
      - Register header
 
 QR array testbench
@@ -2413,6 +2455,33 @@ run.
        0 and half 0 at 0x100, and a host read must return 0x999. The returned
        theta and the kept flag of each block end and the pivot report are
        checked as well.
+
+Prediction unit testbench
+-------------------------
+
+The prediction unit testbench (``dv/unit/pred``) drives ``fw_pred`` whole in
+both variants (suites ``pred_clinical`` and ``pred_total_body``). It loads a
+random theta into every context through the full reset port, and for each
+frame writes random operands for every step and tap of every context, hands
+over the model frame with a random set of fresh contexts and then presents
+the frame sample. Chat, Ahat and the residual are compared with the
+prediction rule and the combination of the specification written out in
+Python. The frame group changes every six frames with random zone enables,
+weights and delay.
+
+.. list-table:: ``dv/unit/pred/test_pred_frame.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_frame_polarity_vector``
+     - 24 frames, each with its own random polarity vector and ``POLARITY`` of
+       the frame group random and unrelated to it (once its complement). Chat
+       and Ahat of frame k must use the vector of frame k, and the residual of
+       frame k + 1 the Chat1 formed with it. At least half of the frames must
+       give a Chat that ``POLARITY`` would have changed, and the vector must
+       leave with the frame sample unchanged.
 
 QR array smoke testbench
 ------------------------
