@@ -21,6 +21,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from model import config
 from model.fw_model import CAPTURED, EMPTY, EVENT, KEEP, MARKER, RANGE, RESERVED, TIME_TAG, WAITING
+from model.polarity import FLOOR, WEAK
 
 WORD_CLASSES = [EVENT, RANGE, TIME_TAG, MARKER, RESERVED, KEEP, EMPTY]
 SLVERR_REASONS = ["wstrb", "unmapped", "read only", "enabled", "pending", "illegal value",
@@ -35,6 +36,8 @@ STALL_BINS = ["none", "stalled"]
 COMMIT_TIMINGS = ["while disabled", "scan start", "at close", "carried by abort",
                   "pending at disable"]
 RESET_BINS = ["idle", "mid traffic"]
+POLARITY_EVENTS = ["flip", "rejected at the rho2 edge", "rejected at the floor edge",
+                   "broken run", "disagreement after the lock", "commit meets a flip"]
 REJECT_GATE = 15
 
 # every gate of every gate count, and the reject gate wherever rejection is possible
@@ -135,6 +138,31 @@ def _commit_timing(kind):
     pass
 
 
+@CoverPoint("top.polarity.events", bins=POLARITY_EVENTS)
+def _polarity(kind):
+    pass
+
+
+def polarity_events(entry):
+    """Automatic polarity events of one frame-path history entry. A test is rejected at an
+    edge when it would pass with RHO2 one lower, or with POL_FLOOR one lower."""
+    events = set()
+    if entry.get("flips"):
+        events.add("flip")
+    if entry.get("broken"):
+        events.add("broken run")
+    if entry.get("disagree"):
+        events.add("disagreement after the lock")
+    if entry.get("overridden"):
+        events.add("commit meets a flip")
+    for verdict in entry.get("verdicts", {}).values():
+        if verdict.outcome == WEAK and verdict.margin + verdict.square_a * verdict.square_v >= 0:
+            events.add("rejected at the rho2 edge")
+        if verdict.outcome == FLOOR and verdict.floor_gap == 1:
+            events.add("rejected at the floor edge")
+    return events
+
+
 def _clear_database():
     """Zero every bin and the totals above it. cocotb-coverage has no reset of its own."""
     for item in list(coverage_db.values()):
@@ -170,6 +198,7 @@ class Coverage:
         self.retro_by_count = Counter()
         self.inline_by_count = Counter()
         self.commit_timing = Counter()
+        self.polarity = Counter()
         self._frames_seen = (None, 0)
         self._commits_seen = (None, 0)
 
@@ -206,6 +235,8 @@ class Coverage:
         for entry in history[done if seen is history else 0:]:
             self.reject[REJECT_NAMES.get(entry["reject"], "none")] += 1
             self.delay[(entry["closed"] - entry["frame"]) & 0xFFFF] += 1
+            for kind in polarity_events(entry):
+                self.polarity[kind] += 1
             cfg = entry.get("cfg")
             if cfg is None:
                 continue
@@ -274,5 +305,7 @@ class Coverage:
             _inline_by_count(pair)
         for kind in self.commit_timing:
             _commit_timing(kind)
+        for kind in self.polarity:
+            _polarity(kind)
         if filename:
             coverage_db.export_to_yaml(filename=filename)

@@ -451,6 +451,7 @@ class FramePath:
                          polarity=vector, lock=auto.lock, rearm=auto.rearm,
                          lock_count=auto.lock_count, flips=auto.flips,
                          disagree=auto.disagree, broken=auto.broken,
+                         overridden=auto.overridden,
                          verdicts=auto.verdicts, effective=self.polarity.effective)
         self.history.append(self.last)
         return result

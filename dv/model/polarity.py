@@ -61,9 +61,11 @@ def common_shift(terms):
 @dataclass
 class Verdict:
     """The test of one zone after its update. margin is (c c << 8) - RHO2 pa pv where the
-    strength was compared."""
+    strength was compared, and floor_gap POL_FLOOR less the smaller variance where the floor
+    stopped the test."""
 
     outcome: str
+    floor_gap: int = None
     shift: int = None
     cross: int = None
     square_a: int = None
@@ -80,7 +82,7 @@ def correlation_test(state, cfg, polarity):
     if state.count != 1 << cfg.pol_k:
         return Verdict(WARMING)
     if state.square_a < cfg.pol_floor or state.square_v < cfg.pol_floor:
-        return Verdict(FLOOR)
+        return Verdict(FLOOR, cfg.pol_floor - min(state.square_a, state.square_v))
     if state.cross == 0:
         return Verdict(ZERO)
     shift = common_shift((state.cross, state.square_a, state.square_v))
@@ -88,7 +90,8 @@ def correlation_test(state, cfg, polarity):
     square_a = state.square_a >> shift
     square_v = state.square_v >> shift
     margin = ((cross * cross) << RHO_FRACTION) - cfg.pol_rho2 * (square_a * square_v)
-    verdict = Verdict(MADE if margin >= 0 else WEAK, shift, cross, square_a, square_v, margin)
+    verdict = Verdict(MADE if margin >= 0 else WEAK, None, shift, cross, square_a, square_v,
+                      margin)
     verdict.wrong = verdict.made and bool((state.cross < 0) ^ polarity ^ cfg.pol_ref_sign)
     return verdict
 
@@ -106,6 +109,7 @@ class FrameVector:
     flips: int = 0
     disagree: int = 0
     broken: int = 0
+    overridden: int = 0
     verdicts: dict = field(default_factory=dict)
 
 
@@ -123,6 +127,7 @@ class AutoPolarity:
         self.changed = set()
         self.flips = 0
         self.disagreements = 0
+        self.last_flips = 0
 
     def restart(self):
         """A scan start or an abandoned scan: the next frame is the first of a scan."""
@@ -138,6 +143,7 @@ class AutoPolarity:
     def begin(self, cfg, previous):
         """Vector and lock flag of a frame, after the commits stamped on it."""
         rearm = False
+        overridden = 0
         if self.scan_start:
             self.scan_start = False
             self.effective = cfg.polarity & self.mask
@@ -152,6 +158,7 @@ class AutoPolarity:
             # the commit wins over a flip decided in the frame before
             for zone in changed:
                 bit = 1 << zone
+                overridden |= bit & self.last_flips
                 self.effective = (self.effective & ~bit) | (cfg.polarity & bit)
                 self.state[zone].clear()
             if self.rearm:
@@ -163,7 +170,9 @@ class AutoPolarity:
         self.changed = set()
         self.rearm = False
         lock = bool(cfg.pol_auto) and self.lock_count < cfg.pol_lock_len
-        return FrameVector(self.effective, lock, rearm, self.lock_count)
+        frame = FrameVector(self.effective, lock, rearm, self.lock_count)
+        frame.overridden = overridden
+        return frame
 
     def zone(self, frame, zone, a, v, first, cfg):
         """An enabled zone with automatic polarity that is not below threshold. a is its
@@ -196,6 +205,7 @@ class AutoPolarity:
     def end(self, frame):
         """A flip decided in the frame applies from the next frame."""
         self.effective ^= frame.flips
+        self.last_flips = frame.flips
         self.flips += bin(frame.flips).count("1")
         self.disagreements += bin(frame.disagree).count("1")
         self.lock_count = min(self.lock_count + 1, LOCK_MAX)

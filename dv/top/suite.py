@@ -18,6 +18,9 @@ KINDS = (
     ("counters", BOTH),
     ("reconfig", BOTH),
     ("cover_frame", ((0, "clinical"),)),
+    ("polarity", ((1, "total_body"),)),
+    ("polarity_auto", ((1, "total_body"),)),
+    ("polarity_fields", ((0, "clinical"),)),
 )
 
 SUITES = [

@@ -664,3 +664,93 @@ class test_commit_meets_flip(DirectedTest):
         rejoined = stamped[1]
         assert any(frame >= rejoined and 1 in zones for frame, zones in flips), \
             "zone 1 did not flip after AUTO[1] was set again"
+
+
+def tag_positions(words):
+    return [index for index, word in enumerate(words) if word >> 62 == 1]
+
+
+@pyuvm.test()
+class test_restart_and_reset(PolarityTest):
+    """Automatic polarity turned off and on again for zones 2 and 3 inside the lock phase, a
+    disable and re-enable that starts a new scan with POLARITY and a new lock phase, and a
+    reset in the middle of that scan with a beat, a write and a read in the first cycle after
+    it. A third scan after the reset locks again from the reset state."""
+
+    seed = 77
+    lock = 100
+    off = (2, 3)
+
+    async def run(self):
+        bench = self.bench
+        truth = bits(OPPOSITE)
+        start = bits((1, 3))
+        pol = dict(k=4, length=self.lock, hold=4, rho2=40)
+        regs = self.scan_regs(polarity=start, **polarity_regs(ALL_ZONES, **pol))
+        await self.setup(regs)
+
+        # scan 1: zones 2 and 3 leave at frame 25 and come back at frame 35
+        first = self.polarity_phantom(120, stimulus_seed(self.seed))
+        words = first.words
+        tags = tag_positions(words)
+        await self.start_scan()
+        self.send_words(words[:tags[24] + 1])
+        await bench.drain()
+        await self.program(polarity_regs(ALL_ZONES & ~bits(self.off), **pol))
+        self.send_words(words[tags[24] + 1:tags[34] + 1])
+        await bench.drain()
+        await self.program(polarity_regs(ALL_ZONES, **pol))
+        self.send_words(words[tags[34] + 1:tags[90] + 1])
+        await bench.wait_sent()
+        await bench.enable(False)
+        await bench.drain()
+        scan_one = list(bench.model.frame_path.history)
+        vector_one = await bench.read_exact("POL_EFFECTIVE")
+
+        # scan 2, reset while its frames are in flight
+        second = self.polarity_phantom(90, stimulus_seed(self.seed) + 1,
+                                       start_tag=(words[tags[90]] & 0xFFFF_FFFF) + 1)
+        begin = len(bench.model.frame_path.history)
+        await self.start_scan()
+        self.send(second.beats(self.lanes, single=0.1))
+        await bench.until(lambda: len(bench.model.frame_path.history) >= begin + 40, 400_000,
+                          lambda: "scan 2 never reached frame 40", step=16)
+        scan_two = list(bench.model.frame_path.history[begin:])
+        await bench.reset_first_access(3)
+        after = {name: await bench.read_exact(name)
+                 for name in ("POL_EFFECTIVE", "POL_CTRL", "POL_LOCK", "POL_FLOOR",
+                              "POL_DISAGREE", "CNT_POL_FLIP", "CNT_POL_DISAGREE")}
+
+        # scan 3 from the reset state, every table loaded again
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        await self.setup(regs)
+        third = self.polarity_phantom(80, stimulus_seed(self.seed) + 2, start_tag=0x1000)
+        await self.start_scan()
+        self.send(third.beats(self.lanes, single=0.1))
+        scan_three = await self.finish(79)
+        await self.settle()
+        vector_three = await bench.read_exact("POL_EFFECTIVE")
+
+        def trail(scan):
+            return [(f["closed"], zone_list(f["flips"])) for f in scan if f["flips"]]
+
+        self.log.info(f"scan 1: flips {trail(scan_one)}, vector {vector_one:04x}")
+        self.log.info(f"scan 2: flips {trail(scan_two)}, first vector "
+                      f"{scan_two[0]['polarity']:04x}; after the reset {after}")
+        self.log.info(f"scan 3: flips {trail(scan_three)}, vector {vector_three:04x}")
+
+        # zones 2 and 3 take POLARITY while they are out, then lock again
+        out = [f for f in scan_one if not (f["cfg"].pol_auto >> 2) & 1]
+        assert out and all((f["polarity"] ^ start) & bits(self.off) == 0 for f in out), \
+            "zones 2 and 3 kept a flipped polarity while out"
+        back = out[-1]["closed"] + 1
+        assert all(frame > back for frame, zones in trail(scan_one) if set(zones) & set(self.off)
+                   and frame > out[0]["closed"]), "zones 2 and 3 flipped while out"
+        assert vector_one == truth, f"scan 1 ended with {vector_one:04x}, true {truth:04x}"
+
+        # a new scan starts from POLARITY with a new lock phase
+        assert scan_two[0]["polarity"] == start and scan_two[0]["lock"]
+        assert scan_two[-1]["polarity"] == truth, "scan 2 did not lock before the reset"
+        assert all(value == 0 for value in after.values()), f"after reset {after}"
+        assert scan_three[0]["polarity"] == start and vector_three == truth
