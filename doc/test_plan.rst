@@ -65,6 +65,16 @@ The model lives in ``dv/model``. Its parts are listed below.
        fit per context with the same taps, block ends and prediction rule. The
        rate, window and threshold rules are applied to its float values. It
        gives the gates that the 99% agreement target is measured against.
+   * - Automatic polarity
+     - ``polarity.py`` (``AutoPolarity``, ``Correlation``)
+     - The five leaky averages and the warm-up and wrong-frame counts of each
+       zone, the test with its floor, zero covariance, common shift and
+       strength compare, the lock count and lock flag, flips and
+       disagreements, and the scan starts, re-arms and commits that set or
+       clear them. The frame path combines and predicts each frame with its
+       vector and keeps lock-phase frames out of the learning window. The
+       floating-point twin takes the vector, lock flag and re-arm of the
+       bit-exact path and decides nothing itself.
    * - Motion trace
      - ``trace.py`` (``record_words``, ``TraceRing``)
      - The exact record of each frame, and the ring rules: issue slot, full
@@ -195,7 +205,10 @@ scan. Agreement with this true gate is reported and not required, except that
 ``test_marker_delay_stamp`` requires it to be higher with the marker stamp at
 the filter's delay than with no delay. For directed frames, ``scripted_words``
 turns lists of (position, delayed) events into a word stream with one closing
-tag per frame. ``coefficients.py`` designs Butterworth, Chebyshev and random
+tag per frame. For automatic polarity, ``polarity_sources`` gives each source
+an anterior-posterior position, motion and drift as well, and
+``TransaxialTable`` places each event's crystal pair so that pos_y follows
+them. ``coefficients.py`` designs Butterworth, Chebyshev and random
 stable biquad sets with SciPy and quantizes them to the coefficient table
 format.
 
@@ -348,6 +361,18 @@ in the same form, so the table can be refreshed from a full run.
    * - ``top_cover_frame_clinical``
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
+     - 1
+   * - ``top_polarity_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity.py``
+     - 7
+   * - ``top_polarity_auto_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity_auto.py``
+     - 8
+   * - ``top_polarity_fields_clinical``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity_fields.py``
      - 1
    * - ``booth_csa_weight``, ``booth_csa_odd``, ``booth_csa_biquad``,
        ``booth_csa_small``
@@ -1537,6 +1562,168 @@ suite seed (``--seed``) other than 1 gives every test new stimulus.
        end. A scan that makes no progress for 20,000 cycles fails the test.
      - Reset, CR-27
 
+Automatic polarity tests
+------------------------
+
+The automatic polarity tests run in the total-body variant (suites
+``top_polarity_total_body`` and ``top_polarity_auto_total_body``), and the
+clinical variant has one test of its own (``top_polarity_fields_clinical``).
+Every vector, flip, disagreement, lock flag and window clear is compared with
+the bit-exact model through the markers, the inline gate of every event, the
+polarity and disagreement bits of every trace record, ``POL_EFFECTIVE``, the
+two counters, ``POL_DISAGREE`` and ``IRQ_STATUS``. The phantom scans load the
+transaxial table of ``TransaxialTable`` and place each event's crystal pair so
+that pos_y follows its source. Their sources move in y with the breath, the
+same way in every zone, while zones 1, 2, 5, 8, 11 and 14 move axially against
+it, so their true polarity is 1 with ``REF_SIGN`` 0. Axial and AP drift have
+opposite signs, which alternate from zone to zone (DR-23). They run prediction
+of order 3 and equal-count gating with a window of 32 frames, 16 events per
+zone per one-tag frame and 10% randoms.
+
+The directed tests use the tables of ``phantom/directed.py``. With exactly
+256 prompts in a zone its cod is the sum of their positions, so every cod and
+cod_y is placed exactly. ``BASELINE`` 0 makes a and v the changes of cod and
+cod_y from the last valid frame. ``SignPlan`` picks each frame's positions so
+that Sav has a chosen sign at K = 0, and ``solve_moments`` finds the a and v
+of two updates at K = 1 whose three moments take chosen values after a common
+shift of 23, the largest there is. The model decides every expected value, and
+each test also asserts from the model that its frames reached the intended
+edge, run or flip.
+
+.. list-table:: ``dv/top/test_polarity.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_lock_phantom``
+     - 200 phantom frames started with ``POLARITY`` wrong in zones 2, 3, 5,
+       8, 11 and 14, every zone taking part, a lock phase of 60 frames, K 4,
+       HOLD 4, RHO2 40.
+     - Every record from the end of the lock phase on carries the true vector,
+       which ``POL_EFFECTIVE`` also reads. Flips fall in the lock phase and
+       take exactly the wrong zones. No disagreement. The window takes no frame
+       in the lock phase, every lock frame carries the learning flag, and the
+       window fills once after it and is never emptied. At least 99% of the
+       frames get the float twin's gates, which use the model's vector. The
+       frame of each flip and the agreement are printed.
+     - Automatic polarity, DR-22, DR-23
+   * - ``test_noise_zone_floor``
+     - 160 phantom frames in which zones 4, 9 and 14 have no AP motion, the
+       whole scan in the lock phase, K 4, HOLD 4, RHO2 26 and a floor of
+       2.4 x 10^8 between the noise zones' Svv and the others'.
+     - The noise zones make no test and never flip, every other zone makes a
+       test in more than half the frames, and the vector ends true. A copy of
+       the model without the floor must let the noise zones make tests, so
+       the floor is what stops them.
+     - DR-24
+   * - ``test_disagree_rearm``
+     - The lock phantom with a lock phase of 40 frames, then from frame 80 a
+       second phantom in which zones 8 and 11 move with the AP motion and
+       zone 3 against it. ``IRQ_ENABLE.POLARITY`` set. After 140 frames a
+       frame commit with ``REARM`` set.
+     - Only zones 3, 8 and 11 disagree, only between the lock phases, and the
+       vector does not change there. ``CNT_POL_DISAGREE``, ``POL_DISAGREE``,
+       ``IRQ_STATUS.POLARITY`` and ``o_irq`` follow. One frame re-arms, its
+       lock phase lasts 40 frames, the three zones flip to the new truth in
+       it, and the window is emptied exactly once, at the re-arm. W1C clears
+       the sticky bits and the interrupt.
+     - Automatic polarity, Interrupts
+   * - ``test_edges_directed``
+     - Eleven scans of zone 0 alone at K 1 and HOLD 1, each of three valid
+       frames and one below threshold: the rho^2 test at equality (RHO2 225,
+       c = -15m, pa = pv = 16m, every moment's top bit set after the shift of
+       23), RHO2 one above, c one nearer 0, the polarity already right,
+       ``REF_SIGN`` 1, Svv and Saa each at the floor and one below it, a
+       floor of 2^32 - 1 against moments near 2^45, and a zero covariance
+       with ``POLARITY`` 1.
+     - The model makes the test, rejects it at the strength or at the floor,
+       or finds Sav = 0 as planned, with the planned margin. The flip happens
+       exactly where the test is made and wrong, seen in the record of the
+       fourth frame and ``POL_EFFECTIVE``.
+     - DR-26, DR-24
+   * - ``test_hold_and_k_ends``
+     - K 0 with HOLD 255 in four zones: a plain run of wrong frames, one with
+       a right frame after 100, one with a below-threshold frame after every
+       10 wrong ones and one with a frame of Sav = 0 after every 12. Then K 15
+       for 40 frames and a commit of K 0 in the scan, and last HOLD 0.
+     - Flips at frames 255, 280 and 276 and none in the broken run. No test
+       at K 15, a test in the first frame at K 0. HOLD 0 flips on each wrong
+       frame.
+     - Automatic polarity (HOLD, K, w)
+   * - ``test_commit_meets_flip``
+     - K 0, HOLD 1, four zones. Zones 0, 1 and 2 decide a flip in frame 6,
+       zone 0 its second. A commit stamped on frame 7 changes ``POLARITY[0]``
+       and ``POLARITY[3]`` and clears ``AUTO[1]``, and a commit stamped on
+       frame 12 sets ``AUTO[1]`` again.
+     - The vector of frame 7 is 1101 (the commit wins in zones 0 and 1, zone
+       2 flips). Both overridden flips stay counted. Zone 1 flips again after
+       it rejoins.
+     - DR-25, Ordering
+   * - ``test_restart_and_reset``
+     - A phantom scan with a lock phase of 100 frames in which zones 2 and 3
+       leave the feature at frame 25 and return at frame 35, a disable at
+       frame 90 and a new scan, a reset of 3 cycles at frame 40 of that scan
+       with a beat, a write and a read in the first cycle after it, and a
+       third scan after the reset.
+     - Zones 2 and 3 hold ``POLARITY`` while out and lock again after their
+       return. Each scan starts from ``POLARITY`` in a lock phase and ends
+       true. After the reset every polarity register reads 0.
+     - Automatic polarity, Reset
+
+``dv/top/test_polarity_auto.py`` runs the marker latency, input ready and
+agreement tests again with automatic polarity in every zone, as subclasses
+that set ``auto_polarity`` of ``FwTest``. The shadows are written, with the
+transaxial table of ``TransaxialTable``, before the test body, whose first
+frame commit makes them active. The latency and ready tests use K 0, HOLD 1,
+no floor, RHO2 0 and the whole scan in the lock phase, so every zone tests in
+every valid frame and flips on every wrong one. The agreement tests use K 2,
+HOLD 2 and a lock phase of 24 frames, after which the window learns.
+
+.. list-table:: ``dv/top/test_polarity_auto.py``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Test it repeats
+   * - ``test_marker_latency_auto``
+     - ``test_marker_latency``
+   * - ``test_latency_order8_auto``
+     - ``test_latency_order8``
+   * - ``test_latency_short_frames_auto``
+     - ``test_latency_short_frames``
+   * - ``test_two_closes_after_block_end_auto``
+     - ``test_two_closes_after_block_end``
+   * - ``test_ready_rule_auto``
+     - ``test_ready_rule``
+   * - ``test_ready_rule_order8_auto``
+     - ``test_ready_rule_order8``
+   * - ``test_gate_agreement_auto``
+     - ``test_gate_agreement``
+   * - ``test_gated_full_rate_auto``
+     - ``test_gated_full_rate``
+
+.. list-table:: ``dv/top/test_polarity_fields.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_polarity_fields_clinical``
+     - All ones written to ``POL_CTRL``, ``POL_LOCK``, ``POL_FLOOR``,
+       ``POL_DISAGREE`` and ``IRQ_ENABLE``, the counters cleared, then a trace
+       scan of 40 frames with ``POLARITY`` 0110 and a frame commit in it
+       followed by a write of ``POL_CTRL``.
+     - ``CONFIG.REC_VERSION`` is 0, every polarity register reads 0 and
+       ``IRQ_ENABLE`` keeps bit 8 clear. The write while the commit is pending
+       gives SLVERR. Every frame combines with ``POLARITY``, and no record
+       carries a polarity or disagreement bit.
+     - Automatic polarity (clinical)
+
 Gate testbench
 --------------
 
@@ -2615,6 +2802,14 @@ collect no cover points.
    * - ``top.frame.inline_gate_by_count``
      - as above
      - Gate count and inline gate of each closed frame
+   * - ``top.polarity.events``
+     - flip, rejected at the rho2 edge, rejected at the floor edge, broken
+       run, disagreement after the lock, commit meets a flip
+     - Each closed frame of the model: a flip decided, a test that would pass
+       with RHO2 one lower, a floor rejection that would pass with
+       ``POL_FLOOR`` one lower, a right test that clears a run of wrong frames,
+       a disagreement, and a commit that sets a zone whose flip the frame
+       before decided
 
 ``make coverage`` forms the union of these files over all suites and requires
 every bin to be hit (see `Code coverage`_). Some tests also assert that
@@ -2676,6 +2871,14 @@ when missed.
        ``MIN_COUNT`` = 2^31.
    * - ``test_polarity_flip``, ``test_commit_random_midscan``
      - All three flips, and at least 8 commits, reach a frame.
+   * - ``test_noise_zone_floor``
+     - Without the floor the noise zones make tests, and with it every moving
+       zone tests in more than half the frames.
+   * - ``test_edges_directed``
+     - Each scan reaches its planned verdict and margin, the rho^2 cases at a
+       common shift of 23 with both variances at or above 2^22 after it.
+   * - ``test_hold_and_k_ends``
+     - 25 below-threshold frames and 21 frames without a test inside the runs.
    * - ``test_hysteresis``
      - Held frames, ups and downs through all eight gates, and restarts that
        differ from a hysteresis step.
