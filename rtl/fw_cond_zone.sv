@@ -28,7 +28,14 @@ module fw_cond_zone
     output logic signed [    SAMPLE_W-1:0]                                   o_y,
     output logic signed [    SAMPLE_W-1:0]                                   o_u,
     output logic                                                             o_filter_busy,
-    output logic        [    CREDIT_W-1:0]                                   o_entry_count
+    output logic        [    CREDIT_W-1:0]                                   o_entry_count,
+    output logic                                                             o_step_valid,
+    output logic        [  ZONE_IDX_W-1:0]                                   o_step_zone,
+    output logic                                                             o_step_enabled,
+    output logic                                                             o_step_below,
+    output logic                                                             o_step_first,
+    output logic signed [    SAMPLE_W-1:0]                                   o_step_a,
+    output logic signed [    SAMPLE_W-1:0]                                   o_step_v
 );
 
   localparam int VALUE_W = 32;
@@ -103,6 +110,7 @@ module fw_cond_zone
   logic                                          step_valid_r;
   logic        [   ZONE_IDX_W-1:0]               step_zone_r;
   logic                                          step_enabled_r;
+  logic                                          step_below_r;
   logic                                          step_first_r;
   logic                                          step_keep_r;
   logic signed [        COD_W-1:0]               step_x_r;
@@ -216,6 +224,7 @@ module fw_cond_zone
   always_ff @(posedge i_clk) begin
     step_zone_r    <= load_zone_r;
     step_enabled_r <= load_enabled_r;
+    step_below_r   <= load_below_r;
     step_first_r   <= load_first;
     step_keep_r    <= load_keep;
     step_x_r       <= load_x;
@@ -240,6 +249,15 @@ module fw_cond_zone
       : BASE_W'((BASE_W + 1)'(step_base_y_r) + base_step_y);
 
   assign transaxial = (step_enabled_r && step_keep_r) ? sat_diff(step_diff_y_r) : '0;
+
+  // both signals of the step stage for automatic polarity
+  assign o_step_valid = step_valid_r;
+  assign o_step_zone = step_zone_r;
+  assign o_step_enabled = step_enabled_r;
+  assign o_step_below = step_below_r;
+  assign o_step_first = step_first_r;
+  assign o_step_a = diff_sat;
+  assign o_step_v = transaxial;
 
   // delay line
   // The output of the previous frame waits in last_w_r and joins the line here, so the row is
