@@ -25,6 +25,7 @@ fw_cond_coef.sv
 fw_cond_biquad.sv
 fw_cond_weight.sv
 fw_cond_zone.sv
+fw_cond_polarity.sv
 fw_cond.sv
 fw_qr_scale.sv
 fw_qr_comp.sv
