@@ -30,7 +30,11 @@ module fw_cond
     output logic                            o_frame_taken,
     input  logic                            i_coef_wr_valid,
     input  logic          [COEF_ADDR_W-1:0] i_coef_wr_addr,
-    input  logic          [     COEF_W-1:0] i_coef_wr_data
+    input  logic          [     COEF_W-1:0] i_coef_wr_data,
+    output logic          [  MAX_ZONES-1:0] o_pol_effective,
+    output logic                            o_pol_event_valid,
+    output logic          [     ZONE_W-1:0] o_pol_event_zone,
+    output logic                            o_pol_event_flip
 );
 
   // parameter bounds
@@ -96,6 +100,7 @@ module fw_cond
 
   // learned state changes and frame weight
   logic          [              ZONES-1:0]               changed;
+  logic          [              ZONES-1:0]               auto_changed;
   logic          [              ZONES-1:0]               restart_r;
   logic signed   [          NET_SUM_W-1:0]               net_sum_r;
   logic          [              ACC_W-1:0]               net_clamped;
@@ -152,6 +157,24 @@ module fw_cond
   logic signed   [           SAMPLE_W-1:0]               combined;
   logic signed   [              AMP_W-1:0]               amplitude;
 
+  // polarity vector of the frame
+  logic          [              ZONES-1:0]               vector;
+  logic                                                  lock;
+  logic          [              ZONES-1:0]               disagree;
+  logic                                                  rearm;
+  logic                                                  polarity_busy;
+
+  // step stage of the zone pipeline, read by automatic polarity only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                  step_valid;
+  logic          [         ZONE_IDX_W-1:0]               step_zone;
+  logic                                                  step_enabled;
+  logic                                                  step_below;
+  logic                                                  step_first;
+  logic signed   [           SAMPLE_W-1:0]               step_a;
+  logic signed   [           SAMPLE_W-1:0]               step_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   zone_sample_t                                          zone_in;
   logic                                                  zone_push;
   logic                                                  zone_fifo_ready;
@@ -206,7 +229,8 @@ module fw_cond
           || (i_frame_cfg.polarity[z] != polarity_r[z])
           || (i_frame_cfg.weight[z] != weight_r[z])
           || (i_frame_cfg.zone_lo[z] != zone_lo_r[z])
-          || (i_frame_cfg.zone_hi[z] != zone_hi_r[z]);
+          || (i_frame_cfg.zone_hi[z] != zone_hi_r[z])
+          || auto_changed[z];
     end
   end
 
@@ -220,7 +244,7 @@ module fw_cond
   assign frame_free = !frame_valid_r || i_frame_ready;
   assign abort_load = (state_r == ST_ABORT) && frame_free && (zone_credit_r != '0);
   assign finish_load = (state_r == ST_FINISH) && frame_free;
-  assign frame_done = !zone_busy && (in_flight_r == '0);
+  assign frame_done = !zone_busy && (in_flight_r == '0) && !polarity_busy;
   assign clear_all = abort_load;
 
   always_ff @(posedge i_clk) begin
@@ -365,28 +389,91 @@ module fw_cond
       .ZONES     (ZONES),
       .ZONE_SLOTS(ZONE_SLOTS)
   ) u_zone (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (pop_zone),
-      .i_zone       (head_zone),
-      .i_enabled    (head_enabled),
-      .i_below      (head.below),
-      .i_cod        (head.cod),
-      .i_cod_y      (head.cod_y),
-      .i_shift      (shift_r),
-      .i_sections   (sections_r),
-      .i_coef       (coef),
-      .i_pad        (pad),
-      .i_clear      (clear_all),
-      .o_busy       (zone_busy),
-      .o_valid      (filter_valid),
-      .o_zone       (filter_zone),
-      .o_seen       (filter_seen),
-      .o_y          (filter_y),
-      .o_u          (filter_u),
-      .o_filter_busy(filter_busy),
-      .o_entry_count(entry_count)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (pop_zone),
+      .i_zone        (head_zone),
+      .i_enabled     (head_enabled),
+      .i_below       (head.below),
+      .i_cod         (head.cod),
+      .i_cod_y       (head.cod_y),
+      .i_shift       (shift_r),
+      .i_sections    (sections_r),
+      .i_coef        (coef),
+      .i_pad         (pad),
+      .i_clear       (clear_all),
+      .o_busy        (zone_busy),
+      .o_valid       (filter_valid),
+      .o_zone        (filter_zone),
+      .o_seen        (filter_seen),
+      .o_y           (filter_y),
+      .o_u           (filter_u),
+      .o_filter_busy (filter_busy),
+      .o_entry_count (entry_count),
+      .o_step_valid  (step_valid),
+      .o_step_zone   (step_zone),
+      .o_step_enabled(step_enabled),
+      .o_step_below  (step_below),
+      .o_step_first  (step_first),
+      .o_step_a      (step_a),
+      .o_step_v      (step_v)
   );
+
+  // automatic polarity, total-body only
+  if (VARIANT == VARIANT_TOTAL_BODY) begin : g_auto
+    logic [ZONES-1:0] effective;
+
+    fw_cond_polarity #(
+        .ZONES(ZONES)
+    ) u_polarity (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_take            (take),
+        .i_cfg_auto        (i_frame_cfg.pol_auto[ZONES-1:0]),
+        .i_cfg_rearm       (i_frame_cfg.pol_rearm),
+        .i_cfg_ref_sign    (i_frame_cfg.pol_ref_sign),
+        .i_cfg_k           (i_frame_cfg.pol_k),
+        .i_cfg_lock_len    (i_frame_cfg.pol_lock_len),
+        .i_cfg_hold        (i_frame_cfg.pol_hold),
+        .i_cfg_rho2        (i_frame_cfg.pol_rho2),
+        .i_cfg_floor       (i_frame_cfg.pol_floor),
+        .i_frame_start     (start && !head.hdr.abort),
+        .i_polarity        (take ? i_frame_cfg.polarity[ZONES-1:0] : polarity_r),
+        .i_polarity_changed(take ? (i_frame_cfg.polarity[ZONES-1:0] ^ polarity_r) : '0),
+        .i_frame_end       (finish_load),
+        .i_scan_end        (abort_load),
+        .o_auto_changed    (auto_changed),
+        .o_vector          (vector),
+        .o_lock            (lock),
+        .o_disagree        (disagree),
+        .o_rearm           (rearm),
+        .o_effective       (effective),
+        .i_step_valid      (step_valid),
+        .i_step_zone       (step_zone),
+        .i_step_enabled    (step_enabled),
+        .i_step_below      (step_below),
+        .i_step_first      (step_first),
+        .i_step_a          (step_a),
+        .i_step_v          (step_v),
+        .o_busy            (polarity_busy),
+        .o_event_valid     (o_pol_event_valid),
+        .o_event_zone      (o_pol_event_zone),
+        .o_event_flip      (o_pol_event_flip)
+    );
+
+    assign o_pol_effective = MAX_ZONES'(effective);
+  end else begin : g_fixed
+    assign auto_changed = '0;
+    assign vector = polarity_r;
+    assign lock = 1'b0;
+    assign disagree = '0;
+    assign rearm = 1'b0;
+    assign polarity_busy = 1'b0;
+    assign o_pol_effective = MAX_ZONES'(polarity_r);
+    assign o_pol_event_valid = 1'b0;
+    assign o_pol_event_zone = '0;
+    assign o_pol_event_flip = 1'b0;
+  end
 
   // coefficient banks and cache
   fw_cond_coef u_coef (
@@ -415,8 +502,8 @@ module fw_cond
     end
   end
 
-  // polarity, the negation saturates
-  assign s_value = polarize(filter_y, polarity_r[filter_zone]);
+  // polarity of the frame's vector, the negation saturates
+  assign s_value = polarize(filter_y, vector[filter_zone]);
 
   // disabled zones add nothing to the sum
   always_ff @(posedge i_clk) begin
@@ -508,7 +595,7 @@ module fw_cond
           abort: 1'b1,
           low_count: 1'b0,
           clear_window: 1'b0,
-          polarity: MAX_ZONES'(polarity_r),
+          polarity: MAX_ZONES'(vector),
           lock: 1'b0,
           disagree: '0,
           weight: '0,
@@ -521,10 +608,10 @@ module fw_cond
           epoch: frame_epoch_r,
           abort: 1'b0,
           low_count: low_count_r,
-          clear_window: (restart_r != '0),
-          polarity: MAX_ZONES'(polarity_r),
-          lock: 1'b0,
-          disagree: '0,
+          clear_window: (restart_r != '0) || rearm,
+          polarity: MAX_ZONES'(vector),
+          lock: lock,
+          disagree: MAX_ZONES'(disagree),
           weight: net_clamped,
           combined: combined,
           amplitude: amplitude
@@ -617,10 +704,29 @@ module fw_cond
 
   bin_steady_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_FETCH, ST_RUN, ST_DRAIN}) |-> $stable(bin_r));
+    (state_r inside {ST_FETCH, ST_RUN, ST_DRAIN}) |-> $stable(
+      bin_r
+  ));
 
   taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(taken_r && copy_done));
+
+  // a frame sample carries the polarity vector its zones were combined with
+  vector_in_band :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish_load |=> (o_frame.polarity == MAX_ZONES'($past(
+      vector
+  ))));
+
+  vector_steady_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_FETCH, ST_RUN, ST_DRAIN, ST_FINISH}) |=> $stable(
+      vector
+  ));
+
+  lock_only_with_auto :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish_load && (VARIANT != VARIANT_TOTAL_BODY) |=> !o_frame.lock && (o_frame.disagree == '0));
 `endif
 
 endmodule

@@ -128,6 +128,17 @@ module fw_ddg
   logic                          pred_frame_ready;
   pred_fields_t                  frame_pred;
 
+  // automatic polarity status for the register block, which does not read it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [MAX_ZONES-1:0]          pol_effective;
+  logic                          pol_event_valid;
+  logic [ZONE_W-1:0]             pol_event_zone;
+  logic                          pol_event_flip;
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic                          frame_result_valid;
   frame_result_t                 frame_result;
   logic                          zone_sample_valid;
@@ -386,7 +397,11 @@ module fw_ddg
     .o_frame_taken    (frame_taken[OWNER_COND]),
     .i_coef_wr_valid  (coef_wr_valid),
     .i_coef_wr_addr   (coef_wr_addr),
-    .i_coef_wr_data   (coef_wr_data)
+    .i_coef_wr_data   (coef_wr_data),
+    .o_pol_effective  (pol_effective),
+    .o_pol_event_valid(pol_event_valid),
+    .o_pol_event_zone (pol_event_zone),
+    .o_pol_event_flip (pol_event_flip)
   );
 
   // The zone samples reach the array through a register slice. The conditioning FIFO head and
