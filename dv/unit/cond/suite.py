@@ -21,3 +21,23 @@ SUITES = [
     )
     for variant, label in ((0, "clinical"), (1, "total_body"))
 ]
+
+# automatic polarity, total-body only
+SUITES.append(dict(
+    name="cond_polarity",
+    toplevel="fw_cond",
+    sources=SOURCES,
+    parameters={"VARIANT": 1},
+    env={"FW_COND_VARIANT": "1"},
+    test_module="test_cond_polarity",
+))
+
+# two zones, so a scan that fills the longest average runs in seconds
+SUITES.append(dict(
+    name="cond_polarity_long",
+    toplevel="fw_cond",
+    sources=SOURCES,
+    parameters={"VARIANT": 1, "ZONES": 2},
+    env={"FW_COND_VARIANT": "1"},
+    test_module="test_cond_polarity_long",
+))

@@ -61,6 +61,7 @@ class CondBench:
         self.taken = 0
         self.takes = 0
         self.cod_bits = 24
+        self.watchdog = WATCHDOG
 
         # frame sample output flow, drawn apart from the stimulus
         self.flow = random.Random(f"flow {seed}")
@@ -240,7 +241,7 @@ class CondBench:
         while True:
             await FallingEdge(dut.i_clk)
             self.cycle += 1
-            if self.cycle > WATCHDOG:
+            if self.cycle > self.watchdog:
                 self.fail(f"watchdog: {len(self.items)} results and "
                           f"{len(self.expected_frames)} frames left")
                 self.stopped = True
