@@ -396,7 +396,11 @@ module fw_ddg
     .o_frame_taken    (frame_taken[OWNER_COND]),
     .i_coef_wr_valid  (coef_wr_valid),
     .i_coef_wr_addr   (coef_wr_addr),
-    .i_coef_wr_data   (coef_wr_data)
+    .i_coef_wr_data   (coef_wr_data),
+    .o_pol_effective  (pol_effective),
+    .o_pol_event_valid(pol_event_valid),
+    .o_pol_event_zone (pol_event_zone),
+    .o_pol_event_flip (pol_event_flip)
   );
 
   // The zone samples reach the array through a register slice. The conditioning FIFO head and
