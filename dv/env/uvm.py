@@ -77,6 +77,11 @@ class FwTest(uvm_test):
             if self.auto_polarity is not None:
                 await arm(bench, self.auto_polarity)
             await self.body(bench)
+            if self.auto_polarity is not None:
+                polarity = bench.model.frame_path.polarity
+                bench.dut._log.info(f"automatic polarity: {polarity.tests} tests, "
+                                    f"{polarity.flips} flips since the last reset")
+                bench.check(polarity.tests > 0, "automatic polarity made no test")
         except BenchError as error:
             self.failure = error
         except Exception as error:  # a broken test body is a failure, never a pass

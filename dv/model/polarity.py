@@ -127,6 +127,7 @@ class AutoPolarity:
         self.changed = set()
         self.flips = 0
         self.disagreements = 0
+        self.tests = 0
         self.last_flips = 0
 
     def restart(self):
@@ -188,6 +189,7 @@ class AutoPolarity:
         frame.verdicts[zone] = verdict
         if not verdict.made:
             return
+        self.tests += 1
         if not verdict.wrong:
             if state.wrong:
                 frame.broken |= 1 << zone

@@ -129,7 +129,7 @@ class test_lock_phantom(PolarityTest):
     zone takes part, the lock phase is 60 frames, K 4, HOLD 4 and rho^2 40/256."""
 
     seed = 71
-    frames = 200
+    length = 200
     lock = 60
 
     async def run(self):
@@ -139,10 +139,10 @@ class test_lock_phantom(PolarityTest):
         regs = self.scan_regs(polarity=start, **polarity_regs(ALL_ZONES, k=4, length=self.lock,
                                                               hold=4, rho2=40))
         await self.setup(regs)
-        phantom = self.polarity_phantom(self.frames, stimulus_seed(self.seed))
+        phantom = self.polarity_phantom(self.length, stimulus_seed(self.seed))
         await self.start_scan()
         self.send(phantom.beats(self.lanes, single=0.1))
-        frames = await self.finish(self.frames - 1)
+        frames = await self.finish(self.length - 1)
         await self.settle()
         registers = await self.read_polarity_registers()
         seen = self.check_records(frames)
@@ -188,7 +188,7 @@ class test_noise_zone_floor(PolarityTest):
     and every other zone must lock to its true polarity."""
 
     seed = 72
-    frames = 160
+    length = 160
     still = (4, 9, 14)
     floor = 240_000_000
 
@@ -198,11 +198,11 @@ class test_noise_zone_floor(PolarityTest):
         regs = self.scan_regs(polarity=0, **polarity_regs(ALL_ZONES, k=4, length=LOCK_FOREVER,
                                                           hold=4, rho2=26, floor=self.floor))
         await self.setup(regs)
-        phantom = self.polarity_phantom(self.frames, stimulus_seed(self.seed), still=self.still)
+        phantom = self.polarity_phantom(self.length, stimulus_seed(self.seed), still=self.still)
         unfloored = self.dry_run(phantom, dict(regs, POL_FLOOR=0))
         await self.start_scan()
         self.send(phantom.beats(self.lanes, single=0.1))
-        frames = await self.finish(self.frames - 1)
+        frames = await self.finish(self.length - 1)
         await self.settle()
         registers = await self.read_polarity_registers()
         self.check_records(frames)
@@ -223,7 +223,7 @@ class test_noise_zone_floor(PolarityTest):
             assert all(((f["polarity"] >> zone) & 1) == 0 for f in frames), \
                 f"noise zone {zone} flipped"
         moving = [z for z in range(self.zones) if z not in self.still]
-        assert all(outcomes[z].get(MADE, 0) > self.frames // 2 for z in moving), \
+        assert all(outcomes[z].get(MADE, 0) > self.length // 2 for z in moving), \
             "a moving zone made too few tests above the floor"
         assert registers["POL_EFFECTIVE"] == truth, \
             f"vector {registers['POL_EFFECTIVE']:04x}, expected {truth:04x}"
