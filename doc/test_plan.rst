@@ -1286,7 +1286,7 @@ that was last written to it.
        k + 1. The zone sums sum_w and sum_z and the below-threshold flags of
        each record equal those of the events that the stimulus places in its
        frame by word order, and a frame without events has every zone word 0
-       and the low-count flag. In the total-body variant every beat with two
+       apart from the polarity bits, and the low-count flag. In the total-body variant every beat with two
        tags closes two frames.
      - Scans and frames, Record layout, DR-2
    * - ``test_two_closes_after_block_end``

@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.bench import FLAG_M_READY
 from env.hostmem import DECERR, SLVERR, HostMemory
+from env.polarity import RECORD_DISAGREE_BIT, RECORD_POLARITY_BIT
 from env.uvm import stimulus_seed
 from model import config
 from model.config import FRAME_LIMIT
@@ -20,6 +21,7 @@ from test_frame import LATENCY_LIMIT, FrameTest, gate_ctrl
 from test_gating import gating_ctrl, prediction_model
 
 TRACE_BASE = 0x0000_0012_3456_7000
+POLARITY_BITS = (1 << RECORD_POLARITY_BIT) | (1 << RECORD_DISAGREE_BIT)
 ENABLE_ALL = (1 << config.CTRL_ENABLE) | (1 << config.CTRL_TRACE_ENABLE)
 PRED_EN = 1 << 9
 
@@ -788,10 +790,13 @@ class test_double_closes_back_to_back(TraceTest):
                                       f"of the frame give {want}")
             bench.check(below == [c < 1 for c in count],
                         f"record of frame {frame}: below-threshold flags {below}, counts {count}")
+            # the polarity bits of the last zone word stay, and the ring model checks them
             if not events:
-                bench.check(not any(words[4:]),
+                bare = [word & ~POLARITY_BITS if index % per_zone == per_zone - 1 else word
+                        for index, word in enumerate(words[4:])]
+                bench.check(not any(bare),
                             f"record of frame {frame} without events has zone words "
-                            f"{[hex(w) for w in words[4:] if w][:6]}")
+                            f"{[hex(w) for w in bare if w][:6]}")
 
 
 def block_end_frames(bench, frame):
