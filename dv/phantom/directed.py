@@ -10,7 +10,7 @@ COUNT * POS_Z_TOP can be placed exactly, and likewise cod_y.
 
 import numpy as np
 
-from phantom.scan import event_word
+from phantom.scan import event_word, time_tag_word
 
 COUNT = 256
 FINE = 512
@@ -105,15 +105,13 @@ def plain_events(pos_z, pos_y, count, rng):
     return words
 
 
-def frame_words(frames, rng, start_tag=0, lanes_order=True):
+def frame_words(frames, start_tag=0):
     """Word stream of frames given as lists of event words: an opening tag, then each frame's
     events and its closing tag."""
-    words = [(1 << 62) | start_tag]
-    tag = start_tag
-    for events in frames:
+    words = [time_tag_word(start_tag)]
+    for index, events in enumerate(frames):
         words += events
-        tag += 1
-        words.append((1 << 62) | (tag & 0xFFFF_FFFF))
+        words.append(time_tag_word(start_tag + index + 1))
     return words
 
 

@@ -13,7 +13,7 @@ from model.polarity import FLOOR, MADE, WARMING, WEAK, ZERO, Correlation, common
 from phantom import Phantom, coefficients, directed, polarity_sources
 from test_frame import AGREEMENT_TARGET, TwinFramePath
 from test_gating import GatingTest, gating_ctrl, prediction_model
-from test_trace import ENABLE_ALL, TraceTest
+from test_trace import TraceTest
 
 # zones whose activity moves axially against the anterior-posterior motion, so their true
 # polarity is 1 with REF_SIGN 0
@@ -377,7 +377,7 @@ class DirectedTest(PolarityTest):
         opening tag, so its first tag closes the open frame."""
         tag = self.bench.model.previous_tag
         start = 0 if tag is None else tag + (0 if continuing else 1)
-        words = directed.frame_words(frames, self.rng_words, start_tag=start)
+        words = directed.frame_words(frames, start_tag=start)
         return words[1:] if continuing else words
 
     def plan_frames(self, plans, count=PLAIN_COUNT):
