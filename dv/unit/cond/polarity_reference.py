@@ -105,7 +105,8 @@ class PolarityReference:
             self.lock_count = 0
         else:
             if taken:
-                changed = ((old_cfg.polarity ^ cfg.polarity) | (old_pol.auto ^ pol.auto)) & self.mask
+                changed = (old_cfg.polarity ^ cfg.polarity) | (old_pol.auto ^ pol.auto)
+                changed &= self.mask
                 self.vector = (self.vector & ~changed) | (cfg.polarity & changed)
                 for z in range(self.zones):
                     if (changed >> z) & 1:

@@ -226,11 +226,6 @@ def finish(bench, frames):
     assert bench.frames_done == frames, f"{bench.frames_done} frames, expected {frames}"
 
 
-def counts(bench, frames, what):
-    return sum(1 for f in frames for d in bench.outcomes[f].decisions.values()
-               if what(d))
-
-
 def breathing(bench, frame, signs, amplitude=3000, noise=200, drift=(0, 0)):
     """Cods of a breathing phantom: the axial position moves with the given sign per zone and
     the transaxial one always up on inspiration, both with noise and drift."""
