@@ -4,8 +4,9 @@
 draw: candidate lines of a unit's files, less the assignments of reset branches, whose faults
 only flip a reset value, are split into control and data lines, and shuf (with a fixed random
 source) picks half of the unit's share from each, or all of it from one kind with --kind. The
-first operator of OPERATORS that applies to the line gives the fault. Rows are only ever
-appended.
+first operator of OPERATORS that applies to the line gives the fault. --lines keeps only the
+candidates inside the given line ranges, so a draw can be held to the lines that a change added.
+Rows are only ever appended.
 
 run: each row is applied to a copy of rtl/ and its test is run on that copy under a wall-clock
 limit. Only a failure of the named test (of any test of the suite, for a row that names a suite)
@@ -111,12 +112,28 @@ def reset_branch_lines(lines):
     return inside
 
 
-def candidates(files):
+def parse_ranges(specs):
+    """{file: set of line numbers} from FILE:A-B,C entries, None when no entry is given."""
+    if not specs:
+        return None
+    ranges = {}
+    for spec in specs:
+        file, _, parts = spec.rpartition(":")
+        numbers = ranges.setdefault(file, set())
+        for part in parts.split(","):
+            first, _, last = part.partition("-")
+            numbers.update(range(int(first), int(last or first) + 1))
+    return ranges
+
+
+def candidates(files, ranges=None):
     control, data = [], []
     for file in files:
         lines = (ROOT / file).read_text().splitlines()
         reset_lines = reset_branch_lines(lines)
         for index, line in enumerate(lines):
+            if ranges is not None and index + 1 not in ranges.get(file, ()):
+                continue
             code = line.split("//")[0].rstrip()
             if not code.strip() or SKIP.match(code) or in_assertion_block(lines, index):
                 continue
@@ -165,7 +182,7 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    control, data = candidates(args.files)
+    control, data = candidates(args.files, parse_ranges(args.lines))
     control = [c for c in control if tuple(c.split(":")) not in taken]
     data = [d for d in data if tuple(d.split(":")) not in taken]
     half = {"both": (args.count + 1) // 2, "control": args.count, "data": 0}[args.kind]
@@ -376,6 +393,9 @@ def main():
     draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
                              help="draw half of each kind (default), or one kind only to even out "
                              "a table whose earlier draws came out uneven")
+    draw_parser.add_argument("--lines", action="append", metavar="FILE:A-B,C",
+                             help="draw only from these lines of FILE (repeatable), e.g. the "
+                             "lines that a change added")
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
