@@ -790,3 +790,132 @@ async def test_polarity_reset(dut):
     assert fresh.outcomes[0].vector == 0x0F0F
     assert any(fresh.outcomes[f].flips for f in range(1, 6))
     finish(fresh, 6)
+
+
+@cocotb.test()
+async def test_polarity_latency_every_rate(dut):
+    """The added conditioning latency at 16 zones for every section count, with results back to
+    back and one every third cycle (the total-body divider rate). Frames of every zone enabled
+    and not below threshold, automatic polarity off and then on in every zone with K 0, so every
+    zone is updated and tested in every frame. Fails if automatic polarity adds more than 20
+    cycles from the first result of a frame to its frame sample in any case."""
+    off = PolSettings()
+    on = PolSettings(auto=ALL, k=0, lock_len=0xFFFF, hold=3, rho2=64, floor=0)
+
+    def first(bench):
+        return bench.config(off, sections=SECTIONS, baseline=3)
+
+    bench, cfg = await start_bench(dut, 33, first)
+    frame = 0
+    bench.queue_frame(frame, cfg)
+    frame += 1
+    await bench.settle()
+    added = {}
+    for period in (1, 3):
+        bench.result_period = period
+        for sections in (4, 3, 2, 1, 0):
+            worst = {}
+            for label, pol in (("off", off), ("on", on)):
+                new = copy.copy(bench.active)
+                new.pol = pol
+                new.sections = sections
+                new.coef_swap = False
+                bench.queue_frame(frame, new)
+                frame += 1
+                await bench.settle()
+                measured = []
+                for _ in range(6):
+                    cods, cod_ys = breathing(bench, frame,
+                                             [1 if z % 3 else -1 for z in range(16)])
+                    bench.queue_frame(frame, cods=cods, cod_ys=cod_ys)
+                    await bench.settle()
+                    measured.append(frame)
+                    frame += 1
+                worst[label] = max(r[1] for r in bench.latencies(measured))
+            added[(period, sections)] = worst["on"] - worst["off"]
+            dut._log.info(f"16 zones, {sections} sections, one result every {period} cycles: "
+                          f"first result to frame sample {worst['off']} cycles off, "
+                          f"{worst['on']} on, {added[(period, sections)]} added")
+    finish(bench, frame)
+    over = {case: cycles for case, cycles in added.items() if cycles > 20}
+    assert not over, f"more than 20 cycles added, (result period, sections): cycles {over}"
+
+
+@cocotb.test()
+async def test_polarity_no_second_lock(dut):
+    """Once the lock phase has ended, the polarity is held for the rest of the scan, and only a
+    commit with REARM starts a new lock phase. LEN 4 ends the lock phase at frame 4; at frame 8 a
+    commit raises LEN to 1,000 with REARM clear and zone 3 gives a wrong frame at HOLD 1, and
+    three right frames follow. Expected: a disagreement of zone 3 and no flip, so its polarity
+    stays as it was."""
+    pol = PolSettings(auto=ALL, k=0, lock_len=4, hold=1, rho2=128, floor=0)
+
+    def first(bench):
+        return bench.config(pol, baseline=0)
+
+    bench, cfg = await start_bench(dut, 101, first)
+    frame = 0
+    bench.queue_deviations(frame, cfg)
+    frame += 1
+    for _ in range(7):
+        bench.queue_deviations(frame, None, *verdicts(bench, set(), 4000 * (-1) ** frame))
+        frame += 1
+    await bench.settle()
+    assert not bench.outcomes[frame - 1].lock
+    before = int(dut.o_pol_effective.value) >> 3 & 1
+
+    await bench.group_taken()
+    bench.queue_deviations(frame, changed(bench, lock_len=1000), *verdicts(bench, {3}))
+    frame += 1
+    for _ in range(3):
+        bench.queue_deviations(frame, None, *verdicts(bench, set(), 4000 * (-1) ** frame))
+        frame += 1
+    await bench.drain()
+    seen = list(bench.seen_events)
+    bench.check_events()
+    after = int(dut.o_pol_effective.value) >> 3 & 1
+    locks = [int(bench.outcomes[f].lock) for f in range(frame - 4, frame)]
+    dut._log.info(f"decisions after the LEN commit (zone, flip): {seen}, lock flags {locks}, "
+                  f"zone 3 polarity {before} before, {after} after")
+    finish(bench, frame)
+    assert not any(flip for _, flip in seen), f"flip after the lock phase ended: {seen}"
+    assert after == before, "zone 3 changed its polarity after the lock phase ended"
+
+
+@cocotb.test()
+async def test_polarity_rho2_truncated_variance(dut):
+    """The rho^2 test compares the squared correlation coefficient with RHO2 / 256. Zone 3 gets
+    axial steps of +-2^21 and transaxial steps of +-700 in a pattern uncorrelated with them
+    (period 4 against period 2), with BASELINE 0, K 2, RHO2 255, POL_FLOOR 1,000 and HOLD 1. Both
+    variances are above the floor and the exact r^2 of the averages stays below 0.2, so no test
+    may pass. Fails where the common shift truncates Svv to 0 and the test passes anyway."""
+    auto = 1 << 3
+    pol = PolSettings(auto=auto, k=2, lock_len=1000, hold=1, rho2=255, floor=1000)
+
+    def first(bench):
+        return bench.config(pol, baseline=0)
+
+    bench, cfg = await start_bench(dut, 111, first)
+    pattern = (700, 700, -700, -700)
+    frames = 24
+    for frame in range(frames):
+        steps_a = [0] * ZONES
+        steps_v = [0] * ZONES
+        steps_a[3] = (1 << 21) if frame % 2 else -(1 << 21)
+        steps_v[3] = pattern[frame % 4]
+        bench.queue_steps(frame, cfg if frame == 0 else None, steps_a, steps_v)
+    await bench.drain()
+    seen = list(bench.seen_events)
+    bench.check_events()
+    passed = []
+    for frame in range(frames):
+        decision = bench.outcomes[frame].decisions.get(3)
+        if decision is not None and decision.made:
+            passed.append((frame, decision.shift, decision.terms))
+    state = bench.polarity.state[3]
+    r2 = state.sav ** 2 / (state.saa * state.svv)
+    dut._log.info(f"zone 3: tests passed (frame, shift, (c, pa, pv)) {passed}, decisions on "
+                  f"the event port {seen}, r^2 of the last averages {r2:.5f}")
+    finish(bench, frames)
+    assert r2 < 0.2
+    assert not seen, f"{len(seen)} decisions for a zone with r^2 below 0.2 at RHO2 255: {seen}"
