@@ -68,8 +68,9 @@ The model lives in ``dv/model``. Its parts are listed below.
    * - Automatic polarity
      - ``polarity.py`` (``AutoPolarity``, ``Correlation``)
      - The five leaky averages and the warm-up and wrong-frame counts of each
-       zone, the test with its floor, zero covariance, common shift and
-       strength compare, the lock count and lock flag, flips and
+       zone, the test with its floor, zero covariance, common shift, limit on
+       the shifted variances and strength compare, the lock count, lock-done
+       flag and lock flag, flips and
        disagreements, and the scan starts, re-arms and commits that set or
        clear them. The frame path combines and predicts each frame with its
        vector and keeps lock-phase frames out of the learning window. The
@@ -1744,18 +1745,19 @@ edge, run or flip.
        the sticky bits and the interrupt.
      - Automatic polarity, Interrupts
    * - ``test_edges_directed``
-     - Eleven scans of zone 0 alone at K 1 and HOLD 1, each of three valid
+     - Fifteen scans of zone 0 alone at K 1 and HOLD 1, each of three valid
        frames and one below threshold: the rho^2 test at equality (RHO2 225,
        c = -15m, pa = pv = 16m, every moment's top bit set after the shift of
        23), RHO2 one above, c one nearer 0, the polarity already right,
-       ``REF_SIGN`` 1, Svv and Saa each at the floor and one below it, a
-       floor of 2^32 - 1 against moments near 2^45, and a zero covariance
-       with ``POLARITY`` 1.
-     - The model makes the test, rejects it at the strength or at the floor,
-       or finds Sav = 0 as planned, with the planned margin. The flip happens
-       exactly where the test is made and wrong, seen in the record of the
-       fourth frame and ``POL_EFFECTIVE``.
-     - DR-26, DR-24
+       ``REF_SIGN`` 1, Svv and Saa each at the floor and one below it (the
+       other variance near 2^42, a shift of 17), a floor of 2^32 - 1 against
+       moments near 2^45, a zero covariance with ``POLARITY`` 1, and pv and
+       pa each at 2^12 and one below after the shift of 23 (RHO2 128).
+     - The model makes the test, rejects it at the strength, at the floor or
+       at the shifted variance, or finds Sav = 0 as planned, with the planned
+       margin. The flip happens exactly where the test is made and wrong, seen
+       in the record of the fourth frame and ``POL_EFFECTIVE``.
+     - DR-26, DR-24, Automatic polarity (shifted variance)
    * - ``test_hold_and_k_ends``
      - K 0 with HOLD 255 in four zones: a plain run of wrong frames, one with
        a right frame after 100, one with a below-threshold frame after every
@@ -1774,6 +1776,27 @@ edge, run or flip.
        2 flips). Both overridden flips stay counted. Zone 1 flips again after
        it rejoins.
      - DR-25, Ordering
+   * - ``test_no_second_lock``
+     - Zone 0 at K 0, HOLD 1 and LEN 4 with equal-count gating and a window
+       of 64 frames. A commit stamped on frame 11 raises LEN to 1,000 with
+       ``REARM`` clear, and frame 11 is wrong. A commit stamped on frame 17
+       sets ``REARM`` with LEN 4, and frame 17 is wrong.
+     - Lock frames are 0 to 3 and 17 to 20 only, although L is below the
+       raised LEN at frame 11. Frame 11 raises a disagreement and keeps the
+       polarity, frame 17 flips. The window takes every frame from 4 to 16
+       and is emptied only at the re-arm. ``POL_DISAGREE``,
+       ``CNT_POL_DISAGREE``, ``CNT_POL_FLIP`` and ``POL_EFFECTIVE`` read 1.
+     - Automatic polarity (lock-done flag), Learning window
+   * - ``test_coarse_variance``
+     - Zone 0 alone, 28 updates with axial steps of +-2^21 (period 2) and
+       transaxial steps of +-2^11 (period 4), so Saa is about 2^20 times Svv
+       and the true correlation is 0. K 2, RHO2 16, ``POL_FLOOR`` 1,000,
+       HOLD 1, the whole scan in the lock phase.
+     - Every test after warm-up is rejected at the shifted variance (shift
+       above 0, pv below 2^12, pa not), and the zone never flips. The shifted
+       moments alone would pass RHO2 and be wrong in at least four frames,
+       which the test asserts, so the limit is what stops the flips.
+     - Automatic polarity (shifted variance)
    * - ``test_restart_and_reset``
      - A phantom scan with a lock phase of 100 frames in which zones 2 and 3
        leave the feature at frame 25 and return at frame 35, a disable at
@@ -2920,13 +2943,17 @@ collect no cover points.
      - as above
      - Gate count and inline gate of each closed frame
    * - ``top.polarity.events``
-     - flip, rejected at the rho2 edge, rejected at the floor edge, broken
-       run, disagreement after the lock, commit meets a flip
+     - flip, rejected at the rho2 edge, rejected at the floor edge, rejected
+       by the shifted variance, rejected at the shifted variance edge, broken
+       run, disagreement after the lock, LEN raised after the lock, commit
+       meets a flip
      - Each closed frame of the model: a flip decided, a test that would pass
        with RHO2 one lower, a floor rejection that would pass with
-       ``POL_FLOOR`` one lower, a right test that clears a run of wrong frames,
-       a disagreement, and a commit that sets a zone whose flip the frame
-       before decided
+       ``POL_FLOOR`` one lower, a test stopped by a shifted variance below
+       2^12, the same with that variance at 2^12 - 1, a right test that
+       clears a run of wrong frames, a disagreement, a frame outside the lock
+       phase with L below LEN, and a commit that sets a zone whose flip the
+       frame before decided
 
 ``make coverage`` forms the union of these files over all suites and requires
 every bin to be hit (see `Code coverage`_). Some tests also assert that
@@ -2999,6 +3026,12 @@ when missed.
        common shift of 23 with both variances at or above 2^22 after it.
    * - ``test_hold_and_k_ends``
      - 25 below-threshold frames and 21 frames without a test inside the runs.
+   * - ``test_no_second_lock``
+     - The commit that raises LEN is stamped on frame 11 with L below the new
+       LEN, and the re-arm on frame 17.
+   * - ``test_coarse_variance``
+     - Saa / Svv between 2^19 and 2^21, and at least four frames whose
+       shifted moments alone would pass RHO2 and be wrong.
    * - ``test_hysteresis``
      - Held frames, ups and downs through all eight gates, and restarts that
        differ from a hysteresis step.

@@ -21,7 +21,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from model import config
 from model.fw_model import CAPTURED, EMPTY, EVENT, KEEP, MARKER, RANGE, RESERVED, TIME_TAG, WAITING
-from model.polarity import FLOOR, WEAK
+from model.polarity import COARSE, FLOOR, SHIFTED_MIN, WEAK
 
 WORD_CLASSES = [EVENT, RANGE, TIME_TAG, MARKER, RESERVED, KEEP, EMPTY]
 SLVERR_REASONS = ["wstrb", "unmapped", "read only", "enabled", "pending", "illegal value",
@@ -37,7 +37,9 @@ COMMIT_TIMINGS = ["while disabled", "scan start", "at close", "carried by abort"
                   "pending at disable"]
 RESET_BINS = ["idle", "mid traffic"]
 POLARITY_EVENTS = ["flip", "rejected at the rho2 edge", "rejected at the floor edge",
-                   "broken run", "disagreement after the lock", "commit meets a flip"]
+                   "rejected by the shifted variance", "rejected at the shifted variance edge",
+                   "broken run", "disagreement after the lock", "LEN raised after the lock",
+                   "commit meets a flip"]
 REJECT_GATE = 15
 
 # every gate of every gate count, and the reject gate wherever rejection is possible
@@ -150,7 +152,8 @@ def _polarity(kind):
 
 def polarity_events(entry):
     """Automatic polarity events of one frame-path history entry. A test is rejected at an
-    edge when it would pass with RHO2 one lower, or with POL_FLOOR one lower."""
+    edge when it would pass with RHO2 one lower, or with POL_FLOOR one lower, or with the
+    smaller shifted variance one higher."""
     events = set()
     if entry.get("flips"):
         events.add("flip")
@@ -160,11 +163,20 @@ def polarity_events(entry):
         events.add("disagreement after the lock")
     if entry.get("overridden"):
         events.add("commit meets a flip")
+    cfg = entry.get("cfg")
+    if (cfg is not None and cfg.pol_auto and not entry.get("lock")
+            and entry.get("lock_count", 0) < cfg.pol_lock_len):
+        events.add("LEN raised after the lock")
     for verdict in entry.get("verdicts", {}).values():
         if verdict.outcome == WEAK and verdict.margin + verdict.square_a * verdict.square_v >= 0:
             events.add("rejected at the rho2 edge")
         if verdict.outcome == FLOOR and verdict.floor_gap == 1:
             events.add("rejected at the floor edge")
+        if verdict.outcome == COARSE:
+            events.add("rejected by the shifted variance")
+        if verdict.outcome == COARSE and min(verdict.square_a,
+                                             verdict.square_v) == SHIFTED_MIN - 1:
+            events.add("rejected at the shifted variance edge")
     return events
 
 

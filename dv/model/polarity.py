@@ -12,6 +12,7 @@ OPERAND_MAX = (1 << (OPERAND_BITS - 1)) - 1
 OPERAND_MIN = -(1 << (OPERAND_BITS - 1))
 RHO_FRACTION = 8
 LOCK_MAX = (1 << 16) - 1
+SHIFTED_MIN = 1 << 12
 
 # outcome of the test of one zone in one frame
 MADE = "made"
@@ -19,6 +20,7 @@ WARMING = "warm-up"
 FLOOR = "floor"
 ZERO = "zero covariance"
 WEAK = "strength"
+COARSE = "shifted variance"
 
 
 @dataclass
@@ -62,7 +64,8 @@ def common_shift(terms):
 class Verdict:
     """The test of one zone after its update. margin is (c c << 8) - RHO2 pa pv where the
     strength was compared, and floor_gap POL_FLOOR less the smaller variance where the floor
-    stopped the test."""
+    stopped the test. After a common shift above 0, a variance below 2^12 stops the test
+    (outcome COARSE) with its shifted moments kept."""
 
     outcome: str
     floor_gap: int = None
@@ -89,6 +92,8 @@ def correlation_test(state, cfg, polarity):
     cross = state.cross >> shift
     square_a = state.square_a >> shift
     square_v = state.square_v >> shift
+    if shift > 0 and min(square_a, square_v) < SHIFTED_MIN:
+        return Verdict(COARSE, None, shift, cross, square_a, square_v)
     margin = ((cross * cross) << RHO_FRACTION) - cfg.pol_rho2 * (square_a * square_v)
     verdict = Verdict(MADE if margin >= 0 else WEAK, None, shift, cross, square_a, square_v,
                       margin)
@@ -99,7 +104,7 @@ def correlation_test(state, cfg, polarity):
 @dataclass
 class FrameVector:
     """What automatic polarity gives one frame: the effective polarity vector that the frame's
-    combination and prediction use, its lock flag, whether a re-arm clears the learning window
+    combination and prediction use, its lock flag, whether it sets the lock-done flag, whether a re-arm clears the learning window
     at it, and, once the zones are tested, the flips and disagreements decided in it."""
 
     vector: int
@@ -110,6 +115,7 @@ class FrameVector:
     disagree: int = 0
     broken: int = 0
     overridden: int = 0
+    ends_lock: bool = False
     verdicts: dict = field(default_factory=dict)
 
 
@@ -122,6 +128,7 @@ class AutoPolarity:
         self.state = [Correlation() for _ in range(zones)]
         self.effective = 0
         self.lock_count = 0
+        self.lock_done = False
         self.scan_start = True
         self.rearm = False
         self.changed = set()
@@ -151,6 +158,7 @@ class AutoPolarity:
             for state in self.state:
                 state.clear()
             self.lock_count = 0
+            self.lock_done = False
         else:
             changed = set(self.changed)
             if previous is not None:
@@ -165,14 +173,18 @@ class AutoPolarity:
             if self.rearm:
                 rearm = True
                 self.lock_count = 0
+                self.lock_done = False
                 for zone in range(self.zones):
                     if (cfg.pol_auto >> zone) & 1:
                         self.state[zone].clear()
         self.changed = set()
         self.rearm = False
-        lock = bool(cfg.pol_auto) and self.lock_count < cfg.pol_lock_len
+
+        # the lock phase ends once, so a larger LEN later does not open it again
+        lock = bool(cfg.pol_auto) and self.lock_count < cfg.pol_lock_len and not self.lock_done
         frame = FrameVector(self.effective, lock, rearm, self.lock_count)
         frame.overridden = overridden
+        frame.ends_lock = bool(cfg.pol_auto) and self.lock_count >= cfg.pol_lock_len
         return frame
 
     def zone(self, frame, zone, a, v, first, cfg):
@@ -208,6 +220,7 @@ class AutoPolarity:
         """A flip decided in the frame applies from the next frame."""
         self.effective ^= frame.flips
         self.last_flips = frame.flips
+        self.lock_done |= frame.ends_lock
         self.flips += bin(frame.flips).count("1")
         self.disagreements += bin(frame.disagree).count("1")
         self.lock_count = min(self.lock_count + 1, LOCK_MAX)

@@ -9,7 +9,8 @@ from env.polarity import (ALL_ZONES, LOCK_FOREVER, load_transaxial_table, pol_ct
 from env.uvm import stimulus_seed
 from model import config
 from model.frame_path import MODE_EQUAL, REJECT_LEARNING
-from model.polarity import FLOOR, MADE, WARMING, WEAK, ZERO, Correlation, common_shift
+from model.polarity import (COARSE, FLOOR, MADE, RHO_FRACTION, SHIFTED_MIN, WARMING, WEAK, ZERO,
+                            Correlation, common_shift)
 from phantom import Phantom, coefficients, directed, polarity_sources
 from test_frame import AGREEMENT_TARGET, TwinFramePath
 from test_gating import GatingTest, gating_ctrl, prediction_model
@@ -447,6 +448,10 @@ def edge_cases():
     zero = (7_000_000, 0, 3_500_000, 3_000_000)
     svv = directed.two_updates(Correlation, *small_v).square_v
     saa = directed.two_updates(Correlation, *small_a).square_a
+
+    # the shifted variance at 2^12 and one below, and the same with a and v swapped
+    shifted = solve(Correlation, common_shift, (16 * m, SHIFTED_MIN, -100_000))
+    shifted_below = solve(Correlation, common_shift, (16 * m, SHIFTED_MIN - 1, -100_000))
     return [
         Edge("rho^2 at the edge", equal, rho2=225, margin=0, largest=True),
         Edge("rho^2 one above", equal, rho2=226, outcome=WEAK, flip=False, margin="one step",
@@ -461,13 +466,24 @@ def edge_cases():
         Edge("Saa one below the floor", small_a, floor=saa + 1, outcome=FLOOR, flip=False),
         Edge("largest floor", equal, floor=0xFFFF_FFFF),
         Edge("zero covariance", zero, polarity=1, outcome=ZERO, flip=False),
+        Edge("pv at 2^12 after the shift", shifted, rho2=128),
+        Edge("pv one below 2^12", shifted_below, rho2=128, outcome=COARSE, flip=False),
+        Edge("pa at 2^12 after the shift", swap(shifted), rho2=128),
+        Edge("pa one below 2^12", swap(shifted_below), rho2=128, outcome=COARSE, flip=False),
     ]
+
+
+def swap(values):
+    """The same moments with a and v exchanged."""
+    a1, v1, a2, v2 = values
+    return v1, a1, v2, a2
 
 
 def floor_values(large, axial):
     """Values whose axial (axial True) or transaxial variance lies just under 2^32 while the
-    other keeps the large values, with a negative covariance."""
-    a1, v1, a2, v2 = large
+    other takes an eighth of the large values, with a negative covariance. The eighth keeps the
+    common shift at 17, so the small variance stays above 2^12 after it and the test is made."""
+    a1, v1, a2, v2 = (value // 8 for value in large)
     small = -40_000
     for step in range(4000):
         e = 60_000 + 25 * step
@@ -484,8 +500,9 @@ def floor_values(large, axial):
 
 @pyuvm.test()
 class test_edges_directed(DirectedTest):
-    """DR-26 and DR-24 at their edges, each in a scan of its own with zone 0 alone, HOLD 1
-    and the whole scan in the lock phase, so a test that is made and wrong flips the zone."""
+    """DR-26, DR-24 and the shifted-variance limit at their edges, each in a scan of its own
+    with zone 0 alone, HOLD 1 and the whole scan in the lock phase, so a test that is made and
+    wrong flips the zone."""
 
     seed = 74
 
@@ -664,6 +681,135 @@ class test_commit_meets_flip(DirectedTest):
         rejoined = stamped[1]
         assert any(frame >= rejoined and 1 in zones for frame, zones in flips), \
             "zone 1 did not flip after AUTO[1] was set again"
+
+
+@pyuvm.test()
+class test_no_second_lock(DirectedTest):
+    """Zone 0 at K 0 and HOLD 1 with LEN 4 and equal-count gating, so the lock phase ends at
+    frame 4 and the window takes every frame after it. A commit stamped on frame 11 raises LEN
+    to 1,000 with REARM clear, and frame 11 is wrong: the zone must raise a disagreement and
+    keep its polarity, and the window must go on taking frames. A commit with REARM set and
+    LEN 4, stamped on frame 17, then opens a lock phase of frames 17 to 20 in which the wrong
+    frame 17 flips the zone."""
+
+    seed = 79
+    raised = 11
+    rearm = 17
+    lock = 4
+
+    async def run(self):
+        bench = self.bench
+        base = await self.directed_setup((0,))
+        base.update(GATE_CTRL=gating_ctrl(4, mode=MODE_EQUAL, delay=0, reject=0, pred=0),
+                    WINDOW_LEN=64, HIST_SHIFT=8, AMP_MIN=0x8000, AMP_MAX=0x7FFF)
+
+        # polarity 1 from frame 18, where Sav < 0 is right
+        symbols = "f" + "+" * 10 + "-" + "+" * 5 + "N" + "-" * 6
+        frames = self.plan_frames(sign_plans({0: symbols}))
+        pol = dict(k=0, hold=1)
+        await self.program(dict(base, **polarity_regs(1, length=self.lock, **pol)))
+        first = len(bench.model.frame_path.history)
+        await self.start_scan()
+
+        # a commit made while frame n is open is stamped on frame n + 1
+        self.send_words(self.words_of(frames[:self.raised - 1]), single=0.0)
+        await bench.drain()
+        await self.program(polarity_regs(1, length=1000, **pol))
+        self.send_words(self.words_of(frames[self.raised - 1:self.rearm - 1], continuing=True),
+                        single=0.0)
+        await bench.drain()
+        await self.program(polarity_regs(1, length=self.lock, rearm=True, **pol))
+        self.send_words(self.words_of(frames[self.rearm - 1:] + [[]], continuing=True),
+                        single=0.0)
+        await bench.drain()
+        await bench.enable(False)
+        await self.settle()
+        registers = await self.read_polarity_registers()
+        scan = bench.model.frame_path.history[first:]
+        self.check_records(scan)
+
+        stamped = [k for k in range(1, len(scan)) if scan[k]["cfg"] != scan[k - 1]["cfg"]]
+        lock = [k for k, f in enumerate(scan) if f["lock"]]
+        windows = [f["window"] for f in scan]
+        disagreements = [(f["closed"], zone_list(f["disagree"])) for f in scan if f["disagree"]]
+        flips = self.flips_of(scan)
+        self.log.info(f"commits stamped on {stamped}, lock frames {lock}, windows {windows}, "
+                      f"disagreements {disagreements}, flips {flips}, registers {registers}")
+        assert stamped == [self.raised, self.rearm], f"commits stamped on {stamped}"
+        assert scan[self.raised]["lock_count"] < scan[self.raised]["cfg"].pol_lock_len, \
+            "the raised LEN does not reach past the lock count"
+
+        # one lock phase before the raise and one after the re-arm
+        assert lock == list(range(self.lock)) + list(range(self.rearm, self.rearm + self.lock)), \
+            f"lock frames {lock}"
+        assert disagreements == [(self.raised, [0])], f"disagreements {disagreements}"
+        assert flips == [(self.rearm, [0])], f"flips {flips}"
+        assert all(f["polarity"] == 0 for f in scan[:self.rearm + 1])
+        assert all(f["polarity"] == 1 for f in scan[self.rearm + 1:])
+        assert registers["POL_DISAGREE"] == 1 and registers["CNT_POL_DISAGREE"] == 1
+        assert registers["CNT_POL_FLIP"] == 1 and registers["POL_EFFECTIVE"] == 1
+
+        # the window takes every frame from the end of the lock phase to the re-arm
+        grown = [windows[k] - windows[k - 1] for k in range(self.lock + 1, self.rearm)]
+        assert windows[self.lock] == 1 and grown == [1] * len(grown), f"windows {windows}"
+        assert self.window_clears(scan) == [self.rearm], \
+            f"window cleared at {self.window_clears(scan)}"
+        assert windows[self.rearm + self.lock] == 1, f"windows {windows}"
+
+
+@pyuvm.test()
+class test_coarse_variance(DirectedTest):
+    """Zone 0 alone with axial steps of +-2^21 and transaxial steps of +-2^11 in a pattern of
+    period 4 against period 2, so Saa is about 2^20 times Svv and the true correlation is 0.
+    K 2, RHO2 16, POL_FLOOR 1,000, HOLD 1 and the whole scan in the lock phase. The common
+    shift of about 20 leaves pv below 2^12, so no test may be made and the zone never flips,
+    although the shifted moments alone would pass RHO2 in alternate frames."""
+
+    seed = 80
+    updates = 28
+    rho2 = 16
+
+    async def run(self):
+        bench = self.bench
+        base = await self.directed_setup((0,), wide=True)
+        pattern = (1, 1, -1, -1)
+        steps_a = [(1 << 21) * (-1) ** k for k in range(self.updates)]
+        steps_v = [(1 << 11) * pattern[k % 4] for k in range(self.updates)]
+        axial = directed.cods(steps_a, 0, directed.COD_TOP)
+        lateral = directed.cods(steps_v, directed.COD_Y_LOW, directed.COD_Y_TOP)
+        frames = [directed.zone_events(x, y, self.rng_words) for x, y in zip(axial, lateral)]
+        frames.append([])
+        await self.program(dict(base, POLARITY=0, **polarity_regs(
+            1, k=2, length=LOCK_FOREVER, hold=1, rho2=self.rho2, floor=1000)))
+        scan = await self.scan_frames(frames)
+        await self.settle()
+        registers = await self.read_polarity_registers()
+        self.check_records(scan)
+
+        verdicts = [f["verdicts"][0] for f in scan if 0 in f["verdicts"]]
+        outcomes = {}
+        for verdict in verdicts:
+            outcomes[verdict.outcome] = outcomes.get(verdict.outcome, 0) + 1
+        coarse = [v for v in verdicts if v.outcome == COARSE]
+        unguarded = [v for v in coarse if v.cross < 0 and (v.cross * v.cross << RHO_FRACTION)
+                     >= self.rho2 * v.square_a * v.square_v]
+        state = bench.model.frame_path.polarity.state[0]
+        ratio = state.square_a / state.square_v
+        r2 = state.cross ** 2 / (state.square_a * state.square_v)
+        self.log.info(f"outcomes {outcomes}, (shift, c, pa, pv) "
+                      f"{[(v.shift, v.cross, v.square_a, v.square_v) for v in coarse[-4:]]}, "
+                      f"{len(unguarded)} would pass RHO2 {self.rho2} and be wrong without the limit, "
+                      f"Saa / Svv {ratio:.3g}, last r^2 {r2:.4f}, registers {registers}")
+        assert len(verdicts) == self.updates, f"{len(verdicts)} updates"
+        assert set(outcomes) <= {WARMING, COARSE, ZERO} and len(coarse) >= self.updates - 8, \
+            f"outcomes {outcomes}"
+        assert all(v.shift > 0 and v.square_v < SHIFTED_MIN <= v.square_a for v in coarse)
+        assert not any(f["flips"] for f in scan), "a flip without a test"
+        assert registers["CNT_POL_FLIP"] == 0 and registers["POL_EFFECTIVE"] == 0
+        assert 2 ** 19 < ratio < 2 ** 21, f"Saa / Svv {ratio:.3g}"
+
+        # the stimulus reaches past the limit: the shifted moments alone would flip the zone
+        assert len(unguarded) >= 4, "too few frames would flip without the limit"
 
 
 def tag_positions(words):
