@@ -283,13 +283,38 @@ on ``VARIANT`` in ``fw_cond``. The clinical ``fw_cond`` sends the active
 ``POLARITY`` as the frame's vector, with the lock flag and the disagreement
 bits at 0, so the units downstream are the same in both variants.
 
-The state of a zone is one row of 232 bits (the means Ma and Mv, the moments
-Saa, Svv and Sav, the warm-up count n and the wrong count w), kept in a
-per-zone register file beside the zone RAM. It is read when the zone's result
-enters and written back once per frame, so the rule that a frame starts only
-after the previous one has left the filter and weight stages also keeps its
-reads behind the previous write-back. The vector in use P(k), the vector being
-formed for the next frame, and the lock count L are flops in ``fw_cond``.
+Automatic polarity sits in ``fw_cond_polarity``. The state of a zone is held
+in five 64-bit rows of one 1R1W register file (5 x ZONES rows, addressed by
+row and zone):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Contents
+   * - mean
+     - Ma and Mv
+   * - aa
+     - warm-up count n and Saa
+   * - av
+     - Sav
+   * - vv
+     - Svv
+   * - wrong
+     - wrong count w
+
+The (a, v) pair of every zone that is updated waits in a second register file,
+a 128 x 48 macro with one row per zone and a pending bit per zone in flops. A zone is
+issued from there, lowest pending zone first, at most once every five cycles.
+The five products of a zone share one ``fw_booth_csa`` multiplier, and the
+state file gives one read and one write a cycle, so each row is read and
+written at its own offset from the issue, modulo five. The mean row is read at
+the issue and written three cycles later, the three moment rows are read and
+written one after another behind it, and the wrong row is read 16 cycles after
+the issue and written back at the decision in the next cycle. A zone is issued once per frame, and
+no zone is in flight at a frame start, so the reads of a frame stay behind the
+write-backs of the frame before. The vector in use P(k), the next vector, the
+lock count L and the lock-done flag D are flops in ``fw_cond_polarity``.
 
 The update and the test run behind the zone sample, in a pipeline of their own
 beside the biquad loop. The load and step stages of ``fw_cond_zone`` already
@@ -1122,8 +1147,11 @@ RAMs
      - 1024 frames x (bin, 48-bit weight), 1R1W
    * - polarity state
      - ``fw_cond``
-     - ZONES x 232 (five averages, warm-up and wrong counts), total-body
-       only
+     - 5 x ZONES x 64 (five averages, warm-up and wrong counts), 1R1W,
+       total-body only
+   * - polarity inputs
+     - ``fw_cond``
+     - 128 x 48 (a and v per zone), 1R1W, total-body only
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W

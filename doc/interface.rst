@@ -865,10 +865,13 @@ hold, with ``POL_FLOOR`` unsigned 32-bit, RHO2 = ``POL_LOCK.RHO2`` unsigned
 
    Saa >= POL_FLOOR  and  Svv >= POL_FLOOR
    Sav != 0
+   s = 0  or  (pa >= 2^12  and  pv >= 2^12)
    (c * c) << 8  >=  RHO2 * (pa * pv)
 
-The last line compares the squared correlation coefficient with
-rho^2 = RHO2 / 256. With R = ``POL_CTRL.REF_SIGN``, the frame is wrong when
+The third line keeps at least 12 significant bits in each shifted variance
+when s > 0. With s = 0 the terms are exact and the line always holds. The last
+line compares the squared correlation coefficient with rho^2 = RHO2 / 256.
+With R = ``POL_CTRL.REF_SIGN``, the frame is wrong when
 
 ::
 
@@ -878,8 +881,10 @@ R = 0 asks for a polarized axial signal that rises with v, and R = 1 for one
 that falls with v. A wrong frame increments w and a right frame sets it to 0.
 A frame in which no test is made leaves w as it is.
 
-When w reaches H = max(``POL_LOCK.HOLD``, 1), w is set to 0 and the zone
-either flips or raises a disagreement:
+When, after a wrong frame, w is at or above H = max(``POL_LOCK.HOLD``, 1), w
+is set to 0 and the zone either flips or raises a disagreement. A count left at
+or above a lowered HOLD therefore decides at the next wrong frame, and a right
+frame or a frame without a test never decides:
 
 - In a frame of the lock phase it flips, P(k+1)[z] = not P(k)[z], and
   ``CNT_POL_FLIP`` increments.
@@ -893,12 +898,21 @@ k is combined and predicted with P(k).
 
 The lock phase is counted by a frame count L, which is 0 in the first frame of
 a scan and in the stamped frame of a re-arm, and increments by one in every
-later closed frame, saturating at 65,535. Frame k is in the lock phase when
-``POL_CTRL.AUTO`` is not 0 (whatever ``ZONE_ENABLE`` holds) and L <
-``POL_LOCK.LEN``. With LEN = 0 there is no lock phase. The learning window
-takes no frame in the lock phase (`Learning window`_). Zones flip only in the
-lock phase, so after it only a frame commit changes the polarity vector. The
-tests go on, and a zone that would flip raises a disagreement instead.
+later closed frame, saturating at 65,535. A lock-done flag D records that the
+lock phase has ended. D is cleared at the start of the first frame of a scan
+and at the start of the stamped frame of a re-arm. It is set at the end of
+every frame in which ``POL_CTRL.AUTO`` is not 0 and L >= ``POL_LOCK.LEN``, and
+applies from the next frame. Frame k is in the lock phase when AUTO is not 0
+(whatever ``ZONE_ENABLE`` holds), D is clear and L < LEN.
+
+With LEN = 0 there is no lock phase, and the first frame with AUTO not 0 sets
+D. Once D is set, a commit that raises LEN above L opens no second lock phase
+before a re-arm or the next scan. A frame with AUTO = 0 is never in the lock
+phase and leaves D as it is, so automatic polarity enabled later in a scan
+still locks while L < LEN. The learning window takes no frame in the lock phase
+(`Learning window`_). Zones flip only in the lock phase, so after it only a
+frame commit changes the polarity vector. The tests go on, and a zone that
+would flip raises a disagreement instead.
 
 Clears and the polarity set by a commit take place at the start of their
 frame, so the update of that frame is the first one after the clear.
@@ -910,11 +924,11 @@ frame, so the update of that frame is the first one after the clear.
    * - Event
      - Effect at frame k
    * - Scan start (frame 0)
-     - P(0) = ``POLARITY``. Every zone is cleared, and L = 0.
+     - P(0) = ``POLARITY``. Every zone is cleared, L = 0 and D is cleared.
    * - Frame commit with ``POL_CTRL.REARM`` set
-     - Every zone that takes part is cleared, L = 0, and the learning window
-       is emptied. REARM is not a pulse. It stays as written, and every frame
-       commit with it set re-arms.
+     - Every zone that takes part is cleared, L = 0, D is cleared and the
+       learning window is emptied. REARM is not a pulse. It stays as written,
+       and every frame commit with it set re-arms.
    * - Frame commit that changes ``POLARITY[z]`` or ``POL_CTRL.AUTO[z]``
      - P(k)[z] = ``POLARITY[z]``, which overrides a flip of zone z decided in
        frame k-1. Zone z is cleared and counts as affected (`Changes that
@@ -924,9 +938,10 @@ frame, so the update of that frame is the first one after the clear.
        P(k)[z] is kept.
    * - Frame commit of any other change
      - The new values apply from frame k and clear no polarity state. A new
-       LEN is compared with L as it stands.
+       LEN is compared with L as it stands, and opens no lock phase while D
+       is set.
    * - Reset
-     - The state of every zone, P, L and ``POL_DISAGREE`` are 0.
+     - The state of every zone, P, L, D and ``POL_DISAGREE`` are 0.
 
 After frame k has been conditioned, ``POL_EFFECTIVE`` reads P(k) with the
 flips of frame k. It keeps its value between scans.

@@ -56,6 +56,10 @@ module fw_cond_polarity
   localparam int DIGITS = POL_LOCK_RHO2_W / 2;
   localparam int FLOOR_CMP_W = MOMENT_W + 1;
 
+  // a shifted variance keeps at least this many significant bits, or the zone makes no test
+  localparam int VAR_BITS = 12;
+  localparam logic signed [TERM_W-1:0] VAR_MIN = TERM_W'(1) << VAR_BITS;
+
   // The five products of a zone share one multiplier, and the state rows give one read and one
   // write a cycle, so a zone is issued every five cycles and each use of a shared unit sits at
   // its own offset from the issue, modulo 5. Issues keep to that grid while a zone is in flight.
@@ -120,6 +124,8 @@ module fw_cond_polarity
   logic        [           ZONES-1:0] commit_changed;
   logic                               rearm;
   logic        [  POL_LOCK_LEN_W-1:0] lock_count_next;
+  logic        [  POL_LOCK_LEN_W-1:0] lock_len_next;
+  logic                               lock_done_next;
   logic        [           ZONES-1:0] vector_next;
   logic        [           ZONES-1:0] frame_clear;
   logic                               scan_start_r;
@@ -127,6 +133,7 @@ module fw_cond_polarity
   logic        [           ZONES-1:0] effective_r;
   logic        [  POL_LOCK_LEN_W-1:0] lock_count_r;
   logic                               lock_r;
+  logic                               lock_done_r;
   logic                               rearm_r;
   logic        [           ZONES-1:0] flips_r;
   logic        [           ZONES-1:0] disagree_r;
@@ -200,6 +207,8 @@ module fw_cond_polarity
   logic signed [          TERM_W-1:0] shifted;
   logic                               term_floor_ok;
   logic                               floor_aa_r;
+  logic                               var_a_kept;
+  logic                               var_v_kept;
   logic                               cov_nonzero_r;
   logic                               cov_negative_r;
   logic signed [          TERM_W-1:0] var_a_r;
@@ -261,6 +270,8 @@ module fw_cond_polarity
   assign commit_changed = i_take ? (o_auto_changed | i_polarity_changed) : '0;
   assign rearm = i_take && i_cfg_rearm;
   assign lock_count_next = (scan_start_r || rearm) ? '0 : lock_count_r;
+  assign lock_len_next = i_take ? i_cfg_lock_len : lock_len_r;
+  assign lock_done_next = (scan_start_r || rearm) ? 1'b0 : lock_done_r;
   assign vector_next = scan_start_r ? i_polarity
       : ((effective_r & ~commit_changed) | (i_polarity & commit_changed));
   assign frame_clear = scan_start_r ? '1 : (commit_changed | (rearm ? auto_next : '0));
@@ -272,6 +283,7 @@ module fw_cond_polarity
       effective_r  <= '0;
       lock_count_r <= '0;
       lock_r       <= 1'b0;
+      lock_done_r  <= 1'b0;
       rearm_r      <= 1'b0;
       flips_r      <= '0;
       disagree_r   <= '0;
@@ -280,7 +292,9 @@ module fw_cond_polarity
         scan_start_r <= 1'b0;
         vector_r <= vector_next;
         lock_count_r <= lock_count_next;
-        lock_r <= (auto_next != '0) && (lock_count_next < (i_take ? i_cfg_lock_len : lock_len_r));
+        lock_r <= (auto_next != '0) && !lock_done_next && (lock_count_next < lock_len_next);
+        // the flag stands for the end of this frame, and only the next frame start reads it
+        lock_done_r <= lock_done_next || ((auto_next != '0) && (lock_count_next >= lock_len_next));
         rearm_r <= rearm;
       end else if (i_scan_end) begin
         scan_start_r <= 1'b1;
@@ -581,12 +595,17 @@ module fw_cond_polarity
     end
   end
 
+  // pa is checked from its register at T_SHIFT_AV and pv at T_MUL_PP, off the shifter path
+  assign var_a_kept = (shift_r == '0) || (var_a_r >= VAR_MIN);
+  assign var_v_kept = (shift_r == '0) || (dev_v_r >= VAR_MIN);
+
   // test flags travel with the zone to the decision
   always_ff @(posedge i_clk) begin
     ready_r[T_TERM_VV+1]    <= warm_full_r && floor_aa_r && term_floor_ok && cov_nonzero_r;
     negative_r[T_TERM_VV+1] <= cov_negative_r;
     for (int t = T_TERM_VV + 2; t <= T_DECIDE; t++) begin
-      ready_r[t]    <= ready_r[t-1];
+      ready_r[t] <= ready_r[t-1] && ((t != T_SHIFT_AV + 1) || var_a_kept)
+          && ((t != T_MUL_PP + 1) || var_v_kept);
       negative_r[t] <= negative_r[t-1];
     end
   end
@@ -751,6 +770,18 @@ module fw_cond_polarity
       flips_r
   ))));
 
+  // once the lock phase has ended, only a scan start or a re-arm opens another
+  no_lock_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_start && lock_done_r && !scan_start_r && !rearm |=> !lock_r);
+
+  lock_done_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_start && lock_done_r && !scan_start_r && !rearm |=> lock_done_r);
+
+  lock_excludes_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_r |-> !lock_done_r);
+
   flips_only_in_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_r |-> (flips_r == '0));
 
@@ -818,6 +849,15 @@ module fw_cond_polarity
   commit_meets_flip :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_start && !scan_start_r && (((effective_r ^ vector_r) & commit_changed) != '0));
+
+  variance_guard_rejects :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (live[T_SHIFT_AV] && !var_a_kept) || (live[T_MUL_PP] && !var_v_kept));
+
+  lock_len_raised_after_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_start && lock_done_r && !scan_start_r && !rearm && (lock_count_r < lock_len_next)
+      && (auto_next != '0));
 
   rearm_seen :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start && rearm);

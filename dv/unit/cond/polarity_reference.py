@@ -9,6 +9,7 @@ MOMENT_W = 48
 WARM_W = 16
 WRONG_W = 8
 TERM_W = 24
+VAR_BITS = 12
 LOCK_COUNT_MAX = 0xFFFF
 
 
@@ -73,6 +74,7 @@ class FrameOutcome:
     disagree: int = 0
     events: list = field(default_factory=list)
     decisions: dict = field(default_factory=dict)
+    ends_lock: bool = False
 
 
 class PolarityReference:
@@ -82,6 +84,7 @@ class PolarityReference:
         self.state = [ZonePolarity() for _ in range(zones)]
         self.vector = 0
         self.lock_count = 0
+        self.lock_done = False
         self.scan_start = True
         self.frame = None
 
@@ -103,6 +106,7 @@ class PolarityReference:
             for z in range(self.zones):
                 self.clear(z)
             self.lock_count = 0
+            self.lock_done = False
         else:
             if taken:
                 changed = (old_cfg.polarity ^ cfg.polarity) | (old_pol.auto ^ pol.auto)
@@ -116,8 +120,11 @@ class PolarityReference:
                     if (pol.auto >> z) & 1:
                         self.clear(z)
                 self.lock_count = 0
-        lock = (pol.auto & self.mask) != 0 and self.lock_count < pol.lock_len
+                self.lock_done = False
+        auto = (pol.auto & self.mask) != 0
+        lock = auto and not self.lock_done and self.lock_count < pol.lock_len
         self.frame = FrameOutcome(vector=self.vector, lock=lock, rearm=rearm)
+        self.frame.ends_lock = auto and self.lock_count >= pol.lock_len
         return self.frame
 
     def zone(self, z, pol, enabled, below, first, a, v):
@@ -161,6 +168,9 @@ class PolarityReference:
         c, pa, pv = st.sav >> shift, st.saa >> shift, st.svv >> shift
         decision.shift = shift
         decision.terms = (c, pa, pv)
+        if shift > 0 and (pa < (1 << VAR_BITS) or pv < (1 << VAR_BITS)):
+            decision.reason = "truncated variance"
+            return
         decision.margin = ((c * c) << 8) - pol.rho2 * (pa * pv)
         if decision.margin < 0:
             decision.reason = "rho2"
@@ -187,6 +197,7 @@ class PolarityReference:
     def end_frame(self):
         frame = self.frame
         self.vector ^= frame.flips
+        self.lock_done = self.lock_done or frame.ends_lock
         self.lock_count = min(self.lock_count + 1, LOCK_COUNT_MAX)
         self.frame = None
         return frame

@@ -321,7 +321,7 @@ async def test_polarity_edges(dut):
     K 0, so the first update after the clear gives Saa = ea^2, Svv = ev^2 and Sav = ea*ev exactly.
     HOLD 1 flips a zone at its first wrong test. Covers the floor at 65,535^2 and at 2^32 - 1 with
     averages up to 2^46, the largest averages (Saa = 2^46, shift 24, and (2^23 - 1)^2, shift 23),
-    a zero covariance, and a right zone. Then K 1 with two updates and rho^2 at its edge: one
+    a zero covariance, variances cut below 2^12 by the shift, and a right zone. Then K 1 with two updates and rho^2 at its edge: one
     zone on an exact tie, passing, and pairs of zones one step on either side of RHO2."""
     floor = 65535 * 65535
     pol = PolSettings(auto=ALL, k=0, lock_len=1000, hold=1, rho2=255, floor=floor)
@@ -336,7 +336,7 @@ async def test_polarity_edges(dut):
         (65535, -65534, "floor"),              # Svv one step below it
         (-(1 << 23), BIG, "wrong"),            # Saa = 2^46, common shift 24
         (BIG, -BIG, "wrong"),                  # (2^23 - 1)^2, shift 23, terms at 2^23 - 2
-        (BIG, 65535, "right"),                 # right sign
+        (BIG, 65535, "truncated variance"),    # pv = 511 after shift 23
         (0, 65535, "floor"),                   # Saa = 0
         (65535, 0, "floor"),                   # Svv = 0
         (1 << 16, -(1 << 16), "wrong"),        # 2^32 on the floor of 65,535^2
@@ -344,7 +344,7 @@ async def test_polarity_edges(dut):
         (BIG, -(1 << 23), "wrong"),
         (-(1 << 23), 1, "floor"),
         (3, -(1 << 23), "floor"),
-        (65536, -BIG, "wrong"),
+        (65536, -BIG, "truncated variance"),   # pa = 512 after shift 23
         (-65535, 65536, "wrong"),
         (65535, 65535, "right"),
     ]
@@ -585,7 +585,8 @@ async def test_polarity_commits(dut):
     commit wins), a flip kept where the commit changes another zone, a disagreement after the
     lock phase, a re-arm that starts a new lock phase and clears the learning window, REARM left
     set so a later commit re-arms again, LEN cut below the lock count, a zone disabled and
-    enabled again, and an abort followed by a new scan."""
+    enabled again while LEN is raised after the lock phase has ended, and an abort followed by a
+    new scan."""
     pol = PolSettings(auto=ALL, k=0, lock_len=40, hold=2, rho2=128, floor=0)
 
     def first(bench):
@@ -652,7 +653,8 @@ async def test_polarity_commits(dut):
     assert not outcome.lock
     await bench.settle()
 
-    # zone 8 disabled and enabled again: its first valid cod clears it, its polarity stays
+    # zone 8 disabled and enabled again: its first valid cod clears it, its polarity stays, and
+    # LEN raised after the lock phase has ended opens none, so its wrong frames disagree
     kept = bench.polarity.vector >> 8 & 1
     bench.queue_deviations(frame, changed(bench, zone_enable=ALL & ~(1 << 8)),
                            *verdicts(bench, {8}))
@@ -663,12 +665,13 @@ async def test_polarity_commits(dut):
     outcome = bench.queue_deviations(frame, changed(bench, zone_enable=ALL, lock_len=1000),
                                      *verdicts(bench, {8}))
     frame += 1
-    assert outcome.vector >> 8 & 1 == kept
+    assert outcome.vector >> 8 & 1 == kept and not outcome.lock
     for _ in range(4):
         bench.queue_deviations(frame, None, *verdicts(bench, {8}, 4000 * (-1) ** frame))
         frame += 1
     await bench.settle()
-    assert any(bench.outcomes[f].flips >> 8 & 1 for f in range(frame - 4, frame))
+    assert any(bench.outcomes[f].disagree >> 8 & 1 for f in range(frame - 4, frame))
+    assert not any(bench.outcomes[f].flips for f in range(frame - 5, frame))
 
     # abort and a new scan: the vector is POLARITY again
     bench.queue_abort(frame, changed(bench, polarity=0x00F0))
@@ -919,3 +922,139 @@ async def test_polarity_rho2_truncated_variance(dut):
     finish(bench, frames)
     assert r2 < 0.2
     assert not seen, f"{len(seen)} decisions for a zone with r^2 below 0.2 at RHO2 255: {seen}"
+
+
+@cocotb.test()
+async def test_polarity_lock_done(dut):
+    """The lock-done flag at K 0 and HOLD 1, where zone 3 gives a wrong frame after every change
+    and its decision shows whether the frame is in a lock phase. LEN 4: the lock phase ends, a
+    commit raising LEN to 1,000 opens none, AUTO taken to 0 and back keeps the flag, and a re-arm
+    clears it, so zone 3 flips again until L reaches 4. A new scan with AUTO 0 for six frames and LEN 10: enabling
+    automatic polarity at L 6 still locks and the lock ends at L 10. A new scan with LEN 0: the
+    first frame sets the flag, and LEN raised in the next frame opens no lock phase."""
+    pol = PolSettings(auto=ALL, k=0, lock_len=4, hold=1, rho2=128, floor=0)
+
+    def first(bench):
+        return bench.config(pol, baseline=0)
+
+    bench, cfg = await start_bench(dut, 121, first)
+    frame = 0
+
+    async def frames(count, wrong=(), new=None):
+        nonlocal frame
+        if new is not None:
+            await bench.settle()
+            await bench.group_taken()
+        outcomes = []
+        for index in range(count):
+            outcomes.append(bench.queue_deviations(
+                frame, new if index == 0 else None,
+                *verdicts(bench, set(wrong) if index == 0 else set(), 4000 * (-1) ** frame)))
+            frame += 1
+        await bench.settle()
+        return outcomes
+
+    def flipped(outcomes, zone=3):
+        return any(o.flips >> zone & 1 for o in outcomes)
+
+    def disagreed(outcomes, zone=3):
+        return any(o.disagree >> zone & 1 for o in outcomes)
+
+    # lock phase of frames 0 to 3, then LEN raised after its end
+    outcomes = [bench.queue_deviations(frame, cfg)]
+    frame += 1
+    outcomes += await frames(7)
+    assert [o.lock for o in outcomes] == [True] * 4 + [False] * 4, [o.lock for o in outcomes]
+    outcomes = await frames(3, {3}, changed(bench, lock_len=1000))
+    assert not any(o.lock for o in outcomes), "LEN raised after the lock phase opened another"
+    assert disagreed(outcomes) and not flipped(outcomes)
+
+    # AUTO to 0 and back leaves the flag set
+    outcomes = await frames(2, (), changed(bench, auto=0))
+    assert not any(o.lock for o in outcomes)
+    outcomes = await frames(3, {3}, changed(bench, auto=ALL))
+    assert not any(o.lock for o in outcomes), "AUTO enabled again reopened the lock phase"
+    assert disagreed(outcomes) and not flipped(outcomes)
+
+    # a re-arm with LEN 4 again clears the flag: a lock phase from the stamped frame
+    outcomes = await frames(3, {3}, changed(bench, rearm=1, lock_len=4))
+    assert outcomes[0].rearm and all(o.lock for o in outcomes)
+    assert flipped(outcomes) and not disagreed(outcomes)
+    outcomes = await frames(1, {3}, changed(bench, rearm=0))
+    assert outcomes[0].lock and not outcomes[0].rearm and flipped(outcomes)
+    outcomes = await frames(2)
+    assert not any(o.lock for o in outcomes), "the lock phase after the re-arm went past LEN"
+
+    # new scan, AUTO 0 for six frames with LEN 10: those frames leave the flag clear
+    bench.queue_abort(frame, changed(bench, auto=0, lock_len=10, polarity=0))
+    frame += 1
+    bench.cod_state = [0] * ZONES
+    bench.cod_y_state = [0] * ZONES
+    outcomes = await frames(6)
+    assert not any(o.lock for o in outcomes)
+    outcomes = await frames(4, {3}, changed(bench, auto=ALL))
+    assert all(o.lock for o in outcomes), "AUTO enabled at L 6 below LEN 10 did not lock"
+    assert flipped(outcomes)
+    outcomes = await frames(2)
+    assert not any(o.lock for o in outcomes), "the lock phase went past L 10"
+    outcomes = await frames(3, {3}, changed(bench, lock_len=1000))
+    assert not any(o.lock for o in outcomes) and disagreed(outcomes) and not flipped(outcomes)
+
+    # new scan with LEN 0: no lock phase, and the flag is set after the first frame
+    bench.queue_abort(frame, changed(bench, lock_len=0, polarity=0))
+    frame += 1
+    bench.cod_state = [0] * ZONES
+    bench.cod_y_state = [0] * ZONES
+    outcomes = await frames(1)
+    assert not outcomes[0].lock
+    outcomes = await frames(3, {3}, changed(bench, lock_len=1000))
+    assert not any(o.lock for o in outcomes), "LEN raised after a frame at LEN 0 opened a lock"
+    assert disagreed(outcomes) and not flipped(outcomes)
+    finish(bench, frame)
+
+
+@cocotb.test()
+async def test_polarity_variance_guard(dut):
+    """The guard on the shifted variances at its edge, with BASELINE 0 and K 0, so one update
+    after the clear gives Saa = ea^2, Svv = ev^2 and Sav = ea*ev, and every pair has opposite
+    signs (a wrong frame at r^2 = 1, HOLD 1). With a shift s > 0 a test is made only when pa and
+    pv both reach 2^12: pa or pv at 2^12 - 1 and 2^12 after shifts of 14 and 23, small variances
+    after a shift of 1, and at s = 0 variances far below 2^12 that are tested."""
+    pol = PolSettings(auto=ALL, k=0, lock_len=1000, hold=1, rho2=255, floor=0)
+
+    def first(bench):
+        return bench.config(pol, baseline=0)
+
+    bench, cfg = await start_bench(dut, 131, first)
+    cases = [
+        (8191, -(1 << 18), 14, "truncated variance"),      # pa = 4095
+        (8192, -(1 << 18), 14, "wrong"),                   # pa = 4096
+        (-(1 << 18), 8191, 14, "truncated variance"),      # pv = 4095
+        (-(1 << 18), 8192, 14, "wrong"),                   # pv = 4096
+        (185363, -BIG, 23, "truncated variance"),          # pa = 4095
+        (185364, -BIG, 23, "wrong"),                       # pa = 4096
+        (-BIG, 185363, 23, "truncated variance"),          # pv = 4095
+        (-BIG, 185364, 23, "wrong"),                       # pv = 4096
+        (90, -3000, 1, "truncated variance"),              # pa = 4050
+        (91, -3000, 1, "wrong"),                           # pa = 4140
+        (-3000, 90, 1, "truncated variance"),
+        (3, -2000, 0, "wrong"),                            # pa = 9, exact
+        (-2000, 3, 0, "wrong"),                            # pv = 9, exact
+        (1, -1, 0, "wrong"),
+        (-(1 << 23), 1 << 12, 24, "truncated variance"),   # pv = 1
+        (65535, -65535, 9, "wrong"),
+    ]
+    frame = 0
+    bench.queue_steps(frame, cfg, [0] * ZONES, [0] * ZONES)
+    frame += 1
+    outcome = bench.queue_steps(frame, None, [a for a, _, _, _ in cases],
+                                [v for _, v, _, _ in cases])
+    frame += 1
+    for z, (a, v, shift, reason) in enumerate(cases):
+        decision = outcome.decisions[z]
+        assert (decision.reason, decision.shift) == (reason, shift), \
+            f"zone {z} ({a}, {v}): reference gives {decision.reason} at shift {decision.shift}"
+    await bench.settle()
+    want = {z for z, case in enumerate(cases) if case[3] == "wrong"}
+    assert {z for z in range(ZONES) if outcome.flips >> z & 1} == want, f"{outcome.flips:#x}"
+    finish(bench, frame)
