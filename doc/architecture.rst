@@ -45,7 +45,8 @@ Units
        count threshold
      - one division per cycle
    * - ``fw_cond``
-     - hold, baseline, biquad cascade, polarity, weight, combined signal
+     - hold, baseline, biquad cascade, automatic polarity (total-body),
+       polarity, weight, combined signal
      - one biquad section per cycle
    * - ``fw_gate``
      - learning window, Fenwick tree histogram, thresholds, hysteresis,
@@ -274,6 +275,90 @@ the frame's first result when the results arrive back to back, and 91 cycles
 after it when they arrive every third cycle, as the total-body divider sends
 them (``cond_total_body::test_conditioning_latency``, ``make test``).
 
+Automatic polarity
+~~~~~~~~~~~~~~~~~~
+
+Automatic polarity is built only in the total-body variant, under a generate
+on ``VARIANT`` in ``fw_cond``. The clinical ``fw_cond`` sends the active
+``POLARITY`` as the frame's vector, with the lock flag and the disagreement
+bits at 0, so the units downstream are the same in both variants.
+
+Automatic polarity sits in ``fw_cond_polarity``. The state of a zone is held
+in five 64-bit rows of one 1R1W register file (5 x ZONES rows, addressed by
+row and zone):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Contents
+   * - mean
+     - Ma and Mv
+   * - aa
+     - warm-up count n and Saa
+   * - av
+     - Sav
+   * - vv
+     - Svv
+   * - wrong
+     - wrong count w
+
+The (a, v) pair of every zone that is updated waits in a second register file,
+a 128 x 48 macro with one row per zone and a pending bit per zone in flops. A zone is
+issued from there, lowest pending zone first, at most once every five cycles.
+The five products of a zone share one ``fw_booth_csa`` multiplier, and the
+state file gives one read and one write a cycle, so each row is read and
+written at its own offset from the issue, modulo five. The mean row is read at
+the issue and written three cycles later, the three moment rows are read and
+written one after another behind it, and the wrong row is read 16 cycles after
+the issue and written back at the decision in the next cycle. A zone is issued once per frame, and
+no zone is in flight at a frame start, so the reads of a frame stay behind the
+write-backs of the frame before. The vector in use P(k), the next vector, the
+lock count L and the lock-done flag D are flops in ``fw_cond_polarity``.
+
+The update and the test run behind the zone sample, in a pipeline of their own
+beside the biquad loop. The load and step stages of ``fw_cond_zone`` already
+form a (d24) and v_z, and pass them with the zone's enable, threshold and
+first-valid-cod flags to that pipeline, so its work overlaps the biquad
+sections of the same zone and of the zones behind it. The pipeline forms the
+deviations from the old means, the three products of the update, the new
+averages, the common shift, the two products of the test and the RHO2
+compare, and then updates w. The shift is a leading-bit search over the three
+new moments, so every term of the test fits the signed 24-bit operands of the
+shared ``fw_booth_csa`` rows. A shift that only brought the largest term
+within 24 bits unsigned would leave a top bit that the Booth rows read as a
+sign. Zones can enter at one per cycle when results have queued ahead of the
+frame, so the rows shared by the update and the test must keep that pace or
+hold the zone entry back, and such a hold counts against the added latency.
+The frame sample waits for the last zone's test, because it carries the
+frame's disagreement bits, and this wait must stay within 20 cycles at 16
+zones.
+
+A test that decides a flip writes the next vector, never P(k), so every zone of
+frame k is polarized with the same vector. At the start of frame k+1 the next
+vector becomes P(k+1), after the group taken with the frame's epoch has set the
+zones whose ``POLARITY`` or ``POL_CTRL.AUTO`` bit changed to their
+``POLARITY``. The commit therefore overrides a flip of the frame before. The
+same comparison of the taken group with the active copy that finds the zones
+for the model restart finds these zones. A taken group with ``POL_CTRL.REARM``
+set restarts L, sets ``clear_window`` in the frame sample and clears the state
+of every zone that takes part. State rows are cleared through a valid bit per
+zone, as the biquad state is, so no clear has to write the register file. A
+scan start is the first frame after reset or after an abort item, as for the
+rest of the scan state in ``fw_cond``.
+
+The vector travels in band with the frame, as the epoch does. The frame
+sample carries P(k) as ``polarity``, the lock phase as ``lock`` and the zones
+that raised a disagreement as ``disagree``. ``fw_pred`` forms both combined
+predictions of frame k, Chat and the one-step prediction for the residual of
+frame k+1, with that vector in place of its own copy of ``POLARITY``.
+``fw_gate`` admits no frame with ``lock`` set to the learning window and
+passes the vector and the disagreement bits to ``fw_trace`` in the frame
+result. Flips and disagreements go to ``fw_csr`` one zone per cycle as the
+tests end, so the counters take at most one of each per cycle. ``fw_csr``
+also keeps the sticky bits and shows the vector after the last conditioned
+frame as ``POL_EFFECTIVE``.
+
 Histogram engine
 ~~~~~~~~~~~~~~~~
 
@@ -496,7 +581,8 @@ valid and ready both high, and valid is held with its data until then.
      - ``frame``
      - ``frame_sample_t``
      - One per closed frame or abort, once its zone items are in the zone
-       output FIFO. It can be taken before they leave.
+       output FIFO. It can be taken before they leave. It carries the
+       frame's polarity vector, lock flag and disagreement bits.
    * - ``fw_pred`` to ``fw_cond``
      - ``rate``
      - bin, valid
@@ -699,8 +785,8 @@ of every context.
        of offsets 0x180 to 0x19F only.
 
 ``fw_pred`` joins the frame group owners (``OWNER_PRED``), because it uses the
-delay, prediction enable, residual limit, rate registers, polarity and weights
-of each frame.
+delay, prediction enable, residual limit, rate registers and weights of each
+frame. The polarity of a frame comes with its frame sample.
 
 Register block ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -783,6 +869,18 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
      - out
      - 1, 10, 32
      - Transaxial table write, total-body only and only while disabled.
+   * - ``i_pol_effective``
+     - in
+     - 16
+     - Polarity vector after the last conditioned frame, read as
+       ``POL_EFFECTIVE``. Unread in the clinical variant.
+   * - ``i_pol_event_valid``, ``i_pol_event_zone``, ``i_pol_event_flip``
+     - in
+     - 1, 4, 1
+     - Pulse per flip (flip 1) or disagreement (flip 0) of one zone. A flip
+       counts ``CNT_POL_FLIP``. A disagreement counts ``CNT_POL_DISAGREE`` and
+       sets the zone's ``POL_DISAGREE`` bit and ``IRQ_STATUS.POLARITY``.
+       Unread in the clinical variant.
 
 ``fw_gate`` ports
 ~~~~~~~~~~~~~~~~~
@@ -806,7 +904,8 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
    * - ``i_frame``
      - in
      - ``frame_sample_t``
-     - Frame number, epoch, abort, low count, clear_window, weight, C and A.
+     - Frame number, epoch, abort, low count, clear_window, polarity vector,
+       lock flag, disagreement bits, weight, C and A.
    * - ``i_pred``
      - in
      - ``pred_fields_t``
@@ -828,8 +927,9 @@ ports below. Pulses are one cycle wide, and a pulse input counts once per cycle.
    * - ``o_result``
      - out
      - ``frame_result_t``
-     - Frame k, stamp, gates, reject flags, C, A, the prediction fields and
-       the frame's ``ZONE_ENABLE``. Valid with ``o_result_valid``.
+     - Frame k, stamp, gates, reject flags, C, A, the prediction fields, the
+       frame's ``ZONE_ENABLE``, polarity vector and disagreement bits. Valid
+       with ``o_result_valid``.
    * - ``i_frame_cfg``
      - in
      - ``frame_cfg_t``
@@ -1045,9 +1145,20 @@ RAMs
    * - learning window
      - ``fw_gate``
      - 1024 frames x (bin, 48-bit weight), 1R1W
+   * - polarity state
+     - ``fw_cond``
+     - 5 x ZONES x 64 (five averages, warm-up and wrong counts), 1R1W,
+       total-body only
+   * - polarity inputs
+     - ``fw_cond``
+     - 128 x 48 (a and v per zone), 1R1W, total-body only
    * - trace record buffer
      - ``fw_trace``
      - 16 slots x ZONES zones x 128 (clinical) or 288 (total-body), 1R1W
+   * - trace polarity bits
+     - ``fw_trace``
+     - 16 slots x 32 (vector and disagreement bits), 1R1W in flops,
+       total-body only
 
 RAM contents are never assumed after reset. State that must start at zero is
 cleared by an initialization pass or guarded by valid bits. The histogram nodes
@@ -1783,7 +1894,10 @@ below-threshold flags go into a staged queue.
 The frame result pops the staged queue and the close queue in the same cycle
 and forms the header. The record is taken when ``CTRL.TRACE_ENABLE`` is set,
 the frame was not lost and fewer than 8 taken records are held. A taken record
-writes its header into the slot and its slot number into the record queue.
+writes its header into the slot and its slot number into the record queue. In
+the total-body variant it also writes the frame's polarity vector and
+disagreement bits into a 16 x 32 register file by slot, which is read with
+every zone word and gives bits 32 and 33 of the last word of each zone.
 Otherwise the slot is freed, and the record counts as an overflow if the
 enable was set. A slot is freed again when the write master has read its last
 beat or has left the record out. Staging therefore always has a free slot,

@@ -65,6 +65,17 @@ The model lives in ``dv/model``. Its parts are listed below.
        fit per context with the same taps, block ends and prediction rule. The
        rate, window and threshold rules are applied to its float values. It
        gives the gates that the 99% agreement target is measured against.
+   * - Automatic polarity
+     - ``polarity.py`` (``AutoPolarity``, ``Correlation``)
+     - The five leaky averages and the warm-up and wrong-frame counts of each
+       zone, the test with its floor, zero covariance, common shift, limit on
+       the shifted variances and strength compare, the lock count, lock-done
+       flag and lock flag, flips and
+       disagreements, and the scan starts, re-arms and commits that set or
+       clear them. The frame path combines and predicts each frame with its
+       vector and keeps lock-phase frames out of the learning window. The
+       floating-point twin takes the vector, lock flag and re-arm of the
+       bit-exact path and decides nothing itself.
    * - Motion trace
      - ``trace.py`` (``record_words``, ``TraceRing``)
      - The exact record of each frame, and the ring rules: issue slot, full
@@ -196,7 +207,10 @@ scan. Agreement with this true gate is reported and not required, except that
 ``test_marker_delay_stamp`` requires it to be higher with the marker stamp at
 the filter's delay than with no delay. For directed frames, ``scripted_words``
 turns lists of (position, delayed) events into a word stream with one closing
-tag per frame. ``coefficients.py`` designs Butterworth, Chebyshev and random
+tag per frame. For automatic polarity, ``polarity_sources`` gives each source
+an anterior-posterior position, motion and drift as well, and
+``TransaxialTable`` places each event's crystal pair so that pos_y follows
+them. ``coefficients.py`` designs Butterworth, Chebyshev and random
 stable biquad sets with SciPy and quantizes them to the coefficient table
 format.
 
@@ -305,11 +319,11 @@ in the same form, so the table can be refreshed from a full run.
    * - ``regmap_clinical``, ``regmap_total_body``
      - ``fw_ddg``
      - ``dv/regmap/test_regmap.py``
-     - 4
+     - 5
    * - ``csr_ports_clinical``, ``csr_ports_total_body``
      - ``fw_csr``
      - ``dv/regmap/test_csr_ports.py``
-     - 6
+     - 8
    * - ``top_stream_clinical``, ``top_stream_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_stream.py``
@@ -350,6 +364,18 @@ in the same form, so the table can be refreshed from a full run.
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
      - 1
+   * - ``top_polarity_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity.py``
+     - 7
+   * - ``top_polarity_auto_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity_auto.py``
+     - 8
+   * - ``top_polarity_fields_clinical``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_polarity_fields.py``
+     - 1
    * - ``booth_csa_weight``, ``booth_csa_odd``, ``booth_csa_biquad``,
        ``booth_csa_small``
      - ``fw_booth_csa``
@@ -366,7 +392,7 @@ in the same form, so the table can be refreshed from a full run.
    * - ``gate``
      - ``fw_gate``
      - ``dv/unit/gate/test_gate.py``
-     - 6
+     - 7
    * - ``geom_shift``
      - ``fw_geom_shift``
      - ``dv/unit/geom/test_geom_shift.py``
@@ -386,6 +412,10 @@ in the same form, so the table can be refreshed from a full run.
    * - ``pred_solve``
      - ``fw_pred_solve``
      - ``dv/unit/pred/test_pred_solve.py``
+     - 1
+   * - ``pred_clinical``, ``pred_total_body``
+     - ``fw_pred``
+     - ``dv/unit/pred/test_pred_frame.py``
      - 1
    * - ``qrarr_clinical``, ``qrarr_total_body``
      - ``fw_qrarr_tb``
@@ -792,15 +822,26 @@ past its simulated time limit (2 ms, or 5 ms for ``test_shadow_readback``).
        the block.
      - Register map, Register fields
    * - ``test_identity_and_reset``
-     - ``ID`` matches, the ``CONFIG`` fields give the variant, LANES, ZONES and
-       RINGS, ``RING_COUNT`` resets to RINGS, and over 100 registers read
-       their header reset values.
+     - ``ID`` matches, the ``CONFIG`` fields give the variant, LANES, ZONES,
+       RINGS and REC_VERSION, ``RING_COUNT`` resets to RINGS, and over 100
+       registers read their header reset values.
      - Register map, Reset
    * - ``test_shadow_readback``
      - Each RW, frame-group and model-group register, written with all ones,
        all zeros and two random patterns made legal, reads back the value
-       under its header mask.
+       under its header mask. In the clinical variant the total-body only
+       registers and ``IRQ_ENABLE`` bit 8 read 0.
      - Register map, Access
+   * - ``test_polarity_registers``
+     - ``POL_CTRL``, ``POL_LOCK`` and ``POL_FLOOR`` keep their mask in the
+       total-body variant and nothing in the clinical one, with OKAY in both.
+       ``POL_EFFECTIVE``, ``POL_DISAGREE`` and the two polarity counters read 0
+       after reset, writes to the last three answer OKAY, and a write to
+       ``POL_EFFECTIVE`` gives SLVERR. With one time tag sent, so a scan runs
+       and the frame commit waits for a close, every write to the three
+       shadows gives SLVERR in both variants and changes nothing, and after
+       the disable they take writes again.
+     - Register map, Automatic polarity, SLVERR
    * - ``test_ports_outside_groups``
      - ``HOST_PUSH`` keeps its context, ``PIVOT_FLAGS`` reads 0 after a clear,
        model window reads answer OKAY and writes SLVERR, transaxial writes are
@@ -854,6 +895,21 @@ in the architecture description.
        the total-body variant while disabled, and is refused while enabled and
        in the clinical variant.
      - Table windows
+   * - ``test_polarity_events``
+     - Two flip events and four disagreement events (one zone twice) give
+       ``CNT_POL_FLIP`` 2, ``CNT_POL_DISAGREE`` 4, one ``POL_DISAGREE`` bit per
+       zone and ``IRQ_STATUS.POLARITY``, which flips leave clear. A W1C write
+       clears only its bit, counter writes clear, ``IRQ_ENABLE`` bit 8 drives
+       ``o_irq``, ``POL_EFFECTIVE`` reads its input and refuses writes, and
+       ``CONFIG.REC_VERSION`` matches the header. The clinical variant reads
+       0 everywhere and drops the events.
+     - Automatic polarity, Counters, Interrupts
+   * - ``test_polarity_group``
+     - Every field of ``POL_CTRL`` and ``POL_LOCK`` and ``POL_FLOOR`` reaches
+       its ``frame_cfg_t`` member, the three shadows are refused and unchanged
+       while the frame commit is pending and written again after every owner
+       has taken it. The clinical variant keeps no bit.
+     - Automatic polarity, Frame group
 
 Frame path tests
 ----------------
@@ -1237,9 +1293,10 @@ that was last written to it.
        k + 1. The zone sums sum_w and sum_z and the below-threshold flags of
        each record equal those of the events that the stimulus places in its
        frame by word order, and a frame without events has every zone word 0
-       and the low-count flag. The limit and the drain hold at every beat. In
-       the total-body variant every beat with two tags closes two frames, and
-       the beat behind each of them but the last must wait at the drain.
+       apart from the polarity bits, and the low-count flag. The limit and the
+       drain hold at every beat. In the total-body variant every beat with two
+       tags closes two frames, and the beat behind each of them but the last
+       must wait at the drain.
      - Scans and frames, Record layout, DR-2
    * - ``test_two_closes_after_block_end``
      - The model and frame group of ``test_frames_in_flight_paired_tags`` with
@@ -1617,6 +1674,190 @@ suite seed (``--seed``) other than 1 gives every test new stimulus.
        end. A scan that makes no progress for 20,000 cycles fails the test.
      - Reset, CR-27
 
+Automatic polarity tests
+------------------------
+
+The automatic polarity tests run in the total-body variant (suites
+``top_polarity_total_body`` and ``top_polarity_auto_total_body``), and the
+clinical variant has one test of its own (``top_polarity_fields_clinical``).
+Every vector, flip, disagreement, lock flag and window clear is compared with
+the bit-exact model through the markers, the inline gate of every event, the
+polarity and disagreement bits of every trace record, ``POL_EFFECTIVE``, the
+two counters, ``POL_DISAGREE`` and ``IRQ_STATUS``. The phantom scans load the
+transaxial table of ``TransaxialTable`` and place each event's crystal pair so
+that pos_y follows its source. Their sources move in y with the breath, the
+same way in every zone, while zones 1, 2, 5, 8, 11 and 14 move axially against
+it, so their true polarity is 1 with ``REF_SIGN`` 0. Axial and AP drift have
+opposite signs, which alternate from zone to zone (DR-23). They run prediction
+of order 3 and equal-count gating with a window of 32 frames, 16 events per
+zone per one-tag frame and 10% randoms.
+
+The directed tests use the tables of ``phantom/directed.py``. With exactly
+256 prompts in a zone its cod is the sum of their positions, so every cod and
+cod_y is placed exactly. ``BASELINE`` 0 makes a and v the changes of cod and
+cod_y from the last valid frame. ``SignPlan`` picks each frame's positions so
+that Sav has a chosen sign at K = 0, and ``solve_moments`` finds the a and v
+of two updates at K = 1 whose three moments take chosen values after a common
+shift of 23, the largest there is. The model decides every expected value, and
+each test also asserts from the model that its frames reached the intended
+edge, run or flip.
+
+.. list-table:: ``dv/top/test_polarity.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_lock_phantom``
+     - 200 phantom frames started with ``POLARITY`` wrong in zones 2, 3, 5,
+       8, 11 and 14, every zone taking part, a lock phase of 60 frames, K 4,
+       HOLD 4, RHO2 40.
+     - Every record from the end of the lock phase on carries the true vector,
+       which ``POL_EFFECTIVE`` also reads. Flips fall in the lock phase and
+       take exactly the wrong zones. No disagreement. The window takes no frame
+       in the lock phase, every lock frame carries the learning flag, and the
+       window fills once after it and is never emptied. At least 99% of the
+       frames get the float twin's gates, which use the model's vector. The
+       frame of each flip and the agreement are printed.
+     - Automatic polarity, DR-22, DR-23
+   * - ``test_noise_zone_floor``
+     - 160 phantom frames in which zones 4, 9 and 14 have no AP motion, the
+       whole scan in the lock phase, K 4, HOLD 4, RHO2 26 and a floor of
+       2.4 x 10^8 between the noise zones' Svv and the others'.
+     - The noise zones make no test and never flip, every other zone makes a
+       test in more than half the frames, and the vector ends true. A copy of
+       the model without the floor must let the noise zones make tests, so
+       the floor is what stops them.
+     - DR-24
+   * - ``test_disagree_rearm``
+     - The lock phantom with a lock phase of 40 frames, then from frame 80 a
+       second phantom in which zones 8 and 11 move with the AP motion and
+       zone 3 against it. ``IRQ_ENABLE.POLARITY`` set. After 140 frames a
+       frame commit with ``REARM`` set.
+     - Only zones 3, 8 and 11 disagree, only between the lock phases, and the
+       vector does not change there. ``CNT_POL_DISAGREE``, ``POL_DISAGREE``,
+       ``IRQ_STATUS.POLARITY`` and ``o_irq`` follow. One frame re-arms, its
+       lock phase lasts 40 frames, the three zones flip to the new truth in
+       it, and the window is emptied exactly once, at the re-arm. W1C clears
+       the sticky bits and the interrupt.
+     - Automatic polarity, Interrupts
+   * - ``test_edges_directed``
+     - Fifteen scans of zone 0 alone at K 1 and HOLD 1, each of three valid
+       frames and one below threshold: the rho^2 test at equality (RHO2 225,
+       c = -15m, pa = pv = 16m, every moment's top bit set after the shift of
+       23), RHO2 one above, c one nearer 0, the polarity already right,
+       ``REF_SIGN`` 1, Svv and Saa each at the floor and one below it (the
+       other variance near 2^42, a shift of 17), a floor of 2^32 - 1 against
+       moments near 2^45, a zero covariance with ``POLARITY`` 1, and pv and
+       pa each at 2^12 and one below after the shift of 23 (RHO2 128).
+     - The model makes the test, rejects it at the strength, at the floor or
+       at the shifted variance, or finds Sav = 0 as planned, with the planned
+       margin. The flip happens exactly where the test is made and wrong, seen
+       in the record of the fourth frame and ``POL_EFFECTIVE``.
+     - DR-26, DR-24, Automatic polarity (shifted variance)
+   * - ``test_hold_and_k_ends``
+     - K 0 with HOLD 255 in four zones: a plain run of wrong frames, one with
+       a right frame after 100, one with a below-threshold frame after every
+       10 wrong ones and one with a frame of Sav = 0 after every 12. Then K 15
+       for 40 frames and a commit of K 0 in the scan, and last HOLD 0.
+     - Flips at frames 255, 280 and 276 and none in the broken run. No test
+       at K 15, a test in the first frame at K 0. HOLD 0 flips on each wrong
+       frame.
+     - Automatic polarity (HOLD, K, w)
+   * - ``test_commit_meets_flip``
+     - K 0, HOLD 1, four zones. Zones 0, 1 and 2 decide a flip in frame 6,
+       zone 0 its second. A commit stamped on frame 7 changes ``POLARITY[0]``
+       and ``POLARITY[3]`` and clears ``AUTO[1]``, and a commit stamped on
+       frame 12 sets ``AUTO[1]`` again.
+     - The vector of frame 7 is 1101 (the commit wins in zones 0 and 1, zone
+       2 flips). Both overridden flips stay counted. Zone 1 flips again after
+       it rejoins.
+     - DR-25, Ordering
+   * - ``test_no_second_lock``
+     - Zone 0 at K 0, HOLD 1 and LEN 4 with equal-count gating and a window
+       of 64 frames. A commit stamped on frame 11 raises LEN to 1,000 with
+       ``REARM`` clear, and frame 11 is wrong. A commit stamped on frame 17
+       sets ``REARM`` with LEN 4, and frame 17 is wrong.
+     - Lock frames are 0 to 3 and 17 to 20 only, although L is below the
+       raised LEN at frame 11. Frame 11 raises a disagreement and keeps the
+       polarity, frame 17 flips. The window takes every frame from 4 to 16
+       and is emptied only at the re-arm. ``POL_DISAGREE``,
+       ``CNT_POL_DISAGREE``, ``CNT_POL_FLIP`` and ``POL_EFFECTIVE`` read 1.
+     - Automatic polarity (lock-done flag), Learning window
+   * - ``test_coarse_variance``
+     - Zone 0 alone, 28 updates with axial steps of +-2^21 (period 2) and
+       transaxial steps of +-2^11 (period 4), so Saa is about 2^20 times Svv
+       and the true correlation is 0. K 2, RHO2 16, ``POL_FLOOR`` 1,000,
+       HOLD 1, the whole scan in the lock phase.
+     - Every test after warm-up is rejected at the shifted variance (shift
+       above 0, pv below 2^12, pa not), and the zone never flips. The shifted
+       moments alone would pass RHO2 and be wrong in at least four frames,
+       which the test asserts, so the limit is what stops the flips.
+     - Automatic polarity (shifted variance)
+   * - ``test_restart_and_reset``
+     - A phantom scan with a lock phase of 100 frames in which zones 2 and 3
+       leave the feature at frame 25 and return at frame 35, a disable at
+       frame 90 and a new scan, a reset of 3 cycles at frame 40 of that scan
+       with a beat, a write and a read in the first cycle after it, and a
+       third scan after the reset.
+     - Zones 2 and 3 hold ``POLARITY`` while out and lock again after their
+       return. Each scan starts from ``POLARITY`` in a lock phase and ends
+       true. After the reset every polarity register reads 0.
+     - Automatic polarity, Reset
+
+``dv/top/test_polarity_auto.py`` runs the marker latency, input ready and
+agreement tests again with automatic polarity in every zone, as subclasses
+that set ``auto_polarity`` of ``FwTest``. The shadows are written, with the
+transaxial table of ``TransaxialTable``, before the test body, whose first
+frame commit makes them active. The latency and ready tests use K 0, HOLD 1,
+no floor, RHO2 0 and the whole scan in the lock phase, so every zone tests in
+every valid frame and flips on every wrong one. The agreement tests use K 2,
+HOLD 2 and a lock phase of 24 frames, after which the window learns.
+
+.. list-table:: ``dv/top/test_polarity_auto.py``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Test it repeats
+   * - ``test_marker_latency_auto``
+     - ``test_marker_latency``
+   * - ``test_latency_order8_auto``
+     - ``test_latency_order8``
+   * - ``test_latency_short_frames_auto``
+     - ``test_latency_short_frames``
+   * - ``test_two_closes_after_block_end_auto``
+     - ``test_two_closes_after_block_end``
+   * - ``test_ready_rule_auto``
+     - ``test_ready_rule``
+   * - ``test_ready_rule_order8_auto``
+     - ``test_ready_rule_order8``
+   * - ``test_gate_agreement_auto``
+     - ``test_gate_agreement``
+   * - ``test_gated_full_rate_auto``
+     - ``test_gated_full_rate``
+
+.. list-table:: ``dv/top/test_polarity_fields.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_polarity_fields_clinical``
+     - All ones written to ``POL_CTRL``, ``POL_LOCK``, ``POL_FLOOR``,
+       ``POL_DISAGREE`` and ``IRQ_ENABLE``, the counters cleared, then a trace
+       scan of 40 frames with ``POLARITY`` 0110 and a frame commit in it
+       followed by a write of ``POL_CTRL``.
+     - ``CONFIG.REC_VERSION`` is 0, every polarity register reads 0 and
+       ``IRQ_ENABLE`` keeps bit 8 clear. The write while the commit is pending
+       gives SLVERR. Every frame combines with ``POLARITY``, and no record
+       carries a polarity or disagreement bit.
+     - Automatic polarity (clinical)
+
 Gate testbench
 --------------
 
@@ -1627,8 +1868,10 @@ against them first. Items are presented with random gaps, and marker requests
 are taken with random backpressure. Each marker request and each frame result
 is compared with ``GateStage``, in order. A configuration change travels with
 a new epoch on the next item, and an abort item starts a new scan.
-``o_reject`` pulses are counted against the frames with a flag set.
-``HIST_SHIFT`` is driven only when ``frame_cfg_t`` has a ``hist_shift`` field,
+``o_reject`` pulses are counted against the frames with a flag set. Every
+item carries random polarity and disagreement vectors, which the frame result
+must carry. The lock flag of an item keeps it out of the learning window of
+``GateStage``. ``HIST_SHIFT`` is driven only when ``frame_cfg_t`` has a ``hist_shift`` field,
 and each test logs which shifts it ran.
 
 .. list-table:: ``dv/unit/gate/test_gate.py``
@@ -1674,6 +1917,14 @@ and each test logs which shifts it ran.
        threshold moves into the high half, and every marker and result
        equals the model.
      - Learning window (upper end and clamp of ``WINDOW_LEN``)
+   * - ``test_lock_frames``
+     - Modes 1, 2 and 0 with a window of 12 frames. Each scan has a lock
+       phase of 20 frames at its start and a second one behind a window
+       clear, as a re-arm gives, with some clears and low-count frames inside
+       the lock phases. Besides the model, the learning flag of every frame
+       must follow the rule alone: set until 12 frames outside a lock phase
+       have been admitted since the last clear.
+     - Automatic polarity (lock phase), Learning window
 
 Breathing model tests
 ---------------------
@@ -2309,7 +2560,8 @@ The trace writer testbench (``dv/unit/trace``) drives ``fw_trace`` in both
 variants (suites ``trace_clinical`` and ``trace_total_body``). A frame source
 presents closes (two in one beat now and then in the total-body variant),
 zone results with random sums, centers and below-threshold flags, abort items
-between frames, and frame results, in the order of the unit interface table
+between frames, and frame results with random polarity and disagreement
+vectors, in the order of the unit interface table
 and with up to 1 + LANES frames between close and frame result, the most that
 the Input hold of the specification lets into the frame path. The host memory is an AXI4 write slave
 written in the test with random ready on AW and W, random ``BVALID`` delay,
@@ -2381,7 +2633,8 @@ AXI4, never from the design:
      - Reset
    * - ``test_header_layout``
      - The record layout macros of the register header against the record
-       built from the specification's tables.
+       built from the specification's tables, the polarity and disagreement
+       bits of the last zone word included.
      - Register header
 
 QR array testbench
@@ -2598,6 +2851,33 @@ run.
        theta and the kept flag of each block end and the pivot report are
        checked as well.
 
+Prediction unit testbench
+-------------------------
+
+The prediction unit testbench (``dv/unit/pred``) drives ``fw_pred`` whole in
+both variants (suites ``pred_clinical`` and ``pred_total_body``). It loads a
+random theta into every context through the full reset port, and for each
+frame writes random operands for every step and tap of every context, hands
+over the model frame with a random set of fresh contexts and then presents
+the frame sample. Chat, Ahat and the residual are compared with the
+prediction rule and the combination of the specification written out in
+Python. The frame group changes every six frames with random zone enables,
+weights and delay.
+
+.. list-table:: ``dv/unit/pred/test_pred_frame.py``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Drives and checks
+   * - ``test_frame_polarity_vector``
+     - 24 frames, each with its own random polarity vector and ``POLARITY`` of
+       the frame group random and unrelated to it (once its complement). Chat
+       and Ahat of frame k must use the vector of frame k, and the residual of
+       frame k + 1 the Chat1 formed with it. At least half of the frames must
+       give a Chat that ``POLARITY`` would have changed, and the vector must
+       leave with the frame sample unchanged.
+
 QR array smoke testbench
 ------------------------
 
@@ -2735,6 +3015,18 @@ collect no cover points.
    * - ``top.frame.inline_gate_by_count``
      - as above
      - Gate count and inline gate of each closed frame
+   * - ``top.polarity.events``
+     - flip, rejected at the rho2 edge, rejected at the floor edge, rejected
+       by the shifted variance, rejected at the shifted variance edge, broken
+       run, disagreement after the lock, LEN raised after the lock, commit
+       meets a flip
+     - Each closed frame of the model: a flip decided, a test that would pass
+       with RHO2 one lower, a floor rejection that would pass with
+       ``POL_FLOOR`` one lower, a test stopped by a shifted variance below
+       2^12, the same with that variance at 2^12 - 1, a right test that
+       clears a run of wrong frames, a disagreement, a frame outside the lock
+       phase with L below LEN, and a commit that sets a zone whose flip the
+       frame before decided
 
 The ingress testbench adds one cover point of its own, in
 ``dv/unit/ingress/test_ingress.py``.
@@ -2819,6 +3111,20 @@ when missed.
        ``MIN_COUNT`` = 2^31.
    * - ``test_polarity_flip``, ``test_commit_random_midscan``
      - All three flips, and at least 8 commits, reach a frame.
+   * - ``test_noise_zone_floor``
+     - Without the floor the noise zones make tests, and with it every moving
+       zone tests in more than half the frames.
+   * - ``test_edges_directed``
+     - Each scan reaches its planned verdict and margin, the rho^2 cases at a
+       common shift of 23 with both variances at or above 2^22 after it.
+   * - ``test_hold_and_k_ends``
+     - 25 below-threshold frames and 21 frames without a test inside the runs.
+   * - ``test_no_second_lock``
+     - The commit that raises LEN is stamped on frame 11 with L below the new
+       LEN, and the re-arm on frame 17.
+   * - ``test_coarse_variance``
+     - Saa / Svv between 2^19 and 2^21, and at least four frames whose
+       shifted moments alone would pass RHO2 and be wrong.
    * - ``test_hysteresis``
      - Held frames, ups and downs through all eight gates, and restarts that
        differ from a hysteresis step.

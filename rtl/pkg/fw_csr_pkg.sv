@@ -35,6 +35,7 @@ package fw_csr_pkg;
   localparam int TRACE_BASE_ALIGN = 12;
   localparam int HIST_SHIFT_W = 4;
   localparam int TOF_CTRL_W = 32;
+  localparam int POL_FLOOR_W = 32;
   localparam int MIN_GATES = 2;
   localparam int MIN_BLOCK_LEN = 4;
   localparam int MAX_BLOCK_LEN = 1024;
@@ -91,16 +92,21 @@ package fw_csr_pkg;
   localparam int SLOT_RING_COUNT = slot_of(REG_RING_COUNT, REG_ID);
   localparam int SLOT_XTAL_COUNT = slot_of(REG_XTAL_COUNT, REG_ID);
   localparam int SLOT_INLINE_GATE = slot_of(REG_INLINE_GATE, REG_ID);
+  localparam int SLOT_POL_EFFECTIVE = slot_of(REG_POL_EFFECTIVE, REG_ID);
+  localparam int SLOT_POL_DISAGREE = slot_of(REG_POL_DISAGREE, REG_ID);
 
   localparam logic [CONTROL_SLOTS-1:0] CONTROL_WRITABLE = CONTROL_SLOTS'(
       (1 << SLOT_CTRL) | (1 << SLOT_COMMIT) | (1 << SLOT_IRQ_STATUS) | (1 << SLOT_IRQ_ENABLE) |
-      (1 << SLOT_RING_COUNT) | (1 << SLOT_XTAL_COUNT));
+      (1 << SLOT_RING_COUNT) | (1 << SLOT_XTAL_COUNT) | (1 << SLOT_POL_DISAGREE));
   localparam logic [CONTROL_SLOTS-1:0] CONTROL_READABLE = CONTROL_WRITABLE | CONTROL_SLOTS'(
       (1 << SLOT_ID) | (1 << SLOT_CONFIG) | (1 << SLOT_STATUS) | (1 << SLOT_TIME_LO) |
-      (1 << SLOT_TIME_HI) | (1 << SLOT_FRAME) | (1 << SLOT_INLINE_GATE));
+      (1 << SLOT_TIME_HI) | (1 << SLOT_FRAME) | (1 << SLOT_INLINE_GATE) |
+      (1 << SLOT_POL_EFFECTIVE));
 
   // counter slots
   localparam int SLOT_CNT_ABORT = slot_of(REG_CNT_ABORT, REG_CNT_KEEP);
+  localparam int SLOT_CNT_POL_FLIP = slot_of(REG_CNT_POL_FLIP, REG_CNT_KEEP);
+  localparam int SLOT_CNT_POL_DISAGREE = slot_of(REG_CNT_POL_DISAGREE, REG_CNT_KEEP);
   localparam int SLOT_GATE_EVENTS = slot_of(REG_GATE_EVENTS, REG_CNT_KEEP);
 
   // frame group slots
@@ -122,6 +128,9 @@ package fw_csr_pkg;
   localparam int SLOT_RATE_CTRL = slot_of(REG_RATE_CTRL, REG_FRAME_LEN);
   localparam int SLOT_HIST_SHIFT = slot_of(REG_HIST_SHIFT, REG_FRAME_LEN);
   localparam int SLOT_TOF_CTRL = slot_of(REG_TOF_CTRL, REG_FRAME_LEN);
+  localparam int SLOT_POL_CTRL = slot_of(REG_POL_CTRL, REG_FRAME_LEN);
+  localparam int SLOT_POL_LOCK = slot_of(REG_POL_LOCK, REG_FRAME_LEN);
+  localparam int SLOT_POL_FLOOR = slot_of(REG_POL_FLOOR, REG_FRAME_LEN);
   localparam int SLOT_THRESHOLD = slot_of(REG_THRESHOLD, REG_FRAME_LEN);
   localparam int SLOT_WEIGHT = slot_of(REG_WEIGHT, REG_FRAME_LEN);
   localparam int SLOT_ZONE_LO = slot_of(REG_ZONE_LO, REG_FRAME_LEN);
@@ -174,6 +183,22 @@ package fw_csr_pkg;
   ) << RATE_CTRL_HYST_LSB) | (ones(
       RATE_CTRL_SMOOTH_W
   ) << RATE_CTRL_SMOOTH_LSB);
+  localparam logic [DATA_W-1:0] POL_CTRL_MASK = (ones(
+      POL_CTRL_AUTO_W
+  ) << POL_CTRL_AUTO_LSB) | bit_at(
+      POL_CTRL_REARM
+  ) | bit_at(
+      POL_CTRL_REF_SIGN
+  ) | (ones(
+      POL_CTRL_K_W
+  ) << POL_CTRL_K_LSB);
+  localparam logic [DATA_W-1:0] POL_LOCK_MASK = (ones(
+      POL_LOCK_LEN_W
+  ) << POL_LOCK_LEN_LSB) | (ones(
+      POL_LOCK_HOLD_W
+  ) << POL_LOCK_HOLD_LSB) | (ones(
+      POL_LOCK_RHO2_W
+  ) << POL_LOCK_RHO2_LSB);
   localparam logic [DATA_W-1:0] HOST_PUSH_MASK = (ones(
       HOST_PUSH_CONTEXT_W
   ) << HOST_PUSH_CONTEXT_LSB) | bit_at(
@@ -187,8 +212,14 @@ package fw_csr_pkg;
       TAP_NEGATE
   );
 
-  // implemented bits of each slot; a slot without bits is unmapped
-  function automatic logic [DATA_W-1:0] frame_mask(int slot, int zones);
+  // automatic polarity is built in the total-body variant only
+  function automatic logic polarity_of(int variant);
+    return variant == VARIANT_TOTAL_BODY;
+  endfunction
+
+  // implemented bits of each slot; a slot without bits is unmapped, except that the automatic
+  // polarity slots stay mapped with no bits where polarity is not built
+  function automatic logic [DATA_W-1:0] frame_mask(int slot, int zones, logic polarity);
     logic [DATA_W-1:0] mask;
     mask = '0;
     if (slot == SLOT_FRAME_LEN) begin
@@ -216,6 +247,12 @@ package fw_csr_pkg;
       mask = ones(HIST_SHIFT_W);
     end else if (slot == SLOT_TOF_CTRL) begin
       mask = ones(TOF_CTRL_W);
+    end else if (slot == SLOT_POL_CTRL) begin
+      mask = polarity ? POL_CTRL_MASK : '0;
+    end else if (slot == SLOT_POL_LOCK) begin
+      mask = polarity ? POL_LOCK_MASK : '0;
+    end else if (slot == SLOT_POL_FLOOR) begin
+      mask = polarity ? ones(POL_FLOOR_W) : '0;
     end else if (slot >= SLOT_THRESHOLD && slot < SLOT_THRESHOLD + MAX_GATES - 1) begin
       mask = ones(AMP_W);
     end else if (slot >= SLOT_WEIGHT && slot < SLOT_WEIGHT + MAX_ZONES) begin
@@ -343,8 +380,12 @@ package fw_csr_pkg;
     return target;
   endfunction
 
+  function automatic logic frame_mapped(int slot, int zones);
+    return frame_mask(slot, zones, 1'b1) != '0;
+  endfunction
+
   function automatic logic counter_mapped(int slot);
-    return slot <= SLOT_CNT_ABORT || (slot >= SLOT_GATE_EVENTS && slot < COUNTER_SLOTS);
+    return slot <= SLOT_CNT_POL_DISAGREE || (slot >= SLOT_GATE_EVENTS && slot < COUNTER_SLOTS);
   endfunction
 
 endpackage
