@@ -275,7 +275,7 @@ reduced size keeps all of its distinct paths there.
 | `fw_geom_table` | `geom_table` (ring table at four reads), and `geom` (both tables at two reads) |
 | `fw_codacc` | `codacc` |
 | `fw_div` | `div` |
-| `fw_cond`, `fw_cond_zone`, `fw_cond_coef`, `fw_cond_biquad`, `fw_cond_weight` | `cond` |
+| `fw_cond`, `fw_cond_zone`, `fw_cond_coef`, `fw_cond_biquad`, `fw_cond_weight`, `fw_cond_polarity` | `cond` (`fw_cond_polarity` and the changes to `fw_cond` and `fw_cond_zone` not yet laid out) |
 | `fw_qr_cordic`, `fw_qr_scale`, `fw_qr_comp` | `cordic_vec`, `cordic_rot` |
 | `fw_qr_sched` | `qr_sched` |
 | `fw_qr_taps` | `qr_taps` |
@@ -316,16 +316,16 @@ standard cells and macros in the core.
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only), and the same figures from `make pnr-qr_sched` on 19cf2fe with the budget of `i_pair_pop` raised to 850 ps |
 | `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | 20.1 | 0 | 0 | `make pnr-ingress` on de02475, after the drain rule of the input hold |
 | `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | 24.4 | 0 | 0 | `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
-| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b (no change to `fw_cond` since) |
-| `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b (no change to `fw_csr` since) |
+| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b. Automatic polarity changed the unit later (55,342 cells after synthesis), and it has not been laid out again |
+| `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
 | `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
-| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | 18.5 (18.5 at the macro pins) | 0 | 0 | `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (no change to `fw_pred` or its budgets since) |
+| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | 18.5 (18.5 at the macro pins) | 0 | 0 | `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
-| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b (no change to `fw_trace` since) |
+| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
 | `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
 | `cordic_rot` | 41,533 | 40,431 | 0 | 19,050.6 | 30.3% | 239.5 | 12.7 | 0 | 0 | `make pnr-cordic_rot` on acd325b, the third attempt and the first at 30% (no change to `fw_qr_cordic` or its constraints since), also by `make -C syn retime-cordic_rot` on 2132b8d |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
-| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | 11.1 (11.1 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (no change to `fw_gate` since) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
+| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | 11.1 (11.1 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (the lock flag of automatic polarity changed the unit later, and it has not been laid out again) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -338,7 +338,7 @@ only constants or unread outputs at its ports would remove.
 | `fw_geom` | 32,287 | 103,606 | 0, 24 | `make -C syn synth-unit UNIT=fw_geom VARIANT=0/1` on ded51b7 (since then the unit gained the `ZONES`, `LANES` and `NEWTON_STEPS` parameters, at their defaults, and their bound checks) |
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
-| `fw_cond` | 55,824 | 45,593 | 6, 14 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 5db173b, and the synthesis step of `make pnr-cond` (the same flow and constraints) on 5db173b for the total-body variant |
+| `fw_cond` | 55,788 | 55,342 | 6, 16 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 9e89e08 and `VARIANT=1` on a4b3541, with automatic polarity. Before it, 55,824 and 45,593 (14 macros) on d1345a6 by the same target. The clinical build holds none of the polarity logic |
 | `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 5db173b, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
 | `fw_pred` | 38,517 | 43,455 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b, and the synthesis step of `make pnr-pred` on f4bcbff for the total-body variant |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
