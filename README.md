@@ -46,11 +46,20 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
 - Per-zone 48-bit sums in two frame banks with exclusive ownership and bank credits, one
   carry-split adder per zone sum shared by whichever bank is open. Input ready comes from flops
   and the output-ready pass-through only, and the input is held while more than one frame is in
-  process, so a marker has at most one frame ahead of it from an earlier beat.
+  process and, after a beat that closes two frames, until no frame is in process, so a marker has
+  at most one frame ahead of it from an earlier beat and that frame never shares its beat with
+  another.
 - One shared pipelined divider for centers of distribution and the model's solve ratios.
 - Conditioning per zone on one shared datapath with its state in register files: hold, baseline
   removal, up to four biquads with the coefficient set chosen by the breathing-rate bin, a per-set
   padding delay, polarity and the weighted combination into one amplitude.
+- Automatic polarity in the total-body variant: per zone, leaky means, variances and covariance of
+  the baseline-removed axial signal and the transaxial signal on one shared 24 x 24 Booth
+  multiplier, a correlation test against rho^2 with a variance floor and one common shift, flips
+  after HOLD wrong frames in a lock phase at the scan start (during which the learning window takes
+  no frame), and after it a sticky disagreement bit, a counter and an interrupt. A commit can
+  re-arm the lock. Each frame's polarity vector travels with it to the prediction, the status
+  registers and the trace record.
 - QR-RLS breathing model per zone (`fw_qrarr`): one vectoring and two rotation CORDIC pipelines
   of 24 iterations with constant gain compensation, six context RAM banks, order 1 to 8, blocks of
   4 to 1,024 samples, optional forgetting, covariance resetting to [sigma0 I | sigma0 theta],
