@@ -413,6 +413,23 @@ again on it and pass). The commits after f4bcbff change no RTL.
 Each line gives the issue and its reason. Failing tests stay in their suites and are listed with
 their failing case in `dv/known_failures.txt`, so `make test` reports them as known.
 
+- Automatic polarity adds 9,749 cells to the total-body `fw_cond` (45,593 on d1345a6 to 55,342 on
+  a4b3541, `make -C syn synth-unit UNIT=fw_cond VARIANT=1`) against the 8,000 allowed, after two
+  attempts (12,683 cells added, then 9,523 with the rho^2 edge built serially, the means on the
+  shared adder and narrower multiplexers). The review fixes added 226 more. The shared 24 x 24
+  multiplier, the rho^2 edge, the common shift and the adders take most of it, and every shared
+  unit is busy in every cycle of its five-cycle issue grid.
+- Automatic polarity adds 8 cycles to the conditioning of a frame at 16 zones with four biquad
+  sections, but 26, 44, 63 and 64 cycles with three, two, one and no sections, against 20, because
+  the unit takes a zone every five cycles and the shorter filter no longer hides it. The frame is
+  then still conditioned within 102 cycles, less than with four sections. The test
+  `cond_polarity::test_polarity_latency_every_rate` fails and is listed in `dv/known_failures.txt`.
+  Taking a zone every two cycles would need two more sets of Booth rows, which the cell count
+  above does not allow.
+- The units changed by automatic polarity (`fw_cond`, `fw_csr`, `fw_pred`, `fw_gate`, `fw_trace`)
+  have not been laid out again, and the full block has not been synthesized or run at gate level
+  since (Layout, sign-off table). A change of `POL_CTRL.AUTO` resets the model contexts of the
+  zone like a change of `POLARITY`, although the model fits the zone signal before polarity.
 - `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its
   budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
   cells, then the four taps of one step on one shared Booth tree). `fw_pred_step` alone is 23,931
