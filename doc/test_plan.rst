@@ -304,7 +304,10 @@ once in ``build/sim/models`` (the top-level suites use two, one per variant). A
 model of one suite is built in that suite's folder. Builds and runs wait in one
 queue, longest first, by the wall times in ``dv/run_times.txt``. The order
 changes no result. Every run writes its own times to ``build/sim/run_times.txt``
-in the same form, so the table can be refreshed from a full run.
+in the same form, so the table can be refreshed from a full run. The
+per-cycle code of each model is compiled at ``-O2`` and the rest of the model
+at Verilator's ``-Os``. ``--quick-build`` keeps ``-Os`` for the per-cycle code
+too, which builds faster and suits short runs.
 ``python3 dv/run_tests.py --list`` lists the suites, and a suite or one test
 (``suite::test``) can be named on the command line.
 
@@ -3466,13 +3469,16 @@ waived.
 ``scripts/mutants.py draw`` adds rows for one unit. It splits the unit's
 candidate lines into control and data lines by keyword, picks half of the
 unit's share from each with ``shuf`` on a fixed random source, and takes the
-first operator of a fixed list that applies to the line. Rows are only ever
+first operator of a fixed list that applies to the line. ``--lines`` keeps only
+the candidate lines in the given ranges of a file, so that a draw for a new
+feature falls on the lines that the feature added. Rows are only ever
 appended, and an id is never reused.
 
 ``make mutants`` runs ``scripts/mutants.py run`` with one row per job and as
-many jobs as the machine has cores. Each row is applied to a copy of ``rtl``
-in ``build/mutants``, and its test is run on that copy with
-``dv/run_tests.py --rtl-root --no-coverage``. The fault is applied only where
+many jobs as the machine has cores, and ``.ci/run`` gives it a quarter of them
+while the suites run beside it. Each row is applied to a copy of ``rtl`` in
+``build/mutants``, and its test is run on that copy with ``dv/run_tests.py
+--rtl-root --no-coverage --quick-build``. The fault is applied only where
 the row's line still holds the old text exactly. When edits have moved the
 line, the row fails as ``line moved`` and is never looked for elsewhere.
 ``scripts/mutants.py narrow`` then moves the line number of each row to where
@@ -3767,6 +3773,54 @@ irregular flag, and when the row was last run no test of
      - ``top_frame_clinical::test_cod_sums_exact``
      - proved
      - 183
+   * - 45
+     - ``fw_cond_polarity``
+     - control
+     - ``cond_polarity::test_polarity_edges``
+     - killed
+     - 11
+   * - 46
+     - ``fw_cond_polarity``
+     - control
+     - ``cond_polarity::test_polarity_commits``
+     - killed
+     - 13
+   * - 47
+     - ``fw_cond_polarity``
+     - control
+     - ``cond_polarity::test_polarity_edges``
+     - killed
+     - 9
+   * - 48
+     - ``fw_cond_polarity``
+     - data
+     - ``cond_polarity::test_polarity_edges``
+     - killed
+     - 12
+   * - 49
+     - ``fw_cond_polarity``
+     - data
+     - ``cond_polarity::test_polarity_edges``
+     - proved
+     - 35
+   * - 50
+     - ``fw_csr``
+     - control
+     - ``csr_ports_total_body::test_polarity_events``
+     - killed
+     - 5
+   * - 51
+     - ``fw_csr_counters``
+     - data
+     - ``csr_ports_total_body::test_polarity_events``
+     - killed
+     - 6
+   * - 52
+     - ``fw_gate``
+     - data
+     - ``gate::test_lock_frames``
+     - killed
+     - 5
 
 .. list-table:: Rows with an equivalence proof or a waiver
    :header-rows: 1
@@ -3850,6 +3904,13 @@ irregular flag, and when the row was last run no test of
      - Equivalent. The extra pass reads and writes one zone past the end of
        the sum arrays, which elaboration drops. ``dv/mutants/m44.ys`` proves
        both copies equal at VARIANT = 0 with the passes of row 19.
+   * - 49
+     - The Booth digit select of the rho^2 edge in ``fw_cond_polarity`` starts
+       from ``'1`` instead of ``'0``.
+     - Equivalent. The digit bits 111 and 000 both select a digit of 0, so
+       only the select wire itself differs. ``dv/mutants/m49.ys`` hides that
+       wire and proves every other point of the two copies equal at ZONES = 4
+       with the passes of row 19.
 
 Row 28 changes ``o_learning`` of ``fw_gate_hist`` between requests, so it is
 proved in ``fw_gate``. ``dv/mutants/m28.sby`` is a miter
