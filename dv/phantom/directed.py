@@ -65,6 +65,22 @@ def _positions(total, low, high):
     return [base + 1] * extra + [base] * (COUNT - extra)
 
 
+def _prompt(pos_z, pos_y, rng):
+    """A prompt at axial position pos_z and lateral position pos_y, its two rings and its two
+    crystals each in random order."""
+    fine, coarse = _split(pos_z, 0)
+    lateral_fine, lateral_coarse = _split(pos_y, POS_Y_LOW)
+    rings = (fine, FINE + coarse)
+    crystals = (lateral_fine, FINE + lateral_coarse)
+    if rng.random() < 0.5:
+        rings = rings[::-1]
+    if rng.random() < 0.5:
+        crystals = crystals[::-1]
+    return event_word(rings[0], crystals[0], rings[1], crystals[1],
+                      tof=rng.randrange(-128, 128), gate=rng.randrange(16),
+                      reserved=rng.randrange(512))
+
+
 def zone_events(cod, cod_y, rng):
     """COUNT prompt event words that give the zone cod and cod_y exactly (TOF shift off)."""
     axial = _positions(cod, 0, POS_Z_TOP)
@@ -73,36 +89,13 @@ def zone_events(cod, cod_y, rng):
     rng.shuffle(order)
     words = []
     for i, position in enumerate(axial):
-        fine, coarse = _split(position, 0)
-        lateral_fine, lateral_coarse = _split(lateral[order[i]], POS_Y_LOW)
-        rings = (fine, FINE + coarse)
-        crystals = (lateral_fine, FINE + lateral_coarse)
-        if rng.random() < 0.5:
-            rings = rings[::-1]
-        if rng.random() < 0.5:
-            crystals = crystals[::-1]
-        words.append(event_word(rings[0], crystals[0], rings[1], crystals[1],
-                                tof=rng.randrange(-128, 128), gate=rng.randrange(16),
-                                reserved=rng.randrange(512)))
+        words.append(_prompt(position, lateral[order[i]], rng))
     return words
 
 
 def plain_events(pos_z, pos_y, count, rng):
     """count prompts at one position, so cod = 256 pos_z and cod_y = 256 pos_y."""
-    fine, coarse = _split(pos_z, 0)
-    lateral_fine, lateral_coarse = _split(pos_y, POS_Y_LOW)
-    words = []
-    for _ in range(count):
-        rings = (fine, FINE + coarse)
-        crystals = (lateral_fine, FINE + lateral_coarse)
-        if rng.random() < 0.5:
-            rings = rings[::-1]
-        if rng.random() < 0.5:
-            crystals = crystals[::-1]
-        words.append(event_word(rings[0], crystals[0], rings[1], crystals[1],
-                                tof=rng.randrange(-128, 128), gate=rng.randrange(16),
-                                reserved=rng.randrange(512)))
-    return words
+    return [_prompt(pos_z, pos_y, rng) for _ in range(count)]
 
 
 def frame_words(frames, start_tag=0):

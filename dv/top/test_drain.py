@@ -3,13 +3,12 @@ from bisect import bisect_left
 import pyuvm
 
 from env.bench import FLAG_M_READY
-from env.uvm import stimulus_seed
 from model import config
 from model.config import FRAME_LIMIT
 from model.frame_path import MODE_FIXED
 from phantom import pack_beats, scripted_words, time_tag_word
 from test_frame import LATENCY_LIMIT
-from test_gating import gating_ctrl, prediction_model
+from test_gating import gating_ctrl
 from test_trace import LimitCheck, LimitWaitTest, ShortFrameTest, block_end_frames
 
 
@@ -86,14 +85,10 @@ class test_drain_after_block_end(ShortFrameTest):
         self.log.info(f"{len(latencies)} markers, largest latency {worst[0]} cycles (frame "
                       f"{worst[1]}), {limit.describe()}")
         bench.check(worst[0] <= LATENCY_LIMIT, f"largest marker latency {worst[0]} cycles")
-        bench.check(len(left) == len(closed) == limit.frames,
-                    f"{len(left)} markers, {len(closed)} frames, {limit.frames} closes")
         if self.lanes == 2:
             bench.check(limit.double_beats == 2 * self.rounds,
                         f"{limit.double_beats} beats closed two frames, {2 * self.rounds} sent")
-        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
-        bench.check(self.checked_slots == len(closed),
-                    f"{self.checked_slots} records checked for {len(closed)} frames")
+        self.check_closes(len(left), len(closed), limit, overflow, drop)
 
 
 @pyuvm.test()
@@ -165,11 +160,7 @@ class test_drain_staggered_block_ends(ShortFrameTest):
                         limit.drained_beats >= self.pairs - 2,
                         f"{limit.double_beats} beats closed two frames, the input was held at "
                         f"the drain behind {limit.drained_beats} of them")
-        bench.check(len(markers) == len(closed) == limit.frames,
-                    f"{len(markers)} markers, {len(closed)} frames, {limit.frames} closes")
-        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
-        bench.check(self.checked_slots == len(closed),
-                    f"{self.checked_slots} records checked for {len(closed)} frames")
+        self.check_closes(len(markers), len(closed), limit, overflow, drop)
 
 
 @pyuvm.test()
@@ -228,8 +219,7 @@ class test_drain_backpressure(ShortFrameTest):
         pairs = doubles = 0
         for phase, backpressure in enumerate(self.phases):
             bench.set_backpressure(backpressure)
-            phantom = self.phantom(self.tags, stimulus_seed(54 + phase),
-                                   4.0 * self.lanes / self.zones, 12.0)
+            phantom = self.phantom_scan(self.tags, 54 + phase)
             beats, count = self.mixed_beats(phantom.words)
             pairs += count
             doubles += self.double_closes(beats)
@@ -262,12 +252,7 @@ class test_drain_backpressure(ShortFrameTest):
             bench.check(limit.limit_frames >= pairs,
                         f"only {limit.limit_frames} frames closed at the limit for {pairs} "
                         f"tag pairs")
-        bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
-                    f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
-                    f"{limit.frames} closes")
-        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
-        bench.check(self.checked_slots == len(frames),
-                    f"{self.checked_slots} records checked in memory for {len(frames)} frames")
+        self.check_closes(len(bench.scoreboard.markers_out), len(frames), limit, overflow, drop)
 
 
 class DrainWaitTest(LimitWaitTest):
@@ -280,9 +265,14 @@ class DrainWaitTest(LimitWaitTest):
     def hold(self):
         return "the drain" if self.lanes == 2 else "the frame limit"
 
-    def paired_frames(self, count, seed):
-        phantom = self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
-        return self.paired_tags(phantom.words)
+    def scan_beats(self, count, seed):
+        return self.paired_tags(self.phantom_scan(count, seed).words)
+
+    def closes(self, count):
+        return 2 * count - 2
+
+    def frames_allowed(self):
+        return FRAME_LIMIT if self.lanes == 1 else 0
 
     def waiting(self, cycle):
         """A beat waits in cycle behind a beat that closed two frames, with a frame in process
@@ -299,22 +289,10 @@ class DrainWaitTest(LimitWaitTest):
         double = last >= 2 and closes[last - 1] == closes[last - 2]
         return double and 0 < bench.model.frames_in_process(cycle) <= FRAME_LIMIT
 
-    def released(self, effect):
-        """The first cycle from effect on in which the waiting beat may be taken."""
-        allowed = FRAME_LIMIT if self.lanes == 1 else 0
-        free = effect
-        while self.bench.model.frames_in_process(free) > allowed:
-            free += 1
-        return free
-
-    def check_pairs(self, first, pairs, label):
-        """The hold over a scan of tag pairs from cycle first on: held at the drain behind at
-        least half of the pairs, or at the frame limit for half of the frames in the clinical
-        variant."""
+    def check_held(self, limit, pairs, label):
+        """Held at the drain behind at least half of the pairs, or at the frame limit for half
+        of the frames in the clinical variant."""
         bench = self.bench
-        limit = LimitCheck(bench, first)
-        limit.check(bench, label)
-        self.log.info(f"{label}: {limit.describe()}")
         if self.lanes == 2:
             bench.check(limit.drained_beats >= pairs // 2,
                         f"{label}: held at the drain behind {limit.drained_beats} of "
@@ -334,33 +312,7 @@ class test_drain_wait_disable(DrainWaitTest):
     seed = 55
 
     async def run(self):
-        bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.paired_frames(16, 55))
-        wait, effect = await self.write_in_wait("CTRL", 1 << config.CTRL_TRACE_ENABLE)
-        await bench.drain()
-
-        free = self.released(effect)
-        taken = next(cycle for cycle, *_ in bench.s_accepted if cycle > effect)
-        self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: waiting "
-                      f"beat free from cycle {free}, taken in cycle {taken}")
-        bench.check(taken >= free,
-                    f"the beat held at {self.hold} was taken in cycle {taken}, before cycle "
-                    f"{free}, the first that allows it after the disable in cycle {effect}")
-        await bench.read_exact("CNT_ABORT")
-        closed = len(bench.model.closed_frames)
-        self.check_pairs(start, 4, "before the disable")
-
-        second = bench.cycle
-        await self.start_scan()
-        self.send(self.paired_frames(12, 56))
-        await self.finish(closed + 2 * 12 - 2)
-        _, overflow, drop = await self.settle()
-        self.check_pairs(second, 12, "after the disable")
-        self.check_records(overflow, drop)
+        await self.disable_in_wait((16, 55), (12, 56), before=4)
 
 
 @pyuvm.test()
@@ -373,17 +325,13 @@ class test_drain_wait_frame_commit(DrainWaitTest):
 
     async def run(self):
         bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.paired_frames(24, 57))
+        start = await self.send_scan(24, 57)
         change = dict(MIN_COUNT=4, GATE_CTRL=gating_ctrl(6, mode=MODE_FIXED, delay=7))
         for index, value in enumerate((-900, -300, 300, 900, 1500)):
             change[f"THRESHOLD{index}"] = value & 0xFFFF
         await bench.write_many(change)
         wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_FRAME)
-        frames = await self.finish(2 * 24 - 2)
+        frames = await self.finish(self.closes(24))
         await bench.wait_commit(1 << config.COMMIT_FRAME)
         _, overflow, drop = await self.settle()
 
@@ -398,7 +346,7 @@ class test_drain_wait_frame_commit(DrainWaitTest):
         bench.check(captured is not None and captured > effect and entry["closed"] is not None,
                     f"frame commit written in cycle {effect}: log {entry}")
         bench.check(len(later) >= 8, f"only {len(later)} frames closed on the new group")
-        self.check_pairs(start, 24, "frame commit")
+        self.check_hold(start, 24, "frame commit")
         self.check_records(overflow, drop)
 
 
@@ -411,29 +359,7 @@ class test_drain_wait_model_commit(DrainWaitTest):
     seed = 58
 
     async def run(self):
-        bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        group = prediction_model(order=6, block_len=6, lags=(1, 3, 6, 10, 18, 30))
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.paired_frames(24, 58))
-        await bench.write_many(group.registers())
-        wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_MODEL)
-        await self.finish(2 * 24 - 2)
-
-        # a zone that never had a valid cod keeps its context running until the scan ends
-        await bench.write("CTRL", 1 << config.CTRL_TRACE_ENABLE, expect=0)
-        await bench.wait_commit(1 << config.COMMIT_MODEL)
-        _, overflow, drop = await self.settle()
-
-        contexts = bench.model.breathing.contexts
-        old = [context.index for context in contexts if context.group.order != group.order]
-        self.log.info(f"model commit in cycle {effect} during the wait from cycle {wait}, "
-                      f"contexts still on the old group {old}")
-        bench.check(not old, f"contexts {old} never took the model group")
-        self.check_pairs(start, 24, "model commit")
-        self.check_records(overflow, drop)
+        await self.model_commit_in_wait(24, 58)
 
 
 @pyuvm.test()
@@ -444,29 +370,4 @@ class test_drain_wait_reset(DrainWaitTest):
     seed = 59
 
     async def run(self):
-        bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        await self.start_scan()
-        self.send(self.paired_frames(16, 59))
-        wait = await self.wait_at_limit()
-
-        # first access on every port in the first cycle it may be accepted
-        bench.set_backpressure(0.0)
-        cycles = int(self.rng.integers(1, 6))
-        await bench.reset_first_access(cycles)
-        self.log.info(f"reset of {cycles} cycles from the wait at {self.hold} in cycle {wait}")
-        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
-        bench.set_backpressure(self.backpressure)
-
-        # tables are kept through reset, but the model starts from nothing
-        await bench.load_ring_table(self.table)
-        await bench.load_padding()
-        await self.order8_setup()
-        await self.start_scan()
-        second = bench.cycle
-        self.send(self.paired_frames(12, 60))
-        await self.finish(2 * 12 - 2)
-        _, overflow, drop = await self.settle()
-        self.check_pairs(second, 12, "after the reset")
-        self.check_records(overflow, drop)
+        await self.reset_in_wait((16, 59), (12, 60))

@@ -527,6 +527,10 @@ class ShortFrameTest(TraceTest):
         await self.commit()
         await self.setup_trace(slots=1024)
 
+    def phantom_scan(self, count, seed):
+        """A phantom scan of count one-tag frames."""
+        return self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
+
     def paired_tags(self, words):
         """Every tag of the scan followed by a second one in the same beat (lane 1 in the
         total-body variant, so the frame between them opens and closes in one beat and takes
@@ -543,6 +547,16 @@ class ShortFrameTest(TraceTest):
             beats += self.tag_pair(time_tag_word(tag), time_tag_word(tag + 1))
             tag += 2
         return beats + pack_beats(events, self.lanes)
+
+    def check_closes(self, markers, frames, limit, overflow, drop):
+        """A marker and a record checked in memory for every frame closed, and no record
+        lost."""
+        bench = self.bench
+        bench.check(markers == frames == limit.frames,
+                    f"{markers} markers, {frames} frames, {limit.frames} closes")
+        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
+        bench.check(self.checked_slots == frames,
+                    f"{self.checked_slots} records checked in memory for {frames} frames")
 
     def tag_pair(self, first, second):
         """Two tag words in one beat, or in two consecutive one-tag beats in the clinical
@@ -588,12 +602,7 @@ class test_frames_in_flight_paired_tags(ShortFrameTest):
         bench.check(stall >= waits and stall > 0,
                     f"CNT_STALL {stall}, {len(limit.waits)} cycles waited over the limit and "
                     f"{len(limit.drain_waits)} at the drain")
-        bench.check(len(bench.scoreboard.markers_out) == len(frames) == limit.frames,
-                    f"{len(bench.scoreboard.markers_out)} markers, {len(frames)} frames, "
-                    f"{limit.frames} closes")
-        bench.check(overflow == 0 and drop == 0, f"{overflow} records lost, {drop} dropped")
-        bench.check(self.checked_slots == len(frames),
-                    f"{self.checked_slots} records checked in memory for {len(frames)} frames")
+        self.check_closes(len(bench.scoreboard.markers_out), len(frames), limit, overflow, drop)
 
     async def paired_scan(self):
         """Order 8 with eight taps, H = 8, every zone and one-tag frames from a phantom whose
@@ -940,9 +949,17 @@ class LimitWaitTest(ShortFrameTest):
     frames_before = 8
     hold = "the frame limit"
 
-    def short_frames(self, count, seed):
-        phantom = self.phantom(count, stimulus_seed(seed), 4.0 * self.lanes / self.zones, 12.0)
-        return phantom.beats(self.lanes)
+    def scan_beats(self, count, seed):
+        """The beats of a phantom scan of count one-tag frames."""
+        return self.phantom_scan(count, seed).beats(self.lanes)
+
+    def closes(self, count):
+        """Frames closed by a scan of count tags."""
+        return count
+
+    def frames_allowed(self):
+        """Frames in process that still let the waiting beat be taken."""
+        return FRAME_LIMIT
 
     def waiting(self, cycle):
         """A beat waits behind a closing beat in cycle, with more than FRAME_LIMIT frames in
@@ -952,6 +969,13 @@ class LimitWaitTest(ShortFrameTest):
         index = bisect_left(log, cycle)
         held = index < len(log) and log[index] == cycle
         return held and bench.model.frames_in_process(cycle) > FRAME_LIMIT
+
+    def released(self, effect):
+        """The first cycle from effect on in which the waiting beat may be taken."""
+        free = effect
+        while self.bench.model.frames_in_process(free) > self.frames_allowed():
+            free += 1
+        return free
 
     async def wait_at_limit(self, limit=200_000):
         bench = self.bench
@@ -971,15 +995,28 @@ class LimitWaitTest(ShortFrameTest):
                     f"{self.hold} from cycle {wait} was taken")
         return wait, effect
 
-    def check_scan(self, first, frame_count, label):
-        """The hold over a scan of short frames from cycle first on: at the limit again for
-        at least half of its frames."""
+    async def send_scan(self, count, seed):
+        """A new scan of count tags. Returns its first cycle."""
+        bench = self.bench
+        bench.track_beats = True
+        await self.order8_setup()
+        await self.start_scan()
+        start = bench.cycle
+        self.send(self.scan_beats(count, seed))
+        return start
+
+    def check_hold(self, first, count, label):
+        """The hold over a scan of count tags from cycle first on."""
         bench = self.bench
         limit = LimitCheck(bench, first)
         limit.check(bench, label)
         self.log.info(f"{label}: {limit.describe()}")
-        bench.check(limit.limit_frames >= frame_count // 2,
-                    f"{label}: only {limit.limit_frames} frames closed at the limit")
+        self.check_held(limit, count, label)
+
+    def check_held(self, limit, frame_count, label):
+        """At the limit again for at least half of the frames."""
+        self.bench.check(limit.limit_frames >= frame_count // 2,
+                         f"{label}: only {limit.limit_frames} frames closed at the limit")
 
     def check_records(self, overflow, drop):
         bench = self.bench
@@ -988,68 +1025,48 @@ class LimitWaitTest(ShortFrameTest):
                     f"{self.checked_slots} of {bench.model.trace_produced} records checked in "
                     f"memory")
 
-
-@pyuvm.test()
-class test_limit_wait_disable(LimitWaitTest):
-    """A disable while a beat waits at the frame limit ends the scan at once. The frames in
-    process still finish, the beat waits until the count allows it, and a new scan follows."""
-
-    seed = 49
-
-    async def run(self):
+    async def disable_in_wait(self, first, second, before=None):
+        """A disable while a beat waits at the hold in a scan of first (tags, seed), and a new
+        scan of second after it. The first scan's hold is checked over before tags, or over
+        every frame it closed."""
         bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.short_frames(24, 49))
+        start = await self.send_scan(*first)
         wait, effect = await self.write_in_wait("CTRL", 1 << config.CTRL_TRACE_ENABLE)
         await bench.drain()
 
-        # the disable does not release the waiting beat before the count allows it
-        free = effect
-        while bench.model.frames_in_process(free) > FRAME_LIMIT:
-            free += 1
+        # the disable does not release the waiting beat before the hold allows it
+        free = self.released(effect)
+        allowed = self.frames_allowed()
+        in_process = f"at most {allowed} frame" if allowed else "no frame"
         taken = next(cycle for cycle, *_ in bench.s_accepted if cycle > effect)
-        self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: at most "
-                      f"{FRAME_LIMIT} frame in process from cycle {free}, beat taken in cycle "
-                      f"{taken}")
+        self.log.info(f"disable in cycle {effect} during the wait from cycle {wait}: "
+                      f"{in_process} in process from cycle {free}, beat taken in cycle {taken}")
         bench.check(taken >= free,
-                    f"the beat held at the limit was taken in cycle {taken}, before cycle "
-                    f"{free}, the first cycle with at most {FRAME_LIMIT} frame in process "
-                    f"after the disable in cycle {effect}")
+                    f"the beat held at {self.hold} was taken in cycle {taken}, before cycle "
+                    f"{free}, the first cycle with {in_process} in process after the disable "
+                    f"in cycle {effect}")
         await bench.read_exact("CNT_ABORT")
         closed = len(bench.model.closed_frames)
-        self.check_scan(start, closed, "before the disable")
+        self.check_hold(start, closed if before is None else before, "before the disable")
 
-        second = bench.cycle
+        count, seed = second
+        restart = bench.cycle
         await self.start_scan()
-        self.send(self.short_frames(16, 50))
-        await self.finish(closed + 16)
+        self.send(self.scan_beats(count, seed))
+        await self.finish(closed + self.closes(count))
         _, overflow, drop = await self.settle()
-        self.check_scan(second, 16, "after the disable")
+        self.check_hold(restart, count, "after the disable")
         self.check_records(overflow, drop)
 
-
-@pyuvm.test()
-class test_limit_wait_model_commit(LimitWaitTest):
-    """A model commit while a beat waits at the frame limit, with a new order and block length.
-    Every context takes it at a later block end or at the end of the scan, and the stream and
-    records stay exact."""
-
-    seed = 50
-
-    async def run(self):
+    async def model_commit_in_wait(self, count, seed):
+        """A model commit with a new order and block length while a beat waits at the hold in
+        a scan of count tags. Every context must take it."""
         bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
         group = prediction_model(order=6, block_len=6, lags=(1, 3, 6, 10, 18, 30))
-        await self.start_scan()
-        start = bench.cycle
-        self.send(self.short_frames(40, 50))
+        start = await self.send_scan(count, seed)
         await bench.write_many(group.registers())
         wait, effect = await self.write_in_wait("COMMIT", 1 << config.COMMIT_MODEL)
-        await self.finish(40)
+        await self.finish(self.closes(count))
 
         # a zone that never had a valid cod keeps its context running until the scan ends
         await bench.write("CTRL", 1 << config.CTRL_TRACE_ENABLE, expect=OKAY)
@@ -1061,8 +1078,57 @@ class test_limit_wait_model_commit(LimitWaitTest):
         self.log.info(f"model commit in cycle {effect} during the wait from cycle {wait}, "
                       f"contexts still on the old group {old}")
         bench.check(not old, f"contexts {old} never took the model group")
-        self.check_scan(start, 40, "model commit")
+        self.check_hold(start, count, "model commit")
         self.check_records(overflow, drop)
+
+    async def reset_in_wait(self, first, second):
+        """A reset while a beat waits at the hold in a scan of first (tags, seed), with a
+        first access on every port right after it, and a new scan of second from the reset
+        state."""
+        bench = self.bench
+        await self.send_scan(*first)
+        wait = await self.wait_at_limit()
+
+        # first access on every port in the first cycle it may be accepted
+        bench.set_backpressure(0.0)
+        cycles = int(self.rng.integers(1, 6))
+        await bench.reset_first_access(cycles)
+        self.log.info(f"reset of {cycles} cycles from the wait at {self.hold} in cycle {wait}")
+        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
+        bench.set_backpressure(self.backpressure)
+
+        # tables are kept through reset, but the model starts from nothing
+        count, seed = second
+        await bench.load_ring_table(self.table)
+        await bench.load_padding()
+        start = await self.send_scan(count, seed)
+        await self.finish(self.closes(count))
+        _, overflow, drop = await self.settle()
+        self.check_hold(start, count, "after the reset")
+        self.check_records(overflow, drop)
+
+
+@pyuvm.test()
+class test_limit_wait_disable(LimitWaitTest):
+    """A disable while a beat waits at the frame limit ends the scan at once. The frames in
+    process still finish, the beat waits until the count allows it, and a new scan follows."""
+
+    seed = 49
+
+    async def run(self):
+        await self.disable_in_wait((24, 49), (16, 50))
+
+
+@pyuvm.test()
+class test_limit_wait_model_commit(LimitWaitTest):
+    """A model commit while a beat waits at the frame limit, with a new order and block length.
+    Every context takes it at a later block end or at the end of the scan, and the stream and
+    records stay exact."""
+
+    seed = 50
+
+    async def run(self):
+        await self.model_commit_in_wait(40, 50)
 
 
 @pyuvm.test()
@@ -1073,29 +1139,4 @@ class test_limit_wait_reset(LimitWaitTest):
     seed = 51
 
     async def run(self):
-        bench = self.bench
-        bench.track_beats = True
-        await self.order8_setup()
-        await self.start_scan()
-        self.send(self.short_frames(24, 51))
-        wait = await self.wait_at_limit()
-
-        # first access on every port in the first cycle it may be accepted
-        bench.set_backpressure(0.0)
-        cycles = int(self.rng.integers(1, 6))
-        await bench.reset_first_access(cycles)
-        self.log.info(f"reset of {cycles} cycles from the wait at the limit in cycle {wait}")
-        bench.check(not bench.reset_violations, "; ".join(bench.reset_violations[:3]))
-        bench.set_backpressure(self.backpressure)
-
-        # tables are kept through reset, but the model starts from nothing
-        await bench.load_ring_table(self.table)
-        await bench.load_padding()
-        await self.order8_setup()
-        await self.start_scan()
-        second = bench.cycle
-        self.send(self.short_frames(16, 52))
-        await self.finish(16)
-        _, overflow, drop = await self.settle()
-        self.check_scan(second, 16, "after the reset")
-        self.check_records(overflow, drop)
+        await self.reset_in_wait((24, 51), (16, 52))

@@ -63,6 +63,12 @@ class PolarityBench(CondBench):
         self.polarity.abort()
         self.expected_effective.append(self.effective)
 
+    def queue_new_scan(self, frame, cfg=None):
+        """An abort in frame, and cods from zero in the scan after it."""
+        self.queue_abort(frame, cfg)
+        self.cod_state = [0] * ZONES
+        self.cod_y_state = [0] * ZONES
+
     # one frame
 
     def queue_frame(self, frame, cfg=None, below=None, cods=None, cod_ys=None, below_share=0.0,
@@ -221,6 +227,24 @@ async def start_bench(dut, seed, cfg, reset=True):
     return bench, cfg
 
 
+async def start_deviations(dut, seed, pol, **settings):
+    """A bench at BASELINE 0 whose frame 0 takes the first group. Returns the bench and the
+    next frame."""
+    bench, cfg = await start_bench(dut, seed,
+                                   lambda bench: bench.config(pol, baseline=0, **settings))
+    bench.queue_deviations(0, cfg)
+    return bench, 1
+
+
+def queue_cases(bench, frame, cases):
+    """Steps of one frame from (axial step, transaxial step, reason) per zone. The reference
+    must decide each zone for the reason its case was meant to reach."""
+    outcome = bench.queue_steps(frame, None, [a for a, _, _ in cases], [v for _, v, _ in cases])
+    for z, (_, _, reason) in enumerate(cases):
+        got = outcome.decisions[z].reason
+        assert got == reason, f"zone {z}: reference gives {got}, case meant {reason}"
+
+
 def finish(bench, frames):
     assert not bench.errors, f"{len(bench.errors)} mismatches, first: {bench.errors[0]}"
     assert bench.frames_done == frames, f"{bench.frames_done} frames, expected {frames}"
@@ -240,48 +264,63 @@ def breathing(bench, frame, signs, amplitude=3000, noise=200, drift=(0, 0)):
     return cods, cod_ys
 
 
-@cocotb.test()
-async def test_polarity_latency(dut):
-    """Frames of every zone enabled and not below threshold, with automatic polarity off and then
-    on in every zone (K 0, so every zone is updated and tested in every frame), for 4 sections
-    and then 3 to 0. Prints the cycles from the first result of a frame to its frame sample in
-    both cases, and fails if automatic polarity adds more than 20 at 4 sections."""
+async def added_latency(dut, seed, periods, frames):
+    """Cycles from the first result of a frame to its frame sample at 16 zones, with automatic
+    polarity off and then on in every zone (K 0, so every zone is updated and tested in every
+    frame), for every result period and 4 down to 0 sections, over frames breathing frames each.
+    Returns the bench, the next frame and the cycles added by automatic polarity, keyed by
+    (period, sections)."""
     off = PolSettings()
     on = PolSettings(auto=ALL, k=0, lock_len=0xFFFF, hold=3, rho2=64, floor=0)
 
     def first(bench):
         return bench.config(off, sections=SECTIONS, baseline=3)
 
-    bench, cfg = await start_bench(dut, 31, first)
+    bench, cfg = await start_bench(dut, seed, first)
     frame = 0
     bench.queue_frame(frame, cfg)
     frame += 1
     await bench.settle()
     added = {}
-    for sections in (4, 3, 2, 1, 0):
-        worst = {}
-        for label, pol in (("off", off), ("on", on)):
-            new = copy.copy(bench.active)
-            new.pol = pol
-            new.sections = sections
-            new.coef_swap = False
-            bench.queue_frame(frame, new)
-            frame += 1
-            await bench.settle()
-            measured = []
-            for _ in range(8):
-                cods, cod_ys = breathing(bench, frame, [1 if z % 3 else -1 for z in range(16)])
-                bench.queue_frame(frame, cods=cods, cod_ys=cod_ys)
-                await bench.settle()
-                measured.append(frame)
+    for period in periods:
+        bench.result_period = period
+        rate = "results back to back" if period == 1 else f"one result every {period} cycles"
+        for sections in (4, 3, 2, 1, 0):
+            worst = {}
+            for label, pol in (("off", off), ("on", on)):
+                new = copy.copy(bench.active)
+                new.pol = pol
+                new.sections = sections
+                new.coef_swap = False
+                bench.queue_frame(frame, new)
                 frame += 1
-            worst[label] = max(r[1] for r in bench.latencies(measured))
-        added[sections] = worst["on"] - worst["off"]
-        dut._log.info(f"16 zones, {sections} sections, results back to back: first result to "
-                      f"frame sample {worst['off']} cycles with automatic polarity off, "
-                      f"{worst['on']} with it on in every zone, {added[sections]} added")
+                await bench.settle()
+                measured = []
+                for _ in range(frames):
+                    cods, cod_ys = breathing(bench, frame,
+                                             [1 if z % 3 else -1 for z in range(16)])
+                    bench.queue_frame(frame, cods=cods, cod_ys=cod_ys)
+                    await bench.settle()
+                    measured.append(frame)
+                    frame += 1
+                worst[label] = max(r[1] for r in bench.latencies(measured))
+            added[(period, sections)] = worst["on"] - worst["off"]
+            dut._log.info(f"16 zones, {sections} sections, {rate}: first result to frame "
+                          f"sample {worst['off']} cycles with automatic polarity off, "
+                          f"{worst['on']} with it on in every zone, "
+                          f"{added[(period, sections)]} added")
+    return bench, frame, added
+
+
+@cocotb.test()
+async def test_polarity_latency(dut):
+    """Frames of every zone enabled and not below threshold, with automatic polarity off and then
+    on in every zone (K 0, so every zone is updated and tested in every frame), for 4 sections
+    and then 3 to 0. Prints the cycles from the first result of a frame to its frame sample in
+    both cases, and fails if automatic polarity adds more than 20 at 4 sections."""
+    bench, frame, added = await added_latency(dut, 31, periods=(1,), frames=8)
     finish(bench, frame)
-    assert added[4] <= 20, f"automatic polarity adds {added[4]} cycles at 4 sections"
+    assert added[(1, 4)] <= 20, f"automatic polarity adds {added[(1, 4)]} cycles at 4 sections"
 
 
 @cocotb.test()
@@ -348,52 +387,37 @@ async def test_polarity_edges(dut):
         (-65535, 65536, "wrong"),
         (65535, 65535, "right"),
     ]
-    steps_a = [a for a, _, _ in cases]
-    steps_v = [v for _, v, _ in cases]
     frame = 0
     bench.queue_steps(frame, cfg, [0] * ZONES, [0] * ZONES)
     frame += 1
-    outcome = bench.queue_steps(frame, None, steps_a, steps_v)
+    queue_cases(bench, frame, cases)
     frame += 1
-    for z, (_, _, reason) in enumerate(cases):
-        got = outcome.decisions[z].reason
-        assert got == reason, f"zone {z}: reference gives {got}, case meant {reason}"
     await bench.settle()
 
     # floor 2^32 - 1 against averages of 2^32 and 2^46
     top = PolSettings(auto=ALL, k=0, lock_len=1000, hold=1, rho2=255, floor=(1 << 32) - 1)
     new = bench.config(top, baseline=0)
-    bench.queue_abort(frame, new)
+    bench.queue_new_scan(frame, new)
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     bench.queue_steps(frame, None, [0] * ZONES, [0] * ZONES)
     frame += 1
     cases = [(1 << 16, -(1 << 16), "wrong"), (65535, -(1 << 16), "floor"),
              (-(1 << 23), BIG, "wrong"), (1 << 16, -65535, "floor")] * 4
-    outcome = bench.queue_steps(frame, None, [a for a, _, _ in cases], [v for _, v, _ in cases])
+    queue_cases(bench, frame, cases)
     frame += 1
-    for z, (_, _, reason) in enumerate(cases):
-        assert outcome.decisions[z].reason == reason, \
-            f"zone {z}: reference gives {outcome.decisions[z].reason}, case meant {reason}"
     await bench.settle()
 
     # the floor one above 65,535^2: an average one below the floor makes no test
     edge_floor = PolSettings(auto=ALL, k=0, lock_len=1000, hold=1, rho2=255,
                              floor=65535 * 65535 + 1)
-    bench.queue_abort(frame, bench.config(edge_floor, baseline=0))
+    bench.queue_new_scan(frame, bench.config(edge_floor, baseline=0))
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     bench.queue_steps(frame, None, [0] * ZONES, [0] * ZONES)
     frame += 1
     cases = [(65535, -65536, "floor"), (65536, -65535, "floor"), (65536, -65536, "wrong"),
              (-65536, 65536, "wrong")] * 4
-    outcome = bench.queue_steps(frame, None, [a for a, _, _ in cases], [v for _, v, _ in cases])
+    queue_cases(bench, frame, cases)
     frame += 1
-    for z, (_, _, reason) in enumerate(cases):
-        assert outcome.decisions[z].reason == reason, \
-            f"zone {z}: reference gives {outcome.decisions[z].reason}, case meant {reason}"
     await bench.settle()
 
     # rho^2 at its edge, K 1, two updates after the clear
@@ -405,10 +429,8 @@ async def test_polarity_edges(dut):
         zone_steps += [pass_steps, fail_steps]
     zone_steps = (zone_steps * ZONES)[:ZONES]
     new = bench.config(edge, baseline=0)
-    bench.queue_abort(frame, new)
+    bench.queue_new_scan(frame, new)
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     bench.queue_steps(frame, None, [0] * ZONES, [0] * ZONES)
     frame += 1
     bench.queue_steps(frame, None, [s[0] for s in zone_steps], [s[1] for s in zone_steps])
@@ -427,10 +449,8 @@ async def test_polarity_edges(dut):
     await bench.settle()
 
     # zero covariance: K 1, Sav = 0 after two updates, both variances above the floor
-    bench.queue_abort(frame, changed(bench, rho2=0))
+    bench.queue_new_scan(frame, changed(bench, rho2=0))
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     bench.queue_deviations(frame, None)
     bench.queue_deviations(frame + 1, None, [10] * ZONES, [10] * ZONES)
     outcome = bench.queue_deviations(frame + 2, None, [5] * ZONES, [-10] * ZONES)
@@ -527,14 +547,7 @@ async def test_polarity_runs(dut):
     completes after the lock phase raises a disagreement instead of a flip. Then HOLD 1, where
     every wrong frame decides, and HOLD 0, which acts as 1."""
     pol = PolSettings(auto=ALL, k=0, lock_len=300, hold=255, rho2=200, floor=0)
-
-    def first(bench):
-        return bench.config(pol, baseline=0)
-
-    bench, cfg = await start_bench(dut, 61, first)
-    frame = 0
-    bench.queue_deviations(frame, cfg)
-    frame += 1
+    bench, frame = await start_deviations(dut, 61, pol)
     await bench.settle()
     wrong_zones = {0, 1, 2, 4, 6, 9}
     for step in range(1, 380):
@@ -588,14 +601,7 @@ async def test_polarity_commits(dut):
     enabled again while LEN is raised after the lock phase has ended, and an abort followed by a
     new scan."""
     pol = PolSettings(auto=ALL, k=0, lock_len=40, hold=2, rho2=128, floor=0)
-
-    def first(bench):
-        return bench.config(pol, baseline=0, polarity=0x0100)
-
-    bench, cfg = await start_bench(dut, 71, first)
-    frame = 0
-    bench.queue_deviations(frame, cfg)
-    frame += 1
+    bench, frame = await start_deviations(dut, 71, pol, polarity=0x0100)
     for step in range(2):
         bench.queue_deviations(frame, None, *verdicts(bench, {3, 4, 5, 9}, 4000 * (-1) ** step))
         frame += 1
@@ -674,10 +680,8 @@ async def test_polarity_commits(dut):
     assert not any(bench.outcomes[f].flips for f in range(frame - 5, frame))
 
     # abort and a new scan: the vector is POLARITY again
-    bench.queue_abort(frame, changed(bench, polarity=0x00F0))
+    bench.queue_new_scan(frame, changed(bench, polarity=0x00F0))
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     outcome = bench.queue_deviations(frame, None, *verdicts(bench, set()))
     frame += 1
     assert outcome.vector == 0x00F0 and outcome.lock
@@ -754,14 +758,7 @@ async def test_polarity_reset(dut):
     in the first cycle after the reset, against a fresh reference: the vector is POLARITY, and
     no state survives the reset."""
     pol = PolSettings(auto=ALL, k=0, lock_len=100, hold=1, rho2=64, floor=0)
-
-    def first(bench):
-        return bench.config(pol, baseline=0, polarity=0x5A5A)
-
-    bench, cfg = await start_bench(dut, 91, first)
-    frame = 0
-    bench.queue_deviations(frame, cfg)
-    frame += 1
+    bench, frame = await start_deviations(dut, 91, pol, polarity=0x5A5A)
     for _ in range(3):
         bench.queue_deviations(frame, None, *signs({1, 2, 3}, 4000 * (-1) ** frame))
         frame += 1
@@ -802,43 +799,7 @@ async def test_polarity_latency_every_rate(dut):
     and not below threshold, automatic polarity off and then on in every zone with K 0, so every
     zone is updated and tested in every frame. Fails if automatic polarity adds more than 20
     cycles from the first result of a frame to its frame sample in any case."""
-    off = PolSettings()
-    on = PolSettings(auto=ALL, k=0, lock_len=0xFFFF, hold=3, rho2=64, floor=0)
-
-    def first(bench):
-        return bench.config(off, sections=SECTIONS, baseline=3)
-
-    bench, cfg = await start_bench(dut, 33, first)
-    frame = 0
-    bench.queue_frame(frame, cfg)
-    frame += 1
-    await bench.settle()
-    added = {}
-    for period in (1, 3):
-        bench.result_period = period
-        for sections in (4, 3, 2, 1, 0):
-            worst = {}
-            for label, pol in (("off", off), ("on", on)):
-                new = copy.copy(bench.active)
-                new.pol = pol
-                new.sections = sections
-                new.coef_swap = False
-                bench.queue_frame(frame, new)
-                frame += 1
-                await bench.settle()
-                measured = []
-                for _ in range(6):
-                    cods, cod_ys = breathing(bench, frame,
-                                             [1 if z % 3 else -1 for z in range(16)])
-                    bench.queue_frame(frame, cods=cods, cod_ys=cod_ys)
-                    await bench.settle()
-                    measured.append(frame)
-                    frame += 1
-                worst[label] = max(r[1] for r in bench.latencies(measured))
-            added[(period, sections)] = worst["on"] - worst["off"]
-            dut._log.info(f"16 zones, {sections} sections, one result every {period} cycles: "
-                          f"first result to frame sample {worst['off']} cycles off, "
-                          f"{worst['on']} on, {added[(period, sections)]} added")
+    bench, frame, added = await added_latency(dut, 33, periods=(1, 3), frames=6)
     finish(bench, frame)
     over = {case: cycles for case, cycles in added.items() if cycles > 20}
     assert not over, f"more than 20 cycles added, (result period, sections): cycles {over}"
@@ -852,14 +813,7 @@ async def test_polarity_no_second_lock(dut):
     three right frames follow. Expected: a disagreement of zone 3 and no flip, so its polarity
     stays as it was."""
     pol = PolSettings(auto=ALL, k=0, lock_len=4, hold=1, rho2=128, floor=0)
-
-    def first(bench):
-        return bench.config(pol, baseline=0)
-
-    bench, cfg = await start_bench(dut, 101, first)
-    frame = 0
-    bench.queue_deviations(frame, cfg)
-    frame += 1
+    bench, frame = await start_deviations(dut, 101, pol)
     for _ in range(7):
         bench.queue_deviations(frame, None, *verdicts(bench, set(), 4000 * (-1) ** frame))
         frame += 1
@@ -986,10 +940,8 @@ async def test_polarity_lock_done(dut):
     assert not any(o.lock for o in outcomes), "the lock phase after the re-arm went past LEN"
 
     # new scan, AUTO 0 for six frames with LEN 10: those frames leave the flag clear
-    bench.queue_abort(frame, changed(bench, auto=0, lock_len=10, polarity=0))
+    bench.queue_new_scan(frame, changed(bench, auto=0, lock_len=10, polarity=0))
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     outcomes = await frames(6)
     assert not any(o.lock for o in outcomes)
     outcomes = await frames(4, {3}, changed(bench, auto=ALL))
@@ -1001,10 +953,8 @@ async def test_polarity_lock_done(dut):
     assert not any(o.lock for o in outcomes) and disagreed(outcomes) and not flipped(outcomes)
 
     # new scan with LEN 0: no lock phase, and the flag is set after the first frame
-    bench.queue_abort(frame, changed(bench, lock_len=0, polarity=0))
+    bench.queue_new_scan(frame, changed(bench, lock_len=0, polarity=0))
     frame += 1
-    bench.cod_state = [0] * ZONES
-    bench.cod_y_state = [0] * ZONES
     outcomes = await frames(1)
     assert not outcomes[0].lock
     outcomes = await frames(3, {3}, changed(bench, lock_len=1000))

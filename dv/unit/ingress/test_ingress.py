@@ -553,6 +553,21 @@ def check_drains(bench, pairs):
         assert bench.count_holds > 0, "no beat held for the count"
 
 
+async def paired_scan(dut, seed, credit, marker, pairs, p_events, action=None, exact=True,
+                      p_valid=1.0, p_ready=1.0):
+    """A scan of pairs doubled tags with credits and markers back after credit and marker
+    cycles, and the bench action made by action(bench). Returns the finished bench."""
+    rng = random.Random(seed)
+    bench = HoldBench(dut, rng, FramePathModel(rng, credit, marker), exact=exact)
+    await bench.reset()
+    if action is not None:
+        bench.action = action(bench)
+    beats = paired_tag_beats(bench.lanes, pairs, rng, p_events=p_events)
+    await bench.run(beats, p_valid=p_valid, p_ready=p_ready)
+    bench.finish(reach=False)
+    return bench
+
+
 @cocotb.test()
 async def test_drain_after_two_closes(dut):
     """Every tag doubled with the input valid in every cycle and the tagger always ready, so a
@@ -560,12 +575,7 @@ async def test_drain_after_two_closes(dut):
     their close item. tready must follow the rule exactly in every cycle: after a beat that
     closes two frames it stays low until no frame is in process, and the stall flag counts
     every held cycle, the drain included."""
-    rng = random.Random(101)
-    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 40), (100, 300)), exact=True)
-    await bench.reset()
-    beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.3)
-    await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(reach=False)
+    bench = await paired_scan(dut, 101, (4, 40), (100, 300), 40, p_events=0.3)
     check_drains(bench, 30)
     assert bench.peak == FRAME_LIMIT + bench.lanes, \
         f"peak of {bench.peak} frames in process, {FRAME_LIMIT + bench.lanes} reachable"
@@ -578,12 +588,8 @@ async def test_drain_backpressure(dut):
     the time, and credits and markers back after 2 to 300 and 20 to 500 cycles. tready must be
     low whenever the rule holds the input and high whenever nothing holds it and the tagger
     can take a beat."""
-    rng = random.Random(107)
-    bench = HoldBench(dut, rng, FramePathModel(rng, (2, 300), (20, 500)), exact=False)
-    await bench.reset()
-    beats = paired_tag_beats(bench.lanes, 40, rng, p_events=0.5)
-    await bench.run(beats, p_valid=0.7, p_ready=0.6)
-    bench.finish(reach=False)
+    bench = await paired_scan(dut, 107, (2, 300), (20, 500), 40, p_events=0.5, exact=False,
+                              p_valid=0.7, p_ready=0.6)
     check_drains(bench, 30)
     write_cover(bench, "test_drain_backpressure")
 
@@ -594,14 +600,10 @@ async def test_disable_while_draining(dut):
     process still finish, so the beat behind waits until none is in process, exactly as
     without the disable, and passes through closing nothing. The enable is set again once the
     flag has cleared, and the new scan drains again behind its two-close beats."""
-    rng = random.Random(109)
-    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 400)), exact=True)
-    await bench.reset()
-    bench.action = waiting_action(hold_trigger(bench.lanes, 8), disable_now,
-                                  hold_released(bench.lanes))
-    beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
-    await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(reach=False)
+    bench = await paired_scan(
+        dut, 109, (4, 4), (150, 400), 16, p_events=0.0,
+        action=lambda bench: waiting_action(hold_trigger(bench.lanes, 8), disable_now,
+                                            hold_released(bench.lanes)))
     assert len(bench.disables) == 1, f"{len(bench.disables)} disables"
     cycle, waiting, frames = bench.disables[0]
     expected = range(1, FRAME_LIMIT + 1) if bench.lanes == 2 else range(FRAME_LIMIT + 1, 3)
@@ -617,13 +619,10 @@ async def test_reset_while_draining(dut):
     presented. tready must be low in reset and in the first cycle after it, the flag must be
     clear after it, so the held beat is taken in the next cycle, and the new scan drains again
     behind its two-close beats."""
-    rng = random.Random(113)
-    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 4), (150, 400)), exact=True)
-    await bench.reset()
-    bench.action = waiting_action(hold_trigger(bench.lanes, 8), reset_now, lambda b: False)
-    beats = paired_tag_beats(bench.lanes, 16, rng, p_events=0.0)
-    await bench.run(beats, p_valid=1.0, p_ready=1.0)
-    bench.finish(reach=False)
+    bench = await paired_scan(
+        dut, 113, (4, 4), (150, 400), 16, p_events=0.0,
+        action=lambda bench: waiting_action(hold_trigger(bench.lanes, 8), reset_now,
+                                            lambda b: False))
     assert bench.resets == 1, f"{bench.resets} resets"
     assert bench.first_after_reset == bench.reset_release, \
         f"first beat after the reset taken in cycle {bench.first_after_reset}, tready allowed " \
