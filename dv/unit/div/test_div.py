@@ -26,6 +26,8 @@ FRAME_CFG_FIELDS = [
     ("hysteresis", 16), ("amp_min", 16), ("amp_max", 16), ("threshold", 15 * 16),
     ("window_len", 11), ("quiescent", 16), ("resid_limit", 32), ("rate_edge", 15 * 16),
     ("rate_hyst", 16), ("rate_smooth", 4), ("hist_shift", 4), ("tof_ctrl", 32),
+    ("pol_auto", 16), ("pol_rearm", 1), ("pol_ref_sign", 1), ("pol_k", 4), ("pol_lock_len", 16),
+    ("pol_hold", 8), ("pol_rho2", 8), ("pol_floor", 32),
 ]
 
 # the total-body build divides z, x and y for every center-of-distribution request

@@ -26,6 +26,9 @@ GEOM_FIELDS = [("kind", 2), ("epoch", 1), ("frame", 16), ("zone", 4), ("delayed"
 # leading fields of frame_cfg_t, most significant first
 CFG_HEAD = [("frame_len", 16), ("axial_lo", 17), ("axial_hi", 17), ("zone_enable", 16),
             ("zone_lo", 16 * 17), ("zone_hi", 16 * 17)]
+# trailing fields of frame_cfg_t after TOF_CTRL, the automatic polarity group
+CFG_TAIL = [("pol_auto", 16), ("pol_rearm", 1), ("pol_ref_sign", 1), ("pol_k", 4),
+            ("pol_lock_len", 16), ("pol_hold", 8), ("pol_rho2", 8), ("pol_floor", 32)]
 
 
 def pack_lanes(fields, lanes):
@@ -74,8 +77,10 @@ class GeomEnv:
                                  {str(i): values["zone_lo"][15 - i] for i in range(16)})
         values["zone_hi"] = pack([(str(i), 17) for i in range(16)],
                                  {str(i): values["zone_hi"][15 - i] for i in range(16)})
-        # TOF_CTRL is the last field of the frame configuration
-        self.dut.i_frame_cfg.value = (pack(CFG_HEAD, values) << (total - head)) | self.width
+        # TOF_CTRL sits right above the polarity group, which stays 0
+        tail = sum(w for _, w in CFG_TAIL)
+        self.dut.i_frame_cfg.value = (pack(CFG_HEAD, values) << (total - head)) | \
+            (self.width << tail)
 
     async def write_tables(self, gaps, ascending=False):
         """every ring and crystal written, some twice, back to back or with gaps. In ascending
