@@ -148,10 +148,10 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 469 of 472, 3 known failures (`test_latency_short_frames` in the total-body variant at three seeds) | | all | `make test` (1,599 s with 4 jobs in the last `.ci/run` on 17c2585, on a machine loaded by one layout) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,056 of 4,094 lines) | | at least 90% | `make coverage` |
-| branch coverage of the RTL, merged the same way | 99.5% (1,201 of 1,207 arms) | | at least 90% | `make coverage` |
-| cover point bins hit, all suites merged | 407 of 407, none excluded | | all | `make coverage` |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 565 of 566, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 5434c29 (2,074 s with 6 jobs beside the proofs, the mutant rows and one layout), where 24 divider and geometry unit tests failed because their frame configuration lacked the polarity fields; those pass on 62e4f9b |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,336 of 4,376 lines) | | at least 90% | `make coverage` in `.ci/run` on 5434c29 |
+| branch coverage of the RTL, merged the same way | 99.5% (1,294 of 1,300 arms) | | at least 90% | `make coverage` in `.ci/run` on 5434c29 |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 5434c29 |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -160,6 +160,9 @@ are lines of the latency budget in the architecture description.
 | largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,206 cycles (tags sent as consecutive beats) | 3,253 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
 | markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,904, 2,048 and 446 cycles (two-tag beats sent as consecutive beats) | 2,712, 3,252 and 3,793 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
+| automatic polarity, phantom scan of 200 frames with six zones started at the wrong polarity: zones locked to their true polarity, and gate per frame equal to the floating-point model | | 6 of 6 flipped in frame 19 of a 60-frame lock phase, none after it, 100% | every zone locked, at least 99% | `make test` (`test_lock_phantom`) |
+| largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,779, 2,869 and 3,793 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
+| conditioning cycles added by automatic polarity, 16 zones, four biquad sections (fewer sections under Known issues) | | 8 cycles | at most 20 | `make test` (`cond_polarity::test_polarity_latency`) |
 | prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
 | array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
@@ -168,8 +171,8 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks in 291 s of task time, 66 s of them in `cover_queue` (the last `.ci/run` on 17c2585) | | all | `make formal` |
-| mutants killed, proved equivalent or waived | 40 of 40 (30 killed, 8 proved, 2 waived), 20 rows in control logic and 20 in data, 482 s with 4 jobs (the last `.ci/run` on 17c2585) | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 5434c29 |
+| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 887 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 5434c29 |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
@@ -412,6 +415,20 @@ The first six are the last `.ci/run`, on an 8-core machine loaded by one layout,
 The commits after 17c2585 change the layout constraints and scripts, the documents and one log
 line of `test_model_blocks.py` (the suites `top_model_clinical` and `top_model_total_body` were run
 again on it and pass). The commits after f4bcbff change no RTL.
+
+## After release 1.0
+
+The changes below came after release 1.0. They are checked by the runs of the Measured results
+table, in the `.ci/run` on 5434c29 and the suites named there. Release 1.1 is not yet marked,
+because the units that automatic polarity changed have not been laid out again and the full block
+has not been synthesized or run at gate level since (Known issues).
+
+| change | what it is | tests |
+| --- | --- | --- |
+| drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
+| automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
+| layout | `div` on its current budgets and `ingress` after the drain rule (Layout) | `make pnr-div`, `make pnr-ingress` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 2,147 s on 5434c29 with an empty HOME, on this 8-core machine while one layout ran beside it, against 37 minutes in series on d1345a6 on an idle machine. The time on an idle machine has not been measured | `.ci/run` |
 
 ## Known issues
 
