@@ -465,6 +465,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
+- The six checks of `.ci/run` are meant to take at most half an hour on an idle 8-core machine.
+  Run side by side they took 2,147 s (36 minutes) on 5434c29 on this machine while a layout used
+  three of its cores and 12 GB, so the idle figure is not yet measured. `make test` is the
+  longest stage (2,074 s with 6 jobs there).
 - The own logic of `fw_qr_ctx` and `fw_qrarr` has no layout piece (Layout), so those paths are
   timed only in synthesis. The hold of `gate` at its register-file write-data pins, driven
   straight from flops, closed only with a 30 ps margin in the flow's hold repair. The detailed
