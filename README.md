@@ -191,8 +191,9 @@ hold) brought the largest latency of `test_latency_short_frames` in the total-bo
 moved no other latency figure of the table. The architecture description gives the derivation
 (Frame limit).
 
-Full-block synthesis (`make synth`) on f4bcbff, before placement. The later commits change no
-RTL. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
+Full-block synthesis (`make synth`) on f4bcbff, before placement. The commits up to release 1.0
+(d1345a6) change no RTL, and the drain rule and automatic polarity after it have not been
+synthesized with the full block. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
 of the histogram register file of `fw_gate`, a unit that did not change, and the total-body worst
 slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked into.
 
@@ -414,7 +415,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
 The commits after 17c2585 change the layout constraints and scripts, the documents and one log
 line of `test_model_blocks.py` (the suites `top_model_clinical` and `top_model_total_body` were run
-again on it and pass). The commits after f4bcbff change no RTL.
+again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 
 ## After release 1.0
 
