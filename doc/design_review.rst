@@ -22,6 +22,8 @@ That review also worked a beat that closes two frames in the cycle of the
 marker pulse of the frame ahead, from 4 cycles before the pulse to 4 after,
 and found the rule kept, which ``dv/unit/ingress/test_ingress.py``
 ``test_two_closes_at_marker_pulse`` checks.
+Automatic polarity was reviewed before its design began (DR-22 to DR-26), and
+independently of its design once it was built (CR-35 to CR-40).
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -340,6 +342,70 @@ case only where it passes. A case with no passing test is marked not covered.
        cycles in the total-body variant, 2,048 in the clinical variant) and
        ``dv/top/test_drain.py`` ``test_drain_after_block_end`` (3,253 and
        2,206 cycles).
+   * - DR-22
+     - Every automatic flip empties the learning window. A zone that starts
+       with the wrong polarity flips after its warm-up, and every frame is then
+       rejected as window not filled for up to 1,024 more frames. This happens
+       again at each later flip, even in a zone of zero weight.
+     - missed figure (gated yield)
+     - Polarity is decided in a lock phase at the scan start, in which the
+       window takes no frame. After the lock phase the polarity is held, and a
+       zone that would flip sets ``POL_DISAGREE``, ``CNT_POL_DISAGREE`` and
+       the interrupt instead. A frame commit with ``POL_CTRL.REARM`` set
+       starts a new lock phase.
+     - ``dv/top/test_polarity.py`` ``test_lock_phantom`` (every zone locked
+       within a lock phase of 60 frames, no flip after it, the window filled
+       once) and ``test_disagree_rearm`` (disagreements after the lock phase,
+       then a re-arm that empties the window once), total-body.
+   * - DR-23
+     - The averages are not centered. An axial drift of 5 mm and an
+       anterior-posterior drift of -3 mm over 600 frames leave offsets whose
+       product (-0.68 mm^2) swamps the breathing term (+0.18 mm^2). The
+       uncentered r is then about -0.54 while the centered coefficient is
+       +0.71, and the zone locks to the wrong polarity.
+     - wrong polarity, missed agreement
+     - Leaky means of both signals, and a test on the covariance and the two
+       variances of the deviations from them.
+     - ``dv/top/test_polarity.py`` ``test_lock_phantom``, whose phantom has
+       axial and anterior-posterior drift of opposite signs in alternate
+       zones, and ``dv/unit/cond/test_cond_polarity.py``
+       ``test_polarity_phantom`` (drift in both directions against the
+       reference).
+   * - DR-24
+     - A zone without transaxial motion. At K = 4 the spread of r is about
+       0.18, so rho^2 = 26/256 passes with the wrong sign about 4% of the
+       time, in runs longer than HOLD = 4, and the zone flips on noise. Near
+       the threshold the integer and floating-point tests differ on single
+       frames, which moves a flip by up to HOLD frames.
+     - wrong polarity, missed agreement
+     - ``POL_FLOOR`` on both variances, below which no test is made. The
+       floating-point model takes the polarity vector of the integer model.
+     - ``dv/top/test_polarity.py`` ``test_noise_zone_floor`` (noise-only
+       zones never test or flip, although they test without the floor) and
+       ``test_edges_directed`` (each variance at the floor and one below it).
+       The floating-point model of every top-level test takes the vector of
+       the bit-exact model, and ``test_lock_phantom`` compares its gates.
+   * - DR-25
+     - A flip decided in frame k and a commit of ``POLARITY`` stamped on frame
+       k+1 both set the polarity of the zone for frame k+1. The outcome
+       depends on their order, so the RTL and the model can differ in every
+       later frame.
+     - data corruption
+     - The commit wins and sets the zone's polarity to ``POLARITY[z]``. The
+       specification, the model and the RTL state the rule.
+     - ``dv/top/test_polarity.py`` ``test_commit_meets_flip`` and
+       ``dv/unit/cond/test_cond_polarity.py`` ``test_polarity_commits``.
+   * - DR-26
+     - The common shift brought the largest term within 24 bits unsigned,
+       which is 25 bits signed, so the top bit read as the sign on the signed
+       24 x 24 Booth rows.
+     - data corruption
+     - The shift brings every term within the signed operand width of the
+       shared rows.
+     - ``dv/top/test_polarity.py`` ``test_edges_directed`` (rho^2 at its
+       edge at the largest shift of 23) and
+       ``dv/unit/cond/test_cond_polarity.py`` ``test_polarity_edges``
+       (averages up to 2^46, shifts 23 and 24).
    * - CR-1
      - Nothing in simulation checks that a freed pair slot goes to the oldest
        waiting place. A fault that lets a newly ready place take it first
@@ -688,3 +754,60 @@ case only where it passes. A case with no passing test is marked not covered.
        ``dv/top/test_trace.py`` ``test_two_closes_after_block_end``. The
        chains of four frames were measured by directed runs that are not
        part of the testbench.
+   * - CR-35
+     - A commit that raised ``POL_LOCK.LEN`` after the lock phase had ended
+       opened a second lock phase without a re-arm. The window took no frame
+       in it but kept its entries, and a zone flipped.
+     - medium
+     - A lock-done flag, cleared only at the scan start and at a re-arm
+       (Fireweed-DDG interface, Automatic polarity).
+     - ``dv/unit/cond/test_cond_polarity.py``
+       ``test_polarity_no_second_lock`` and ``test_polarity_lock_done``, and
+       ``dv/top/test_polarity.py`` ``test_no_second_lock``.
+   * - CR-36
+     - The rho^2 test passed at a correlation near 0 when the common shift
+       cut one variance to 0. With an axial variance about 2^20 times the
+       transaxial one, pv was 0, 256 c^2 >= 0 held and the zone flipped 10
+       times.
+     - medium
+     - With a shift above 0, a test is made only when both shifted variances
+       are at least 2^12.
+     - ``dv/unit/cond/test_cond_polarity.py``
+       ``test_polarity_rho2_truncated_variance`` and
+       ``test_polarity_variance_guard``, and ``dv/top/test_polarity.py``
+       ``test_coarse_variance``.
+   * - CR-37
+     - Automatic polarity adds 26, 44, 63 and 64 cycles to the conditioning
+       with three, two, one and no biquad sections, against the figure of 20,
+       because the unit takes a zone every five cycles. Four sections add 8.
+     - low
+     - None in this release. Listed in the known issues.
+     - ``dv/unit/cond/test_cond_polarity.py``
+       ``test_polarity_latency_every_rate``, failing.
+   * - CR-38
+     - ``test_latency_short_frames_auto`` failed on a branch without the
+       drain rule, with 38 of 81 markers late and up to 4,318 cycles, the
+       same as without automatic polarity.
+     - low (bookkeeping)
+     - None. The test passes with the drain rule (largest 2,869 cycles).
+     - ``dv/top/test_polarity_auto.py`` ``test_latency_short_frames_auto``.
+   * - CR-39
+     - The rule that a zone decides when w reaches H did not say what
+       happens when HOLD is lowered below the current count.
+     - low
+     - The zone decides when w is at or above H after a wrong frame.
+     - Not covered. No directed test lowers HOLD below a running count.
+       ``dv/unit/cond/test_cond_polarity.py`` ``test_polarity_random``
+       changes HOLD at random between 0 and 5 against the reference, but
+       does not show that the case is reached.
+   * - CR-40
+     - The architecture description gave the polarity state as one 232-bit
+       row written once per frame, while the design keeps five 64-bit rows of
+       a register file and takes a zone every five cycles. The specification
+       resets the model contexts of a zone on a change of ``POL_CTRL.AUTO``,
+       although the model fits the zone signal before polarity.
+     - low
+     - The architecture description now gives the five rows. The model reset
+       is kept, as for a change of ``POLARITY``, and listed in the known
+       issues.
+     - Not a test case (documents).
