@@ -796,10 +796,8 @@ case only where it passes. A case with no passing test is marked not covered.
        happens when HOLD is lowered below the current count.
      - low
      - The zone decides when w is at or above H after a wrong frame.
-     - Not covered. No directed test lowers HOLD below a running count.
-       ``dv/unit/cond/test_cond_polarity.py`` ``test_polarity_random``
-       changes HOLD at random between 0 and 5 against the reference, but
-       does not show that the case is reached.
+     - ``dv/unit/cond/test_cond_polarity.py``
+       ``test_polarity_hold_lowered``.
    * - CR-40
      - The architecture description gave the polarity state as one 232-bit
        row written once per frame, while the design keeps five 64-bit rows of

@@ -593,6 +593,71 @@ async def test_polarity_runs(dut):
 
 
 @cocotb.test()
+async def test_polarity_hold_lowered(dut):
+    """HOLD lowered below a running count inside the lock phase, at K 0 so every update is
+    tested. Zones 3 and 9 give six wrong frames at HOLD 10, and a commit then lowers HOLD to 3
+    and changes nothing else. Zone 3 is below threshold in the commit frame and has a zero
+    covariance in the next, so neither frame decides, and its next wrong frame flips it with
+    w = 7. Zone 9 is right in the commit frame, which clears its count, so it flips only at its
+    third wrong frame after that."""
+    pol = PolSettings(auto=ALL, k=0, lock_len=1000, hold=10, rho2=128, floor=0)
+    bench, frame = await start_deviations(dut, 141, pol)
+    await bench.settle()
+    start = frame
+    counts = {3: [], 9: []}
+    seen = []
+    effective = []
+
+    async def step(wrong, new=None, below=(), flat=()):
+        nonlocal frame
+        if new is not None:
+            await bench.group_taken()
+        ea, ev = verdicts(bench, wrong, 4000 * (-1) ** frame)
+        for z in flat:
+            ev[z] = 0
+        outcome = bench.queue_deviations(frame, new, ea, ev, [z in below for z in range(ZONES)])
+        for z in counts:
+            counts[z].append(bench.polarity.state[z].w)
+        await bench.drain()
+        seen.append(list(bench.seen_events))
+        effective.append(int(dut.o_pol_effective.value))
+        bench.check_events()
+        frame += 1
+        return outcome
+
+    # six wrong frames at HOLD 10
+    for _ in range(6):
+        await step({3, 9})
+
+    # HOLD 3, zone 3 below threshold and then with a zero covariance, zone 9 right
+    lowered = await step(set(), changed(bench, hold=3), below={3})
+    untested = await step({9}, flat={3})
+
+    # wrong frames at the lowered HOLD
+    await step({3, 9})
+    await step({9})
+    await step(set())
+
+    outcomes = [bench.outcomes[f] for f in range(start, frame)]
+    events = [(f - start, z, flip) for f in range(start, frame) for z, flip in
+              bench.outcomes[f].events]
+    dut._log.info(f"w of zone 3 {counts[3]}, zone 9 {counts[9]}, decisions (frame after the "
+                  f"first test, zone, flip) {events}, event port per frame {seen}")
+    finish(bench, frame)
+    assert all(o.lock for o in outcomes), [o.lock for o in outcomes]
+    assert counts[3][:8] == [1, 2, 3, 4, 5, 6, 6, 6], counts[3]
+    assert counts[9][:7] == [1, 2, 3, 4, 5, 6, 0], counts[9]
+    assert 3 not in lowered.decisions and lowered.decisions[9].reason == "right"
+    assert untested.decisions[3].reason == "zero covariance", untested.decisions[3]
+    assert events == [(8, 3, 1), (9, 9, 1)], f"reference decisions {events}"
+    assert seen == [[]] * 8 + [[(3, 1)], [(9, 1)], []], f"event port per frame {seen}"
+    assert all((e >> 3 & 1) == 0 for e in effective[:8]) and effective[8] >> 3 & 1, \
+        f"zone 3 effective polarity per frame {[e >> 3 & 1 for e in effective]}"
+    assert all((e >> 9 & 1) == 0 for e in effective[:9]) and effective[9] >> 9 & 1, \
+        f"zone 9 effective polarity per frame {[e >> 9 & 1 for e in effective]}"
+
+
+@cocotb.test()
 async def test_polarity_commits(dut):
     """Commits against the reference: POLARITY and AUTO changed in the frame after a flip (the
     commit wins), a flip kept where the commit changes another zone, a disagreement after the

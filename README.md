@@ -449,9 +449,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   `cond_polarity::test_polarity_latency_every_rate` fails and is listed in `dv/known_failures.txt`.
   Taking a zone every two cycles would need two more sets of Booth rows, which the cell count
   above does not allow.
-- No test lowers `POL_LOCK.HOLD` below a running count of wrong frames and then gives a wrong frame,
-  so the rule that a zone then decides at once (at or above HOLD) is checked only by reading
-  (design review CR-39).
 - The units changed by automatic polarity (`fw_cond`, `fw_csr`, `fw_pred`, `fw_gate`, `fw_trace`)
   have not been laid out again, and the full block has not been synthesized or run at gate level
   since (Layout, sign-off table). A change of `POL_CTRL.AUTO` resets the model contexts of the
