@@ -50,19 +50,24 @@ synth-unit:
 	  $(UNIT_PARAMS) RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=sta run
 	$(call check_summary,$(UNIT) variant $(VARIANT) $(PARAMS),$(UNIT_DIR))
 
-# layout pieces, each one unit or submodule with its parameters, longest first; the own logic of
-# fw_qrarr and fw_qr_ctx has no piece
+# layout pieces, each one unit or submodule with its parameters, longest first
 PNR_BUILD ?= $(abspath $(CURDIR)/../build/pnr)
 PNR_CORES ?= 4
 PYTHON ?= python3
 
-PIECES := cond pred geom cordic_rot trace cordic_vec gate div csr codacc qr_sched ingress qr_taps \
-  geom_table tag
+PIECES := qr_ctx cond pred geom cordic_rot trace cordic_vec gate div csr codacc qrarr qr_sched \
+  ingress qr_taps geom_table qr_sched4 qr_taps4 tag
 
+# The CORDIC pipelines are laid out with the meta width of fw_qr_ctx at 4 contexts, because they
+# are the hard blocks of qr_ctx. The meta word only rides along the pipeline, so every path of
+# the pipeline at 16 contexts is laid out too. The two pipelines are one module, so each block
+# takes a cell name of its own.
 cordic_vec_UNIT := fw_qr_cordic
-cordic_vec_PARAMS := VECTORING 1 META_W 19 SLOTS 2 RETIRE_LEAD 2
+cordic_vec_PARAMS := VECTORING 1 META_W 17 SLOTS 2 RETIRE_LEAD 2
+cordic_vec_CELL := fw_qr_cordic_vec
 cordic_rot_UNIT := fw_qr_cordic
-cordic_rot_PARAMS := VECTORING 0 META_W 19 SLOTS 2 RETIRE_LEAD 2
+cordic_rot_PARAMS := VECTORING 0 META_W 17 SLOTS 2 RETIRE_LEAD 2
+cordic_rot_CELL := fw_qr_cordic_rot
 qr_sched_UNIT := fw_qr_sched
 qr_sched_PARAMS := CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
 qr_taps_UNIT := fw_qr_taps
@@ -76,6 +81,21 @@ geom_PARAMS := VARIANT 1 LANES 1 NEWTON_STEPS 1
 $(foreach unit,ingress div cond pred gate tag trace csr,\
   $(eval $(unit)_UNIT := fw_$(unit))$(eval $(unit)_PARAMS := VARIANT 1))
 
+# fw_qr_ctx and fw_qrarr differ between the variants in their context count only. The contexts
+# of fw_qr_ctx are laid out at the clinical count of 4 with the three pipelines as hard blocks, and
+# fw_qrarr in its clinical variant with fw_qr_ctx, fw_qr_sched and fw_qr_taps at 4 contexts as hard
+# blocks, since at 16 contexts fw_qr_ctx alone is 94,112 cells without its pipelines.
+qr_ctx_UNIT := fw_qr_ctx
+qr_ctx_PARAMS := VARIANT 0 CONTEXTS 4
+qr_ctx_BLOCKS := cordic_vec cordic_rot
+qr_sched4_UNIT := fw_qr_sched
+qr_sched4_PARAMS := CONTEXTS 4 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32
+qr_taps4_UNIT := fw_qr_taps
+qr_taps4_PARAMS := CONTEXTS 4
+qrarr_UNIT := fw_qrarr
+qrarr_PARAMS := VARIANT 0
+qrarr_BLOCKS := qr_ctx qr_sched4 qr_taps4
+
 # ingress has 2,235 ports on 4,191 cells, so at the default utilization its die edge is too
 # short to place them
 ingress_UTILIZATION := 20
@@ -84,24 +104,51 @@ ingress_UTILIZATION := 20
 # router more tracks a cell
 cordic_vec_UTILIZATION := 30
 cordic_rot_UTILIZATION := 30
+# at 40% the detailed router of qr_taps4, whose regressor history falls under the register-file
+# threshold at 4 contexts and is held in flops, left 9,924 violations after its first pass, so it
+# is laid out at 30% too
+qr_taps4_UTILIZATION := 30
+# the utilization counts the hard blocks, which take about 90% of the cell and macro area of
+# qr_ctx, so its own cells get the space round them at 60%
+qr_ctx_UTILIZATION := 60
 
 # the hold of gate at the write-data pins of its register files, driven straight from flops,
 # missed by 0.3 ps after routing with the flow's default hold repair, and by 3.0 ps with a 10 ps
 # margin, so its repair keeps 30 ps from the clock tree on
 gate_HOLD_MARGIN := 30
 
+# A hard block is the abstract of its own piece, built first, in the cell named by _CELL or else
+# by its module. The abstract is written again only after a new layout of the block, since the
+# layout of every piece that holds it depends on its files.
+BLOCK_PIECES := $(sort $(foreach piece,$(PIECES),$($(piece)_BLOCKS)))
+cell_of = $(or $($(1)_CELL),$($(1)_UNIT))
+results_of = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+piece_args = WORK_HOME=$(PNR_BUILD)/$(1) DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$($(1)_PARAMS)" \
+  $(if $($(1)_BLOCKS),\
+    HARD_BLOCKS="$(foreach block,$($(1)_BLOCKS),$(call results_of,$(block))/$(call cell_of,$(block)))" \
+    HARD_BLOCK_MAP="$(foreach block,$($(1)_BLOCKS),{$(call cell_of,$(block)) $($(block)_UNIT) {$($(block)_PARAMS)}})" \
+    SYNTH_BLACKBOXES="$(sort $(foreach block,$($(1)_BLOCKS),$($(block)_UNIT)))")
+
 pnr: $(addprefix pnr-,$(PIECES))
 
 .PHONY: $(addprefix pnr-,$(PIECES))
 
+$(foreach piece,$(PIECES),$(eval pnr-$(piece): $(addprefix pnr-,$($(piece)_BLOCKS))))
+
+# A block with a cell name of its own is read under its module name, which syn/hard_blocks.tcl
+# changes to the cell name before the sources are saved, and the flow goes on under the cell name.
 $(addprefix pnr-,$(PIECES)): pnr-%:
-	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
-	  VERILOG_TOP_PARAMS="$($*_PARAMS)" NUM_CORES=$(PNR_CORES) \
+	$(if $($*_CELL),$(ORFS) $(call piece_args,$*) DESIGN_NAME=$($*_UNIT) BLOCK_CELL=$($*_CELL) \
+	  $(call results_of,$*)/1_1_yosys_canonicalize.rtlil)
+	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) NUM_CORES=$(PNR_CORES) \
 	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION)) \
 	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN))
-	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
-	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run
+	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl \
+	  RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
+	$(if $(filter $*,$(BLOCK_PIECES)),test $(call results_of,$*)/$(call cell_of,$*).lef \
+	  -nt $(call results_of,$*)/6_final.odb || $(ORFS) $(call piece_args,$*) \
+	  DESIGN_NAME=$(call cell_of,$*) generate_abstract)
 
 # a routed piece timed again with the constraints as they now stand, without a new layout; it
 # fails on a missing summary line or a negative slack
@@ -109,8 +156,8 @@ $(addprefix pnr-,$(PIECES)): pnr-%:
 
 $(addprefix retime-,$(PIECES)): retime-%:
 	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/retime.txt
-	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$($*_UNIT) DESIGN_NICKNAME=$* \
-	  VERILOG_TOP_PARAMS="$($*_PARAMS)" RUN_SCRIPT=$(CURDIR)/retime.tcl RUN_LOG_NAME_STEM=retime run
+	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) RUN_SCRIPT=$(CURDIR)/retime.tcl \
+	  RUN_LOG_NAME_STEM=retime run
 	@awk '$$1 ~ /^(setup_wns|hold_wns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
 	  $$1 == "port" && $$3 < 0 { print "$*: " $$2 " misses by " -$$3 " ps"; failed = 1 } \
 	  END { \

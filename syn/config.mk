@@ -24,12 +24,21 @@ export ADDER_MAP_FILE :=
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGFILE_LIB) $(addsuffix _BC.lib,$(HARD_BLOCKS))
 
 # register file macros behind fw_ram_1r1w
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+REGFILE_LIB = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(addsuffix .lef,$(HARD_BLOCKS))
+export ADDITIONAL_LIBS = $(REGFILE_LIB) $(addsuffix _WC.lib,$(HARD_BLOCKS))
 export GDS_ALLOW_EMPTY = fake.*
+
+# Hard blocks are routed pieces, each named by its results folder and cell in HARD_BLOCKS. The
+# flow writes their abstract views with a timing library per corner, so each corner reads its
+# own. syn/hard_blocks.tcl gives their instances the block cells, and renames the top of a block
+# that takes a cell name of its own (BLOCK_CELL).
+HARD_BLOCKS ?=
+export ADDITIONAL_GDS = $(addsuffix 6_final.gds,$(dir $(HARD_BLOCKS)))
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/hard_blocks.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40

@@ -316,7 +316,7 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 500 -clock clk {*}$ref [get_ports {o_wait_theta[*] o_busy[*] o_solving[*] \
         o_count[*] o_quiet o_reset_*}]
     }
-    fw_qr_cordic {
+    fw_qr_cordic - fw_qr_cordic_vec - fw_qr_cordic_rot {
       # i_value is read from a register-file bank of fw_qr_ctx (218 ps clock to output), through
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
       set_input_delay -max 450 -clock clk {*}$ref [get_ports {i_value[*]}]
@@ -333,6 +333,56 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # the retiring context selects the scheduler state of that context (16:1), increments its
       # sample count, compares it with the block length and writes the next state
       set_output_delay -max 1000 -clock clk {*}$ref [get_ports {o_retire_valid o_retire_meta[*]}]
+    }
+    fw_qr_ctx {
+      # fw_qr_sched issues the vectoring operation behind its hold input (771 ps with the 400 ps
+      # budget of i_hold, in its own netlist at 16 contexts) and marks the last rotation by a
+      # compare of its pair count (582 ps)
+      set_input_delay -max 800 -clock clk {*}$ref [get_ports {i_vec_op[*]}]
+      set_input_delay -max 600 -clock clk {*}$ref [get_ports {i_rot_a_op[*] i_rot_b_op[*]}]
+
+      # fw_qr_sched takes the retiring operation into the count and next state of its context
+      # (361 ps for the valid, 855 ps for the context, in its own netlist at 16 contexts)
+      set_output_delay -max 400 -clock clk {*}$ref [get_ports o_ret_valid]
+      set_output_delay -max 900 -clock clk {*}$ref [get_ports {o_ret_ctx[*]}]
+
+      # Read from the RTL of fw_qrarr. The order of each context is a 2:1 select of the two
+      # configuration registers and a clamp, and a model window read decodes the element number of
+      # its address into the row and column of the bank through a chain of compares.
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_ctx_order[*] i_rd_go}]
+      set_input_delay -max 500 -clock clk {*}$ref [get_ports {i_rd_addr[*] i_rd_pipe[*]}]
+
+      # fw_qrarr pushes a solve pair into its pair FIFO through the count compare and selects the
+      # read data of the model window by pipeline and half word into its answer register
+      set_output_delay -max 250 -clock clk {*}$ref [get_ports {o_pair_push o_pair[*] o_rd_data[*]}]
+    }
+    fw_qrarr {
+      # the fetch skip is a 3-bit subtract in fw_ddg from the delay register of the open frame,
+      # cleared by the pending flag register of fw_csr (read from the RTL of fw_ddg)
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_fetch_skip[*]}]
+
+      # The budgets of the neighbours on these ports give this unit 1,300 ps for the zone ready
+      # (1,350 ps in fw_cond, less the OR of the slice in fw_ddg), 1,250 ps for the host take in
+      # fw_csr, and in fw_pred 400 ps for the pair and 250 ps for its valid, and 250 and 450 ps
+      # behind the pop and the busy halves.
+      set_output_delay -max 922 -clock clk {*}$ref [get_ports o_zone_ready]
+      set_output_delay -max 972 -clock clk {*}$ref [get_ports o_host_taken]
+      set_output_delay -max 1822 -clock clk {*}$ref [get_ports {o_pair[*]}]
+      set_output_delay -max 1972 -clock clk {*}$ref [get_ports o_pair_valid]
+      set_input_delay -max 1972 -clock clk {*}$ref [get_ports i_pair_ready]
+      set_input_delay -max 1772 -clock clk {*}$ref [get_ports {i_pred_half_busy[*]}]
+
+      # The theta return loop of fw_pred: its theta and valid leave that unit after 1,472 and
+      # 1,722 ps, and it keeps 422 ps behind o_theta_ready, which selects the wait flag by the
+      # context of i_theta.
+      set_input_delay -max 1472 -clock clk {*}$ref [get_ports {i_theta[*]}]
+      set_input_delay -max 1722 -clock clk {*}$ref [get_ports i_theta_valid]
+      set_output_delay -max 422 -clock clk {*}$ref [get_ports o_theta_ready]
+
+      # the model window answer passes the OR and mux of fw_ddg into the read data register of
+      # fw_csr (380 ps for the done flag, 274 ps for the data, in its own netlist)
+      set_output_delay -max 450 -clock clk {*}$ref [get_ports o_model_rd_valid]
+      set_output_delay -max 350 -clock clk {*}$ref [get_ports {o_model_rd_data[*]}]
     }
   }
 }
