@@ -267,10 +267,13 @@ negative slack. A port with no timed path gets no line.
 
 | piece | module and parameters | size laid out and why |
 | --- | --- | --- |
-| `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells. META_W is the width of `meta_t` in `fw_qr_ctx` at 16 contexts. |
-| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 19, SLOTS 2, RETIRE_LEAD 2 | full size. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
+| `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_vec` | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells, and the hard block of `qr_ctx`. META_W is the width of `meta_t` in `fw_qr_ctx` at 4 contexts (19 at 16). The meta word only rides along the pipeline, so its paths are the same at either width. |
+| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_rot` | full size, and the hard block of the two rotation pipelines of `qr_ctx`. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
+| `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 60% utilization, because the blocks take about 90% of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not yet laid out |
+| `qrarr` | `fw_qrarr`, VARIANT 0, with `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks | the own logic of the array at 4 contexts (about 12,900 cells at 16 contexts beside the three blocks). Not yet laid out |
+| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 30% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
 | `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. The lanes from `fw_geom` and the bank credit to `fw_ingress` meet flops or a short path on the other side and keep 200 ps, and the request port to `fw_div` has the shares measured on that unit's netlist. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
@@ -302,13 +305,19 @@ reduced size keeps all of its distinct paths there.
 | `fw_trace`, `fw_trace_rec`, `fw_trace_axi` | `trace` |
 | `fw_csr`, `fw_csr_axil`, `fw_csr_decode`, `fw_csr_counters`, `fw_csr_host` | `csr` |
 | `fw_fifo`, `fw_reg_slice`, `fw_ram_1r1w`, `fw_ram_1r1w_macro` | the pieces of the units that use them |
-| own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | none |
-| own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | none |
+| own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | `qr_ctx`, not yet laid out |
+| own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | `qrarr`, not yet laid out |
 | `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`) |
 | own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the register slice of the zone samples, the model read mux) | none |
 
-`fw_qr_ctx` has no piece because its own logic cannot be laid out without its three pipelines, and
-with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
+A hard block is the abstract view (LEF and a timing library per corner) that the flow writes from
+the routed layout of its own piece, and `make pnr-<piece>` builds the blocks of a piece first. The
+two CORDIC pipelines are one module with different parameters, so synthesis renames the top of
+each block piece to its cell name and gives each instance in `fw_qr_ctx` the cell whose parameters
+it has (`syn/hard_blocks.tcl`). The constraints time the ports of each block like those of any
+other piece. The `qr_ctx` and `qrarr` pieces were set up this way after release 1.0 and have not
+yet completed a layout. Before the hard blocks, `fw_qr_ctx` had no piece because its own logic
+cannot be laid out without its three pipelines, and with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
 pipelines of 2 iterations, against 158,036 at 24 iterations. Each iteration removed saves about
 3,270 cells over the three pipelines, but the scale and compensation multipliers of the pipelines
 and the context logic stay. With its pipelines as black boxes, its own logic at 16 contexts is
@@ -340,8 +349,9 @@ standard cells and macros in the core.
 | `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | 18.5 (18.5 at the macro pins) | 0 | 0 | `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
-| `cordic_vec` | 35,437 | 34,492 | 0 | 16,385.8 | 30.4% | 47.3 | 9.2 | 0 | 0 | `make pnr-cordic_vec` on acd325b (no change to `fw_qr_cordic` or its constraints since) |
-| `cordic_rot` | 41,533 | 40,431 | 0 | 19,050.6 | 30.3% | 239.5 | 12.7 | 0 | 0 | `make pnr-cordic_rot` on acd325b, the third attempt and the first at 30% (no change to `fw_qr_cordic` or its constraints since), also by `make -C syn retime-cordic_rot` on 2132b8d |
+| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | 7.7 | 0 | 0 | `make pnr-cordic_vec` with the layout scripts of e3bc583 on the sources of d1345a6 (no change to `fw_qr_cordic` since), as the hard block. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC +47.3 ps, BC +9.2 ps |
+| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | 6.9 | 0 | 0 | the same, as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC +239.5 ps, BC +12.7 ps |
+| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 867.7 | 45.0 | 0 | 0 | `make pnr-qr_sched4` with the layout scripts of e3bc583 on the sources of d1345a6 |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
 | `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | 11.1 (11.1 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (the lock flag of automatic polarity changed the unit later, and it has not been laid out again) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
 
@@ -409,7 +419,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -470,7 +480,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   Run side by side they took 2,147 s (36 minutes) on 5434c29 on this machine while a layout used
   three of its cores and 12 GB, so the idle figure is not yet measured. `make test` is the
   longest stage (2,074 s with 6 jobs there).
-- The own logic of `fw_qr_ctx` and `fw_qrarr` has no layout piece (Layout), so those paths are
+- The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out yet. The `qr_ctx` and `qrarr`
+  pieces with their hard blocks are defined, the two CORDIC blocks and `qr_sched4` pass, and
+  `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout (Layout), so those paths are still
   timed only in synthesis. The hold of `gate` at its register-file write-data pins, driven
   straight from flops, closed only with a 30 ps margin in the flow's hold repair. The detailed
   router of the flow needs about 9 GB for 25,000 cells (`csr`) and 16 to 18 GB for 45,000 cells
