@@ -438,7 +438,7 @@ has not been synthesized or run at gate level since (Known issues).
 | --- | --- | --- |
 | drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
-| layout | `div` on its current budgets and `ingress` after the drain rule (Layout) | `make pnr-div`, `make pnr-ingress` |
+| layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
 | CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 2,147 s on 5434c29 with an empty HOME, on this 8-core machine while one layout ran beside it, against 37 minutes in series on d1345a6 on an idle machine. The time on an idle machine has not been measured | `.ci/run` |
 
 ## Known issues
