@@ -148,10 +148,10 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 565 of 566, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 5434c29 (2,074 s with 6 jobs beside the proofs, the mutant rows and one layout), where 24 divider and geometry unit tests failed because their frame configuration lacked the polarity fields; those pass on 62e4f9b |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,336 of 4,376 lines) | | at least 90% | `make coverage` in `.ci/run` on 5434c29 |
-| branch coverage of the RTL, merged the same way | 99.5% (1,294 of 1,300 arms) | | at least 90% | `make coverage` in `.ci/run` on 5434c29 |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 5434c29 |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 565 of 566, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 62e4f9b (1,610 s with 6 jobs beside the proofs, the mutant rows and one layout) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,336 of 4,376 lines) | | at least 90% | `make coverage` in `.ci/run` on 62e4f9b |
+| branch coverage of the RTL, merged the same way | 99.5% (1,294 of 1,300 arms) | | at least 90% | `make coverage` in `.ci/run` on 62e4f9b |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 62e4f9b |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -171,8 +171,8 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 5434c29 |
-| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 887 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 5434c29 |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 62e4f9b |
+| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 742 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 62e4f9b |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
@@ -430,7 +430,9 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on 5434c29 and the suites named there. Release 1.1 is not yet marked,
+table, in the `.ci/run` on 62e4f9b and the suites named there. The commits after it add one unit
+test of automatic polarity (`cond_polarity` was run again and passes but for its listed known
+failure), the layout scripts and documents. Release 1.1 is not yet marked,
 because the units that automatic polarity changed have not been laid out again and the full block
 has not been synthesized or run at gate level since (Known issues).
 
@@ -439,7 +441,7 @@ has not been synthesized or run at gate level since (Known issues).
 | drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
 | layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
-| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 2,147 s on 5434c29 with an empty HOME, on this 8-core machine while one layout ran beside it, against 37 minutes in series on d1345a6 on an idle machine. The time on an idle machine has not been measured | `.ci/run` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,665 s on 62e4f9b with an empty HOME, on this 8-core machine while one layout ran beside it (2,147 s on 5434c29 with a larger layout beside it), against 37 minutes in series on d1345a6 on an idle machine | `.ci/run` |
 
 ## Known issues
 
@@ -476,10 +478,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- The six checks of `.ci/run` are meant to take at most half an hour on an idle 8-core machine.
-  Run side by side they took 2,147 s (36 minutes) on 5434c29 on this machine while a layout used
-  three of its cores and 12 GB, so the idle figure is not yet measured. `make test` is the
-  longest stage (2,074 s with 6 jobs there).
+- The six checks of `.ci/run` took 1,665 s (28 minutes) on 62e4f9b on this 8-core machine, but
+  with a layout using two to three of its cores beside them, so the time on an idle machine, which
+  the aim of half an hour is set for, has not been measured. `make test` is the longest stage
+  (1,610 s with 6 jobs there).
 - The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out yet. The `qr_ctx` and `qrarr`
   pieces with their hard blocks are defined, the two CORDIC blocks and `qr_sched4` pass, and
   `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout (Layout), so those paths are still
