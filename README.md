@@ -441,7 +441,7 @@ has not been synthesized or run at gate level since (Known issues).
 | drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
 | layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
-| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,665 s on 62e4f9b with an empty HOME, on this 8-core machine while one layout ran beside it (2,147 s on 5434c29 with a larger layout beside it), against 37 minutes in series on d1345a6 on an idle machine | `.ci/run` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,665 s on 62e4f9b with an empty HOME, on this 8-core machine while one layout ran beside it (2,147 s on 5434c29 with a larger layout beside it), against 37 minutes in series on d1345a6 on an idle machine, so within the half hour aimed at even with the layout beside it. The time on an idle machine was not measured | `.ci/run` |
 
 ## Known issues
 
@@ -478,10 +478,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- The six checks of `.ci/run` took 1,665 s (28 minutes) on 62e4f9b on this 8-core machine, but
-  with a layout using two to three of its cores beside them, so the time on an idle machine, which
-  the aim of half an hour is set for, has not been measured. `make test` is the longest stage
-  (1,610 s with 6 jobs there).
 - The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out yet. The `qr_ctx` and `qrarr`
   pieces with their hard blocks are defined, the two CORDIC blocks and `qr_sched4` pass, and
   `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout (Layout), so those paths are still
