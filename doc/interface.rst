@@ -267,17 +267,19 @@ LANES is 1 or 2 as set by the variant.
 Reset
 -----
 
-While ``i_rst_n`` is low, and in the first cycle in which it is sampled high,
-the block accepts no transfer and starts none. In those cycles the following
-outputs are low: ``o_s_axis_tready``, ``o_s_axil_awready``,
-``o_s_axil_wready``, ``o_s_axil_arready``, ``o_m_axis_tvalid``,
-``o_m_axi_awvalid``, ``o_m_axi_wvalid`` and ``o_irq``. A transfer presented in
-the second cycle after ``i_rst_n`` rises is accepted normally.
+While ``i_rst_n`` is low, and in the cycle that ends with the first clock edge
+at which it is sampled high, the block accepts no transfer and starts none. In
+those cycles the following outputs are low: ``o_s_axis_tready``,
+``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``,
+``o_m_axis_tvalid``, ``o_m_axi_awvalid``, ``o_m_axi_wvalid`` and ``o_irq``. A
+transfer presented in the next cycle is accepted normally.
 
 Reset returns every register to its reset value, clears every counter, sets the
 inline gate to 0, closes any scan, forgets the previous time tag, and leaves the
 block disabled. Words held inside the block when reset is asserted are
 discarded, and a register access in progress is abandoned without a response.
+The interconnect and memory behind ``m_axi`` must be reset with the block,
+because reset abandons bursts in mid-transfer.
 The contents of the ring coordinate table and the coefficient table are not
 reset and must be loaded by the host before use.
 
@@ -1139,7 +1141,8 @@ Tap i < n takes its source (y, or u when ``TAP[i].SRC_U`` is set), its lag L_i
 
 Each context keeps the last 32 samples of y and of u before the sample being
 taken, so a lag of 32 reaches the oldest of them. A sample older than the
-context's last full reset reads as 0.
+context's last full reset reads as 0. A tap whose lag is 0 (the reset value of
+``TAP[i]``) gives phi_i = 0.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -1448,7 +1451,8 @@ Model read-back
 ~~~~~~~~~~~~~~~
 
 The window at 0x4000 to 0x5FFF reads the state of context c at
-0x4000 + 0x200 c. Writes to it give SLVERR. A read returns its data within 64
+0x4000 + 0x200 c. In the clinical variant contexts 4 to 15 read undefined data
+with OKAY. Writes to the window give SLVERR. A read returns its data within 64
 cycles of its address handshake, and it sees each element either before or
 after any single update of that element.
 
@@ -1765,7 +1769,9 @@ Any other response (SLVERR, DECERR or EXOKAY) starts an error drain:
 #. No new burst is issued. An address already presented stays valid until it
    is accepted, and its burst completes. The drain starts in the cycle of the
    error response handshake, so a record next in line in that cycle waits and
-   no address is first presented after it until the drain ends.
+   no address is first presented after it until the drain ends. An address
+   first presented in the cycle of the handshake was issued before the drain,
+   and its record is dropped with the rest.
 #. Every response up to the last outstanding one is taken. The failed record
    and every record issued after it are counted in ``CNT_TRACE_DROP``, one per
    response, whatever their responses are, and the head does not move.
@@ -1794,9 +1800,9 @@ towards the four outstanding bursts until it arrives.
 
 Reset abandons every burst in progress, including its remaining data beats, and
 discards every record held. ``AWVALID``, ``WVALID`` and ``BREADY`` are low while
-``i_rst_n`` is low and in the first cycle in which it is sampled high. After
-reset no burst is outstanding, and a response that arrives while none is
-outstanding is taken and ignored.
+``i_rst_n`` is low and in the cycle that ends with the first clock edge at which
+it is sampled high. After reset no burst is outstanding, and a response that
+arrives while none is outstanding is taken and ignored.
 
 Accounting
 ~~~~~~~~~~
@@ -1919,18 +1925,24 @@ the same register therefore returns the old value, and a read accepted one cycle
 or more after the write returns the new value. These rules hold for every
 register, including commits, counter clears and W1C writes.
 
-Counter increments and interrupt status bits reach the register between one and
-four cycles after the beat that causes them is accepted on ``s_axis`` (for the
-per-gate counters, ``CNT_MARKERS`` and ``FRAME_DONE``, after the beat is accepted
-on ``m_axis``). A counter clear or W1C write removes every occurrence caused by a
-beat accepted more than four cycles before its ``BVALID`` cycle and keeps every
-occurrence caused by a beat accepted in or after that cycle. Occurrences from
-beats in between can fall on either side. ``CNT_ABORT`` counts within four cycles
-of the ``BVALID`` cycle of the disable. The frame-path counters ``CNT_LOW_ZONE``,
-``CNT_REJECT``, ``CNT_POL_FLIP`` and ``CNT_POL_DISAGREE`` count while the frame
-is processed, no later than 4,096 cycles after its closing tag is accepted.
-``POL_EFFECTIVE``, ``POL_DISAGREE`` and ``IRQ_STATUS.POLARITY`` change within
-the same time.
+Counter increments and interrupt status bits reach the register as the table
+under `Ordering and concurrency`_ gives, counted from the cycle in which the
+beat that causes them is accepted on ``s_axis`` (for the per-gate counters,
+``CNT_MARKERS`` and ``FRAME_DONE``, on ``m_axis``). A counter clear or W1C write
+removes every occurrence caused by a beat accepted more than four cycles before
+its ``BVALID`` cycle and keeps every occurrence caused by a beat accepted in or
+after that cycle. Occurrences from beats in between can fall on either side.
+``CNT_ABORT`` counts within four cycles of the ``BVALID`` cycle of the disable.
+The frame-path counters ``CNT_LOW_ZONE``, ``CNT_REJECT``, ``CNT_POL_FLIP`` and
+``CNT_POL_DISAGREE`` count while the frame is processed, no later than 4,096
+cycles after its closing tag is accepted, counting, as for the marker latency,
+only cycles in which ``i_m_axis_tready`` is high. ``POL_EFFECTIVE``,
+``POL_DISAGREE`` and ``IRQ_STATUS.POLARITY`` change within the same time.
+
+``TIME_LO``, ``TIME_HI``, ``FRAME`` and ``STATUS.SCANNING`` reflect an accepted
+beat within three cycles, and ``INLINE_GATE`` reflects a marker or the first beat
+of a scan within one cycle of the tagger taking it, which is up to two output
+beats before it is accepted on ``m_axis``.
 
 Address bits [1:0] are ignored, so every access addresses a whole 32-bit
 register. An address outside the map below is unmapped.
@@ -2212,8 +2224,9 @@ Register map
      - SH frame
      - 0
      - [15:0] BIN_WIDTH, TOF bin width in coordinate units, unsigned, 4
-       fraction bits. [31:16] are stored and have no effect. Total-body
-       only, no effect in the clinical variant.
+       fraction bits. [31:16] are stored and have no effect. In the
+       clinical variant the register is stored and read back as written and
+       has no effect.
    * - 0x1C8
      - ``POL_CTRL``
      - SH frame
@@ -2747,7 +2760,8 @@ stream resource. Where the order is free, it says so.
      - The read returns the value before the write.
    * - AXI4-Lite read and write of different registers
      - Order free. The two channels are independent.
-   * - Read of a counter while beats that increment it are in flight
+   * - Read of a counter or ``IRQ_STATUS`` while beats that increment or set
+       it are in flight
      - The read reflects every beat accepted more than four cycles before the
        cycle in which it samples the register, and none accepted after that
        cycle. Beats in between can fall on either side.
@@ -2774,6 +2788,9 @@ stream resource. Where the order is free, it says so.
      - A closing tag accepted in or after the ``BVALID`` cycle of the commit
        captures it. A closing tag accepted earlier does not, and the commit waits
        for the next close.
+   * - Model commit and frame close in the same cycle
+     - A frame whose closing tag is accepted in the ``BVALID`` cycle of the
+       commit counts as open when the commit took effect.
    * - Disable and frame close in the same cycle
      - The disable wins. The closing tag is treated as arriving after the
        disable, and the open frame is abandoned without a marker.

@@ -547,8 +547,6 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The "at the limit" minimums of the input hold tests assume that a frame's marker cannot leave
   within the few beats of the next frame. The specification gives no lower bound on processing
   time.
-- The specification does not say whether a model commit written in the cycle of a closing tag counts
-  the closing frame as open. The model counts it as open, as the frame commit rule does.
 - SR-3 (histogram sums above 2^32) is tested only at the ports of `fw_gate`, because windows of that
   weight cannot be reached in a top-level simulation.
 - The host memory model of the trace tests uses the `SparseMemory` store of cocotbext-axi with its
