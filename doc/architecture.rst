@@ -608,12 +608,11 @@ valid and ready both high, and valid is held with its data until then.
      - ``operand``
      - ``pred_operand_t``, two lanes
      - Prediction operands of each context and step, written while the array
-       runs, for steps 1 to H (``step`` = h - 1, H set by ``i_fetch_skip``)
-       and taps 0 to n-1 of every context that took a sample. Always accepted.
-       Lane 0 carries the even values of ``step`` and lane 1 the odd ones.
-       Lane 1 is valid only beside lane 0, with the same context and tap and
-       the next step. The taps of one step pair come in order in consecutive
-       cycles. They go to the bank half after that of the last ``mframe``
+       runs, for steps 1 to 8 (``step`` = h - 1) and taps 0 to n-1 of every
+       context that took a sample. Always accepted. The two lanes are valid
+       together, with the same context and tap, lane 0 with an even ``step``
+       and lane 1 with the next one. The taps of one step pair come in order
+       in consecutive cycles. They go to the bank half after that of the last ``mframe``
        taken, which must not be busy. An operand that needs the
        prediction of step h - L_i has ``use_pred`` set, that step minus one in
        ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
@@ -706,10 +705,6 @@ of every context.
    * - ``i_scanning``, ``i_zone_enable``
      - in
      - Scan state and the zone enables, for the idle rule.
-   * - ``i_fetch_skip``
-     - in
-     - 8 - H, the prediction steps left out of the operand fetch (0 fetches
-       all 8).
    * - ``o_pair_valid``, ``o_pair``, ``i_pair_ready``
      - out
      - Solve pairs (``solve_pair_t``).
@@ -1631,7 +1626,7 @@ reset's last row has issued, each row within a round of the other contexts.
 
 The bound is loose because it charges every job with a full round of other
 contexts and every place with the longest slot wait. In the unit smoke test at
-order 8 with 16 contexts and H = 8 (``block_end_latency`` of the
+order 8 with 16 contexts (``block_end_latency`` of the
 ``qrarr_smoke_total_body`` suite, ``make test``), a frame in which every
 context ends its block takes 2,323 cycles from its first zone item to the model
 frame, and any other frame 540 cycles, most of it the operand fetch.
@@ -1646,7 +1641,7 @@ through the two history banks and the two operand lanes of ``fw_pred``, 512
 cycles for 16 contexts.
 
 The figures below are measured by ``test_frame_all_contexts`` of the
-``qrarr_total_body`` suite (``make test``), at order 8 with 16 contexts, H = 8
+``qrarr_total_body`` suite (``make test``), at order 8 with 16 contexts
 and eight taps with random lags up to 32, from the cycle in which the last
 zone item of a frame is taken to the cycle in which ``mframe`` is taken. The
 budgets are those of the latency budget above.
@@ -1701,11 +1696,14 @@ after any full reset. The rows of the next frame still wait until every fetch
 of the frame before has ended, because the feeder waits for the tap unit to be
 quiet before it offers the model frame.
 
-A fetch reads the H x n prediction operands of one context, H being 1 plus
-``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is
-covered). Each cycle it reads one tap at the two steps 2p and 2p + 1 and sends
-them to ``fw_pred`` on operand lanes 0 and 1, so a context of order n takes
-n ceil(H / 2) cycles, 32 at order 8 and H = 8. At step s a tap of lag L needs
+A fetch reads the 8 x n prediction operands of one context, every step of
+the longest horizon. The horizon of the frame that a sample counts for is not
+known when the sample is taken, because a frame commit applied outside a scan,
+or carried by an abandoned frame, can still change ``GATE_CTRL.DELAY`` of that
+frame. ``fw_pred`` drops the steps past the horizon of the frame. Each cycle
+the fetch reads one tap at the two steps 2p and 2p + 1 and sends them to
+``fw_pred`` on operand lanes 0 and 1, so a context of order n takes 4n cycles,
+32 at order 8. At step s a tap of lag L needs
 the sample L - s - 1 places behind the newest, or the newest sample once L is
 within the horizon, so the two steps of one cycle read neighbouring slots of
 the ring or the same slot. The history (ZONES x 32 x (y, u)) is therefore held

@@ -23,7 +23,8 @@ marker pulse of the frame ahead, from 4 cycles before the pulse to 4 after,
 and found the rule kept, which ``dv/unit/ingress/test_ingress.py``
 ``test_two_closes_at_marker_pulse`` checks.
 Automatic polarity was reviewed before its design began (DR-22 to DR-26), and
-independently of its design once it was built (CR-35 to CR-40).
+independently of its design once it was built (CR-35 to CR-40). CR-41 and
+CR-42 are faults of the breathing model found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -120,7 +121,7 @@ case only where it passes. A case with no passing test is marked not covered.
        predictions.
      - ``dv/unit/pred/test_pred_step.py`` ``test_u_taps_past_newest``,
        ``dv/unit/qrarr/test_qrarr.py`` ``test_taps_past_newest`` and
-       ``test_fetch_horizons`` in both variants, and ``dv/top/test_gating.py``
+       ``test_fetch_every_step`` in both variants, and ``dv/top/test_gating.py``
        ``test_u_taps_past_newest`` in both variants.
    * - DR-9
      - The reference plant needs negated output lags. Taps without a sign
@@ -809,3 +810,28 @@ case only where it passes. A case with no passing test is marked not covered.
        is kept, as for a change of ``POLARITY``, and listed in the known
        issues.
      - Not a test case (documents).
+   * - CR-41
+     - Clinical variant, ``EXT_SOURCE`` 0xF, ``HOST_U`` 1000 and order 1 with
+       a u tap of lag 1. Every context takes the zone's v_z, which is 0, as
+       u instead of ``HOST_U``, so R_00 stays at sigma0 and the u tap adds
+       nothing to the update, the prediction or the inline gate.
+     - high
+     - ``fw_qrarr`` takes the zone's u only in the total-body variant. A
+       commit that changes ``EXT_SOURCE`` still gives the context a full
+       reset in both variants.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_ext_source_every_context`` in
+       both variants.
+   * - CR-42
+     - A host sample is taken with ``GATE_CTRL.DELAY`` 2 while no scan runs,
+       and a frame commit applied at once raises it to 5. The fetch of the
+       sample held only the three steps of the old horizon, so frame 0 of
+       the next scan predicted 0 for that zone. A commit carried by an
+       abandoned frame loses the steps in the same way.
+     - medium
+     - The tap unit fetches all eight steps of every sample, and ``fw_pred``
+       drops the steps past the horizon of the frame. A fetch takes 4n cycles
+       at any horizon, as it did at H = 8, so the marker latency at order 8
+       does not change.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_fetch_every_step`` checks that
+       every operand set holds all eight steps, in both variants. No
+       top-level test covers the case.

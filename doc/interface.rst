@@ -760,8 +760,9 @@ and no padding delay:
 The value xy is cod_y when the zone is not below threshold and the last valid
 cod_y otherwise. The first valid cod, the no-valid-cod state and the scan start
 are those of the axial signal of the same zone, so v_z is 0 whenever y_z is
-held at 0. In the clinical variant cod_y is 0 and so is v_z. The model uses
-v_z as its external input u where ``EXT_SOURCE`` selects it (see `Samples`_).
+held at 0. In the clinical variant cod_y is 0 and so is v_z. In the
+total-body variant the model uses v_z as its external input u where
+``EXT_SOURCE`` selects it (see `Samples`_).
 
 Polarity and combination
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2671,15 +2671,14 @@ architecture's latency budget at order 8 with 16 contexts: 600 cycles for an
 update and 2,200 cycles for a frame that ends blocks (update, solve, parameter
 divisions and theta return).
 
-The fetch skip input is driven with 8 - H, as the block drives it for a
-horizon H, and each operand set must hold exactly the model's operands of
-steps 1 to H. Every test runs at H = 8 except ``test_fetch_horizons`` and
-``test_taps_past_newest``. These two change H and ``HOST_U`` only while the
-array is drained, because the specification does not say in which cycle the
-array reads them. They also check how the fetch uses its two lanes. Lane 0
-carries the even steps, lane 1 carries the next step of the same tap in the
-same cycle whenever that step lies within the horizon, and the taps of a step
-pair follow in order in consecutive cycles.
+The array fetches every step whatever the horizon, so each operand set must
+hold exactly the model's operands of steps 1 to 8. ``test_fetch_every_step``,
+``test_taps_past_newest`` and ``test_ext_source_every_context`` change
+``HOST_U`` only while the array is drained, because the specification does
+not say in which cycle the array reads it. The first two also check how the
+fetch uses its two lanes. Lane 0 carries the even steps, lane 1 carries the
+next step of the same tap in the same cycle, and the taps of a step pair
+follow in order in consecutive cycles.
 
 ``test_pair_stall_waits`` and ``test_pair_slow_consumer`` read the wait queue
 depth, a head wrap and a grant from the queue in the cycle of a push on extra
@@ -2748,22 +2747,27 @@ four second places therefore find every slot held.
        and its head must wrap. Every solve pair, theta load, operand set and
        frame completion is compared with the model, and [R | b] after each
        phase. The frame budget is not checked.
-   * - ``test_fetch_horizons``
+   * - ``test_fetch_every_step``
      - Order 8 with lags 1, 2, 3, 4, 6, 8, 16 and 32, y taps at the even
-       and u taps at the odd positions, three frames at each of H = 1, 8, 3,
-       6, 2, 7, 4, 5 and 8, with about a fifth of the samples missing after
-       the first two frames. ``HOST_U`` changes every frame, and in the
-       total-body variant the even zones take their own u. Every sample's
-       operand set must be compared at each horizon, and from H = 2 on some
-       operands must refer to a prediction step.
+       and u taps at the odd positions, 27 frames with about a fifth of the
+       samples missing after the first two frames. ``HOST_U`` changes every
+       frame, and in the total-body variant the even zones take their own u.
+       Every sample's operand set must be compared with all eight steps, and
+       each set must hold 14 references to a prediction step (8 - L for each
+       y tap of lag L below 8).
    * - ``test_taps_past_newest``
-     - Taps y lag 1, y lag 2 and u lag 1 at H = 3, as in the top-level test
-       of that name, then the same lags with y lag 1 and u lag 1 negated and
-       a fourth tap of u lag 2, 12 frames each. ``HOST_U`` changes every
-       frame, so the newest u differs from the one before it, and in the
-       total-body variant the even zones take their own u. Steps 2 and 3
-       must take the newest u, and every set must hold three references to
-       earlier steps.
+     - Taps y lag 1, y lag 2 and u lag 1, as in the top-level test of that
+       name, then the same lags with y lag 1 and u lag 1 negated and a fourth
+       tap of u lag 2, 12 frames each. ``HOST_U`` changes every frame, so the
+       newest u differs from the one before it, and in the total-body variant
+       the even zones take their own u. Steps 2 to 8 must take the newest u
+       for u lag 1, and every set must hold 13 references to earlier steps.
+   * - ``test_ext_source_every_context``
+     - ``EXT_SOURCE`` 0xFFFF at order 3 with taps u lag 1, u lag 2 (negated)
+       and y lag 1, three blocks of 8 frames in every context. ``HOST_U`` and
+       the zone u differ in every frame. The clinical variant must take
+       ``HOST_U`` and the total-body variant the zone u, in [R | b] and in
+       every operand set.
    * - ``test_block_len_limit``
      - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
        reference plant at order 4. [R | b] and the status word are compared
@@ -2907,8 +2911,8 @@ and a block's theta must lie within 1e-3 relative norm of it.
      - Order 8, blocks of 24 and 60 frames of zone samples in every context,
        10% of the samples missing and a restart of context 1 in frame 17.
        Every model frame number, every prefetched operand of every context
-       against the tap rule at H = 8, and theta at every block end against
-       ``lstsq``.
+       against the tap rule at all eight steps, and theta at every block end
+       against ``lstsq``.
    * - ``frame_samples_forgetting``
      - The same at order 5 with forgetting 0.97, against ``lstsq`` on the
        weighted block system.

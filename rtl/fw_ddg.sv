@@ -177,7 +177,6 @@ module fw_ddg
   logic [TIME_W-1:0]             last_time;
   logic [FRAME_W-1:0]            open_frame;
   logic [MAX_ZONES-1:0]          open_enable_r;
-  logic [PRED_STEP_W-1:0]        open_delay_r;
   logic                          scanning;
 
   // closed frames for the trace writer
@@ -502,15 +501,13 @@ module fw_ddg
     .o_inline_gate    (inline_gate)
   );
 
-  // zone enables and delay of the open frame, because the frame group outputs follow the shadow
-  // writes before the commit
+  // zone enables of the open frame, because the frame group outputs follow the shadow writes
+  // before the commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_enable_r <= '0;
-      open_delay_r <= '0;
     end else if (frame_taken[OWNER_INGRESS]) begin
       open_enable_r <= frame_cfg.zone_enable;
-      open_delay_r <= PRED_STEP_W'(frame_cfg.delay_comp);
     end
   end
 
@@ -522,8 +519,6 @@ module fw_ddg
     .i_zone_valid       (zone_slice_valid),
     .i_zone             (zone_slice),
     .o_zone_ready       (zone_slice_ready),
-    // a pending frame commit may change the horizon, so every step is fetched until it is taken
-    .i_fetch_skip       (frame_pending ? '0 : PRED_STEP_W'(MAX_HORIZON - 1) - open_delay_r),
     .i_host_push_valid  (host_push_valid),
     .i_host_push_ctx    (host_push_ctx),
     .i_host_y           (host_y),

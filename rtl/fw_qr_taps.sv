@@ -15,7 +15,6 @@ module fw_qr_taps
     input  logic signed [        SAMPLE_W-1:0]  i_u,
     input  logic        [      QR_LEVEL_W-1:0]  i_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_taps,
-    input  logic        [     PRED_STEP_W-1:0]  i_last_step,
     output logic                                o_idle,
     output logic                                o_quiet,
     output logic        [        CONTEXTS-1:0]  o_fetching,
@@ -83,7 +82,6 @@ module fw_qr_taps
   tap_t        [MAX_ORDER-1:0]               fetch_taps_r;
   logic        [TAP_IDX_W-1:0]               fetch_tap_r;
   logic        [   PAIR_W-1:0]               pair_r;
-  logic        [PRED_STEP_W-1:0]             last_step_r;
   logic                                      last_pair;
   logic        [   SLOT_W-1:0]               fetch_head;
   logic        [   FILL_W-1:0]               fetch_fill;
@@ -102,7 +100,6 @@ module fw_qr_taps
   logic        [TAP_LAG_W-1:0]               pred_back     [PRED_LANES];
   logic        [PRED_LANES-1:0]              lag_ok;
   logic        [PRED_LANES-1:0]              use_pred;
-  logic        [PRED_LANES-1:0]              lane_on;
   logic        [    BANKS-1:0]               bank_rd_en;
   logic        [BANK_SLOT_W-1:0]             bank_rd_slot  [BANKS];
   logic        [   HIST_W-1:0]               bank_rd_data  [BANKS];
@@ -125,7 +122,6 @@ module fw_qr_taps
   logic                                      back_pred_r;
   logic        [PRED_LANES-1:0]              back_ok_r;
   logic        [PRED_LANES-1:0]              back_use_pred_r;
-  logic        [PRED_LANES-1:0]              back_lane_on_r;
   logic        [PRED_LANES-1:0]              back_bank_r;
   logic                                      back_src_u_r;
   logic                                      back_negate_r;
@@ -144,7 +140,7 @@ module fw_qr_taps
   assign fetch_fill = fill_r[fetch_ctx_r];
   assign fetch_tap = fetch_taps_r[fetch_tap_r];
   assign fetch_last_tap = (QR_LEVEL_W'(fetch_tap_r) + QR_LEVEL_W'(1)) >= fetch_order_r;
-  assign last_pair = (pair_r == last_step_r[PRED_STEP_W-1:1]);
+  assign last_pair = (pair_r == PAIR_W'(MAX_HORIZON / PRED_LANES - 1));
   assign o_idle = (row_phase_r == RW_IDLE) && !back_row_r;
   assign o_quiet = o_idle && !fetch_active_r && !back_pred_r && !fetch_any;
 
@@ -191,7 +187,6 @@ module fw_qr_taps
       use_pred[l] = 1'b0;
       rd_slot[l] = fetch_head;
       lag_ok[l] = 1'b0;
-      lane_on[l] = (l == 0) || (step[l] <= last_step_r);
       if (fetch_tap.lag > TAP_LAG_W'(step[l])) begin
         pred_back[l] = fetch_tap.lag - TAP_LAG_W'(step[l]) - 1'b1;
         rd_slot[l] = fetch_head - SLOT_W'(pred_back[l]);
@@ -209,7 +204,7 @@ module fw_qr_taps
       bank_rd_en[b] = 1'b0;
       bank_rd_slot[b] = rd_slot[0][SLOT_W-1:1];
       for (int l = PRED_LANES - 1; l >= 0; l--) begin
-        if (fetch_active_r && lane_on[l] && (rd_slot[l][0] == 1'(b))) begin
+        if (fetch_active_r && (rd_slot[l][0] == 1'(b))) begin
           bank_rd_en[b] = 1'b1;
           bank_rd_slot[b] = rd_slot[l][SLOT_W-1:1];
         end
@@ -302,7 +297,6 @@ module fw_qr_taps
 
   always_ff @(posedge i_clk) begin
     if (fetch_go) begin
-      last_step_r <= i_last_step;
       fetch_ctx_r <= fetch_ctx;
       fetch_order_r <= i_fetch_order;
       fetch_taps_r <= i_fetch_taps;
@@ -363,7 +357,6 @@ module fw_qr_taps
   always_ff @(posedge i_clk) begin
     back_ok_r <= lag_ok;
     back_use_pred_r <= use_pred;
-    back_lane_on_r <= lane_on;
     back_src_u_r <= fetch_tap.src_u;
     back_negate_r <= fetch_tap.negate;
     back_index_r <= fetch_tap_r;
@@ -401,7 +394,7 @@ module fw_qr_taps
     end else begin
       o_row_valid <= (row_phase_r == RW_IDLE && i_start) || back_row_r;
       o_row_done <= back_row_r && back_row_last_r;
-      o_operand_valid <= {PRED_LANES{back_pred_r}} & back_lane_on_r;
+      o_operand_valid <= {PRED_LANES{back_pred_r}};
     end
   end
 
@@ -456,8 +449,7 @@ module fw_qr_taps
 
   fetch_lanes_share_no_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_active_r && lane_on[1]
-        |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
+    fetch_active_r |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
 
   fetch_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -31,7 +31,6 @@ module fw_qrarr
     /* verilator lint_off UNUSEDSIGNAL */  // clinical reads its 4 zone bits only
     input  logic [MAX_ZONES-1:0] i_frame_enable,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [PRED_STEP_W-1:0] i_fetch_skip,
 
     // solve pairs and theta
     output logic        o_pair_valid,
@@ -231,7 +230,8 @@ module fw_qrarr
       ctx_order[c] = clamp_order(cfg_of(took_r[c]).order);
       ctx_block_len[c] = cfg_of(took_r[c]).block_len;
       ctx_host[c] = cfg_of(took_r[c]).host_sample[c];
-      ctx_ext[c] = cfg_of(took_r[c]).ext_source[c];
+      // the clinical u is always HOST_U, though an EXT_SOURCE change still resets the context
+      ctx_ext[c] = (VARIANT == VARIANT_TOTAL_BODY) && cfg_of(took_r[c]).ext_source[c];
       ctx_changed[c] = (pend_r.order != active_r.order) || (pend_r.taps != active_r.taps)
           || (pend_r.host_sample[c] != active_r.host_sample[c])
           || (pend_r.ext_source[c] != active_r.ext_source[c]);
@@ -547,7 +547,6 @@ module fw_qrarr
       .i_u            (tap_u),
       .i_order        (ctx_order[tap_ctx]),
       .i_taps         (cfg_of(took_r[tap_ctx]).taps),
-      .i_last_step    (PRED_STEP_W'(MAX_HORIZON - 1) - i_fetch_skip),
       .o_idle         (taps_idle),
       .o_quiet        (taps_quiet),
       .o_fetching     (fetching),

@@ -357,10 +357,6 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 250 -clock clk {*}$ref [get_ports {o_pair_push o_pair[*] o_rd_data[*]}]
     }
     fw_qrarr {
-      # the fetch skip is a 3-bit subtract in fw_ddg from the delay register of the open frame,
-      # cleared by the pending flag register of fw_csr (read from the RTL of fw_ddg)
-      set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_fetch_skip[*]}]
-
       # The budgets of the neighbours on these ports give this unit 1,300 ps for the zone ready
       # (1,350 ps in fw_cond, less the OR of the slice in fw_ddg), 1,250 ps for the host take in
       # fw_csr, and in fw_pred 400 ps for the pair and 250 ps for its valid, and 250 and 450 ps

@@ -43,7 +43,6 @@ module fw_qrarr_tb
     output logic                    model_taken,
     input  logic                    scanning,
     input  logic [   MAX_ZONES-1:0] zone_enable,
-    input  logic [ PRED_STEP_W-1:0] fetch_skip,
 
     output logic                    pair_valid,
     output logic [       CTX_W-1:0] pair_ctx,
@@ -165,7 +164,6 @@ module fw_qrarr_tb
       .i_open_frame      ('0),
       .i_zone_enable     (zone_enable),
       .i_frame_enable    (zone_enable),
-      .i_fetch_skip      (fetch_skip),
       .o_pair_valid      (pair_valid),
       .o_pair            (pair),
       .i_pair_ready      (pair_ready),

@@ -77,7 +77,6 @@ class QrarrBench:
         self.zone_enable = 0
         self.host_u = 0
         self.held_u = None
-        self.horizon = STEPS
         self.lane_rule = False
         self.last_operand = None
         self.operand_counts = dict(sets=0, references=0)
@@ -154,7 +153,6 @@ class QrarrBench:
     def drive_idle(self):
         dut = self.dut
         dut.host_u.value = self.host_u & 0xFF_FFFF
-        dut.fetch_skip.value = STEPS - self.horizon
         for name in ("zone_valid", "host_push_valid", "model_pending", "theta_valid",
                      "rd_valid", "pair_ready", "mframe_ready", "scanning", "zone_enable"):
             getattr(dut, name).value = 0
@@ -237,7 +235,6 @@ class QrarrBench:
         dut.model_pending.value = int(self.pending)
         dut.scanning.value = self.scanning
         dut.zone_enable.value = self.zone_enable
-        dut.fetch_skip.value = STEPS - self.horizon
 
         if self.pair_period:
             dut.pair_ready.value = int(self.cycle % self.pair_period == 0)
@@ -387,7 +384,7 @@ class QrarrBench:
                 self.frame_close.pop(item["frame"], None)
                 frame["block_end"] |= record is not None
                 self.expected_operands.setdefault(context.index, deque()).append(
-                    (item["frame"], context.operands(self.horizon), context.fresh))
+                    (item["frame"], context.operands(STEPS), context.fresh))
         if item.get("last"):
             # fresh marks the contexts that predict, those with a sample since their last
             # full reset
@@ -453,16 +450,11 @@ class QrarrBench:
                       step=field("step", 3, lane)) for lane in range(OPERAND_LANES)]
         first, second = lanes
         where = f"cycle {self.cycle}: operand lanes {valid:#b} {lanes}"
-        if not self.check(valid & 1, f"{where}, lane 1 without lane 0"):
+        if not self.check(valid == 3, f"{where}, one lane alone"):
             return
         self.check(first["step"] % 2 == 0, f"{where}, odd step on lane 0")
-        pair = first["step"] + 1 < self.horizon
-        self.check(bool(valid & 2) == pair,
-                   f"{where}, lane 1 {'missing' if pair else 'past the horizon'} at H = "
-                   f"{self.horizon}")
-        if valid & 2:
-            self.check(second == dict(first, step=first["step"] + 1),
-                       f"{where}, lane 1 not the next step of the tap on lane 0")
+        self.check(second == dict(first, step=first["step"] + 1),
+                   f"{where}, lane 1 not the next step of the tap on lane 0")
         if first["tap"]:
             self.check(self.last_operand == (self.cycle - 1, first["ctx"], first["tap"] - 1,
                                              first["step"]),
@@ -1062,65 +1054,57 @@ async def test_pair_slow_consumer(dut):
     bench.finish("pair slow consumer")
 
 
-# 8 after 1 shows that a short fetch leaves nothing behind for the full one
-HORIZONS = (1, 8, 3, 6, 2, 7, 4, 5, 8)
-
-
 @cocotb.test()
-async def test_fetch_horizons(dut):
-    """Order 8 with lags 1 to 32 on every context, three frames at each horizon with the
-    fetch skip at 8 - H, so from H = 2 on the short lags reach past the newest sample. HOST_U
-    changes from frame to frame, and in the total-body variant the even zones take their own
-    u. Every operand set is compared, with the lane pairing and tap order of the fetch."""
+async def test_fetch_every_step(dut):
+    """Order 8 with lags 1 to 32 on every context, 27 frames with about a fifth of the samples
+    missing after the first two. HOST_U changes from frame to frame, and in the total-body
+    variant the even zones take their own u. Every operand set must hold all eight steps,
+    whatever horizon a later frame predicts, with the lane pairing and tap order of the fetch."""
     bench = await setup(dut, 21)
     rng = bench.rng
     bench.lane_rule = True
     group = random_group(rng, order=MAX_ORDER, block_len=5, forget=True)
 
-    # y taps at even and u taps at odd positions, so y lag 1 refers to a prediction from
-    # H = 2 and u lag 2 holds the newest u from H = 3
+    # y taps at even and u taps at odd positions, so the short lags reach past the newest sample
     lags = (1, 2, 3, 4, 6, 8, 16, 32)
     group = replace(group, taps=tuple(Tap(lag, i % 2 == 1, bool(rng.getrandbits(1)))
                                       for i, lag in enumerate(lags)),
                     ext_source=0x5555 & ((1 << ZONES) - 1) if VARIANT else 0)
     if not bench.check(await bench.commit(group), "commit not taken"):
-        bench.finish("fetch horizons")
+        bench.finish("fetch every step")
     bench.scanning = 1
     bench.zone_enable = (1 << ZONES) - 1
-    frame = 0
-    for horizon in HORIZONS:
-        before = dict(bench.operand_counts)
-        bench.horizon = horizon
-        samples = 0
-        for _ in range(3):
-            present = {z: (sample(rng), sample(rng)) for z in range(ZONES)
-                       if frame < 2 or rng.random() < 0.8}
-            bench.set_host_u(sample(rng))
-            bench.frame(frame, present)
-            samples += len(present)
-            frame += 1
-            await bench.drain()
+    before = dict(bench.operand_counts)
+    samples = 0
+    for frame in range(27):
+        present = {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                   if frame < 2 or rng.random() < 0.8}
+        bench.set_host_u(sample(rng))
+        bench.frame(frame, present)
+        samples += len(present)
+        await bench.drain()
 
-        sets, references = bench.operands_since(before)
-        dut._log.info(f"H = {horizon}: {sets} operand sets, {references} prediction references")
-        bench.check(sets == samples, f"H = {horizon}: {sets} operand sets compared, "
-                                     f"{samples} samples taken")
-        bench.check((references > 0) == (horizon > 1),
-                    f"H = {horizon}: {references} operands refer to a prediction step")
+    # a y tap of lag L refers to the prediction at steps L + 1 to 8
+    sets, references = bench.operands_since(before)
+    per_set = sum(max(0, STEPS - tap.lag) for tap in group.taps if not tap.src_u)
+    dut._log.info(f"{sets} operand sets, {references} prediction references")
+    bench.check(sets == samples, f"{sets} operand sets compared, {samples} samples taken")
+    bench.check(references == per_set * sets,
+                f"{references} operands refer to a prediction step in {sets} sets, expected "
+                f"{per_set} a set")
     await bench.compare_state()
-    bench.finish("fetch horizons")
+    bench.finish("fetch every step")
 
 
 @cocotb.test()
 async def test_taps_past_newest(dut):
-    """Taps y lag 1, y lag 2 and u lag 1 at H = 3, so steps 2 and 3 take the newest u, held,
-    and the predictions of the steps before. Then the same lags with y lag 1 and u lag 1
-    negated and a fourth tap of u lag 2. HOST_U changes from frame to frame, so the newest u differs from the one before,
-    and in the total-body variant the even zones take their own u instead."""
+    """Taps y lag 1, y lag 2 and u lag 1, so steps 2 to 8 take the newest u, held, and the
+    predictions of the steps before. Then the same lags with y lag 1 and u lag 1 negated and a
+    fourth tap of u lag 2. HOST_U changes from frame to frame, so the newest u differs from the
+    one before, and in the total-body variant the even zones take their own u instead."""
     bench = await setup(dut, 22)
     rng = bench.rng
     bench.lane_rule = True
-    bench.horizon = 3
     external = 0x5555 & ((1 << ZONES) - 1) if VARIANT else 0
     first = replace(random_group(rng, order=3, block_len=8, forget=False),
                     ext_source=external)
@@ -1144,12 +1128,36 @@ async def test_taps_past_newest(dut):
             await bench.drain()
         sets, references = bench.operands_since(before)
 
-        # y lag 1 refers at steps 2 and 3, y lag 2 at step 3
+        # y lag 1 refers at steps 2 to 8, y lag 2 at steps 3 to 8
         bench.check(sets == 12 * ZONES, f"phase {phase}: {sets} operand sets compared")
-        bench.check(references == 3 * sets, f"phase {phase}: {references} operands refer to "
-                                            f"a prediction step in {sets} sets")
+        bench.check(references == 13 * sets, f"phase {phase}: {references} operands refer to "
+                                             f"a prediction step in {sets} sets")
         await bench.compare_state()
     bench.finish("taps past newest")
+
+
+@cocotb.test()
+async def test_ext_source_every_context(dut):
+    """EXT_SOURCE set for every context, with u taps at lags 1 and 2 beside a y tap. The
+    clinical variant has no transaxial signal and takes HOST_U whatever EXT_SOURCE holds, the
+    total-body variant takes the zone's own u. HOST_U and the zone u differ in every frame, so
+    [R | b] and every operand set show which one the array took."""
+    bench = await setup(dut, 24)
+    rng = bench.rng
+    group = random_group(rng, order=3, block_len=8, forget=False)
+    group = replace(group, ext_source=0xFFFF,
+                    taps=(Tap(1, True, False), Tap(2, True, True), Tap(1, False, False))
+                    + group.taps[3:])
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("external source")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for frame in range(3 * group.block_len):
+        bench.set_host_u(sample(rng))
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        await bench.drain()
+    await bench.compare_state()
+    bench.finish("external source")
 
 
 @cocotb.test()

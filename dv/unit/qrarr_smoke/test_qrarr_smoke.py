@@ -90,7 +90,7 @@ class Harness:
         dut = self.dut
         start_in_reset(dut, dict(i_zone_valid=0, i_zone=0, i_host_push_valid=0, i_host_push_ctx=0,
                                  i_host_y=0, i_host_u=0, i_model_cfg=cfg, i_model_pending=0,
-                                 i_scanning=0, i_zone_enable=0, i_fetch_skip=0, i_mframe_ready=1,
+                                 i_scanning=0, i_zone_enable=0, i_mframe_ready=1,
                                  i_model_rd_valid=0, i_model_rd_addr=0, i_theta_rd_ctx=0),
                        start_high=True)
         for _ in range(5):
