@@ -133,10 +133,11 @@ compares against small constants lie between the lane decode and the frame
 state, so ``tready`` stays a few gates deep. The beat is accepted when
 ``fw_tag`` can take it, no closing item waits for a bank in the ingress output
 register (`Bank credits`_) and at most one frame is in process
-(`Frame limit`_). The accepted beat goes to ``fw_tag`` with two flags per lane:
-``retag`` for a well-formed event while enabled, and ``dwell`` for a time tag
-while enabled. The enable is sampled with the beat, so a later change never
-reaches a beat that was already accepted.
+(`Frame limit`_). The accepted beat goes to ``fw_tag`` with three flags per
+lane: ``retag`` for a well-formed event while enabled, ``dwell`` for a time tag
+while enabled, and ``close`` for a tag that closes a frame. The enable is
+sampled with the beat, so a later change never reaches a beat that was already
+accepted.
 
 ``fw_tag`` writes the inline gate into every lane flagged ``retag`` and passes
 every other lane unchanged. When ``fw_gate`` offers a marker, the tagger sends
@@ -145,11 +146,23 @@ inline gate in the same cycle. The reset of the inline gate at an enable travels
 in band. Ingress flags the first beat it forwards after the enable takes effect,
 and the tagger tags that beat from a cleared gate. A marker that already sits in
 the output register at the enable therefore keeps its place in the order, and
-the stream alone tells which gate every event carries. The output leaves through a register slice.
-Because the marker takes one output slot, the input loses at most one beat per
-marker. The tagger also reports, per accepted output beat, the current inline
-gate with the number of retagged events and dwell tags it carried, which
-``fw_csr`` adds to the per-gate counters.
+the stream alone tells which gate every event carries. The output leaves
+through a register slice. Because the marker takes one output slot, the input
+loses at most one beat per marker. The tagger also reports, per accepted output
+beat, the current inline gate with the number of retagged events and dwell tags
+it carried, which ``fw_csr`` adds to the per-gate counters.
+
+A marker goes ahead of the input beat only when the closing beat of its frame
+has passed the tagger. While ``m_axis`` is stalled, accepted beats wait in the
+ingress beat slice and in the tagger's output slice, and the frame path can
+offer a marker before its closing beat has reached the tagger. The tagger
+counts the ``close`` flags of the beats it has taken less the markers it has
+sent (``closes_owed_r``). While the count is zero a waiting marker gets no
+slot, and the input beats pass it up to and including the closing beat. The
+count never exceeds the frames in process (1 + LANES) and fits in two bits. A
+disable abandons only the open frame, which has no closing tag and gets no
+marker, and reset clears the count with the slices. The count is a flop, so the
+tagger's input ready still depends only on flops and the output ready.
 
 Frame path
 ----------

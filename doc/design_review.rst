@@ -24,6 +24,8 @@ and found the rule kept, which ``dv/unit/ingress/test_ingress.py``
 ``test_two_closes_at_marker_pulse`` checks.
 Automatic polarity was reviewed before its design began (DR-22 to DR-26), and
 independently of its design once it was built (CR-35 to CR-40).
+A later fault, a marker that left ahead of its closing beat while the output
+was stalled, is kept as CR-41 with its fix.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -809,3 +811,21 @@ case only where it passes. A case with no passing test is marked not covered.
        is kept, as for a change of ``POLARITY``, and listed in the known
        issues.
      - Not a test case (documents).
+   * - CR-41
+     - ``FRAME_LEN`` 1 and ``m_axis.tready`` low for 6,000 cycles. One to
+       three beats of events and then a beat that closes the open frame are
+       accepted and wait in the ingress beat slice and the tagger's output
+       slice. The frame path offers the marker before the closing beat reaches
+       the tagger, and the marker goes first. It leaves ahead of its closing
+       beat, and in the total-body variant the lane-0 event of that beat
+       carries the marker's inline gate.
+     - high
+     - Ingress flags every lane whose tag closes a frame (``close`` of
+       ``stream_lane_t``). The tagger counts the flags of the beats it has
+       taken less the markers it has sent, and a marker goes only while the
+       count is above zero.
+     - ``marker_after_close_in``, ``marker_after_close_out``,
+       ``marker_waits_for_close`` and ``marker_first`` of
+       ``formal/fw_tag.sby`` (``make formal``) and the same assertions in
+       ``fw_tag`` in every top-level test. ``dv/unit/ingress/test_ingress.py``
+       ``test_close_flags_through_stalls`` for the flags.

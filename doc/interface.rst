@@ -1058,8 +1058,11 @@ last gate marker before it in the output stream, or 0 if the first beat of the
 scan comes later than that marker or no marker has left since reset.
 
 Where a marker lands in the stream depends on timing. It always follows the
-beat of its closing tag. Markers are also inserted while the block is disabled
-when their frames closed before the disable.
+beat of its closing tag, also when ``i_m_axis_tready`` has held that beat inside
+the block until after the marker is ready. Every event of the closing beat, in
+either lane, therefore carries the gate of the marker before that beat. Markers
+are also inserted while the block is disabled when their frames closed before
+the disable.
 
 .. list-table:: Stream timing
    :header-rows: 1
@@ -2798,7 +2801,9 @@ stream resource. Where the order is free, it says so.
      - The closing beat is accepted and the beats behind it wait
        (`Input hold`_). ``CNT_STALL`` counts the cycles.
    * - Marker and input beat ready at the tagger in the same cycle
-     - The marker goes first.
+     - The marker goes first once the beat of its closing tag has been
+       forwarded. Until then the input beats go first, up to and including
+       that beat.
    * - Marker of a frame closed before a disable
      - Still inserted after the disable, in frame order.
    * - Enable and markers of the previous scan

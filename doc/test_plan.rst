@@ -2432,7 +2432,9 @@ In every cycle the testbench checks that:
 * a waiting close item leaves in the first cycle in which a credit is held,
   whatever the count, and carries the closes of its beat,
 * the stall increments equal the cycles held for any of the three reasons
-  with a beat presented, and the frame increments equal the closes.
+  with a beat presented, and the frame increments equal the closes,
+* every accepted beat reaches the tagger once and in order with its words and
+  a ``close`` flag on exactly the lanes whose tags close a frame.
 
 The drain tests send every tag doubled. The total-body variant carries both
 tags of a pair in one beat, so every pair after the first closes two frames
@@ -2465,6 +2467,13 @@ drain alone, with one frame in process and no bank wait, hits the cover point
        closing beats are taken with one frame in process and at least 20
        close items wait for a bank.
      - Input hold
+   * - ``test_close_flags_through_stalls``
+     - 200 beats with the input valid 80% of the time and the tagger taking
+       nothing for 300 cycles and then every beat for 40, so closing beats
+       wait in the beat slice behind other beats. Credits return after 4 to
+       40 cycles and markers after 20 to 200. At least 50 frames close, and
+       closing beats wait at the tagger in at least 50 cycles.
+     - Tagger (close flags)
    * - ``test_disable_during_bank_wait``
      - Single-tag beats with markers back 4 cycles and credits 80 cycles
        after a close item leaves, so the second close waits for a bank
@@ -3350,8 +3359,12 @@ expressions over the ports and a few internal signals.
      - The tracked beat or marker leaves after every earlier item, with its
        data, ``tkeep`` and ``tlast`` unchanged but for the gate field of
        retagged lanes. Nothing leaves that did not enter, an item in flight is
-       always offered, and at most two items are in flight. A pending marker
-       goes ahead of the input beat. The inline gate is the last marker's, or
+       always offered, and at most two items are in flight. A marker is taken,
+       and leaves, only behind the beat that closes its frame, counted by the
+       ``close`` flags of the beats that passed less the markers (at most
+       1 + LANES, an assumption of the harness). A marker whose closing beat
+       has passed goes ahead of the input beat, and one that waits for its
+       closing beat holds back no beat. The inline gate is the last marker's, or
        0 after the first beat of a scan (the restart beat), and each retagged
        event leaves with the inline gate of the last marker that left after
        the last restart beat, or 0. The output is held until taken, and

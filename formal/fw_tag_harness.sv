@@ -19,6 +19,7 @@ module fw_tag_harness
 );
 
   localparam int GATE_LSB = 9;
+  localparam int OWED_MAX = FRAME_LIMIT + LANES;
 
   // one item of the output stream as the ports show it
   typedef struct packed {
@@ -90,13 +91,45 @@ module fw_tag_harness
   marker_req_t              marker_r;
 
   always_ff @(posedge i_clk) begin
-    live_r        <= i_rst_n;
-    beat_wait_r   <= i_rst_n && i_beat_valid && !beat_ready;
-    beat_lanes_r  <= i_beat_lanes;
-    beat_last_r   <= i_beat_last;
+    live_r         <= i_rst_n;
+    beat_wait_r    <= i_rst_n && i_beat_valid && !beat_ready;
+    beat_lanes_r   <= i_beat_lanes;
+    beat_last_r    <= i_beat_last;
     beat_restart_r <= i_beat_restart;
-    marker_wait_r <= i_rst_n && i_marker_valid && !marker_ready;
-    marker_r      <= i_marker;
+    marker_wait_r  <= i_rst_n && i_marker_valid && !marker_ready;
+    marker_r       <= i_marker;
+  end
+
+  // closes passed at the input and at the output without their marker
+  localparam int OWED_W = 3;
+
+  logic [OWED_W-1:0] beat_closes;
+  logic [OWED_W-1:0] owed_in_r;
+  logic [OWED_W-1:0] owed_out_r;
+
+  always_comb begin
+    beat_closes = '0;
+    for (int i = 0; i < LANES; i++) begin
+      beat_closes = beat_closes + OWED_W'(i_beat_lanes[i].close);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_in_r <= '0;
+    end else if (marker_in) begin
+      owed_in_r <= owed_in_r - 1'b1;
+    end else if (beat_in) begin
+      owed_in_r <= owed_in_r + beat_closes;
+    end
+  end
+
+  // The frame limit upstream keeps at most 1 + LANES frames between the acceptance of their
+  // closing beat and their marker, so no more closes are offered than that.
+  always_comb begin
+    if (i_rst_n && i_beat_valid) begin
+      assume (owed_in_r + beat_closes <= OWED_W'(OWED_MAX));
+    end
   end
 
   always_comb begin
@@ -209,14 +242,15 @@ module fw_tag_harness
 
   // flags of the items in flight, in order, for the gate check at the output
   typedef struct packed {
-    logic             marker;
-    logic             restart;
-    logic [LANES-1:0] retag;
+    logic              marker;
+    logic              restart;
+    logic [LANES-1:0]  retag;
+    logic [OWED_W-1:0] closes;
   } flags_t;
 
   localparam int FLAG_SLOTS = 4;
 
-  flags_t              flags_r        [FLAG_SLOTS];
+  flags_t              flags_r    [FLAG_SLOTS];
   flags_t              flags_in;
   logic   [       1:0] flags_wr_r;
   logic   [       1:0] flags_rd_r;
@@ -225,8 +259,9 @@ module fw_tag_harness
   flags_t              flags_out;
 
   always_comb begin
-    flags_in.marker      = marker_in;
-    flags_in.restart     = !marker_in && i_beat_restart;
+    flags_in.marker  = marker_in;
+    flags_in.restart = !marker_in && i_beat_restart;
+    flags_in.closes  = marker_in ? '0 : beat_closes;
     for (int i = 0; i < LANES; i++) begin
       flags_in.retag[i] = !marker_in && i_beat_lanes[i].valid && i_beat_lanes[i].retag;
     end
@@ -246,6 +281,7 @@ module fw_tag_harness
       flags_wr_r <= '0;
       flags_rd_r <= '0;
       out_gate_r <= '0;
+      owed_out_r <= '0;
     end else begin
       if (item_in) begin
         flags_wr_r <= flags_wr_r + 1'b1;
@@ -254,6 +290,7 @@ module fw_tag_harness
         flags_rd_r <= flags_rd_r + 1'b1;
         // the inline gate a marker announces is read from the marker word that left
         out_gate_r <= flags_out.marker ? m_tdata[37:34] : out_gate;
+        owed_out_r <= flags_out.marker ? owed_out_r - 1'b1 : owed_out_r + flags_out.closes;
       end
     end
   end
@@ -292,9 +329,30 @@ module fw_tag_harness
   tracked_in_flight :
   assert property (@(posedge i_clk) !(i_rst_n && tracking_r && ahead_r >= inflight_r));
 
-  // a pending marker goes ahead of the input beat
+  // a marker is taken, and leaves, only behind the beat that closes its frame
+  marker_after_close_in :
+  assert property (@(posedge i_clk) !(i_rst_n && marker_in && owed_in_r == '0));
+
+  marker_after_close_out :
+  assert property (@(posedge i_clk) !(i_rst_n && item_out && flags_out.marker && owed_out_r == '0));
+
+  // the output slice takes an item when it holds fewer than two or one leaves
+  logic out_free;
+
+  assign out_free = live_r && (inflight_r < COUNT_W'(2) || i_m_tready);
+
+  // a marker whose closing beat has passed goes ahead of the input beat
   marker_first :
-  assert property (@(posedge i_clk) !(i_rst_n && i_marker_valid && beat_ready));
+  assert property (@(posedge i_clk) !(i_rst_n && i_marker_valid && owed_in_r != '0 &&
+      (beat_ready || marker_ready != out_free)));
+
+  // a marker that waits for its closing beat is not taken and holds back no beat
+  marker_waits_for_close :
+  assert property (@(posedge i_clk) !(i_rst_n && owed_in_r == '0 && marker_ready));
+
+  beat_free_of_waiting_marker :
+  assert property (@(posedge i_clk) !(i_rst_n && !(i_marker_valid && owed_in_r != '0) &&
+      beat_ready != out_free));
 
   // the inline gate is the last marker's, or 0 after a restart beat
   inline_gate_model :
@@ -338,6 +396,14 @@ module fw_tag_harness
 
   cover_tracked_marker :
   cover property (@(posedge i_clk) i_rst_n && tracked_out && flags_out.marker && m_tdata[37:34] != '0);
+
+  cover_close_passes_waiting_marker :
+  cover property (@(posedge i_clk) i_rst_n && i_marker_valid && !marker_ready && beat_in &&
+      i_beat_lanes[0].close);
+
+  cover_marker_behind_close_at_output :
+  cover property (@(posedge i_clk) i_rst_n && item_out && flags_out.marker && owed_out_r ==
+      OWED_W'(LANES));
 
   cover_two_in_flight :
   cover property (@(posedge i_clk) i_rst_n && inflight_r == COUNT_W'(2) && tracking_r &&

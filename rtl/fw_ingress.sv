@@ -362,6 +362,7 @@ module fw_ingress
       beat_lanes[i].word  = lane_word[i];
       beat_lanes[i].retag = i_enable && lane_good[i];
       beat_lanes[i].dwell = i_enable && lane_tag[i];
+      beat_lanes[i].close = lane_close[i];
     end
   end
 

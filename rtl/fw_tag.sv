@@ -46,6 +46,8 @@ module fw_tag
 
   localparam int OUT_W = $bits(out_beat_t);
   localparam int GATE_LSB = 9;
+  localparam int OWED_MAX = FRAME_LIMIT + LANES;
+  localparam int OWED_W = $clog2(OWED_MAX + 1);
 
   logic                      out_ready;
   logic                      send_marker;
@@ -63,16 +65,37 @@ module fw_tag
   logic         [GATE_W-1:0] beat_gate;
   gate_stats_t               gate_stats_r;
   logic                      marker_sent_r;
+  logic         [OWED_W-1:0] beat_closes;
+  logic         [OWED_W-1:0] closes_owed_r;
+  logic                      marker_due;
 
-  // marker beats go ahead of input beats
-  assign send_marker    = i_marker_valid && out_ready;
-  assign o_marker_ready = out_ready;
-  assign o_beat_ready   = out_ready && !i_marker_valid;
+  // closes passed without their marker
+  always_comb begin
+    beat_closes = '0;
+    for (int i = 0; i < LANES; i++) begin
+      beat_closes = beat_closes + OWED_W'(i_beat_lanes[i].close);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closes_owed_r <= '0;
+    end else begin
+      closes_owed_r <= closes_owed_r + (send_beat ? beat_closes : '0) - OWED_W'(send_marker);
+    end
+  end
+
+  // A marker goes ahead of the input beat only once its closing beat has passed. With m_axis
+  // stalled the marker can arrive while that beat still waits in the ingress slice.
+  assign marker_due     = (closes_owed_r != '0);
+  assign send_marker    = i_marker_valid && marker_due && out_ready;
+  assign o_marker_ready = out_ready && marker_due;
+  assign o_beat_ready   = out_ready && !(i_marker_valid && marker_due);
   assign send_beat      = i_beat_valid && o_beat_ready;
   assign push           = send_marker || send_beat;
 
   // the first beat of a scan is tagged from a cleared inline gate
-  assign beat_gate = i_beat_restart ? '0 : inline_r;
+  assign beat_gate      = i_beat_restart ? '0 : inline_r;
 
   // input beat with the gate field written
   always_comb begin
@@ -181,9 +204,6 @@ module fw_tag
   no_output_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_m_tvalid);
 
-  marker_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_valid |-> !o_beat_ready);
-
   one_source_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_marker && send_beat));
 
@@ -215,22 +235,26 @@ module fw_tag
     logic [STREAM_W-1:0]      data;
     logic [STREAM_KEEP_W-1:0] keep;
     logic                     last;
+    logic                     marker;
+    logic [1:0]               closes;
   } ref_item_t;
 
   localparam int REF_DEPTH = 4;
   localparam int REF_PTR_W = $clog2(REF_DEPTH);
 
-  logic                 ref_beat_in;
-  logic                 ref_marker_in;
-  logic                 ref_out;
-  logic [   GATE_W-1:0] ref_gate_r;
-  logic [   GATE_W-1:0] ref_beat_gate;
-  ref_item_t            ref_in;
-  ref_item_t            ref_items_r [REF_DEPTH];
-  ref_item_t            ref_head;
-  logic [REF_PTR_W-1:0] ref_wr_r;
-  logic [REF_PTR_W-1:0] ref_rd_r;
-  logic [  REF_PTR_W:0] ref_count_r;
+  logic                      ref_beat_in;
+  logic                      ref_marker_in;
+  logic                      ref_out;
+  logic      [   GATE_W-1:0] ref_gate_r;
+  logic      [   GATE_W-1:0] ref_beat_gate;
+  ref_item_t                 ref_in;
+  ref_item_t                 ref_items_r    [REF_DEPTH];
+  ref_item_t                 ref_head;
+  logic      [REF_PTR_W-1:0] ref_wr_r;
+  logic      [REF_PTR_W-1:0] ref_rd_r;
+  logic      [  REF_PTR_W:0] ref_count_r;
+  logic      [          2:0] ref_owed_in_r;
+  logic      [          2:0] ref_owed_out_r;
 
   assign ref_beat_in   = i_beat_valid && o_beat_ready;
   assign ref_marker_in = i_marker_valid && o_marker_ready;
@@ -247,9 +271,11 @@ module fw_tag
       ref_in.data[33:30]      = i_marker.reject;
       ref_in.data[29:14]      = i_marker.amplitude;
       ref_in.keep[KEEP_W-1:0] = '1;
+      ref_in.marker           = 1'b1;
     end else begin
       ref_in.last = i_beat_last;
       for (int i = 0; i < LANES; i++) begin
+        ref_in.closes = ref_in.closes + 2'(i_beat_lanes[i].close);
         if (i_beat_lanes[i].valid) begin
           ref_in.data[WORD_W*i+:WORD_W] = i_beat_lanes[i].word;
           if (i_beat_lanes[i].retag) begin
@@ -263,10 +289,12 @@ module fw_tag
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_gate_r  <= '0;
-      ref_wr_r    <= '0;
-      ref_rd_r    <= '0;
-      ref_count_r <= '0;
+      ref_gate_r     <= '0;
+      ref_wr_r       <= '0;
+      ref_rd_r       <= '0;
+      ref_count_r    <= '0;
+      ref_owed_in_r  <= '0;
+      ref_owed_out_r <= '0;
     end else begin
       if (ref_marker_in) begin
         ref_gate_r <= i_marker.inline_gate;
@@ -281,6 +309,12 @@ module fw_tag
       end
       ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(ref_marker_in || ref_beat_in) -
           (REF_PTR_W + 1)'(ref_out);
+      if (ref_marker_in || ref_beat_in) begin
+        ref_owed_in_r <= ref_owed_in_r + 3'(ref_in.closes) - 3'(ref_in.marker);
+      end
+      if (ref_out) begin
+        ref_owed_out_r <= ref_owed_out_r + 3'(ref_head.closes) - 3'(ref_head.marker);
+      end
     end
   end
 
@@ -308,6 +342,30 @@ module fw_tag
 
   order_inline_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inline_gate == ref_gate_r);
+
+  // a marker is taken and leaves only behind the beat that closes its frame
+  marker_after_close_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_marker_in |-> ref_owed_in_r != '0);
+
+  marker_after_close_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ref_out && ref_head.marker |-> ref_owed_out_r != '0);
+
+  owed_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_owed_in_r <= 3'(OWED_MAX));
+
+  // a marker whose closing beat has passed goes ahead of the input beat, and one that waits for
+  // its closing beat holds back no beat
+  marker_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_marker_valid && (ref_owed_in_r != '0) |-> !o_beat_ready && (o_marker_ready == out_ready));
+
+  marker_waits_for_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_owed_in_r == '0 |-> !o_marker_ready);
+
+  beat_free_of_waiting_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_marker_valid && (ref_owed_in_r != '0)) |-> o_beat_ready == out_ready);
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane_checks
     lane_keep_whole :

@@ -178,6 +178,7 @@ package fw_pkg;
     logic [WORD_W-1:0] word;
     logic              retag;
     logic              dwell;
+    logic              close;
   } stream_lane_t;
 
   // ingress to geom: events and in-band frame control

@@ -12,6 +12,8 @@ from env.ports import start_in_reset
 FRAME_LIMIT = 1
 LANE_W = 68
 KIND_CLOSE = 2
+# stream_lane_t towards the tagger, most significant field first: valid, word, retag, dwell, close
+BEAT_LANE_W = 68
 FRAMES_SHIFT = 1
 STALL_BIT = 3
 FRAME_LEN_W = 16
@@ -146,6 +148,12 @@ class HoldBench:
         self.reset_release = None
         self.first_after_reset = None
 
+        # beats towards the tagger, as expected from the accepted beats
+        self.tagger_queue = deque()
+        self.tagger_beats = 0
+        self.tagger_closes = 0
+        self.closes_held = 0
+
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
 
@@ -177,7 +185,48 @@ class HoldBench:
         return sum(1 for i in range(self.lanes)
                    if (value >> (LANE_W * i + LANE_W - 2)) & 3 == KIND_CLOSE)
 
+    def expected_lanes(self, words, keep):
+        """The lanes of an accepted beat as the tagger must get them. With frame length 1 every
+        tag accepted while enabled closes a frame, except the tag that starts the scan."""
+        lanes = []
+        started = self.started
+        for lane in range(self.lanes):
+            present = (keep >> (8 * lane)) & 0xFF == 0xFF
+            word = words[lane] if present else 0
+            tag = present and word >> 62 == 1 and self.enabled
+            lanes.append((int(present), word, 0, int(tag), int(tag and started)))
+            started = started or tag
+        return lanes
+
+    def check_tagger_beat(self, beat_ready):
+        """Compares the beat offered to the tagger with the oldest accepted beat once the
+        tagger takes it, and counts the cycles in which a closing beat waits for the tagger."""
+        dut = self.dut
+        if not int(dut.o_beat_valid.value):
+            return
+        value = int(dut.o_beat_lanes.value)
+        lanes = []
+        for lane in range(self.lanes):
+            field = value >> (BEAT_LANE_W * lane)
+            valid = (field >> 67) & 1
+            word = (field >> 3) & ((1 << 64) - 1) if valid else 0
+            lanes.append((valid, word, (field >> 2) & 1, (field >> 1) & 1, field & 1))
+        closes = sum(lane[4] for lane in lanes)
+        if not beat_ready:
+            self.closes_held += closes > 0
+            return
+        if not self.tagger_queue:
+            self.error("beat offered to the tagger with none accepted")
+            return
+        expected = self.tagger_queue.popleft()
+        if lanes != expected:
+            self.error(f"beat to the tagger {lanes}, expected {expected}")
+        self.tagger_beats += 1
+        self.tagger_closes += closes
+
     async def run(self, beats, p_valid, p_ready):
+        """p_ready is the probability that the tagger takes a beat, or a function of the
+        cycle that gives it."""
         dut, rng = self.dut, self.rng
         index = 0
         presented = False
@@ -200,7 +249,8 @@ class HoldBench:
             credit_now, marker_now = self.model.pulses(self.cycle)
             dut.i_bank_credit.value = int(credit_now)
             dut.i_marker_sent.value = int(marker_now)
-            beat_ready = rng.random() < p_ready
+            ready_odds = p_ready(self.cycle) if callable(p_ready) else p_ready
+            beat_ready = rng.random() < ready_odds
             dut.i_beat_ready.value = int(beat_ready)
             if index < len(beats) and (presented or rng.random() < p_valid):
                 words, keep, _ = beats[index]
@@ -224,6 +274,7 @@ class HoldBench:
             ready = int(dut.o_s_tready.value)
             tagger_free = not int(dut.o_beat_valid.value) or beat_ready
             self.check_ready(ready, blocked, tagger_free, in_process)
+            self.check_tagger_beat(beat_ready)
 
             # the stall increment of a cycle shows in the next one
             stall = self.sample_stats()
@@ -261,6 +312,7 @@ class HoldBench:
 
             # every accepted beat, with the frames in process before its own closes
             if presented and ready:
+                self.tagger_queue.append(self.expected_lanes(*beats[index][:2]))
                 tags = beats[index][2] if self.enabled else 0
                 beat_closes = tags - (0 if self.started or tags == 0 else 1)
                 self.started = self.started or tags > 0
@@ -290,9 +342,11 @@ class HoldBench:
         dut.i_s_tvalid.value = 0
         dut.i_bank_credit.value = 0
         dut.i_marker_sent.value = 0
+        dut.i_beat_ready.value = 1
         for _ in range(4):
             await ReadOnly()
             self.sample_stats()
+            self.check_tagger_beat(True)
             await FallingEdge(dut.i_clk)
 
     def disable(self):
@@ -336,6 +390,7 @@ class HoldBench:
         self.blocked_valid = self.stalls
         self.discarded += sum(item[0] for item in self.pending)
         self.pending.clear()
+        self.tagger_queue.clear()
         self.model.clear()
         self.markers_seen = self.closed
         self.credit = 1
@@ -373,6 +428,12 @@ class HoldBench:
             f"{self.frames_counted} frames counted for {self.closed} closed"
         assert self.stalls == self.blocked_valid, \
             f"{self.stalls} stall pulses for {self.blocked_valid} held cycles"
+        assert not self.tagger_queue, f"{len(self.tagger_queue)} beats never offered to the tagger"
+        if not self.resets:
+            assert self.tagger_beats == self.accepted, \
+                f"{self.tagger_beats} beats to the tagger for {self.accepted} accepted"
+            assert self.tagger_closes == self.closed, \
+                f"{self.tagger_closes} close flags to the tagger for {self.closed} frames closed"
         if not reach:
             return
         assert self.peak == FRAME_LIMIT + self.lanes, \
@@ -411,6 +472,25 @@ async def test_frames_in_process_backpressure(dut):
     beats = make_beats(bench.lanes, 300, rng, p_event=0.3, p_empty_lane=0.1)
     await bench.run(beats, p_valid=0.7, p_ready=0.6)
     bench.finish(min_at_limit=40, min_bank_waits=20)
+
+
+@cocotb.test()
+async def test_close_flags_through_stalls(dut):
+    """The tagger takes nothing for 300 cycles at a time, with 40 ready cycles between, so
+    closing beats wait in the beat slice behind other beats. Every accepted beat must reach the
+    tagger once, in order, with its words and with a close flag on exactly the lanes whose tags
+    close a frame. Closing beats must wait at the tagger in at least 50 cycles."""
+    rng = random.Random(137)
+    bench = HoldBench(dut, rng, FramePathModel(rng, (4, 40), (20, 200)), exact=False)
+    await bench.reset()
+    beats = make_beats(bench.lanes, 200, rng, p_event=0.6, p_empty_lane=0.2)
+    await bench.run(beats, p_valid=0.8,
+                    p_ready=lambda cycle: 0.0 if cycle % 340 < 300 else 1.0)
+    bench.finish(reach=False)
+    dut._log.info(f"{bench.tagger_closes} close flags to the tagger, closing beats waited "
+                  f"{bench.closes_held} cycles")
+    assert bench.tagger_closes >= 50, f"only {bench.tagger_closes} frames closed"
+    assert bench.closes_held >= 50, f"closing beats waited only {bench.closes_held} cycles"
 
 
 def single_tag_beats(lanes, count):
