@@ -1392,6 +1392,43 @@ check the limit only.
        beat behind at least 22 of the 23 beats that close two frames waits at
        the drain, and every marker, inline gate and record equals the model.
      - Input hold, Stream timing
+   * - ``test_latency_staggered_block_ends``
+     - Order 8 with blocks of 4, H = 8 with ``PRED_EN``, ``MIN_COUNT`` 1 and
+       taps at lags 1, 5, 9, 13, 17, 21, 25 and 32, of which the second,
+       fifth and seventh take u (the transaxial signal in the total-body
+       variant, ``HOST_U`` in the clinical variant) and the first, third,
+       sixth and eighth are negated. ``m_axis.tready`` is high. Twelve rounds
+       of 10 beats of two events, a beat with one tag, 10 beats of two events
+       and a beat with two tags. Rings and crystals of the events are
+       uniform, so the zones take their first valid cod in different frames.
+       The clinical variant sends 5 events per group, one to a beat, so that
+       a zone is hit as often as with 16 zones.
+     - Every marker is presented within 4,096 cycles of the acceptance of its
+       closing beat. The largest latency, the number of late markers and the
+       late markers with their place in the beat are printed, as are the
+       contexts that end a block in each frame of a round. In the total-body
+       variant at least one round must end a block in each of its three
+       frames, and 12 beats close two frames. The limit and the drain hold at
+       every beat, and every word, marker, inline gate and record equals the
+       model.
+     - Stream timing, Input hold
+   * - ``test_latency_staggered_block_ends_directed``
+     - The configuration of ``test_latency_staggered_block_ends``. The zones
+       are split into three sets of consecutive zones (6, 5 and 5 zones, or
+       2, 1 and 1), whose events start in frames 0, 1 and 2 and which end
+       their blocks in frames 4r + 3, 4r + 4 and 4r + 5. In each of six rounds
+       frame 4r + 3 is closed by a beat of its own, frames 4r + 4 and 4r + 5
+       by one beat with two tags, and frame 4r + 6 by a beat of its own. The
+       first three rounds start once the stream has drained, and the last
+       three follow the round before at once.
+     - The model ends a block in exactly the stimulus's set of contexts in
+       each frame of a round and in none in frame 4r + 6. The beat with two
+       tags is taken before the marker of frame 4r + 3 is presented. Every
+       marker is presented within 4,096 cycles of its closing beat, and the
+       latencies of every round and the largest are printed. The limit and
+       the drain hold at every beat, and every word, marker, inline gate and
+       record equals the model.
+     - Stream timing, Input hold
    * - ``test_drain_backpressure``
      - One-tag phantom frames of 4 x LANES events, three phases of 24 tags
        with 15%, 40% and 70% output backpressure. Each tag after the first
@@ -4205,8 +4242,25 @@ Known failures
 --------------
 
 Tests that fail are listed with their reasons in ``dv/known_failures.txt``.
-They stay in their suites and cover nothing until they pass. The list is
-empty at present, and every test in ``dv`` is expected to pass.
+They stay in their suites and cover nothing until they pass. The list holds
+the tests below, with the figures that the runner of ``make test`` measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Test
+     - Runs
+     - Case
+   * - ``test_latency_staggered_block_ends``
+     - ``top_trace_total_body``, stimulus seeds 1 to 3
+     - 12 to 14 of 35 markers later than 4,096 cycles, at most 6,055.
+   * - ``test_latency_staggered_block_ends_directed``
+     - ``top_trace_total_body``, stimulus seeds 1 to 3
+     - 6 of 27 markers later than 4,096 cycles, at most 5,963.
+   * - ``test_polarity_latency_every_rate``
+     - ``cond_polarity``
+     - More than 20 cycles added to the conditioning at 3 sections or fewer.
 
 Acceptance targets
 ------------------
@@ -4259,14 +4313,21 @@ exist for them.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
      - ``test_latency_order8``, ``test_marker_latency``,
        ``test_latency_short_frames``, ``test_two_closes_after_block_end``,
-       ``test_drain_after_block_end``
+       ``test_drain_after_block_end``, ``test_latency_staggered_block_ends``
+       (failing in the total-body variant),
+       ``test_latency_staggered_block_ends_directed`` (failing in the
+       total-body variant)
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
        configuration with one-tag frames at stimulus seeds 1 to 3,
        ``test_two_closes_after_block_end`` closes two frames behind a block
        end of every context, and ``test_drain_after_block_end`` closes two
        frames, the second of which ends a block of every context, with a
-       second such beat right behind.
+       second such beat right behind. The two staggered tests close one frame
+       and then two with a block end of different contexts in each of the
+       three. In the total-body variant the second frame of such a beat
+       leaves up to 6,055 cycles after its closing beat, so the target is
+       not met there.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,

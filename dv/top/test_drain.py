@@ -1,12 +1,15 @@
 from bisect import bisect_left
+from collections import Counter
 
+import numpy as np
 import pyuvm
 
 from env.bench import FLAG_M_READY
 from model import config
+from model.breathing import ModelGroup, Tap
 from model.config import FRAME_LIMIT
 from model.frame_path import MODE_FIXED
-from phantom import pack_beats, scripted_words, time_tag_word
+from phantom import event_word, pack_beats, scripted_words, time_tag_word
 from test_frame import LATENCY_LIMIT
 from test_gating import gating_ctrl
 from test_trace import LimitCheck, LimitWaitTest, ShortFrameTest, block_end_frames
@@ -161,6 +164,211 @@ class test_drain_staggered_block_ends(ShortFrameTest):
                         f"{limit.double_beats} beats closed two frames, the input was held at "
                         f"the drain behind {limit.drained_beats} of them")
         self.check_closes(len(markers), len(closed), limit, overflow, drop)
+
+
+STAGGERED_LAGS = (1, 5, 9, 13, 17, 21, 25, 32)
+STAGGERED_U_TAPS = (1, 4, 6)
+STAGGERED_NEGATED = (0, 2, 5, 7)
+
+
+class StaggeredBlockEndTest(ShortFrameTest):
+    """One-tag frames at order 8 with blocks of 4, H = 8, eight taps at lags 1 to 32 of which
+    three take u and four are negated, MIN_COUNT 1, every zone and m_axis.tready high. The
+    contexts take their first valid cod in different frames, so their block ends fall in
+    different frames, and a beat that closes one frame is followed by a beat that closes two.
+    The clinical runs send each pair of tags as two consecutive one-tag beats."""
+
+    async def staggered_setup(self):
+        taps = tuple(Tap(lag, src_u=index in STAGGERED_U_TAPS, negate=index in STAGGERED_NEGATED)
+                     for index, lag in enumerate(STAGGERED_LAGS))
+        group = ModelGroup(order=8, block_len=4, sigma0=0x100, taps=taps,
+                           ext_source=0xFFFF if self.zones == 16 else 0)
+        if self.zones != 16:
+            await self.bench.write("HOST_U", 1500, expect=0)
+        await self.order8_setup(block_len=4, group=group, min_count=1)
+
+    def tag_beat(self, tag):
+        return pack_beats([time_tag_word(tag)], self.lanes)
+
+    def marker_latencies(self):
+        """(latency, frame, place) of every marker, the latency counted from the cycle in which
+        its closing beat was accepted to the cycle in which the marker was first presented.
+        place is "single", "first" or "second" within the closing beat."""
+        markers = self.bench.scoreboard.markers_out
+        beat_closes = Counter(marker.close_cycle for marker, _ in markers)
+        seen = Counter()
+        latencies = []
+        for marker, _ in markers:
+            close = marker.close_cycle
+            seen[close] += 1
+            place = "single" if beat_closes[close] == 1 else ("first", "second")[seen[close] - 1]
+            latencies.append((marker.presented - close, marker.closed, place))
+        return latencies
+
+    def check_latencies(self, label, limit):
+        latencies = self.marker_latencies()
+        late = [entry for entry in latencies if entry[0] > LATENCY_LIMIT]
+        worst = max(latencies, default=(0, None, None))
+        self.log.info(f"{label}: {len(latencies)} markers, largest latency {worst[0]} cycles "
+                      f"(frame {worst[1]}, {worst[2]} close of its beat), {len(late)} over "
+                      f"{LATENCY_LIMIT}, {limit.describe()}")
+        if late:
+            self.log.info(f"{label}: late markers (latency, frame, place) {late}")
+        self.bench.check(not late, f"{len(late)} of {len(latencies)} markers later than "
+                                   f"{LATENCY_LIMIT} cycles, largest {worst[0]} (frame "
+                                   f"{worst[1]}, {worst[2]} close), (latency, frame, place) "
+                                   f"{late[:8]}")
+        return latencies
+
+
+@pyuvm.test()
+class test_latency_staggered_block_ends(StaggeredBlockEndTest):
+    """Random events, rings and crystals uniform, in twelve rounds of event beats, a beat with
+    one tag, event beats and a beat with two tags. The zones are hit at random, so the
+    contexts end their blocks in different frames, and the three frames in process behind a
+    beat with two tags carry the block ends of different contexts. Every marker must leave
+    within 4,096 cycles of its closing beat, and the stream and records must equal the model."""
+
+    seed = 61
+    rounds = 12
+    event_beats = 10
+
+    def random_events(self):
+        # scaled so that a zone is hit as often in the clinical variant as with 16 zones
+        count = 2 * self.event_beats * self.zones // 16
+        rings = self.sizes.rings
+        words = []
+        for _ in range(count):
+            ring_a, ring_b = (int(ring) for ring in self.rng.integers(0, rings, 2))
+            xtal_a, xtal_b = (int(xtal) for xtal in self.rng.integers(0, 1024, 2))
+            words.append(event_word(ring_a, xtal_a, ring_b, xtal_b,
+                                    tof=int(self.rng.integers(-128, 128)),
+                                    gate=int(self.rng.integers(0, 16)),
+                                    reserved=int(self.rng.integers(0, 512))))
+        return words
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.staggered_setup()
+
+        # the first tag opens the scan, so round r closes frame 3r - 1 alone and 3r, 3r + 1
+        # in one beat
+        beats = []
+        tag = 0
+        for _ in range(self.rounds):
+            beats += pack_beats(self.random_events(), self.lanes)
+            beats += self.tag_beat(tag)
+            beats += pack_beats(self.random_events(), self.lanes)
+            beats += self.tag_pair(time_tag_word(tag + 1), time_tag_word(tag + 2))
+            tag += 3
+        frame_count = 3 * self.rounds - 1
+
+        await self.start_scan()
+        start = bench.cycle
+        self.send(beats)
+        closed = await self.finish(frame_count)
+        _, overflow, drop = await self.settle()
+
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "random staggered block ends")
+        ended = {frame: block_end_frames(bench, frame) for frame in range(frame_count)}
+        rounds = [(frame, ended[frame], ended[frame + 1], ended[frame + 2])
+                  for frame in range(2, frame_count - 2, 3)]
+        staggered = [entry[0] for entry in rounds if all(entry[1:])]
+        pattern = [(entry[0], *map(len, entry[1:])) for entry in rounds]
+        self.log.info(f"random staggered block ends: (first frame, contexts ending a block in "
+                      f"the single, first and second close) {pattern}, a block end in every "
+                      f"frame of the rounds from frames {staggered}")
+
+        # four clinical zones stagger only by chance, so the directed test carries that case
+        if self.lanes == 2:
+            bench.check(staggered, "no round had a block end in each of its three frames")
+            bench.check(limit.double_beats == self.rounds,
+                        f"{limit.double_beats} beats closed two frames, {self.rounds} sent")
+
+        self.check_latencies("random staggered block ends", limit)
+        self.check_closes(len(bench.scoreboard.markers_out), len(closed), limit, overflow, drop)
+
+
+@pyuvm.test()
+class test_latency_staggered_block_ends_directed(StaggeredBlockEndTest):
+    """Directed block ends in three consecutive frames: the zones are split into three sets
+    that get their first events in frames 0, 1 and 2, so from frame 3 on the sets end their
+    blocks in frames 4r + 3, 4r + 4 and 4r + 5. Frame 4r + 3 is closed by a beat of its own
+    and frames 4r + 4 and 4r + 5 by the next beat, and frame 4r + 6 by a beat of its own.
+    The first rounds start with the stream drained, the later ones follow the round before at
+    once. Every marker must leave within 4,096 cycles of its closing beat."""
+
+    seed = 62
+    rounds = 6
+    drained_rounds = 3
+
+    async def run(self):
+        bench = self.bench
+        bench.track_beats = True
+        await self.staggered_setup()
+
+        # zone sets with their first valid cod in frames 0, 1 and 2
+        sets = [list(map(int, zones)) for zones in np.array_split(np.arange(self.zones), 3)]
+        first = {zone: index for index, zones in enumerate(sets) for zone in zones}
+        frame_count = 3 + 4 * self.rounds
+        frames = []
+        for frame in range(frame_count):
+            inner = frame >= 5 and frame % 4 == 1
+            counts = [0 if inner or frame < first[zone] else int(self.rng.integers(1, 4))
+                      for zone in range(self.zones)]
+            frames.append(self.zone_events(counts, [0] * self.zones) if any(counts) else [])
+        words = scripted_words(self.table, frames, self.rng, frame_len=1)
+        tags = [index for index, word in enumerate(words) if word >> 62 == 1]
+
+        def events(frame):
+            return pack_beats(words[tags[frame] + 1:tags[frame + 1]], self.lanes)
+
+        def single(frame):
+            return events(frame) + pack_beats([words[tags[frame + 1]]], self.lanes)
+
+        await self.start_scan()
+        start = bench.cycle
+        self.send(pack_beats([words[0]], self.lanes) + single(0) + single(1) + single(2))
+        for round_index in range(self.rounds):
+            end = 4 * round_index + 3
+            if round_index < self.drained_rounds:
+                await bench.drain()
+            self.send(single(end) + events(end + 1)
+                      + self.tag_pair(words[tags[end + 2]], words[tags[end + 3]])
+                      + single(end + 3))
+        closed = await self.finish(frame_count)
+        _, overflow, drop = await self.settle()
+
+        limit = LimitCheck(bench, start)
+        limit.check(bench, "directed staggered block ends")
+        left = {marker.closed: (marker.close_cycle, marker.presented)
+                for marker, _ in bench.scoreboard.markers_out}
+        report = []
+        for round_index in range(self.rounds):
+            end = 4 * round_index + 3
+            for offset, zones in enumerate(sets + [[]]):
+                ended = block_end_frames(bench, end + offset)
+                bench.check(ended == zones,
+                            f"frame {end + offset} ends a block in contexts {ended}, the "
+                            f"stimulus expects {zones}")
+
+            # the beat with two tags is taken while the frame ahead is in process
+            pair_close = left[end + 1][0]
+            bench.check(pair_close <= left[end][1],
+                        f"frames {end + 1} and {end + 2} closed in cycle {pair_close}, after "
+                        f"the marker of frame {end} was presented in cycle {left[end][1]}")
+            report.append((end, [out - close for close, out in
+                                 (left[frame] for frame in range(end, end + 4))]))
+        self.log.info(f"directed staggered block ends: (frame 4r + 3, latencies of frames "
+                      f"4r + 3 to 4r + 6) {report}")
+
+        self.check_latencies("directed staggered block ends", limit)
+        if self.lanes == 2:
+            bench.check(limit.double_beats == self.rounds,
+                        f"{limit.double_beats} beats closed two frames, {self.rounds} sent")
+        self.check_closes(len(left), len(closed), limit, overflow, drop)
 
 
 @pyuvm.test()

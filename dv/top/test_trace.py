@@ -508,15 +508,16 @@ class ShortFrameTest(TraceTest):
     frame_path_factory = FramePath
     max_cycles = 600_000
 
-    async def order8_setup(self, block_len=4):
+    async def order8_setup(self, block_len=4, group=None, min_count=2):
         bench = self.bench
         await self.load_transaxial()
-        lags = (1, 2, 5, 9, 14, 20, 27, 32)
-        group = prediction_model(order=8, block_len=block_len, lags=lags)
+        if group is None:
+            lags = (1, 2, 5, 9, 14, 20, 27, 32)
+            group = prediction_model(order=8, block_len=block_len, lags=lags)
         await bench.write_many(group.registers())
         await bench.commit(1 << config.COMMIT_MODEL)
         words = coefficients.quantize(coefficients.design("butter_low", 4))
-        regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=2,
+        regs = self.regs(FRAME_LEN=1, SECTIONS=4, BASELINE=4, MIN_COUNT=min_count,
                          GATE_CTRL=gating_ctrl(8, mode=MODE_FIXED, delay=7),
                          RATE_CTRL=(2 << 16) | 20)
         for i, edge in enumerate((0x40, 0x80, 0xC0)):
