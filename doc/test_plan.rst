@@ -330,7 +330,7 @@ too, which builds faster and suits short runs.
    * - ``top_stream_clinical``, ``top_stream_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_stream.py``
-     - 12
+     - 13
    * - ``top_regs_clinical``, ``top_regs_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_regs.py``
@@ -342,7 +342,7 @@ too, which builds faster and suits short runs.
    * - ``top_model_clinical``, ``top_model_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_model.py``, ``dv/top/test_model_blocks.py``
-     - 15
+     - 17
    * - ``top_trace_clinical``, ``top_trace_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_trace.py``, ``dv/top/test_drain.py``
@@ -639,6 +639,25 @@ run sends the same sequence one word per beat.
      - As above, and disabled beats leave between the marker and the first
        beat of the new scan, unchanged. The events from that beat on carry 0.
        All three scans exercise the case.
+     - Tagger, Ordering
+   * - ``test_marker_after_stalled_close``
+     - Frame length 1, no zone enabled, sixteen gates with thresholds that
+       put amplitude 0 in a chosen gate and no hysteresis. Five rounds in one
+       scan with 1, 2, 3, 4 and 1 event beats. In each round
+       ``m_axis.tready`` goes low for 6,000 cycles, and the event beats and a
+       beat with the closing tag (an event in lane 0 and the tag in lane 1 in
+       the total-body variant) are sent at once. The first round closes frame
+       0 with gate 0 before it. In the others a frame commit with new
+       thresholds is captured by a filler tag, so the stalled frame announces
+       another gate than the marker before it.
+     - The output after each stall is exactly the accepted beats in order,
+       every well-formed event with the inline gate of the model's previous
+       marker of the scan (0 in the first round), and then the model's
+       marker of the stalled frame. Every marker announces a gate other than
+       the one before it. At least one closing beat with two or more event
+       beats ahead and a gate other than 0 before it must be taken during the
+       stall, and the rounds in which the block took the closing beat during
+       the stall are logged.
      - Tagger, Ordering
 
 Register tests
@@ -2047,6 +2066,37 @@ Gaussian noise of variance 0.5 is added to the measured y and u.
        The replayed outcomes of one push counted a frame late and of one
        counted a frame early must be refused. The model window is compared
        at the end.
+   * - ``test_host_input_ext_source``
+     - Every zone enabled on a frame-path context with ``HOST_U`` = 1000,
+       ``EXT_SOURCE`` = 0xF, order 1 with one tap from u at lag 1,
+       ``THETA0`` 3.0 at that tap, sigma0 0x1000, blocks of 64, ``PRED_EN``,
+       H = 3 and fixed thresholds. Six one-tag frames with 24 events in every
+       zone, each sent after the outputs of the one before have left.
+     - After every frame, each context's [R | b], theta and sample count read
+       back equal the model, which takes u from ``HOST_U`` in every clinical
+       context and in total-body zones 4 to 15, and from the transaxial
+       signal in total-body zones 0 to 3. In the contexts fed by ``HOST_U``,
+       R_00 must grow above sigma0 from the second sample on. Markers and
+       trace records of every frame equal the model, and in the clinical
+       variant the prediction of every frame must put the inline gate in
+       another gate than a prediction of 0.
+   * - ``test_host_sample_before_delay_commit``
+     - A host-sample context on zone 3 of order 8 with taps 0x203, 3, 4,
+       0x11, 2, 2, 1 and 4, whose only weight is ``THETA0`` tap 5 (y at lag
+       2) = 25,243,800. Every zone enabled at weight 1/ZONES, sigma0 0x1000,
+       blocks of 64, ``PRED_EN``, four gates at fixed thresholds and
+       ``GATE_CTRL.DELAY`` 2. Enabled with no scan, a sample of 13,642 is
+       pushed, and a frame commit of ``DELAY`` 5 is applied at once before
+       the scan start and the close of frame 0. Then a scan at ``DELAY`` 2
+       closes frame 0, a sample of -12,000 is pushed in its open frame 1, a
+       commit of ``DELAY`` 5 is left pending, and a disable abandons frame 1
+       and completes it. The next scan closes frame 0.
+     - The marker and trace record of every frame equal the model, which
+       predicts zone 3 at H = 6 from the sample in both first frames (46,470
+       and -40,878). The commit reads pending before the disable, and the
+       context read back equals the model at the end. In both frames the
+       prediction must put the inline gate in another gate than a
+       prediction of 0.
 
 The tests of ``dv/top/test_model_blocks.py`` run in the same suites as those
 of ``dv/top/test_model.py``, from the same build. They cover a breath hold on
@@ -4205,8 +4255,8 @@ Known failures
 --------------
 
 Tests that fail are listed with their reasons in ``dv/known_failures.txt``.
-They stay in their suites and cover nothing until they pass. The list is
-empty at present, and every test in ``dv`` is expected to pass.
+They stay in their suites and cover nothing until they pass. An entry leaves
+the list with the RTL change that makes its test pass.
 
 Acceptance targets
 ------------------

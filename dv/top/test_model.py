@@ -1116,3 +1116,209 @@ class test_host_push_in_process(HostScanSeries):
             f"{ends[frame] - closes[frame]:+d}. Seen marker {decode_marker(markers[frame])}, "
             f"record {record_prediction(published[frame].words)}. Allowed: "
             + "; ".join(lines))
+
+
+def compare_predictions(test, labels):
+    """Marker and trace record of every frame against the model, one line per frame."""
+    bench = test.bench
+    history = bench.model.frame_path.history
+    markers = bench.scoreboard.markers_out
+    published = [burst for burst in bench.model.trace.bursts if burst.published]
+    expected = bench.model.trace.records
+    assert len(history) == len(markers) == len(published) == len(labels), \
+        (f"{len(history)} frames closed, {len(markers)} markers and {len(published)} records "
+         f"for {len(labels)} frames")
+    for index, label in enumerate(labels):
+        frame = history[index]
+        marker = markers[index][0]
+        want = dict(inline=frame["inline_gate"], chat=frame["chat"], ahat=frame["ahat"],
+                    residual=frame["residual"])
+        line = (f"{label}: model {want}; record {record_prediction(published[index].words)}; "
+                f"marker inline gate {(marker.seen >> 34) & 0xF}")
+        test.log.info(line)
+        if published[index].words != expected[index].words or marker.seen != marker.word:
+            bench.error(f"prediction differs from the model, {line}")
+
+
+# frame-path contexts whose one tap is u at lag 1, with THETA0 making each prediction 3 u.
+# EXT_SOURCE selects the transaxial signal in zones 0 to 3 of the total-body variant only.
+INPUT_U = 1000
+INPUT_FRAMES = 6
+INPUT_GROUP = ModelGroup(order=1, block_len=64, sigma0=0x1000,
+                         taps=(Tap(1, src_u=True),) + (Tap(1),) * 7,
+                         theta0=(3 << 24,) + (0,) * 7, ext_source=0xF)
+
+
+@pyuvm.test()
+class test_host_input_ext_source(TraceTest):
+    """Every zone enabled on a frame-path context with HOST_U held at 1000 and EXT_SOURCE set
+    for zones 0 to 3. Each context is read back after every frame and compared with the
+    model, which takes HOST_U as u in every clinical context and in total-body zones 4 to 15,
+    and the transaxial signal in total-body zones 0 to 3."""
+
+    seed = 53
+    frame_path_factory = FramePath
+
+    async def run(self):
+        bench = self.bench
+        models = ModelBench(bench)
+        await self.load_transaxial()
+        regs = self.regs(POLARITY=0, GATE_CTRL=gate_ctrl(4, delay=PREDICT_DELAY) | PRED_ENABLE)
+        for i, value in enumerate(GATE_THRESHOLDS):
+            regs[f"THRESHOLD{i}"] = value & 0xFFFF
+        await self.program(regs)
+        if not await models.program(INPUT_GROUP):
+            return
+        await self.setup_trace(slots=16)
+        await bench.write("HOST_U", INPUT_U, expect=OKAY)
+
+        # every zone above MIN_COUNT in every frame
+        counts = np.full(self.zones, 24)
+        frames = [self.zone_events(counts, np.zeros(self.zones, dtype=int))
+                  for _ in range(INPUT_FRAMES)]
+        words = scripted_words(self.table, frames, self.rng)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(words[:1], single=0.0)
+        await bench.drain()
+
+        # the marker has left, so the frame's update is in the context
+        host_zones = [z for z in range(self.zones)
+                      if self.zones != 16 or not (INPUT_GROUP.ext_source >> z) & 1]
+        diagonal = {z: [] for z in range(self.zones)}
+        for k, period in enumerate(split_frames(words)):
+            self.send_words(period, single=0.0)
+            await bench.drain()
+            for zone in range(self.zones):
+                model = models.block.contexts[zone]
+                rb, theta, status = await models.read_state(zone, model.order)
+                want = model.rb_matrix()
+                diagonal[zone].append(int(want[0, 0]))
+                if (rb == want).all() and theta == model.theta[:model.order] \
+                        and status & 0x7FF == model.count:
+                    continue
+                models.fail(f"frame {k}, context {zone} ({model.count} samples, u "
+                            f"{model.history_u[-1]}): [R|b] read {rb.tolist()}, model "
+                            f"{want.tolist()}; theta read {theta}, model "
+                            f"{model.theta[:model.order]}; status {status:#x}")
+        await self.settle()
+
+        # HOST_U reaches R_00 from the second sample on
+        self.log.info(f"R_00 of every context after each frame: {diagonal}")
+        grown = [z for z in host_zones
+                 if all(b > a for a, b in zip(diagonal[z][1:], diagonal[z][2:]))
+                 and diagonal[z][1] > INPUT_GROUP.sigma0]
+        assert grown == host_zones, f"R_00 grows with HOST_U in zones {grown} of {host_zones}"
+
+        # every clinical prediction is 3 HOST_U, which must move the inline gate
+        history = bench.model.frame_path.history
+        moved = [k for k, frame in enumerate(history)
+                 if threshold_gate(frame["ahat"]) != threshold_gate(0)]
+        assert self.zones == 16 or len(moved) == INPUT_FRAMES, \
+            f"the prediction moved the inline gate only in frames {moved}"
+        compare_predictions(self, [f"frame {k}" for k in range(INPUT_FRAMES)])
+
+
+# a host-sample context at order 8 where only tap 5 (y at lag 2) has weight, so that
+# yhat(k+H) is theta_5^(H/2) y(k) for even H and theta_5^((H-1)/2) y(k-1) for odd H
+DELAY_ZONE = 3
+DELAY_TAPS = (0x203, 3, 4, 0x11, 2, 2, 1, 4)
+DELAY_GROUP = ModelGroup(order=8, block_len=64, sigma0=0x1000,
+                         taps=tuple(Tap.decode(value) for value in DELAY_TAPS),
+                         theta0=(0,) * 5 + (25_243_800,) + (0,) * 2,
+                         host_sample=1 << DELAY_ZONE)
+DELAY_SAMPLES = (13_642, -12_000)
+DELAY_BEFORE = 2
+DELAY_AFTER = 5
+
+
+@pyuvm.test()
+class test_host_sample_before_delay_commit(TraceTest):
+    """A host sample taken before a frame commit that raises GATE_CTRL.DELAY from 2 to 5, and
+    counted by the first frame of the next scan at H = 6. The commit is applied at once while
+    enabled with no scan, and then left pending in the frame in which the sample was taken and
+    completed by the disable that abandons that frame."""
+
+    seed = 54
+    frame_path_factory = FramePath
+
+    def gate(self, delay):
+        return gate_ctrl(4, delay=delay) | PRED_ENABLE
+
+    def frame_words(self, frames, start_tag):
+        counts = np.zeros(self.zones, dtype=int)
+        counts[0] = 1
+        events = [self.zone_events(counts, np.zeros(self.zones, dtype=int))
+                  for _ in range(frames)]
+        return scripted_words(self.table, events, self.rng, start_tag=start_tag)
+
+    def predicted(self):
+        return self.models.block.contexts[DELAY_ZONE].predict(1 + DELAY_AFTER)[-1]
+
+    async def run(self):
+        bench = self.bench
+        self.models = models = ModelBench(bench)
+        await self.load_transaxial()
+        regs = self.regs(POLARITY=0, GATE_CTRL=self.gate(DELAY_BEFORE))
+        for i, value in enumerate(GATE_THRESHOLDS):
+            regs[f"THRESHOLD{i}"] = value & 0xFFFF
+        await self.program(regs)
+        if not await models.program(DELAY_GROUP):
+            return
+        await self.setup_trace(slots=16)
+        labels = []
+        cases = []
+
+        # sample while enabled with no scan, then the commit, applied at once
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        if not await models.push(DELAY_ZONE, DELAY_SAMPLES[0], 0):
+            return
+        await self.program({"GATE_CTRL": self.gate(DELAY_AFTER)})
+        self.send_words(self.frame_words(1, 0), single=0.0)
+        await bench.drain()
+        cases.append(len(labels))
+        labels.append(f"scan 1 frame 0, commit outside the scan, context {DELAY_ZONE} yhat "
+                      f"{self.predicted()}")
+
+        # a scan at the old delay, a sample in its open frame and the commit pending there
+        await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
+        await self.program({"GATE_CTRL": self.gate(DELAY_BEFORE)})
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        words = self.frame_words(2, 2)
+        self.send_words(words[:-1], single=0.0)
+        await bench.drain()
+        labels.append("scan 2 frame 0, no host sample")
+        if not await models.push(DELAY_ZONE, DELAY_SAMPLES[1], 0):
+            return
+        await bench.write("GATE_CTRL", self.gate(DELAY_AFTER), expect=OKAY)
+        await self.commit(wait=False)
+        pending = await bench.read("COMMIT")
+        bench.check(pending & (1 << config.COMMIT_FRAME),
+                    f"COMMIT {pending:#x} before the disable, the frame commit should wait for "
+                    f"a closing tag")
+
+        # the disable abandons frame 1 and completes the commit
+        await bench.write("CTRL", TRACE_ONLY, expect=OKAY)
+        await bench.wait_commit(1 << config.COMMIT_FRAME)
+        await bench.write("CTRL", ENABLE_ALL, expect=OKAY)
+        self.send_words(self.frame_words(1, 4), single=0.0)
+        await bench.drain()
+        cases.append(len(labels))
+        labels.append(f"scan 3 frame 0, commit completed by the disable, context {DELAY_ZONE} "
+                      f"yhat {self.predicted()}")
+        await self.settle()
+        await self.check_window()
+
+        # the sample must reach the inline gate in both cases
+        history = bench.model.frame_path.history
+        moved = [index for index in cases
+                 if threshold_gate(history[index]["ahat"]) != threshold_gate(0)]
+        assert moved == cases, f"the prediction moved the inline gate only in frames {moved}"
+        compare_predictions(self, labels)
+
+    async def check_window(self):
+        rb, theta, status, same = await self.models.settled_state(DELAY_ZONE)
+        model = self.models.block.contexts[DELAY_ZONE]
+        self.bench.check(same, f"context {DELAY_ZONE}: theta {theta}, model "
+                               f"{model.theta[:model.order]}; status {status:#x}, model count "
+                               f"{model.count}; [R|b] {rb.tolist()}, model "
+                               f"{model.rb_matrix().tolist()}")

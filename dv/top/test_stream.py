@@ -11,7 +11,8 @@ from env.words import (Beat, StreamGenerator, StreamMix, beats_of_words, event_w
                        marker_word, reserved_word, time_tag_word)
 from model import config
 from model.breathing import ModelGroup, Tap
-from model.fw_model import OKAY
+from model.frame_path import marker_word as gate_marker
+from model.fw_model import GATE_MASK, GATE_SHIFT, OKAY, event_indices
 
 LATENCY_LIMIT = 4096
 FRAME_BEATS = 4200
@@ -887,4 +888,141 @@ class test_enable_with_words_behind_marker(FwTest):
             bench.dut._log.info(f"{label}: {result}")
         bench.check(exercised == repetitions,
                     f"words behind a held marker exercised {exercised} of {repetitions} times")
+        await check_registers(bench)
+
+
+# event beats ahead of each stalled closing beat, and the gate that the thresholds of its frame
+# give
+STALL_CYCLES = 6000
+STALL_ROUNDS = ((1, 5), (2, 9), (3, 2), (4, 12), (1, 7))
+
+
+class OutputLog:
+    """Every beat that leaves m_axis, in order, next to the scoreboard's own matching."""
+
+    def __init__(self, bench):
+        self.beats = []
+        matched = bench.scoreboard.output_beat
+
+        def output_beat(cycle, data, keep, tlast):
+            self.beats.append((cycle, data, keep, tlast))
+            matched(cycle, data, keep, tlast)
+
+        bench.scoreboard.output_beat = output_beat
+
+
+def gated_beat(bench, data, keep, tlast, gate):
+    """An accepted beat as it must leave while enabled, every well-formed event with gate."""
+    rings = bench.model.reg("RING_COUNT")
+    xtals = bench.model.reg("XTAL_COUNT")
+    out = 0
+    for lane in range(bench.variant.lanes):
+        if (keep >> (8 * lane)) & 0xFF != 0xFF:
+            continue
+        word = (data >> (64 * lane)) & ((1 << 64) - 1)
+        ring_a, xtal_a, ring_b, xtal_b = event_indices(word)
+        if word >> 62 == 0 and max(ring_a, ring_b) < rings and max(xtal_a, xtal_b) < xtals:
+            word = (word & ~GATE_MASK) | (gate << GATE_SHIFT)
+        out |= word << (64 * lane)
+    return out, keep, tlast
+
+
+def describe_beats(beats):
+    return ", ".join(f"{data:x}/{keep:x}/{tlast}" for data, keep, tlast in beats)
+
+
+@pyuvm.test()
+class test_marker_after_stalled_close(FwTest):
+    """A closing beat sent while m_axis.tready is held low, with one to four event beats ahead
+    of it. Where the block takes the closing beat during the stall, the marker of its frame can
+    be ready before the output moves again, and it must still leave after the closing beat,
+    whose events keep the gate of the marker before."""
+
+    seed = 22
+    seeded = True
+    max_cycles = 150_000
+
+    async def body(self, bench):
+        stream = await threshold_scan(bench, self.seed)
+        bench.track_beats = True
+        log = OutputLog(bench)
+        lanes = bench.variant.lanes
+        held = []
+
+        # gates set by thresholds alone, with no hysteresis to hold the old one
+        def thresholds(gate):
+            return dict(gate_thresholds(gate), HYSTERESIS=0)
+
+        await bench.write_many(thresholds(STALL_ROUNDS[0][1]))
+        await bench.commit_frame()
+        await bench.enable()
+        bench.send([lane_beat(bench, stream.next_tag())])
+        await bench.drain()
+
+        for round_index, (count, gate) in enumerate(STALL_ROUNDS):
+            label = f"round {round_index} ({count} event beats)"
+
+            # the filler tag captures the commit, so the new thresholds reach the next frame
+            if round_index:
+                await bench.wait_commit(1 << config.COMMIT_FRAME)
+                await bench.write_many(thresholds(gate))
+                await bench.commit_frame(wait=False)
+                bench.send([lane_beat(bench, stream.next_tag())])
+                await bench.drain()
+            scan = bench.model.scan
+            closed = [frame for frame in bench.model.closed_frames if frame["scan"] == scan]
+            before = closed[-1]["inline_gate"] if closed else 0
+
+            # output stalled, then the events and the closing beat
+            beats = [lane_beat(bench, *[stream.event() for _ in range(lanes)])
+                     for _ in range(count)]
+            closing = [stream.event(), stream.next_tag()] if lanes == 2 else [stream.next_tag()]
+            beats.append(lane_beat(bench, *closing))
+            first_out = len(log.beats)
+            first_in = len(bench.s_accepted)
+            frames = len(bench.model.closed_frames)
+            bench.sink.pause = True
+            stalled = bench.cycle
+            bench.send(beats)
+            await bench.cycles(STALL_CYCLES)
+            bench.sink.pause = False
+            released = bench.cycle
+            await bench.drain()
+
+            accepted = bench.s_accepted[first_in:]
+            new = bench.model.closed_frames[frames:]
+            if not bench.check(len(accepted) == count + 1 and len(new) == 1,
+                               f"{label}: {len(accepted)} beats taken and {len(new)} frames "
+                               f"closed, expected {count + 1} beats and one frame"):
+                continue
+            frame = new[0]
+            bench.check(frame["inline_gate"] != before,
+                        f"{label}: the marker announces gate {frame['inline_gate']}, as did "
+                        f"the one before it, so a misplaced marker would not show")
+            if accepted[-1][0] < released:
+                held.append((count, before))
+
+            # the stalled beats, then the marker, and nothing else
+            expected = [gated_beat(bench, data, keep, tlast, before)
+                        for _, data, keep, tlast in accepted]
+            expected.append((gate_marker(frame), 0xFF, 0))
+            seen = [(data, keep, tlast) for _, data, keep, tlast in log.beats[first_out:]]
+            marker_cycle = next((cycle for cycle, data, keep, _ in log.beats[first_out:]
+                                 if keep == 0xFF and data >> 62 == 2), None)
+            bench.dut._log.info(f"{label}: stalled from cycle {stalled} to {released}, beats "
+                                f"taken at {[cycle for cycle, *_ in accepted]}, marker of frame "
+                                f"{frame['closed']} left at {marker_cycle}, gate {before} then "
+                                f"{frame['inline_gate']}")
+            bench.check(seen == expected,
+                        f"{label}: output after the stall [{describe_beats(seen)}], expected "
+                        f"[{describe_beats(expected)}] (data/keep/last), events with gate "
+                        f"{before} and then the marker of gate {frame['inline_gate']}")
+
+        # the block may hold s_axis during a stall, but it must take enough for the case
+        bench.dut._log.info(f"closing beat taken during the stall (event beats ahead, gate "
+                            f"before): {held}")
+        bench.check(any(count >= 2 and before for count, before in held),
+                    f"no closing beat taken during the stall behind two or more event beats "
+                    f"and a gate other than 0 (event beats ahead, gate before: {held})")
+        await bench.wait_commit(1 << config.COMMIT_FRAME)
         await check_registers(bench)
