@@ -821,7 +821,8 @@ case only where it passes. A case with no passing test is marked not covered.
        commit that changes ``EXT_SOURCE`` still gives the context a full
        reset in both variants.
      - ``dv/unit/qrarr/test_qrarr.py`` ``test_ext_source_every_context`` in
-       both variants.
+       both variants, and ``dv/top/test_model.py``
+       ``test_host_input_ext_source``.
    * - CR-42
      - A host sample is taken with ``GATE_CTRL.DELAY`` 2 while no scan runs,
        and a frame commit applied at once raises it to 5. The fetch of the
@@ -834,8 +835,9 @@ case only where it passes. A case with no passing test is marked not covered.
        at any horizon, as it did at H = 8, so the marker latency at order 8
        does not change.
      - ``dv/unit/qrarr/test_qrarr.py`` ``test_fetch_every_step`` checks that
-       every operand set holds all eight steps, in both variants. No
-       top-level test covers the case.
+       every operand set holds all eight steps, in both variants.
+       ``dv/top/test_model.py`` ``test_host_sample_before_delay_commit`` runs
+       the case and the one with the commit carried by an abandoned frame.
    * - CR-43
      - ``FRAME_LEN`` 1 and ``m_axis.tready`` low for 6,000 cycles. One to
        three beats of events and then a beat that closes the open frame are
@@ -853,4 +855,6 @@ case only where it passes. A case with no passing test is marked not covered.
        ``marker_waits_for_close`` and ``marker_first`` of
        ``formal/fw_tag.sby`` (``make formal``) and the same assertions in
        ``fw_tag`` in every top-level test. ``dv/unit/ingress/test_ingress.py``
-       ``test_close_flags_through_stalls`` for the flags.
+       ``test_close_flags_through_stalls`` for the flags, and
+       ``dv/top/test_stream.py`` ``test_marker_after_stalled_close`` with one
+       to four beats ahead of the closing beat.
