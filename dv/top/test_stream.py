@@ -1026,3 +1026,70 @@ class test_marker_after_stalled_close(FwTest):
                     f"and a gate other than 0 (event beats ahead, gate before: {held})")
         await bench.wait_commit(1 << config.COMMIT_FRAME)
         await check_registers(bench)
+
+
+@pyuvm.test()
+class test_marker_after_held_close_cases(FwTest):
+    """FRAME_LEN 1 and m_axis.tready low for 6,000 cycles while the closing beat waits in the
+    ingress slice and the frame path finishes. Rounds with up to three beats ahead of it, two
+    closes in one beat, a disable or a reset while it is held, and a close accepted after the
+    disable. The scoreboard checks that every marker follows its closing beat."""
+
+    seed = 91
+    max_cycles = 600_000
+
+    async def body(self, bench):
+        rng = random.Random(self.seed)
+        variant = bench.variant
+        lanes = variant.lanes
+        table = linear_ring_table(variant.rings)
+        regs = random_frame_group(rng, variant, table, frame_len=1)
+        regs["ZONE_ENABLE"] = (1 << variant.zones) - 1
+        await prepare(bench, regs, table)
+        stream = generator(bench, rng)
+        cases = ["plain", "disable", "double", "double_disable", "ahead3", "reset", "plain",
+                 "double", "disable_before_close"]
+        for index, case in enumerate(cases):
+            await bench.enable()
+            bench.send(beats_of_words([stream.next_tag()] +
+                                      [stream.event() for _ in range(2 * lanes - 1)], lanes))
+            await bench.drain()
+            before = len(bench.scoreboard.markers_out)
+            bench.sink.pause = True
+            await bench.cycles(4)
+
+            # beats ahead of the closing beat, the closing beat and the beats behind it
+            ahead = 3 if case == "ahead3" else rng.randrange(0, 3)
+            words = [stream.event() for _ in range(ahead * lanes)]
+            closes = 2 if case.startswith("double") and lanes == 2 else 1
+            words += [stream.next_tag() for _ in range(closes)]
+            if closes % lanes:
+                words += [stream.event() for _ in range(lanes - closes % lanes)]
+            words += [stream.event() for _ in range(3 * lanes)]
+            if case == "disable_before_close":
+                bench.send(beats_of_words(words[:ahead * lanes], lanes))
+                await bench.cycles(20)
+                await bench.enable(False)
+                bench.send(beats_of_words(words[ahead * lanes:], lanes))
+            else:
+                bench.send(beats_of_words(words, lanes))
+            await bench.cycles(6000)
+            if "disable" in case and case != "disable_before_close":
+                await bench.enable(False)
+                await bench.cycles(100)
+            if case == "reset":
+                await bench.reset()
+                bench.sink.pause = False
+                await prepare(bench, regs, table)
+                continue
+
+            bench.sink.pause = False
+            await bench.drain(limit=20_000)
+            got = len(bench.scoreboard.markers_out) - before
+            want = 0 if case == "disable_before_close" else closes
+            bench.check(got == want, f"{case}: {got} markers, expected {want}")
+            bench.dut._log.info(f"round {index} {case}: ahead {ahead}, closes {closes}, "
+                                f"markers {got}")
+            await bench.enable(False)
+            await bench.drain()
+        await check_registers(bench)
