@@ -2,12 +2,23 @@
 """Summary and acceptance check of one layout run of the OpenROAD flow."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
 
-SUMMARY_KEYS = ("cells", "macros", "core_area", "utilization", "unrouted_nets", "setup_wns",
-                "hold_wns", "macro_hold_wns")
+CHECKS = {
+    "setup_wc": "WC setup",
+    "hold_wc": "WC hold",
+    "setup_bc": "BC setup",
+    "hold_bc": "BC hold",
+}
+MACRO_CHECKS = {
+    "macro_hold_wc": "WC hold",
+    "macro_hold_bc": "BC hold",
+}
+SUMMARY_KEYS = ("cells", "macros", "core_area", "utilization", "unrouted_nets", *CHECKS,
+                *MACRO_CHECKS)
 
 
 class ReportError(Exception):
@@ -22,9 +33,12 @@ def read(path):
 
 def number(text, where):
     try:
-        return float(text)
+        value = float(text)
     except ValueError:
         raise ReportError(f"cannot parse '{text}' in {where}") from None
+    if not math.isfinite(value):
+        raise ReportError(f"cannot parse '{text}' in {where}")
+    return value
 
 
 def synth_cells(path):
@@ -43,9 +57,9 @@ def summary(path):
         key = fields[0]
         if key not in SUMMARY_KEYS or key in values:
             raise ReportError(f"unexpected line '{line}' in {path}")
-        if key == "macro_hold_wns" and fields[1:] == ["none"]:
+        if key in MACRO_CHECKS and fields[1:] == ["none"]:
             values[key] = None
-        elif key in ("setup_wns", "hold_wns"):
+        elif key in CHECKS or key in MACRO_CHECKS:
             if len(fields) != 4:
                 raise ReportError(f"cannot parse '{line}' in {path}")
             values[key] = (number(fields[1], path), fields[2], fields[3])
@@ -88,15 +102,17 @@ def main():
         print(f"{args.nickname}: {error}")
         return 1
 
-    setup, hold = values["setup_wns"], values["hold_wns"]
-    macro_hold = values["macro_hold_wns"]
     print(f"{args.nickname}: {synthesized} cells after synthesis, {int(values['cells'])} cells "
           f"and {int(values['macros'])} macros after layout, core {values['core_area']:.1f} um2, "
           f"utilization {values['utilization']:.1f}%")
-    print(f"{args.nickname}: WC setup WNS {setup[0]:.1f} ps ({setup[1]} to {setup[2]}), "
-          f"BC hold WNS {hold[0]:.1f} ps ({hold[1]} to {hold[2]})")
-    if macro_hold is not None:
-        print(f"{args.nickname}: BC hold WNS at register file pins {macro_hold:.1f} ps")
+    for key, name in CHECKS.items():
+        slack, start, end = values[key]
+        print(f"{args.nickname}: {name} WNS {slack:.1f} ps ({start} to {end})")
+    for key, name in MACRO_CHECKS.items():
+        if values[key] is not None:
+            slack, start, end = values[key]
+            print(f"{args.nickname}: {name} WNS at register file pins {slack:.1f} ps "
+                  f"({start} to {end})")
     print(f"{args.nickname}: {violations} router DRC violations, "
           f"{int(values['unrouted_nets'])} unrouted nets")
 
@@ -105,10 +121,9 @@ def main():
         failures.append("unrouted nets")
     if violations != 0:
         failures.append("router DRC violations")
-    if setup[0] < 0:
-        failures.append("negative setup slack at WC")
-    if hold[0] < 0:
-        failures.append("negative hold slack at BC")
+    for key, name in CHECKS.items():
+        if values[key][0] < 0:
+            failures.append(f"negative {name} slack")
     if failures:
         print(f"{args.nickname}: FAIL ({', '.join(failures)})")
         return 1

@@ -143,6 +143,7 @@ $(addprefix pnr-,$(PIECES)): pnr-%:
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) NUM_CORES=$(PNR_CORES) \
 	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION)) \
 	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN))
+	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/pnr_summary.txt
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=pnr_sta run
 	$(PYTHON) ../scripts/pnr_report.py $(PNR_BUILD)/$* $*
@@ -150,20 +151,23 @@ $(addprefix pnr-,$(PIECES)): pnr-%:
 	  -nt $(call results_of,$*)/6_final.odb || $(ORFS) $(call piece_args,$*) \
 	  DESIGN_NAME=$(call cell_of,$*) generate_abstract)
 
-# a routed piece timed again with the constraints as they now stand, without a new layout; it
-# fails on a missing summary line or a negative slack
+# a routed piece timed again with the constraints as they now stand, without a new layout, which
+# fails on a missing summary line or a negative slack of either check at either corner
 .PHONY: $(addprefix retime-,$(PIECES))
 
 $(addprefix retime-,$(PIECES)): retime-%:
 	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/retime.txt
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) RUN_SCRIPT=$(CURDIR)/retime.tcl \
 	  RUN_LOG_NAME_STEM=retime run
-	@awk '$$1 ~ /^(setup_wns|hold_wns)$$/ && $$2 ~ /^-?[0-9.]+$$/ { value[$$1] = $$2 } \
-	  $$1 == "port" && $$3 < 0 { print "$*: " $$2 " misses by " -$$3 " ps"; failed = 1 } \
+	@awk '$$1 ~ /^(setup|hold)_(wc|bc)$$/ && NF == 4 && $$2 ~ /^-?[0-9]+(\.[0-9]+)?$$/ { value[$$1] = $$2 } \
+	  $$1 == "port" && $$3 < 0 { print "$*: " $$2 " misses by " (-$$3) " ps"; failed = 1 } \
 	  END { \
-	    if (!("setup_wns" in value) || !("hold_wns" in value)) { print "$*: retime summary incomplete"; exit 1 } \
-	    printf "$*: WC setup WNS %.1f ps, BC hold WNS %.1f ps\n", value["setup_wns"], value["hold_wns"]; \
-	    if (failed || value["setup_wns"] < 0 || value["hold_wns"] < 0) exit 1 \
+	    split("setup_wc hold_wc setup_bc hold_bc", keys, " "); \
+	    for (i = 1; i <= 4; i++) if (!(keys[i] in value)) { print "$*: retime summary lacks " keys[i]; exit 1 } \
+	    printf "$*: WC setup WNS %.1f ps, WC hold WNS %.1f ps, BC setup WNS %.1f ps, BC hold WNS %.1f ps\n", \
+	      value["setup_wc"], value["hold_wc"], value["setup_bc"], value["hold_bc"]; \
+	    for (i = 1; i <= 4; i++) if (value[keys[i]] < 0) failed = 1; \
+	    if (failed) exit 1 \
 	  }' $(PNR_BUILD)/$*/reports/asap7/$*/base/retime.txt
 
 clean:

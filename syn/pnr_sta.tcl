@@ -42,29 +42,38 @@ foreach net [$block getNets] {
 }
 puts $out "unrouted_nets $unrouted"
 
-# setup at the slow corner and hold at the fast corner, reset paths included; each path is read
-# before the next search, which frees it
-foreach {key check scene} {setup_wns max WC hold_wns min BC} {
+# Setup and hold at both corners, reset paths included. Each path is read before the next search,
+# because the search frees it.
+foreach {key check scene} {setup_wc max WC hold_wc min WC setup_bc max BC hold_bc min BC} {
   set path [lindex [find_timing_paths -path_delay $check -scenes $scene -group_path_count 1 \
     -endpoint_path_count 1 -sort_by_slack] 0]
   puts $out [format "%s %.1f %s %s" $key [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
-# hold at the register file pins, which fail before the clock tree by 2 ps
+# The register-file library holds one typical corner, and both corners read it, so the macro pins
+# keep the same setup and hold times at WC and BC. Their hold is written apart for that reason.
 set macro_cells [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]
-if {[llength $macro_cells] > 0} {
+foreach {key scene} {macro_hold_wc WC macro_hold_bc BC} {
+  if {[llength $macro_cells] == 0} {
+    puts $out "$key none"
+    continue
+  }
   set macro_pins [get_pins -of_objects $macro_cells -filter "direction == input"]
-  set macro_hold [lindex [find_timing_paths -path_delay min -scenes BC -to $macro_pins \
+  set path [lindex [find_timing_paths -path_delay min -scenes $scene -to $macro_pins \
     -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] 0]
-  puts $out [format "macro_hold_wns %.1f" [get_property $macro_hold slack]]
-} else {
-  puts $out "macro_hold_wns none"
+  puts $out [format "%s %.1f %s %s" $key [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 close $out
 
-report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \
-  -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/pnr_setup_wc.rpt
-report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
-  -digits 1 > $::env(REPORTS_DIR)/pnr_hold_bc.rpt
+# path reports
+foreach {name check scene} {setup_wc max WC hold_wc min WC setup_bc max BC hold_bc min BC} {
+  set fields {}
+  if {$check eq "max"} {
+    set fields {-fields {slew cap fanout}}
+  }
+  report_checks -path_delay $check -scenes $scene -group_path_count 5 -endpoint_path_count 1 \
+    {*}$fields -digits 1 > [file join $::env(REPORTS_DIR) pnr_$name.rpt]
+}
 report_clock_latency -scenes {WC BC} > $::env(REPORTS_DIR)/pnr_clock_latency.rpt

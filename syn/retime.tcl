@@ -19,7 +19,7 @@ if {[info exists ::env(RETIME_OUT)]} {
 }
 set out [open $out_file w]
 
-foreach {key check scene} {setup_wns max WC hold_wns min BC} {
+foreach {key check scene} {setup_wc max WC hold_wc min WC setup_bc max BC hold_bc min BC} {
   set path [lindex [find_timing_paths -path_delay $check -scenes $scene -group_path_count 1 \
     -endpoint_path_count 1 -sort_by_slack] 0]
   puts $out [format "%s %.1f %s %s" $key [get_property $path slack] \
