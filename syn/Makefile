@@ -117,6 +117,10 @@ qr_ctx_UTILIZATION := 60
 # margin, so its repair keeps 30 ps from the clock tree on
 gate_HOLD_MARGIN := 30
 
+# geom_table missed hold at BC by 1.9 ps at a write-address pin of a register file, driven
+# straight from a flop, after routing with the default hold repair, so it keeps the same margin
+geom_table_HOLD_MARGIN := 30
+
 # A hard block is the abstract of its own piece, built first, in the cell named by _CELL or else
 # by its module. The abstract is written again only after a new layout of the block, since the
 # layout of every piece that holds it depends on its files.
