@@ -211,19 +211,33 @@ time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
 
 `make pnr` takes each piece in the first table below through the OpenROAD flow on ASAP7, from
 `syn/config.mk` and `syn/constraint.sdc`, with the unit in `DESIGN_NAME` and its parameters in
-`VERILOG_TOP_PARAMS`. After the flow, `syn/pnr_sta.tcl` times the routed design with its
-extracted parasitics and `scripts/pnr_report.py` checks it. A piece passes when every net is
-routed, the detailed router reports no DRC violation, the worst setup slack at the slow corner
-(WC) and the worst hold slack at the fast corner (BC) are not negative, all at 450 MHz. The
-script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
+`VERILOG_TOP_PARAMS`. After the flow, `syn/pnr_sta.tcl` times the routed design with its extracted
+parasitics and `scripts/pnr_report.py` checks it. A piece passes when every net is routed, the
+detailed router reports no DRC violation, and neither the setup nor the hold slack is negative at
+the slow corner (WC) or at the fast corner (BC), all at 450 MHz. The four worst slacks are written
+to `pnr_summary.txt` in the reports folder of the run, with their start and end points, and their
+paths to `pnr_setup_wc.rpt`, `pnr_hold_wc.rpt`, `pnr_setup_bc.rpt` and `pnr_hold_bc.rpt` beside it.
+The script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
 runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), `PNR_CORES` the
-threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization
-in `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
+threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization in
+`syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
 did not finish its first iteration in three hours, while at 30% its detailed route and the steps
-after it took 14 minutes). A piece may also set the margin that the flow's hold repair keeps
-(`gate` keeps 30 ps, because its register-file write-data pins, driven straight from flops, missed
-hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps).
+after it took 14 minutes). A piece may also set the margin that the flow's hold repair keeps.
+`gate` keeps 30 ps, because its register-file write-data pins, driven straight from flops, missed
+hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps, and `geom_table` keeps 30
+ps, because a register-file write-address pin driven straight from a flop missed hold at BC by 1.9
+ps with the default.
+
+The two corners read the libraries that `syn/config.mk` gives them. WC reads the platform's RVT
+standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read
+at each corner with the timing library that the flow wrote at that corner from the block's own
+layout. The register-file macro (`fakeregfile_128x64`) has one timing library in the platform,
+at a typical corner (`tt_1.0_25.0`), and both WC and BC read it. Its pins are therefore timed
+with the typical setup, hold and clock-to-output figures in both corners, while the flops and the
+clock tree around it follow the corner. The smallest hold slacks of most pieces with register
+files lie at these pins, so the summary also gives the worst hold slack at the macro input pins
+at each corner.
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
@@ -261,9 +275,9 @@ clock tree, so the insertion delay cancels as it does in the full block.
 A routed piece can be checked against changed budgets without a new layout. `make -C syn
 retime-<piece>` reads the routed database and extracted parasitics of `make pnr-<piece>` from
 `PNR_BUILD`, replaces its port delays with those of `syn/constraint.sdc` as `syn/after_place.tcl`
-reads it (`syn/retime.tcl`), and writes the WC setup and BC hold WNS and the worst setup path of
-every port to `retime.txt` in the reports folder of the run. It fails on a missing WNS line or a
-negative slack. A port with no timed path gets no line.
+reads it (`syn/retime.tcl`), and writes the worst setup and hold slack at WC and at BC and the
+worst WC setup path of every port to `retime.txt` in the reports folder of the run. It fails on
+a missing slack line or a negative slack. A port with no timed path gets no line.
 
 | piece | module and parameters | size laid out and why |
 | --- | --- | --- |
@@ -334,26 +348,28 @@ the zone samples and a multiplexer between the units.
 
 Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>` on the commit
 named. Cells after layout leave out tap, filler and decap cells, and utilization is that of the
-standard cells and macros in the core.
+standard cells and macros in the core. A row marked as the old two-check report was measured when
+the report read only the WC setup and BC hold slacks. Its WC hold and BC setup slacks were not
+measured, and the piece has not been checked against the four-check rule.
 
-| piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tag` | 1,446 | 1,536 | 0 | 542 | 42.3% | 480.9 | 41.1 | 0 | 0 | `make pnr-tag` on a commit that is not recorded, no later than 6e8c255 (no change to `fw_tag` since 627b883) |
-| `geom_table` | 2,570 | 3,137 | 8 | 6,439.1 | 41.0% | 1,306.9 | 4.1 (4.1 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 625e4f5 |
-| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on 811f443 (later changes to the unit are assertions only), and the same figures from `make pnr-qr_sched` on 19cf2fe with the budget of `i_pair_pop` raised to 850 ps |
-| `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | 20.1 | 0 | 0 | `make pnr-ingress` on de02475, after the drain rule of the input hold |
-| `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | 24.4 | 0 | 0 | `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
-| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | 8.3 (8.3 at the macro pins) | 0 | 0 | `make pnr-cond` on 5db173b. Automatic polarity changed the unit later (55,342 cells after synthesis), and it has not been laid out again |
-| `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | 34.1 | 0 | 0 | `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
-| `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
-| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | 18.5 (18.5 at the macro pins) | 0 | 0 | `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
-| `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.7 | 0 | 0 | `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
-| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
-| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | 7.7 | 0 | 0 | `make pnr-cordic_vec` with the layout scripts of e3bc583 on the sources of d1345a6 (no change to `fw_qr_cordic` since), as the hard block. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC +47.3 ps, BC +9.2 ps |
-| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | 6.9 | 0 | 0 | the same, as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC +239.5 ps, BC +12.7 ps |
-| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 867.7 | 45.0 | 0 | 0 | `make pnr-qr_sched4` with the layout scripts of e3bc583 on the sources of d1345a6 |
-| `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | 15.6 (37.6 at the macro pins) | 0 | 0 | `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
-| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | 11.1 (11.1 at the macro pins) | 0 | 0 | `make pnr-gate` on 5db173b (the lock flag of automatic polarity changed the unit later, and it has not been laid out again) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
+| piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tag` | 1,446 | 1,536 | 0 | 541.7 | 42.3% | 480.9 | 60.9 | 619.5 | 41.1 | 0 | 0 | `make pnr-tag` on aeb2d2e (no change to `fw_tag` since 627b883) |
+| `geom_table` | 2,548 | 3,512 | 8 | 6,439.1 | 41.5% | 1,292.1 | 31.9 (138.7 at the macro pins) | 1,614.4 | 24.5 (24.7 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 9c080a3 with the 30 ps hold margin of `syn/Makefile`. With the default margin on aeb2d2e it missed BC hold by 1.9 ps at a register-file write-address pin (3,218 cells after layout, WC setup 1,289.5 ps, WC hold 15.8 ps, 78.8 ps at the macro pins, BC setup 1,614.2 ps) |
+| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 90.1 | 1,133.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11) |
+| `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | not measured | not measured | 20.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-ingress` on de02475, after the drain rule of the input hold |
+| `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | not measured | not measured | 24.4 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
+| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | not measured | not measured | 8.3 (8.3 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-cond` on 5db173b. Automatic polarity changed the unit later (55,342 cells after synthesis), and it has not been laid out again |
+| `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | not measured | not measured | 34.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
+| `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | not measured | not measured | 8.2 (8.2 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
+| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | not measured | not measured | 18.5 (18.5 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
+| `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | not measured | not measured | 11.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
+| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | not measured | not measured | 5.7 (5.7 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
+| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | not measured | not measured | 7.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-cordic_vec` with the layout scripts of e3bc583 on the sources of d1345a6 (no change to `fw_qr_cordic` since), as the hard block. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC +47.3 ps, BC +9.2 ps |
+| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | not measured | not measured | 6.9 | 0 | 0 | Old two-check report (WC setup and BC hold only). The same run as `cordic_vec`, as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC +239.5 ps, BC +12.7 ps |
+| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 867.7 | 81.7 | 1,209.9 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block |
+| `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | not measured | not measured | 15.6 (37.6 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
+| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | not measured | not measured | 11.1 (11.1 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-gate` on 5db173b (the lock flag of automatic polarity changed the unit later, and it has not been laid out again) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -419,7 +435,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces pass (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets). The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag`, `qr_sched4`, `qr_sched` and `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) were laid out again and pass, and the other pieces have not been run again. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
