@@ -230,14 +230,14 @@ ps, because a register-file write-address pin driven straight from a flop missed
 ps with the default.
 
 The two corners read the libraries that `syn/config.mk` gives them. WC reads the platform's RVT
-standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read
-at each corner with the timing library that the flow wrote at that corner from the block's own
-layout. The register-file macro (`fakeregfile_128x64`) has one timing library in the platform,
-at a typical corner (`tt_1.0_25.0`), and both WC and BC read it. Its pins are therefore timed
-with the typical setup, hold and clock-to-output figures in both corners, while the flops and the
-clock tree around it follow the corner. The smallest hold slacks of most pieces with register
-files lie at these pins, so the summary also gives the worst hold slack at the macro input pins
-at each corner.
+standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read at
+each corner with the timing library that the flow wrote at that corner from the block's own layout.
+The register-file macro (`fakeregfile_128x64`) has one timing library in the platform, at a typical
+corner (`tt_1.0_25.0`), and both WC and BC read it. Its pins are therefore timed with the typical
+setup, hold and clock-to-output figures in both corners, while the flops and the clock tree around
+it follow the corner. Hold at these pins is often the closest check of a piece, so the summary also
+gives the worst hold slack at the macro input pins at each corner, and the results below give it
+beside the worst hold slack of the piece.
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
 differs between the variants is laid out in its total-body variant. A unit past about 40,000
@@ -297,7 +297,7 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
-| `cond` | `fw_cond`, VARIANT 1 | whole unit at 45,593 cells after synthesis, taken as about 40,000 because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones), and most of the unit is its own configuration copies and FIFOs, which no submodule piece would hold. Its layout ran with the default 200 ps on every port, and its budgets were set afterwards (a4a0bd7). |
+| `cond` | `fw_cond`, VARIANT 1 | whole unit at 55,342 cells after synthesis with automatic polarity (45,593 before it), past the 40,000 cells of a piece, because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones before the Booth products), and most of the unit is its own configuration copies, FIFOs and the polarity statistics, which no submodule piece would hold. It was laid out with its current budgets. |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,455 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. It was laid out again on f4bcbff, after an abort came to keep its operand half (7034139), with its budgets as set in a4a0bd7. Its worst WC setup path starts at `i_theta_ready`, on the theta return loop through `fw_qrarr`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
@@ -310,7 +310,7 @@ reduced size keeps all of its distinct paths there.
 | `fw_geom_table` | `geom_table` (ring table at four reads), and `geom` (both tables at two reads) |
 | `fw_codacc` | `codacc` |
 | `fw_div` | `div` |
-| `fw_cond`, `fw_cond_zone`, `fw_cond_coef`, `fw_cond_biquad`, `fw_cond_weight`, `fw_cond_polarity` | `cond` (`fw_cond_polarity` and the changes to `fw_cond` and `fw_cond_zone` not yet laid out) |
+| `fw_cond`, `fw_cond_zone`, `fw_cond_coef`, `fw_cond_biquad`, `fw_cond_weight`, `fw_cond_polarity` | `cond` |
 | `fw_qr_cordic`, `fw_qr_scale`, `fw_qr_comp` | `cordic_vec`, `cordic_rot` |
 | `fw_qr_sched` | `qr_sched` |
 | `fw_qr_taps` | `qr_taps` |
@@ -359,9 +359,9 @@ measured, and the piece has not been checked against the four-check rule.
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 90.1 | 1,133.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11) |
 | `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | not measured | not measured | 20.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-ingress` on de02475, after the drain rule of the input hold |
 | `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | not measured | not measured | 24.4 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
-| `cond` | 45,593 | 45,013 | 14 | 25,592.0 | 40.6% | 646.7 | not measured | not measured | 8.3 (8.3 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-cond` on 5db173b. Automatic polarity changed the unit later (55,342 cells after synthesis), and it has not been laid out again |
+| `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | not measured | not measured | 34.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
-| `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | not measured | not measured | 8.2 (8.2 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-qr_taps` on 5db173b (no change to `fw_qr_taps` since) |
+| `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 58.3 (77.5 at the macro pins) | 1,583.0 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 9c080a3 (no change to `fw_qr_taps` since 497e814) |
 | `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | not measured | not measured | 18.5 (18.5 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | not measured | not measured | 11.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | not measured | not measured | 5.7 (5.7 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
@@ -435,7 +435,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag`, `qr_sched4`, `qr_sched` and `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) were laid out again and pass, and the other pieces have not been run again. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag`, `qr_sched4`, `qr_sched`, `qr_taps`, `cond` (with automatic polarity) and `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) were laid out again and pass. The other 10 routed pieces (`cordic_vec`, `cordic_rot`, `geom`, `codacc`, `div`, `pred`, `gate`, `trace`, `csr`, `ingress`) have not been run again, and `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
