@@ -154,6 +154,7 @@ module fw_ddg
   model_frame_t                  mframe;
   logic                          mframe_ready;
   logic          [           1:0] pred_half_busy;
+  logic [QR_SLOTS-1:0][zones_of(VARIANT)-1:0] theta_record;
   logic          [PRED_LANES-1:0] operand_valid;
   pred_operand_t [PRED_LANES-1:0] operand;
   logic                          pair_valid;
@@ -436,6 +437,7 @@ module fw_ddg
     .i_mframe           (mframe),
     .o_mframe_ready     (mframe_ready),
     .o_half_busy        (pred_half_busy),
+    .i_record           (theta_record),
     .i_operand_valid    (operand_valid),
     .i_operand          (operand),
     .i_pair_valid       (pair_valid),
@@ -550,6 +552,7 @@ module fw_ddg
     .o_mframe           (mframe),
     .i_mframe_ready     (mframe_ready),
     .i_pred_half_busy   (pred_half_busy),
+    .o_record           (theta_record),
     .i_model_rd_valid   (model_rd_valid),
     .i_model_rd_addr    (MODEL_ADDR_W'(model_rd_addr)),
     .o_model_rd_valid   (array_rd_valid),

@@ -28,6 +28,7 @@ module fw_pred
     input  model_frame_t                   i_mframe,
     output logic                           o_mframe_ready,
     output logic          [           1:0] o_half_busy,
+    input  logic [QR_SLOTS-1:0][ZONES-1:0] i_record,
     input  logic          [PRED_LANES-1:0] i_operand_valid,
     input  pred_operand_t [PRED_LANES-1:0] i_operand,
     input  logic                           i_pair_valid,
@@ -81,6 +82,15 @@ module fw_pred
     ST_OUT
   } state_e;
 
+
+  // frame held at the input while the frame ahead is predicted
+  logic                                                 in_valid_r;
+  frame_sample_t                                        in_r;
+  logic                                                 in_accept;
+  logic                                                 in_epoch_r;
+  logic                                                 in_rated_r;
+  logic          [      PERIOD_W-1:0]                   in_period_r;
+  logic          [    RATE_BIN_W-1:0]                   in_bin_r;
 
   // frame control
   state_e                                               state_r;
@@ -161,10 +171,43 @@ module fw_pred
   logic signed   [         AMP_W-1:0]                   ahat_r;
   logic                                                 irregular_r;
 
+  // The input register takes a frame while the one ahead is predicted, and the rate bin of
+  // the frame goes back at once. Conditioning waits for that bin before it starts the next
+  // frame, whose zone samples can then reach the array during the prediction.
+  assign in_accept = i_frame_valid && !in_valid_r;
+  assign o_frame_ready = !in_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_rated_r <= 1'b0;
+    end else begin
+      // an abort has no rate bin
+      if (in_accept) begin
+        in_valid_r <= 1'b1;
+        in_rated_r <= i_frame.abort;
+      end else if (accept) begin
+        in_valid_r <= 1'b0;
+      end
+      if (rate_valid) begin
+        in_rated_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_accept) begin
+      in_r <= i_frame;
+    end
+    if (rate_valid) begin
+      in_period_r <= period;
+      in_bin_r <= rate_bin;
+    end
+  end
+
   // frame sequence, one frame at a time
-  assign accept = (state_r == ST_IDLE) && i_frame_valid;
-  assign take = accept && (i_frame.epoch != epoch_r);
-  assign o_frame_ready = (state_r == ST_IDLE);
+  assign accept = (state_r == ST_IDLE) && in_valid_r && in_rated_r;
+  assign take = accept && (in_r.epoch != epoch_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,7 +248,7 @@ module fw_pred
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      frame_r <= i_frame;
+      frame_r <= in_r;
     end
   end
 
@@ -219,22 +262,32 @@ module fw_pred
       last_step_r   <= '0;
       pred_en_r     <= 1'b0;
       resid_limit_r <= '0;
-      rate_hyst_r   <= '0;
-      rate_smooth_r <= '0;
-      rate_edge_r   <= '0;
     end else begin
       taken_r <= take;
       if (take) begin
-        epoch_r       <= i_frame.epoch;
+        epoch_r       <= in_r.epoch;
         zone_enable_r <= i_frame_cfg.zone_enable[ZONES-1:0];
         weight_r      <= i_frame_cfg.weight[ZONES-1:0];
         last_step_r   <= i_frame_cfg.delay_comp;
         pred_en_r     <= i_frame_cfg.pred_en;
         resid_limit_r <= i_frame_cfg.resid_limit;
-        rate_hyst_r   <= i_frame_cfg.rate_hyst;
-        rate_smooth_r <= i_frame_cfg.rate_smooth;
-        rate_edge_r   <= i_frame_cfg.rate_edge;
       end
+    end
+  end
+
+  // The rate fields are taken when the first frame of the new epoch enters, because its rate
+  // is formed there. The group stays pending until the rest is taken with the same frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_epoch_r    <= 1'b0;
+      rate_hyst_r   <= '0;
+      rate_smooth_r <= '0;
+      rate_edge_r   <= '0;
+    end else if (in_accept && (i_frame.epoch != in_epoch_r)) begin
+      in_epoch_r    <= i_frame.epoch;
+      rate_hyst_r   <= i_frame_cfg.rate_hyst;
+      rate_smooth_r <= i_frame_cfg.rate_smooth;
+      rate_edge_r   <= i_frame_cfg.rate_edge;
     end
   end
 
@@ -245,7 +298,7 @@ module fw_pred
     if (!i_rst_n) begin
       rate_go_r <= 1'b0;
     end else begin
-      rate_go_r <= accept;
+      rate_go_r <= in_accept;
     end
   end
 
@@ -253,9 +306,9 @@ module fw_pred
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (rate_go_r),
-      .i_abort    (frame_r.abort),
-      .i_low_count(frame_r.low_count),
-      .i_combined (frame_r.combined),
+      .i_abort    (in_r.abort),
+      .i_low_count(in_r.low_count),
+      .i_combined (in_r.combined),
       .i_hyst     (rate_hyst_r),
       .i_smooth   (rate_smooth_r),
       .i_edge     (rate_edge_r),
@@ -265,9 +318,9 @@ module fw_pred
   );
 
   always_ff @(posedge i_clk) begin
-    if (rate_valid) begin
-      period_r <= period;
-      bin_r    <= rate_bin;
+    if (accept) begin
+      period_r <= in_period_r;
+      bin_r    <= in_bin_r;
     end
   end
 
@@ -284,9 +337,10 @@ module fw_pred
   assign step_start = (state_r == ST_MODEL) && head_ready && !frame_r.abort;
   assign o_half_busy = half_busy_r;
 
-  // Operands carry no half. They go to the half after that of the last model frame taken,
-  // which is the half the array fills. An abort frees its half and leaves the operands in it,
-  // so the host samples of an abandoned frame go to the next frame, which takes the same half.
+  // The array fills the half after that of the last model frame taken, and the half of the
+  // frame after it once that half is released. An abort frees its half and leaves the operands
+  // in it, so the host samples of an abandoned frame go to the next frame, which takes the same
+  // half.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_busy_r <= '0;
@@ -328,7 +382,7 @@ module fw_pred
       .i_rst_n        (i_rst_n),
       .i_operand_valid(i_operand_valid),
       .i_operand      (i_operand),
-      .i_operand_half (fill_half_r),
+      .i_operand_half (i_operand[0].half),
       .o_theta_rd_en  (theta_rd_en),
       .o_theta_rd_half(theta_rd_half),
       .o_theta_rd_ctx (theta_rd_ctx),
@@ -367,8 +421,10 @@ module fw_pred
       .o_div_res_credit  (o_div_res_credit),
       .o_pivot_valid     (o_pivot_valid),
       .o_pivot_ctx       (o_pivot_ctx),
+      .i_record          (i_record),
       .i_snap            (mframe_take),
       .i_snap_half       (i_mframe.half),
+      .i_snap_slot       (i_mframe.slot),
       .i_release         (release_half || abort_done),
       .i_release_half    (head_half_r),
       .i_pred_rd_en      (theta_rd_en),
@@ -489,7 +545,7 @@ module fw_pred
 
   no_operand_to_busy_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_operand_valid != '0) |-> !half_busy_r[fill_half_r]);
+    (i_operand_valid != '0) |-> !half_busy_r[i_operand[0].half]);
 
   mframe_in_fill_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mframe_take |-> (i_mframe.half == fill_half_r));
@@ -501,12 +557,12 @@ module fw_pred
   step_only_in_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_busy |-> (state_r == ST_ISSUE));
 
-  rate_before_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_OUT) && !frame_r.abort |-> !rate_go_r);
+  // one rate per frame, formed while the frame waits at the input
+  rate_of_held_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rate_valid |-> in_valid_r && !in_rated_r);
 
   // Every product of a combination uses the polarity vector that came in with the frame being
-  // combined, checked against a copy taken at the input port.
+  // combined, checked against a copy taken from the input register.
   logic [    ZONES-1:0] port_polarity_r;
   logic [  FRAME_W-1:0] port_frame_r;
   logic                 sel_check_r;
@@ -515,8 +571,8 @@ module fw_pred
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      port_polarity_r <= i_frame.polarity[ZONES-1:0];
-      port_frame_r <= i_frame.frame;
+      port_polarity_r <= in_r.polarity[ZONES-1:0];
+      port_frame_r <= in_r.frame;
     end
     sel_check_r <= result_valid && predict_r[result_ctx];
     sel_polarity_r <= port_polarity_r[result_ctx];

@@ -36,9 +36,13 @@ module fw_pred_solve
     output logic             o_pivot_valid,
     output logic [CTX_W-1:0] o_pivot_ctx,
 
-    // theta of a predicted frame, the one current at its hand-over until its half is released
-    input logic i_snap,
-    input logic i_snap_half,
+    // theta of each context for a frame, recorded by the array when the context is done with
+    // the frame, and for the contexts it did not record the one current at the hand-over, kept
+    // until the half is released
+    input logic [QR_SLOTS-1:0][ZONES-1:0] i_record,
+    input logic                           i_snap,
+    input logic                           i_snap_half,
+    input logic [       QR_SLOT_W-1:0]    i_snap_slot,
     input logic i_release,
     input logic i_release_half,
 
@@ -89,6 +93,8 @@ module fw_pred_solve
   version_t                             current_r    [ZONES];
   version_t                             snap_r       [2][ZONES];
   logic       [                  1:0]   snap_live_r;
+  version_t                             rec_r        [QR_SLOTS][ZONES];
+  logic       [QR_SLOTS-1:0][ZONES-1:0] rec_live_r;
   version_t                             stage_r      [ZONES];
   logic       [            ZONES-1:0]   staging_r;
   logic       [            ZONES-1:0]   below_r;
@@ -170,13 +176,22 @@ module fw_pred_solve
   function automatic version_t free_version(input logic [CTX_IDX_W-1:0] ctx,
                                             input logic skip_stage);
     version_t free;
+    logic taken;
     free = '0;
     for (int v = VERSIONS - 1; v >= 0; v--) begin
       if ((version_t'(v) != current_r[ctx])
           && !(snap_live_r[0] && (version_t'(v) == snap_r[0][ctx]))
           && !(snap_live_r[1] && (version_t'(v) == snap_r[1][ctx]))
           && !(skip_stage && (version_t'(v) == stage_r[ctx]))) begin
-        free = version_t'(v);
+        taken = 1'b0;
+        for (int s = 0; s < QR_SLOTS; s++) begin
+          if (rec_live_r[s][ctx] && (version_t'(v) == rec_r[s][ctx])) begin
+            taken = 1'b1;
+          end
+        end
+        if (!taken) begin
+          free = version_t'(v);
+        end
       end
     end
     return free;
@@ -350,6 +365,7 @@ module fw_pred_solve
       staging_r <= '0;
       below_r <= '0;
       snap_live_r <= '0;
+      rec_live_r <= '0;
       pivot_valid_r <= 1'b0;
       pivot_ctx_r <= '0;
     end else begin
@@ -377,15 +393,27 @@ module fw_pred_solve
       if (i_release) begin
         snap_live_r[i_release_half] <= 1'b0;
       end
+      rec_live_r <= rec_live_r | i_record;
       if (i_snap) begin
         snap_live_r[i_snap_half] <= 1'b1;
+        rec_live_r[i_snap_slot] <= '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      for (int c = 0; c < ZONES; c++) begin
+        if (i_record[s][c]) begin
+          rec_r[s][c] <= current_r[c];
+        end
+      end
+    end
     if (i_snap) begin
-      snap_r[i_snap_half] <= current_r;
+      for (int c = 0; c < ZONES; c++) begin
+        snap_r[i_snap_half][c] <= rec_live_r[i_snap_slot][c] ? rec_r[i_snap_slot][c]
+            : current_r[c];
+      end
     end
   end
 
@@ -494,10 +522,19 @@ module fw_pred_solve
   denominator_non_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_div_valid |-> !o_div.den[DIV_DEN_W-1]);
 
-  // the array hands a frame over only after every solve of it has been stored and returned
-  no_solve_at_hand_over :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_snap |-> (staging_r == '0) && !res_valid && !rmw_r && !write_r);
+  // the array hands a frame over only after every record of it has been stored
+  snapshot_after_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap |-> (i_record[i_snap_slot] == '0));
+
+  // a record is made once per frame, and its version is never written until the half is released
+  for (genvar s = 0; s < QR_SLOTS; s++) begin : g_record_check
+    recorded_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_record[s] & rec_live_r[s]) == '0);
+
+    record_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_en && rec_live_r[s][wr_ctx] |-> (wr_version != rec_r[s][wr_ctx]));
+  end
 
   // a full reset never meets a solve of the same context
   load_not_while_staging :

@@ -15,17 +15,25 @@ module fw_qr_taps
     input  logic signed [        SAMPLE_W-1:0]  i_u,
     input  logic        [      QR_LEVEL_W-1:0]  i_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_taps,
+    input  logic        [       QR_SLOT_W-1:0]  i_slot,
     input  logic        [     PRED_STEP_W-1:0]  i_last_step,
     output logic                                o_idle,
-    output logic                                o_quiet,
+    output logic        [       CTX_IDX_W-1:0]  o_busy_ctx,
+    output logic        [       QR_SLOT_W-1:0]  o_busy_slot,
     output logic        [        CONTEXTS-1:0]  o_fetching,
 
-    // deferred operand fetch, configuration of the context it is about to serve, held while
-    // the prediction still reads the bank half it would fill
+    // deferred operand fetch, configuration of the context it is about to serve, and the frame
+    // slots whose bank half may be filled
     output logic        [       CTX_IDX_W-1:0]  o_fetch_ctx,
     input  logic        [      QR_LEVEL_W-1:0]  i_fetch_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_fetch_taps,
-    input  logic                                i_fetch_hold,
+    input  logic        [        QR_SLOTS-1:0]  i_fetch_open,
+    input  logic        [        QR_SLOTS-1:0]  i_slot_half,
+    input  logic        [       QR_SLOT_W-1:0]  i_head_slot,
+    output logic        [        CONTEXTS-1:0]  o_marked,
+    output logic        [CONTEXTS-1:0][QR_SLOT_W-1:0] o_mark_slot,
+    output logic                                o_fetch_busy,
+    output logic        [       QR_SLOT_W-1:0]  o_fetch_slot,
 
     // history clear of a full reset
     input logic                 i_clear,
@@ -66,6 +74,7 @@ module fw_qr_taps
   // sample in progress
   row_phase_e                                row_phase_r;
   logic        [CTX_IDX_W-1:0]               row_ctx_r;
+  logic        [QR_SLOT_W-1:0]               row_slot_r;
   logic signed [ SAMPLE_W-1:0]               y_r;
   logic signed [ SAMPLE_W-1:0]               u_r;
   logic        [QR_LEVEL_W-1:0]              row_order_r;
@@ -90,8 +99,12 @@ module fw_qr_taps
   tap_t                                      fetch_tap;
   logic                                      fetch_last_tap;
   logic        [ CONTEXTS-1:0]               fetch_r;
+  logic        [QR_SLOT_W-1:0]               mark_slot_r   [CONTEXTS];
+  logic        [QR_SLOT_W-1:0]               fetch_slot_r;
+  logic                                      fetch_half_r;
   logic                                      fetch_any;
   logic        [CTX_IDX_W-1:0]               fetch_ctx;
+  logic        [QR_SLOT_W-1:0]               fetch_age;
   logic                                      fetch_go;
 
   // history reads
@@ -127,6 +140,7 @@ module fw_qr_taps
   logic        [PRED_LANES-1:0]              back_use_pred_r;
   logic        [PRED_LANES-1:0]              back_lane_on_r;
   logic        [PRED_LANES-1:0]              back_bank_r;
+  logic                                      back_half_r;
   logic                                      back_src_u_r;
   logic                                      back_negate_r;
   logic        [TAP_IDX_W-1:0]               back_index_r;
@@ -146,7 +160,17 @@ module fw_qr_taps
   assign fetch_last_tap = (QR_LEVEL_W'(fetch_tap_r) + QR_LEVEL_W'(1)) >= fetch_order_r;
   assign last_pair = (pair_r == last_step_r[PRED_STEP_W-1:1]);
   assign o_idle = (row_phase_r == RW_IDLE) && !back_row_r;
-  assign o_quiet = o_idle && !fetch_active_r && !back_pred_r && !fetch_any;
+  assign o_busy_ctx = row_ctx_r;
+  assign o_busy_slot = row_slot_r;
+  assign o_marked = fetch_r;
+  assign o_fetch_busy = fetch_active_r || back_pred_r || (o_operand_valid != '0);
+  assign o_fetch_slot = fetch_slot_r;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      o_mark_slot[c] = mark_slot_r[c];
+    end
+  end
 
   // The row and the fetch run side by side on their own history copies. A context's history
   // must not move under its fetch, so the feeder holds a context while it is fetched, and a
@@ -158,20 +182,24 @@ module fw_qr_taps
     end
   end
 
-  // operands are fetched after the rows of waiting samples, lowest context first
+  // oldest frame slot first, then lowest context, among the slots whose half may be filled
   always_comb begin
+    logic [QR_SLOT_W-1:0] age;
     fetch_any = 1'b0;
     fetch_ctx = '0;
+    fetch_age = '1;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (fetch_r[c]) begin
+      age = mark_slot_r[c] - i_head_slot;
+      if (fetch_r[c] && i_fetch_open[mark_slot_r[c]] && (!fetch_any || (age <= fetch_age))) begin
         fetch_any = 1'b1;
         fetch_ctx = CTX_IDX_W'(c);
+        fetch_age = age;
       end
     end
   end
 
   assign o_fetch_ctx = fetch_ctx;
-  assign fetch_go = !fetch_active_r && fetch_any && !i_fetch_hold
+  assign fetch_go = !fetch_active_r && fetch_any
       && !(i_clear && i_clear_ctx == fetch_ctx)
       && !((row_phase_r != RW_IDLE) && (row_ctx_r == fetch_ctx))
       && !(i_start && (i_ctx == fetch_ctx));
@@ -259,6 +287,7 @@ module fw_qr_taps
   always_ff @(posedge i_clk) begin
     if (row_phase_r == RW_IDLE && i_start) begin
       row_ctx_r <= i_ctx;
+      row_slot_r <= i_slot;
       y_r <= i_y;
       u_r <= i_u;
       row_order_r <= i_order;
@@ -273,6 +302,9 @@ module fw_qr_taps
       fetch_tap_r <= '0;
       pair_r <= '0;
       fetch_r <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        mark_slot_r[c] <= '0;
+      end
     end else begin
       if (fetch_go) begin
         fetch_active_r <= 1'b1;
@@ -293,6 +325,7 @@ module fw_qr_taps
       end
       if (row_phase_r == RW_INSERT) begin
         fetch_r[row_ctx_r] <= 1'b1;
+        mark_slot_r[row_ctx_r] <= row_slot_r;
       end
       if (i_clear) begin
         fetch_r[i_clear_ctx] <= 1'b0;
@@ -304,6 +337,8 @@ module fw_qr_taps
     if (fetch_go) begin
       last_step_r <= i_last_step;
       fetch_ctx_r <= fetch_ctx;
+      fetch_slot_r <= mark_slot_r[fetch_ctx];
+      fetch_half_r <= i_slot_half[mark_slot_r[fetch_ctx]];
       fetch_order_r <= i_fetch_order;
       fetch_taps_r <= i_fetch_taps;
     end
@@ -368,6 +403,7 @@ module fw_qr_taps
     back_negate_r <= fetch_tap.negate;
     back_index_r <= fetch_tap_r;
     back_pair_r <= pair_r;
+    back_half_r <= fetch_half_r;
     for (int l = 0; l < PRED_LANES; l++) begin
       back_bank_r[l] <= rd_slot[l][0];
       back_src_step_r[l] <= PRED_STEP_W'(TAP_LAG_W'(step[l]) - fetch_tap.lag);
@@ -419,6 +455,7 @@ module fw_qr_taps
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < PRED_LANES; l++) begin
+      o_operand[l].half <= back_half_r;
       o_operand[l].ctx <= CTX_W'(fetch_ctx_r);
       o_operand[l].tap <= back_index_r;
       o_operand[l].step <= {back_pair_r, 1'(l)};
@@ -459,9 +496,14 @@ module fw_qr_taps
     fetch_active_r && lane_on[1]
         |-> (rd_slot[0][0] != rd_slot[1][0]) || (rd_slot[0] == rd_slot[1]));
 
-  fetch_not_held :
+  fetch_half_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_active_r || back_pred_r |-> !i_fetch_hold);
+    fetch_active_r |-> i_fetch_open[fetch_slot_r] && (i_slot_half[fetch_slot_r] == fetch_half_r));
+
+  // a context is marked once, because its next row waits for the fetch
+  mark_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_phase_r == RW_INSERT |-> !fetch_r[row_ctx_r]);
 
   operand_lanes_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

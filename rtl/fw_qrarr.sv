@@ -52,6 +52,7 @@ module fw_qrarr
     output model_frame_t                   o_mframe,
     input  logic                           i_mframe_ready,
     input  logic          [           1:0] i_pred_half_busy,
+    output logic [QR_SLOTS-1:0][ZONES-1:0] o_record,
 
     // model window read
     input  logic                    i_model_rd_valid,
@@ -64,13 +65,17 @@ module fw_qrarr
   localparam int PAIR_SLOTS = 4;
   localparam int PIPE_LATENCY = CORDIC_ITERATIONS + 8;
   localparam int RET_LATENCY = PIPE_LATENCY;
+  localparam int PARK_DEPTH = 2;
 
-  typedef enum logic [1:0] {
-    FD_IDLE,
-    FD_WAIT,
-    FD_DRAIN,
-    FD_FRAME
-  } feed_e;
+  // a zone item waiting for its context
+  typedef struct packed {
+    logic [QR_SLOT_W-1:0]       slot;
+    logic                       sample;
+    logic                       restart;
+    logic                       off;
+    logic signed [SAMPLE_W-1:0] y;
+    logic signed [SAMPLE_W-1:0] u;
+  } park_t;
 
   // configuration, the shadow for contexts that took the pending group
   model_cfg_t                                   active_r;
@@ -89,7 +94,6 @@ module fw_qrarr
   logic                                         epoch_r;
   logic        [ZONES-1:0]                      item_enable_r;
   logic        [ZONES-1:0]                      item_enable;
-  logic                                         owe_off;
   logic                                         pending_seen_r;
   logic                                         cfg_known_r;
   logic                                         live_r;
@@ -122,15 +126,10 @@ module fw_qrarr
   logic        [CTX_IDX_W-1:0]                  ret_ctx;
 
   // feeder
-  feed_e                                        feed_r;
   logic        [ZONES-1:0]                      init_r;
   logic        [ZONES-1:0]                      sampled_r;
   logic        [ZONES-1:0]                      full_r;
-  logic        [CTX_IDX_W-1:0]                  wait_ctx_r;
-  logic signed [SAMPLE_W-1:0]                   wait_y_r;
-  logic signed [SAMPLE_W-1:0]                   wait_u_r;
   logic        [FRAME_W-1:0]                    frame_r;
-  logic                                         abort_r;
   logic        [ZONES-1:0]                      idle_ctx;
   logic        [ZONES-1:0]                      init_ready;
   logic        [ZONES-1:0]                      take_ready;
@@ -150,17 +149,63 @@ module fw_qrarr
   logic signed [SAMPLE_W-1:0]                   tap_y;
   logic signed [SAMPLE_W-1:0]                   tap_u;
   logic                                         tap_after;
+  logic        [QR_SLOT_W-1:0]                  tap_slot;
   logic                                         taps_idle;
-  logic                                         taps_quiet;
+  logic        [CTX_IDX_W-1:0]                  taps_ctx;
+  logic        [QR_SLOT_W-1:0]                  taps_slot;
   logic        [ZONES-1:0]                      fetching;
   logic        [CTX_IDX_W-1:0]                  fetch_ctx;
+  logic        [ZONES-1:0]                      marked;
+  logic        [ZONES-1:0][QR_SLOT_W-1:0]       mark_slot;
+  logic                                         fetch_busy;
+  logic        [QR_SLOT_W-1:0]                  fetch_slot;
   logic                                         zone_take;
   logic                                         zone_skip;
   logic                                         host_take;
   logic                                         mframe_valid_r;
-  logic                                         mframe_last_r;
-  logic                                         fill_half_r;
-  logic                                         fill_busy;
+  model_frame_t                                 mframe_r;
+
+  // frame slots, oldest at the head, each from its first zone item to its mframe
+  logic        [QR_SLOT_W-1:0]                  head_slot_r;
+  logic        [QR_SLOT_W-1:0]                  tail_slot_r;
+  logic        [QR_SLOT_W:0]                    slot_count_r;
+  logic        [QR_SLOTS-1:0]                   slot_live;
+  logic        [QR_SLOTS-1:0][FRAME_W-1:0]      slot_frame_r;
+  logic        [QR_SLOTS-1:0]                   slot_abort_r;
+  logic        [QR_SLOTS-1:0]                   slot_closed_r;
+  logic        [QR_SLOTS-1:0]                   slot_half_r;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        slot_rec_r;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        slot_fresh_r;
+  logic                                         next_half_r;
+  logic        [QR_SLOT_W-1:0]                  newest_slot;
+  logic                                         open_found;
+  logic        [QR_SLOT_W-1:0]                  item_slot;
+  logic                                         item_slot_ok;
+  logic        [QR_SLOTS-1:0]                   slot_half;
+  logic        [QR_SLOTS-1:0]                   fetch_open;
+  logic                                         head_done;
+  logic        [ZONES-1:0]                      head_fresh;
+  logic                                         mframe_take;
+
+  // parked zone items and theta records
+  park_t       [ZONES-1:0][PARK_DEPTH-1:0]      park_r;
+  logic        [ZONES-1:0][1:0]                 park_count_r;
+  logic        [ZONES-1:0]                      parked;
+  logic        [ZONES-1:0]                      park_ready;
+  logic                                         park_found;
+  logic        [CTX_IDX_W-1:0]                  park_ctx;
+  park_t                                        park_head;
+  logic                                         park_owe;
+  logic                                         park_pop;
+  logic                                         park_strip;
+  logic                                         park_push;
+  park_t                                        park_in;
+  logic        [ZONES-1:0]                      row_held;
+  logic        [ZONES-1:0]                      owed_r;
+  logic        [ZONES-1:0][QR_SLOT_W-1:0]       owed_slot_r;
+  logic        [ZONES-1:0]                      resolve;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        record;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        record_r;
 
   // taps
   logic                                         row_valid;
@@ -238,8 +283,9 @@ module fw_qrarr
       idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
           : (!i_zone_enable[c] || !i_scanning);
       init_ready[c] = init_r[c] && !engaged[c] && cfg_known_r;
-      take_ready[c] = model_live && !took_r[c] && !engaged[c]
-          && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached));
+      take_ready[c] = model_live && !took_r[c] && !engaged[c] && !owed_r[c]
+          && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached))
+          && (!parked[c] || !frame_before(slot_frame_r[park_r[c][0].slot]));
     end
   end
 
@@ -285,7 +331,7 @@ module fw_qrarr
   // so a commit before the first frame finds the feeder caught up.
   assign reached = reached_r || (i_zone_valid && !frame_before(i_zone.hdr.frame))
       || (!i_scanning && end_seen_r && (frame_r == stamp_r))
-      || ((feed_r == FD_IDLE) && between_r && !end_seen_r && !frame_before(frame_r + 1'b1));
+      || (between_r && !end_seen_r && !frame_before(frame_r + 1'b1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,8 +374,6 @@ module fw_qrarr
   // before the first item of the stamped frame has passed here.
   assign item_enable = (i_zone.hdr.epoch != epoch_r) ? i_frame_enable[ZONES-1:0]
       : item_enable_r;
-  assign owe_off = model_live && !took_r[zone_ctx] && !item_enable[zone_ctx]
-      && !frame_before(i_zone.hdr.frame);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,9 +403,10 @@ module fw_qrarr
     end
   end
 
-  // a context whose row has just been written is busy from the next cycle
+  // A context whose row has just been written is busy from the next cycle. A context marked
+  // for a fetch takes no row, so its history never moves under the fetch.
   always_comb begin
-    engaged = busy | fetching;
+    engaged = busy | fetching | marked;
     if (row_done) begin
       engaged[row_ctx] = 1'b1;
     end
@@ -373,19 +418,56 @@ module fw_qrarr
   assign host_ctx = CTX_IDX_W'(i_host_push_ctx);
   assign host_known = (32'(i_host_push_ctx) < ZONES) && ctx_host[host_ctx];
 
+  // newest slot still taking items, or a new one at the tail
+  assign newest_slot = tail_slot_r - 1'b1;
+  assign open_found = (slot_count_r != '0) && !slot_closed_r[newest_slot];
+  assign item_slot = open_found ? newest_slot : tail_slot_r;
+  assign item_slot_ok = open_found || (32'(slot_count_r) < QR_SLOTS);
+
+  // a context whose row is in the taps or has just been written
+  always_comb begin
+    row_held = '0;
+    if (!taps_idle) begin
+      row_held[taps_ctx] = 1'b1;
+    end
+    if (row_done) begin
+      row_held[row_ctx] = 1'b1;
+    end
+  end
+
+  // parked items, lowest ready context first
+  always_comb begin
+    park_found = 1'b0;
+    park_ctx = '0;
+    for (int c = ZONES - 1; c >= 0; c--) begin
+      parked[c] = (park_count_r[c] != '0);
+      park_ready[c] = parked[c] && !engaged[c] && !owed_r[c] && !init_r[c];
+      if (park_ready[c]) begin
+        park_found = 1'b1;
+        park_ctx = CTX_IDX_W'(c);
+      end
+    end
+  end
+
+  assign park_head = park_r[park_ctx][0];
+  assign park_owe = model_live && !took_r[park_ctx] && park_head.off
+      && !frame_before(slot_frame_r[park_head.slot]);
+
   always_comb begin
     full_start = 1'b0;
     full_ctx = '0;
     full_take = 1'b0;
     tap_start = 1'b0;
     tap_ctx = '0;
+    tap_slot = '0;
     tap_y = '0;
     tap_u = '0;
     tap_after = 1'b0;
-    zone_take = 1'b0;
     host_take = 1'b0;
+    park_pop = 1'b0;
+    park_strip = 1'b0;
     // a full reset shares the scheduler start port with the row that has just been written
-    if (feed_r == FD_IDLE && taps_idle) begin
+    if (taps_idle) begin
       if (init_found) begin
         full_start = !row_done;
         full_ctx = init_ctx;
@@ -395,43 +477,55 @@ module fw_qrarr
         full_take = 1'b1;
       end else if (i_host_push_valid && !host_known) begin
         host_take = 1'b1;
-      end else if (i_host_push_valid && !engaged[host_ctx]) begin
+      end else if (i_host_push_valid && !engaged[host_ctx] && item_slot_ok) begin
         host_take = 1'b1;
         tap_start = 1'b1;
         tap_ctx = host_ctx;
+        tap_slot = item_slot;
         tap_y = i_host_y;
         tap_u = i_host_u;
         tap_after = 1'b1;
-      end else if (i_zone_valid) begin
-        if (zone_skip) begin
-          zone_take = 1'b1;
-        end else if (!engaged[zone_ctx] && !((i_zone.restart || owe_off) && row_done)) begin
-          zone_take = 1'b1;
-          if (i_zone.restart || owe_off) begin
+      end else if (park_found) begin
+        if (park_head.restart || park_owe) begin
+          if (!row_done) begin
             full_start = 1'b1;
-            full_ctx = zone_ctx;
-            full_take = owe_off;
-          end else if (i_zone.valid_sample) begin
+            full_ctx = park_ctx;
+            full_take = park_owe;
+            park_pop = !park_head.sample;
+            park_strip = park_head.sample;
+          end
+        end else begin
+          park_pop = 1'b1;
+          if (park_head.sample) begin
             tap_start = 1'b1;
-            tap_ctx = zone_ctx;
-            tap_y = i_zone.y;
-            tap_u = ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
-            tap_after = !frame_before(i_zone.hdr.frame);
+            tap_ctx = park_ctx;
+            tap_slot = park_head.slot;
+            tap_y = park_head.y;
+            tap_u = park_head.u;
+            tap_after = !frame_before(slot_frame_r[park_head.slot]);
           end
         end
       end
-    end else if (feed_r == FD_WAIT && taps_idle && !engaged[wait_ctx_r]) begin
-      tap_start = 1'b1;
-      tap_ctx = wait_ctx_r;
-      tap_y = wait_y_r;
-      tap_u = wait_u_r;
-      tap_after = !frame_before(frame_r);
     end
   end
 
-  // frames closed before the commit keep the old host-sample mode
+  // Every zone item of a known frame-path context is parked, so a context still busy with an
+  // earlier frame holds up only its own items.
   assign zone_skip = i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]
       || (host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame));
+  assign park_push = zone_take && !zone_skip;
+  assign zone_take = i_zone_valid && item_slot_ok
+      && (zone_skip || (park_count_r[zone_ctx] != 2'(PARK_DEPTH)));
+
+  always_comb begin
+    park_in = '0;
+    park_in.slot = item_slot;
+    park_in.sample = i_zone.valid_sample;
+    park_in.restart = i_zone.restart;
+    park_in.off = !item_enable[zone_ctx];
+    park_in.y = i_zone.y;
+    park_in.u = ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
+  end
 
   assign o_zone_ready = zone_take;
   assign o_host_taken = host_take;
@@ -441,48 +535,160 @@ module fw_qrarr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      feed_r <= FD_IDLE;
+      park_count_r <= '0;
+    end else begin
+      for (int c = 0; c < ZONES; c++) begin
+        if (park_pop && (park_ctx == CTX_IDX_W'(c))) begin
+          if (!(park_push && (zone_ctx == CTX_IDX_W'(c)))) begin
+            park_count_r[c] <= park_count_r[c] - 1'b1;
+          end
+        end else if (park_push && (zone_ctx == CTX_IDX_W'(c))) begin
+          park_count_r[c] <= park_count_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < ZONES; c++) begin
+      if (park_pop && (park_ctx == CTX_IDX_W'(c))) begin
+        park_r[c][0] <= park_r[c][1];
+        if (park_push && (zone_ctx == CTX_IDX_W'(c))) begin
+          park_r[c][park_count_r[c]-1'b1] <= park_in;
+        end
+      end else if (park_push && (zone_ctx == CTX_IDX_W'(c))) begin
+        park_r[c][park_count_r[c]] <= park_in;
+      end
+      if (park_strip && (park_ctx == CTX_IDX_W'(c))) begin
+        park_r[c][0].restart <= 1'b0;
+        park_r[c][0].off <= 1'b0;
+      end
+    end
+  end
+
+  // The theta and fresh flag of a frame are recorded once the context has finished with the
+  // item, after its own block end and theta take if the item ended a block. The record goes to
+  // fw_pred_solve a cycle later, when the THETA0 of a full reset has become current there.
+  always_comb begin
+    record = '0;
+    for (int c = 0; c < ZONES; c++) begin
+      resolve[c] = owed_r[c] && !solving[c] && !row_held[c];
+      if (resolve[c]) begin
+        record[owed_slot_r[c]][c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+      owed_slot_r <= '0;
+      record_r <= '0;
+    end else begin
+      record_r <= record;
+      owed_r <= owed_r & ~resolve;
+      if (park_pop) begin
+        owed_r[park_ctx] <= 1'b1;
+        owed_slot_r[park_ctx] <= park_head.slot;
+      end
+    end
+  end
+
+  assign o_record = record_r;
+
+  // slot of every fetch, and whether its bank half may be filled
+  always_comb begin
+    logic [QR_SLOT_W-1:0] age;
+    logic [QR_SLOT_W-1:0] other_age;
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      age = QR_SLOT_W'(s) - head_slot_r;
+      slot_live[s] = (32'(age) < 32'(slot_count_r));
+      slot_half[s] = slot_live[s] ? slot_half_r[s] : next_half_r;
+    end
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      age = QR_SLOT_W'(s) - head_slot_r;
+      fetch_open[s] = (slot_live[s] || (QR_SLOT_W'(s) == tail_slot_r))
+          && !i_pred_half_busy[slot_half[s]];
+      for (int t = 0; t < QR_SLOTS; t++) begin
+        other_age = QR_SLOT_W'(t) - head_slot_r;
+        if (slot_live[t] && (other_age < age) && (slot_half[t] == slot_half[s])) begin
+          fetch_open[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // the head slot is done once nothing of it is parked, in the taps, fetched or recorded
+  always_comb begin
+    head_done = (slot_count_r != '0) && slot_closed_r[head_slot_r];
+    for (int c = 0; c < ZONES; c++) begin
+      for (int i = 0; i < PARK_DEPTH; i++) begin
+        if ((32'(i) < 32'(park_count_r[c])) && (park_r[c][i].slot == head_slot_r)) begin
+          head_done = 1'b0;
+        end
+      end
+      if ((owed_r[c] && (owed_slot_r[c] == head_slot_r))
+          || (marked[c] && (mark_slot[c] == head_slot_r))
+          || record_r[head_slot_r][c]) begin
+        head_done = 1'b0;
+      end
+    end
+    if ((!taps_idle && (taps_slot == head_slot_r)) || (tap_start && (tap_slot == head_slot_r))
+        || (fetch_busy && (fetch_slot == head_slot_r))) begin
+      head_done = 1'b0;
+    end
+  end
+
+  assign mframe_take = mframe_valid_r && i_mframe_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       init_r <= '1;
       sampled_r <= '0;
       after_r <= '0;
       full_r <= '0;
       mframe_valid_r <= 1'b0;
       frame_r <= '1;
-      abort_r <= 1'b0;
-      wait_ctx_r <= '0;
+      head_slot_r <= '0;
+      tail_slot_r <= '0;
+      slot_count_r <= '0;
+      slot_closed_r <= '0;
+      slot_abort_r <= '0;
+      slot_half_r <= '0;
+      slot_rec_r <= '0;
+      slot_frame_r <= '0;
+      slot_fresh_r <= '0;
+      next_half_r <= 1'b0;
     end else begin
-      case (feed_r)
-        FD_IDLE: begin
-          if (zone_take) begin
-            // a skipped restart leaves its sample behind as well
-            if (i_zone.restart && i_zone.valid_sample && !zone_skip) begin
-              feed_r <= FD_WAIT;
-              wait_ctx_r <= zone_ctx;
-            end else if (i_zone.hdr.last || i_zone.hdr.abort) begin
-              feed_r <= FD_DRAIN;
-            end
-            frame_r <= i_zone.hdr.frame;
-            abort_r <= i_zone.hdr.abort;
+      if (zone_take) begin
+        frame_r <= i_zone.hdr.frame;
+        if (!open_found) begin
+          slot_frame_r[tail_slot_r] <= i_zone.hdr.frame;
+          slot_abort_r[tail_slot_r] <= i_zone.hdr.abort;
+          slot_half_r[tail_slot_r] <= next_half_r;
+          // an abort predicts nothing, its flags are those of the moment it arrives
+          slot_rec_r[tail_slot_r] <= {ZONES{i_zone.hdr.abort}};
+          slot_fresh_r[tail_slot_r] <= sampled_r;
+          tail_slot_r <= tail_slot_r + 1'b1;
+          if (!i_zone.hdr.abort) begin
+            next_half_r <= !next_half_r;
           end
         end
-        FD_WAIT: begin
-          if (tap_start) begin
-            feed_r <= mframe_last_r ? FD_DRAIN : FD_IDLE;
-          end
+        slot_closed_r[item_slot] <= i_zone.hdr.last || i_zone.hdr.abort;
+      end
+      for (int c = 0; c < ZONES; c++) begin
+        if (resolve[c]) begin
+          slot_rec_r[owed_slot_r[c]][c] <= 1'b1;
+          slot_fresh_r[owed_slot_r[c]][c] <= sampled_r[c];
         end
-        FD_DRAIN: begin
-          if (taps_quiet && !row_done && (solving == '0) && !sched_start && !fill_busy) begin
-            feed_r <= FD_FRAME;
-            mframe_valid_r <= 1'b1;
-          end
-        end
-        default: begin
-          if (i_mframe_ready) begin
-            feed_r <= FD_IDLE;
-            mframe_valid_r <= 1'b0;
-          end
-        end
-      endcase
+      end
+      slot_count_r <= slot_count_r + (zone_take && !open_found) - mframe_take;
+      if (!mframe_valid_r && head_done) begin
+        mframe_valid_r <= 1'b1;
+      end else if (mframe_take) begin
+        mframe_valid_r <= 1'b0;
+        head_slot_r <= head_slot_r + 1'b1;
+      end
       if (full_start) begin
         init_r[full_ctx] <= 1'b0;
         sampled_r[full_ctx] <= 1'b0;
@@ -505,35 +711,24 @@ module fw_qrarr
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (feed_r == FD_IDLE && zone_take) begin
-      wait_y_r <= i_zone.y;
-      wait_u_r <= ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
-      mframe_last_r <= i_zone.hdr.last;
-    end
-  end
-
-  // The operands of a frame go to the bank half that the prediction is not reading. The array
-  // waits for that half only when both halves hold frames not yet predicted. An abort keeps the
-  // half, so the host samples of an abandoned frame count for the next frame.
-  assign fill_busy = i_pred_half_busy[fill_half_r];
+  // Contexts without a record in the slot (host-sample contexts) give their flag at the
+  // hand-over, as their samples can count for either frame.
+  assign head_fresh = (slot_rec_r[head_slot_r] & slot_fresh_r[head_slot_r])
+      | (~slot_rec_r[head_slot_r] & sampled_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_half_r <= 1'b0;
-    end else if (mframe_valid_r && i_mframe_ready && !abort_r) begin
-      fill_half_r <= !fill_half_r;
+    if (!mframe_valid_r && head_done) begin
+      mframe_r <= '0;
+      mframe_r.frame <= slot_frame_r[head_slot_r];
+      mframe_r.abort <= slot_abort_r[head_slot_r];
+      mframe_r.half <= slot_half_r[head_slot_r];
+      mframe_r.slot <= head_slot_r;
+      mframe_r.fresh <= MAX_ZONES'(head_fresh);
     end
   end
 
   assign o_mframe_valid = mframe_valid_r;
-  always_comb begin
-    o_mframe = '0;
-    o_mframe.frame = frame_r;
-    o_mframe.abort = abort_r;
-    o_mframe.fresh = MAX_ZONES'(sampled_r);
-    o_mframe.half = fill_half_r;
-  end
+  assign o_mframe = mframe_r;
 
   // regressor history and taps
   fw_qr_taps #(
@@ -543,18 +738,26 @@ module fw_qrarr
       .i_rst_n        (i_rst_n),
       .i_start        (tap_start),
       .i_ctx          (tap_ctx),
+      .i_slot         (tap_slot),
       .i_y            (tap_y),
       .i_u            (tap_u),
       .i_order        (ctx_order[tap_ctx]),
       .i_taps         (cfg_of(took_r[tap_ctx]).taps),
       .i_last_step    (PRED_STEP_W'(MAX_HORIZON - 1) - i_fetch_skip),
       .o_idle         (taps_idle),
-      .o_quiet        (taps_quiet),
+      .o_busy_ctx     (taps_ctx),
+      .o_busy_slot    (taps_slot),
       .o_fetching     (fetching),
       .o_fetch_ctx    (fetch_ctx),
       .i_fetch_order  (ctx_order[fetch_ctx]),
       .i_fetch_taps   (cfg_of(took_r[fetch_ctx]).taps),
-      .i_fetch_hold   (fill_busy),
+      .i_fetch_open   (fetch_open),
+      .i_slot_half    (slot_half),
+      .i_head_slot    (head_slot_r),
+      .o_marked       (marked),
+      .o_mark_slot    (mark_slot),
+      .o_fetch_busy   (fetch_busy),
+      .o_fetch_slot   (fetch_slot),
       .i_clear        (full_start || (theta_take && theta_full)),
       .i_clear_ctx    (full_start ? full_ctx : theta_ctx),
       .o_row_valid    (row_valid),
@@ -800,6 +1003,46 @@ module fw_qrarr
   read_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_pending_r |-> !i_model_rd_valid);
+
+  slot_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slot_count_r) <= QR_SLOTS);
+
+  item_in_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    zone_take && open_found |-> !i_zone.hdr.abort
+        && (i_zone.hdr.frame == slot_frame_r[newest_slot]));
+
+  // a parked item starts once, and only after the record of the item before it
+  park_started_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_pop || park_strip |-> parked[park_ctx] && !owed_r[park_ctx]);
+
+  park_depth_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_push |-> (park_count_r[zone_ctx] != 2'(PARK_DEPTH))
+        || (park_pop && (park_ctx == zone_ctx)));
+
+  logic record_twice;
+
+  always_comb begin
+    record_twice = 1'b0;
+    for (int c = 0; c < ZONES; c++) begin
+      if (resolve[c] && (slot_rec_r[owed_slot_r[c]][c] || !slot_live[owed_slot_r[c]])) begin
+        record_twice = 1'b1;
+      end
+    end
+  end
+
+  recorded_once_in_live_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !record_twice);
+
+  // the slot handed over stays complete until it is taken
+  mframe_slot_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mframe_valid_r |-> head_done);
+
+  mframe_half_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_operand_valid[0] |-> !i_pred_half_busy[o_operand[0].half]);
 
   group_taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

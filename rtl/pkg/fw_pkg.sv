@@ -319,6 +319,8 @@ package fw_pkg;
   localparam int MAX_HORIZON = 8;
   localparam int PRED_STEP_W = 3;
   localparam int PRED_LANES = 2;
+  localparam int QR_SLOTS = 4;
+  localparam int QR_SLOT_W = 2;
   localparam int ARRAY_W = 40;
   localparam int ARRAY_FRAC = 8;
   localparam int THETA_W = 32;
@@ -382,6 +384,7 @@ package fw_pkg;
   // prediction operand written by the tap unit, one tap of one step, on the lane of the step's
   // lowest bit
   typedef struct packed {
+    logic                       half;
     logic [CTX_W-1:0]           ctx;
     logic [TAP_IDX_W-1:0]       tap;
     logic [PRED_STEP_W-1:0]     step;
@@ -395,6 +398,7 @@ package fw_pkg;
   // in one half of the operand banks
   typedef struct packed {
     logic                       half;
+    logic [QR_SLOT_W-1:0]       slot;
     logic [FRAME_W-1:0]         frame;
     logic                       abort;
     logic [MAX_ZONES-1:0]       fresh;

@@ -87,7 +87,7 @@ class PredBench:
             i_frame_valid=0, i_frame=0, i_frame_ready=1, i_mframe_valid=0, i_mframe=0,
             i_operand_valid=0, i_operand=0, i_pair_valid=0, i_pair=0, i_theta_ready=1,
             i_theta_load_valid=0, i_theta_load=0, i_div_ready=1, i_div_res_valid=0, i_div_res=0,
-            i_frame_cfg=0, i_host_rd_valid=0, i_host_rd_addr=0))
+            i_frame_cfg=0, i_host_rd_valid=0, i_host_rd_addr=0, i_record=0))
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -120,7 +120,7 @@ class PredBench:
 
     async def write_operands(self, frame):
         """The even and odd steps of a context side by side, tap by tap, as the tap unit
-        fetches them."""
+        fetches them, into the half of the frame's model frame."""
         dut = self.dut
         for ctx in range(self.zones):
             for pair in range(MAX_HORIZON // LANES):
@@ -129,7 +129,7 @@ class PredBench:
                     for lane in range(LANES):
                         step = pair * LANES + lane
                         word |= OPERAND.pack(dict(
-                            ctx=ctx, tap=tap, step=step,
+                            half=frame.number % 2, ctx=ctx, tap=tap, step=step,
                             value=frame.values[ctx][step][tap])) << (lane * OPERAND.width)
                     dut.i_operand_valid.value = (1 << LANES) - 1
                     dut.i_operand.value = word

@@ -37,7 +37,7 @@ class SolveBench:
         dut = self.dut
         start_in_reset(dut, dict(i_pair_valid=0, i_pair=0, i_theta_ready=1, i_theta_load_valid=0,
                                  i_theta_load=0, i_div_ready=1, i_div_res_valid=0, i_div_res=0,
-                                 i_snap=0, i_snap_half=0, i_release=0, i_release_half=0,
+                                 i_record=0, i_snap=0, i_snap_half=0, i_snap_slot=0, i_release=0, i_release_half=0,
                                  i_pred_rd_en=0, i_pred_rd_half=0, i_pred_rd_ctx=0,
                                  i_host_rd_valid=0, i_host_rd_addr=0))
         for _ in range(4):

@@ -13,7 +13,7 @@ THETA_W = 32
 SAMPLE_W = 24
 WATCHDOG_CYCLES = 5000
 
-OPERAND_FIELDS = [("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3),
+OPERAND_FIELDS = [("half", 1), ("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3),
                   ("negate", 1), ("value", 25)]
 OPERAND_W = sum(width for _, width in OPERAND_FIELDS)
 OPERAND_LANES = 2

@@ -89,7 +89,8 @@ module fw_qrarr_tb
     // wait queue of the scheduler, observed only to confirm deep waits were reached
     output logic [             4:0] sched_wait_count,
     output logic                    sched_head_wrap,
-    output logic                    sched_grant_push
+    output logic                    sched_grant_push,
+    output logic                    last_started
 );
 
   zone_sample_t  zone;
@@ -180,6 +181,7 @@ module fw_qrarr_tb
       .o_mframe          (mframe),
       .i_mframe_ready    (mframe_ready),
       .i_pred_half_busy  (half_busy),
+      .o_record          (),
       .i_model_rd_valid  (rd_valid),
       .i_model_rd_addr   (rd_addr),
       .o_model_rd_valid  (rd_data_valid),
@@ -224,6 +226,9 @@ module fw_qrarr_tb
   assign sched_head_wrap = dut.u_sched.grant_head
       && 32'(dut.u_sched.wait_head_r) == zones_of(VARIANT) - 1;
   assign sched_grant_push = dut.u_sched.grant_head && dut.u_sched.wait_push;
+
+  // the item of the last zone leaves its park, the frame's last row starts
+  assign last_started = dut.park_pop && (32'(dut.park_ctx) == zones_of(VARIANT) - 1);
 
   always_comb begin
     for (int i = 0; i < MAX_ORDER; i++) begin

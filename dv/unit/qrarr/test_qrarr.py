@@ -72,6 +72,8 @@ class QrarrBench:
         self.commit_waits = 0
         self.frame_budget = True
         self.mframe_ready_rate = 1.0
+        self.first_take = {}
+        self.mframe_cycle = {}
         self.theta_delay = (0, 8)
         self.scanning = 0
         self.zone_enable = 0
@@ -277,6 +279,8 @@ class QrarrBench:
         self.waits["deepest"] = max(self.waits["deepest"], depth)
         self.waits["wraps"] += int(dut.sched_head_wrap.value)
         self.waits["grant_push"] += int(dut.sched_grant_push.value)
+        if int(dut.last_started.value):
+            self.last_started()
         if self.zone_current is not None and int(dut.zone_ready.value):
             self.take_item(self.zone_current)
             self.zone_current = None
@@ -373,6 +377,7 @@ class QrarrBench:
                          or self.theta_current or self.push_current
                          or len(self.zone_queue) >= ZONES)
             self.frame_taken[item["frame"]] = dict(fresh=0, block_end=False, alone=alone)
+            self.first_take[item["frame"]] = self.cycle
         frame = self.frame_taken[item["frame"]]
         host = (context.group.host_sample >> context.index) & 1
         if not host:
@@ -395,7 +400,18 @@ class QrarrBench:
             self.frame_close[item["frame"]] = (self.cycle, frame["alone"])
             del self.frame_taken[item["frame"]]
             self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
-                                            closed=self.cycle))
+                                            closed=self.cycle, starting=not host))
+
+    def last_started(self):
+        """The array parks zone items and starts them when their context is free, so a frame
+        is timed from the start of its last item, as it was while items were taken only then."""
+        for frame in self.pending_frames:
+            if frame.get("starting"):
+                frame["starting"] = False
+                frame["closed"] = self.cycle
+                if frame["frame"] in self.frame_close:
+                    self.frame_close[frame["frame"]] = (self.cycle, frame["alone"])
+                return
 
     def take_mframe(self):
         dut = self.dut
@@ -406,6 +422,7 @@ class QrarrBench:
                                                f"frame open"):
             return
         expected = self.pending_frames.popleft()
+        self.mframe_cycle[frame] = self.cycle
 
         # a host context may take a push on either side of the frame, so its bit is free
         care = ~self.group.host_sample & ((1 << ZONES) - 1)
@@ -781,6 +798,43 @@ async def test_frame_all_contexts(dut):
     await bench.drain()
     await bench.compare_state()
     bench.finish("frame contexts")
+
+
+@cocotb.test()
+async def test_staggered_block_ends(dut):
+    """Blocks of 4 at order 8 whose ends fall in different frames: the zones give their first
+    sample in frames 0, 1 and 2, so each frame ends the blocks of about a third of the
+    contexts. Three frames arrive back to back, as behind a one-tag beat and a beat that closes
+    two, and the block ends of the second and third frame must not wait for those of the first.
+    The third model frame must come within one block-end frame and two update frames of the
+    first item of the first. A run with every frame back to back fills the parking."""
+    bench = await setup(dut, 14)
+    rng = bench.rng
+    group = random_group(rng, order=MAX_ORDER, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("staggered")
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    first = {z: z % 3 for z in range(ZONES)}
+    spans = []
+    for start in range(0, 24, 3):
+        for frame in range(start, start + 3):
+            bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                                if frame >= first[z]})
+        await bench.drain()
+        if start >= 3:
+            spans.append(bench.mframe_cycle[start + 2] - bench.first_take[start])
+    bound = BLOCK_END_BOUND + 2 * UPDATE_BOUND
+    bench.dut._log.info(f"staggered: first item of a frame to the model frame two behind, "
+                        f"cycles {spans}, bound {bound}")
+    bench.check(max(spans) <= bound, f"three frames with staggered block ends took "
+                                     f"{max(spans)} cycles, bound {bound}")
+    for frame in range(24, 48):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                            if rng.random() < 0.9})
+    await bench.drain()
+    await bench.compare_state()
+    bench.finish("staggered")
 
 
 @cocotb.test()

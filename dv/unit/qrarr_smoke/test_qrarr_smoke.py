@@ -184,7 +184,7 @@ async def reference_plant_host_samples(dut):
 
 
 OPERAND_FIELDS = [
-    ("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3), ("negate", 1),
+    ("half", 1), ("ctx", 4), ("tap", 3), ("step", 3), ("use_pred", 1), ("src_step", 3), ("negate", 1),
     ("value", 25),
 ]
 OPERAND_W = sum(width for _, width in OPERAND_FIELDS)
