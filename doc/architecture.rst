@@ -453,16 +453,21 @@ whatever the frame length. A frame has at most two frames ahead of it, one from
 an earlier beat and, in the total-body variant, the first frame of its own
 beat. When a beat is accepted, the frame from an earlier beat is the only one
 in process, and with the drain rule it is never the second frame of a beat that
-closed two frames. That frame may still carry work that it queued behind a
-frame that has already left, so the bound rests on the measured chains below
-and not on the count alone. A frame that follows another through the QR array
-and the prediction adds the longer of its own update and its prediction to the
-marker time of the frame ahead.
+closed two frames. The QR array takes the zone samples of the frames in
+process as they arrive and runs their updates and block ends side by side, and
+only the operand fetch and the prediction follow frame order (see Frame
+slots). With ``BLOCK_LEN`` at least 4 the three frames end the blocks of
+disjoint sets of contexts, so together they carry at most the work of one
+block end of every context, about 1,900 cycles on rotation pipeline A, however
+the block ends fall among them. The second frame of a beat therefore waits for
+that work, for its own operand fetch, which starts once the first frame in
+process has been predicted and has freed its bank half, and for three
+predictions.
 
 The steps below were measured with ``make test`` in the total-body variant at
 order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
-``m_axis.tready`` high, by ``test_ready_rule_order8`` and
-``test_two_closes_after_block_end``.
+``m_axis.tready`` high, by ``test_ready_rule_order8`` (frames alone) and
+``test_two_closes_after_block_end`` (a beat behind).
 
 .. list-table:: Marker times in the total-body variant
    :header-rows: 1
@@ -470,31 +475,34 @@ order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
    * - Frame
      - Cycles from its closing tag to its marker
    * - Nothing ahead
-     - 929
-   * - Nothing ahead, block end of every context
-     - 2,712
+     - 931
+   * - Nothing ahead, block end of every context, nothing behind
+     - 2,715
+   * - Nothing ahead, block end of every context, a beat behind it
+     - 2,914
    * - First frame of a beat accepted right behind that block end
-     - 3,252
+     - 3,182
    * - Second frame of that beat
-     - 3,793
+     - 3,707
 
-A frame behind another therefore adds about 540 cycles, and a block end of
-every context about 1,780 cycles more. The worst case is a beat that closes two
-frames right behind a block end of every context that has nothing ahead of it.
-Its second marker leaves 3,793 cycles after its closing tag, 303 cycles within
-the limit. A block end in either frame of the beat, behind a frame with nothing
-ahead, gives the same sum of steps (929 + 540 + 1,780 + 540 cycles), because
-the frame ahead then skips the block-end work. The clinical variant has one
-close per beat and 4 contexts, and its two frames in consecutive beats right
-behind a block end leave at most 2,048 cycles after their closing tags.
-A chain of four frames closed one per beat ahead of a beat that closes two
-frames, with a block end among them, gave at most 3,404 cycles, and the beat
-that closes two frames sent 0 to 2,650 cycles after a block end of every
-context gave markers that fall from 3,793 cycles as the distance grows. These
-runs were made with directed top-level tests that are not part of the
-testbench. ``test_drain_after_block_end`` and
-``test_drain_staggered_block_ends`` of ``make test`` measure at most 3,253 and
-2,824 cycles.
+A block end of every context adds about 1,780 cycles to a frame alone, and
+about 2,000 when the frames of the beat behind it share the array with it. The
+frames of that beat add about 270 and 530 cycles, their fetches and
+predictions. Moving block ends from the frame ahead into the frames of the beat
+leaves the total block-end work the same and lets it start earlier, so the
+worst case found is the one in the table, 389 cycles within the limit. The stimulus
+of DR-27 (twelve rounds of a one-tag beat and a two-tag beat, each behind ten
+beats of random events, every zone with ``MIN_COUNT`` 1, blocks of 4, taps at
+lags 1 to 32 with some from u and some negated) gave at most 3,429 cycles. The
+same stimulus gave 1,976 cycles with blocks of 1,024, and 2,819 cycles with
+every zone hit in every frame, so that every context ends its blocks in the
+same frame. These three runs were made with a directed top-level test that is
+not part of the testbench. The clinical variant has one close per beat and 4
+contexts, and its two frames in consecutive beats right behind a block end
+leave at most 2,034 cycles after their closing tags (``make test``).
+``test_drain_after_block_end`` and ``test_drain_staggered_block_ends`` of
+``make test`` measure at most 3,069 and 2,645 cycles in the total-body
+variant.
 
 Without the drain rule the block-end frame can itself be the second frame of a
 beat. Its block end then starts only after the update of the first frame of
@@ -503,9 +511,9 @@ marker has left. The second frame of the beat behind waits for the rest of the
 block end and for two updates. ``test_latency_short_frames`` (one-tag frames,
 every tag doubled in one beat, blocks of 4) measured 38 of 81 markers late in
 that case, the largest 4,318, 4,350 and 4,345 cycles at stimulus seeds 1, 2
-and 3. With the drain rule the same test measures at most 2,869, 2,900 and
-2,899 cycles in the total-body variant and 2,209, 2,198 and 2,221 cycles in the
-clinical variant, where the rule never applies.
+and 3. With the drain rule the same test measures at most 2,678 cycles in the
+total-body variant and 2,211 cycles in the clinical variant, where the rule
+never applies, at stimulus seed 1.
 
 Bank waits remain reachable under the limit. With one-tag frames the beat
 right behind a closing beat is accepted while the frame ahead still drains its
@@ -613,29 +621,36 @@ valid and ready both high, and valid is held with its data until then.
        Lane 0 carries the even values of ``step`` and lane 1 the odd ones.
        Lane 1 is valid only beside lane 0, with the same context and tap and
        the next step. The taps of one step pair come in order in consecutive
-       cycles. They go to the bank half after that of the last ``mframe``
-       taken, which must not be busy. An operand that needs the
+       cycles. ``half`` names the bank half of the operand's frame, which
+       must not be busy. An operand that needs the
        prediction of step h - L_i has ``use_pred`` set, that step minus one in
        ``src_step`` and the tap's ``negate``, which ``fw_pred`` applies. Any
        other operand is the signed value itself, negation applied.
    * - ``fw_qrarr`` to ``fw_pred``
      - ``mframe``
      - ``model_frame_t``
-     - One per frame or abort, when every context has taken the frame's
-       sample, its operands have been written, and any solve that the frame
-       started has returned its theta. ``fresh[z]`` is set when context z has
-       taken a sample since its last full reset. ``half`` names the bank half
-       that holds the frame's operands. The halves alternate after a closed
-       frame, and an abort keeps its half for the next frame. ``fw_pred``
-       accepts it whenever that half is not busy.
+     - One per frame or abort, in frame order, when every context has taken
+       the frame's sample, its operands have been written, and every context
+       has recorded its theta for the frame. ``fresh[z]`` is set when context
+       z had taken a sample since its last full reset once it was done with
+       the frame. ``half`` names the bank half that holds the frame's
+       operands and ``slot`` the frame slot of its records. The halves
+       alternate after a closed frame, and an abort keeps its half for the
+       next frame. ``fw_pred`` accepts it whenever that half is not busy.
+   * - ``fw_qrarr`` to ``fw_pred``
+     - ``record``
+     - 4 x ZONES bits
+     - Bit (s, z) pulses once when context z is done with the frame in slot
+       s, after the theta take of a block end that the frame's sample
+       ended. ``fw_pred_solve`` records the current theta version of the
+       context for that frame.
    * - ``fw_pred`` to ``fw_qrarr``
      - ``half_busy``
      - 2 bits
      - Bit h is set from the ``mframe`` that names half h until the
        prediction of that frame has read its operands and theta, or until
        the prediction reaches it for an abort. The tap unit
-       starts no fetch into a busy half, and the feeder offers no ``mframe``
-       for it.
+       starts no fetch into a busy half.
    * - ``fw_pred`` to ``fw_div``
      - ``solve``
      - ``div_req_t``, ``div_res_t``
@@ -728,6 +743,9 @@ of every context.
    * - ``i_pred_half_busy``
      - in
      - Operand bank halves still read by the prediction.
+   * - ``o_record``
+     - out
+     - Theta records, one bit per frame slot and context.
    * - ``i_model_rd_valid``, ``i_model_rd_addr``
      - in
      - Model window read, context in the upper bits and byte offset in the
@@ -762,10 +780,15 @@ of every context.
    * - ``o_pivot_valid``, ``o_pivot_ctx``
      - out
      - One-cycle pulse per solve with a pivot below the floor.
-   * - ``i_snap``, ``i_snap_half``
+   * - ``i_record``
      - in
-     - An ``mframe`` was taken. The current theta of every context becomes
-       the theta of that half.
+     - Theta records from ``fw_qrarr``. The current version of each context
+       named is recorded for its frame slot.
+   * - ``i_snap``, ``i_snap_half``, ``i_snap_slot``
+     - in
+     - An ``mframe`` was taken. The recorded version of every context, or
+       the current one where the slot has no record, becomes the theta of
+       that half.
    * - ``i_release``, ``i_release_half``
      - in
      - The prediction has read the half, or has reached an abort that
@@ -1633,8 +1656,8 @@ The bound is loose because it charges every job with a full round of other
 contexts and every place with the longest slot wait. In the unit smoke test at
 order 8 with 16 contexts and H = 8 (``block_end_latency`` of the
 ``qrarr_smoke_total_body`` suite, ``make test``), a frame in which every
-context ends its block takes 2,323 cycles from its first zone item to the model
-frame, and any other frame 540 cycles, most of it the operand fetch.
+context ends its block takes 2,326 cycles from its first zone item to the model
+frame, and any other frame 542 cycles, most of it the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -1647,9 +1670,9 @@ cycles for 16 contexts.
 
 The figures below are measured by ``test_frame_all_contexts`` of the
 ``qrarr_total_body`` suite (``make test``), at order 8 with 16 contexts, H = 8
-and eight taps with random lags up to 32, from the cycle in which the last
-zone item of a frame is taken to the cycle in which ``mframe`` is taken. The
-budgets are those of the latency budget above.
+and eight taps with random lags up to 32, from the cycle in which the parked
+item of the last zone of a frame starts to the cycle in which ``mframe`` is
+taken. The budgets are those of the latency budget above.
 
 .. list-table::
    :header-rows: 1
@@ -1658,11 +1681,17 @@ budgets are those of the latency budget above.
      - Measured, cycles
      - Budget, cycles
    * - without a block end (QR update)
-     - 390
+     - 391
      - 600
    * - with a block end in every context (update, solve, theta return)
-     - 2,106
+     - 2,108
      - 2,200
+
+``test_staggered_block_ends`` of the same suite ends the blocks of a third of
+the contexts in each frame and sends three frames back to back. From the
+first zone item of the first frame to the ``mframe`` of the third it measures
+2,700 to 3,008 cycles, against the budget of one frame with a block end and two
+without (3,400 cycles), because the solves of the three frames overlap.
 
 In every simulation the assertions of ``fw_qr_sched`` count every cycle and
 check W for the slot wait of a place (``slot_within_bound``), J, or J + W for a
@@ -1689,17 +1718,16 @@ is stored, so a lag of 32 still finds its sample, writes the row into the row
 buffer, and starts the update. It then stores the sample and marks the context
 for an operand fetch.
 
-The fetch sequencer runs beside the row sequencer, lowest marked context first,
-and each fetch runs to its end. The fetches of a frame therefore overlap its
-rows as well as the updates in the array. A context's history must not move
-under its fetch, so the feeder treats the context being fetched as busy and
-starts no row or full reset for it, and a fetch waits while a row of its own
-context is read. The one exception is the full reset that a theta take starts
-at a block end. It can clear the history under a fetch, but the same take
-clears the context's sampled flag, so the prediction of that frame is 0 as
-after any full reset. The rows of the next frame still wait until every fetch
-of the frame before has ended, because the feeder waits for the tap unit to be
-quiet before it offers the model frame.
+The fetch sequencer runs beside the row sequencer and each fetch runs to its
+end. It takes the marked context of the oldest frame slot first, and the
+lowest one within a slot. The fetches of a frame therefore overlap its rows as
+well as the updates in the array. A context's history must not move under its
+fetch, so the feeder starts no row or full reset for a context that is marked
+or being fetched, and a fetch waits while a row of its own context is read. The
+one exception is the full reset that a theta take starts at a block end. It
+can clear the history and the mark under a fetch, but the same take clears the
+context's sampled flag, so the prediction of that frame is 0 as after any full
+reset.
 
 A fetch reads the H x n prediction operands of one context, H being 1 plus
 ``GATE_CTRL.DELAY`` (8 while a frame commit is pending, so either setting is
@@ -1712,20 +1740,82 @@ the ring or the same slot. The history (ZONES x 32 x (y, u)) is therefore held
 in two 1R1W RAMs, one for the even slots and one for the odd slots, and the two
 reads of a cycle never need different words of one RAM. The rows read a third
 1R1W RAM with the same contents, written with the other two at every insert,
-so a row never waits for a read port. A fetch starts only while the bank half
-it fills is not busy (see Prediction), so the fetches of frame k+1 overlap the
+so a row never waits for a read port. A fetch fills the bank half of its
+frame slot and starts only while that half is not busy in ``fw_pred`` and no
+older slot holds it (see Prediction), so the fetches of frame k+1 overlap the
 prediction of frame k.
 
-A feeder in front of ``fw_qr_taps`` takes,
-in order of priority, the full resets pending after reset, idle contexts that
-take a model commit, host samples and zone items. A zone item waits while its
-context is busy. After the last item of a frame the feeder waits until every
-operand of the frame has been fetched and no context is in a solve or waiting
-for theta, and then offers ``mframe`` once its bank half is not busy. Updates
-that do not end a block may still be running, because the prediction needs
-only the operands and theta. It takes no item of the next frame before
-``fw_pred`` has accepted ``mframe``, and the halves change at that handshake in
-both units unless the ``mframe`` is an abort.
+Frame slots
+~~~~~~~~~~~
+
+The feeder in front of ``fw_qr_taps`` keeps up to four frames in four frame
+slots, from the first zone item of a frame to its ``mframe``. It takes every
+zone item of a frame-path context at once into a park of two items per
+context, tagged with the item's slot, so a context that is still busy with the
+block end of one frame holds up only its own items and the other contexts go
+on with the frames behind it. Zone items of host-sample contexts, of unknown
+zones and aborts are taken without a park. A new slot gets the bank half after
+that of the last closed frame, and an abort gets the same half as the frame
+after it.
+
+One item at a time goes from the feeder into the tap unit, in order of
+priority: the full resets pending after reset, idle contexts that take a model
+commit, host samples and parked items, lowest context first. A parked item
+starts when its context is not busy, not marked for a fetch, not being
+fetched and has no record outstanding. It starts a full reset (restart or a
+model commit owed at a disabled zone), a row, or nothing when the zone gave no
+sample. A restart with a sample leaves the sample parked for the next start,
+and an idle context takes a model commit only when no parked item of an
+earlier frame is ahead of it. A host sample is tagged with the slot that is
+still taking items, or with the next one.
+
+When a parked item has started, the context owes a record to its slot. The
+record is made in the first cycle in which the context is neither solving nor
+in the tap unit, which is right after the update of an ordinary sample and
+right after the theta take of a sample that ended a block. The context's
+sampled flag is then kept as the slot's fresh flag, and one cycle later
+``fw_pred_solve`` records the context's current theta version for the slot.
+That cycle falls after the ``THETA0`` load of a full reset, so a full take at
+a block end records the new version and a fresh flag of 0. The next item of
+the context starts only after the record, and its own block end cannot change
+the theta until its update and solve have run, so the record always holds the
+theta that the context had when it was done with the frame.
+
+The oldest slot offers its ``mframe`` once its last item has been taken and no
+item of it is parked, in the tap unit, marked, fetched or owes a record. The
+contents are held in a register while offered. Contexts without a record in
+the slot, which are the host-sample contexts, give their sampled flag and
+their current theta at the hand-over, so the offer also waits until no
+host-sample row or solve is in flight. Updates that do not end a block may still be running, because the
+prediction needs only the operands and theta.
+
+.. list-table:: Feeder state
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``head_slot_r``, ``tail_slot_r``, ``slot_count_r``
+     - ring of the frame slots, the oldest at the head
+   * - ``slot_frame_r``, ``slot_abort_r``, ``slot_half_r``, ``slot_closed_r``
+     - frame number, abort, bank half, and whether its last item has been
+       taken
+   * - ``slot_rec_r``, ``slot_fresh_r``
+     - per context, whether it has recorded its theta for the slot, and its
+       fresh flag
+   * - ``park_r``, ``park_count_r``
+     - two parked items per context: slot, sample flag, restart, zone
+       disabled, y and u
+   * - ``owed_r``, ``owed_slot_r``
+     - per context, the slot that is owed a record
+   * - ``next_half_r``
+     - bank half of the next closed frame
+
+The slots bound the work in flight but not the order of block ends. With
+``BLOCK_LEN`` at least 4 the three frames that can be in process end the
+blocks of disjoint sets of contexts, and their solves run side by side in the
+array. A park holds two items, because a context that ends its block in one
+frame can have the items of both frames of the next beat waiting. A full park
+or a full ring only holds up the items behind it.
 
 Model group
 ~~~~~~~~~~~
@@ -1753,8 +1843,8 @@ Prediction
 ----------
 
 ``fw_pred`` predicts every context of a frame from the operands that the tap
-unit has fetched and from the theta that was current when ``fw_qrarr`` handed
-the frame over. ``fw_pred_step`` holds the operands and computes the steps on
+unit has fetched and from the theta that each context had when it was done with
+the frame. ``fw_pred_step`` holds the operands and computes the steps on
 one shared datapath of four products per cycle, and ``fw_pred_solve`` holds
 theta. The arithmetic is that of the interface specification and is exact.
 
@@ -1772,11 +1862,13 @@ zeros above it, because the macro has no write mask. Taps above the order
 therefore read as zero within their word. The word address is
 {half, context, step / 2, tap / 4}.
 
-Each bank has two halves. The array fills the half after that of the last
-``mframe`` of a closed frame, while the prediction reads the other. A half is busy from the
-``mframe`` that names it until the prediction of that frame has read it, and
-the tap unit starts no fetch into a busy half. The array therefore waits only
-when both halves hold frames that are not yet predicted. For each half and
+Each bank has two halves, and each frame slot of the array gets one of them,
+alternating from one closed frame to the next. Every operand carries the half
+of its frame. A half is busy from the ``mframe`` that names it until the
+prediction of that frame has read it, and the tap unit starts no fetch into a
+busy half or into a half that an older frame slot still fills. The fetches of
+a frame therefore wait only for the prediction of the frame two ahead of it.
+For each half and
 context, flops hold the written extent (a written flag, the highest tap and
 the highest step), which is cleared when the half is released. An operand
 outside the extent reads as zero, as an unwritten entry must.
@@ -1787,6 +1879,19 @@ closed frame, in the abandoned frame or while the block is disabled, are
 therefore still in the half when the first frame of the next scan is
 predicted, which the host-sample rule of the interface specification
 requires.
+
+Frame input
+~~~~~~~~~~~
+
+A frame sample from ``fw_cond`` is taken into an input register while the
+frame ahead of it is still predicted, and its rate bin is formed there and
+sent back at once. ``fw_cond`` waits for that bin before it starts the next
+frame, so the zone samples of the frame behind reach the array during the
+prediction instead of after it. The rate fields of a new frame group are taken
+when its first frame enters the register, the other fields when that frame
+leaves it for the prediction, and ``o_frame_taken`` pulses then. The group
+stays pending in between, so both see the same values. An abort has no rate bin
+and leaves the register without one.
 
 Schedule
 ~~~~~~~~
@@ -1847,16 +1952,28 @@ Theta versions
 ~~~~~~~~~~~~~~
 
 ``fw_pred_solve`` keeps up to four versions of the theta of each context in
-one 1R1W RAM of 4 x ZONES words of 256 bits: the current version, the version
-of each frame in prediction and the version that a solve is building. When an
-``mframe`` is taken, the current version of every context is recorded for its
-half, and no write goes to a recorded version until the half is released. A
-solve builds its version by a read-modify-write for each quotient, starting
-from the current version, and makes it current with its last quotient unless a
-pivot was below the floor. A full reset writes ``THETA0`` into a free version
-and makes it current. The prediction of frame k therefore reads the theta of
-frame k even when the solve of frame k+1 or a full reset has already replaced
-it, and an assertion checks that no write hits a recorded version.
+one 1R1W RAM of 4 x ZONES words of 256 bits: the current version, the versions
+recorded for the frames in process and the version that a solve is building. A
+record from ``fw_qrarr`` copies the number of the context's current version
+for one frame slot, and the ``mframe`` of that slot moves the recorded numbers
+into the snapshot of its half, taking the current version for a context
+without a record. No write goes to a recorded or snapshot version until the
+half is released. A solve builds its version by a read-modify-write for each
+quotient, starting from the current version, and makes it current with its
+last quotient unless a pivot was below the floor. A full reset writes
+``THETA0`` into a free version and makes it current. The prediction of frame k
+therefore reads the theta of frame k even when a solve of a later frame or a
+full reset has already replaced it, and assertions check that no write hits a
+recorded or snapshot version and that each slot records a context once.
+
+Four versions are enough. The three frames that can be in process refer to at
+most three versions of a frame-path context, the newest of them current.
+Three different ones need two changes within three frames, a block end and a
+full reset or two full resets, and then no solve can be in flight, because
+block ends are at least four samples apart, a full reset restarts the count
+and a reset starts only after the context's solve has been taken. A
+host-sample context has no records, only the snapshots of the two halves, the
+current version and a solve.
 
 The read port serves, in order, the prediction (one read per step start), the
 quotients, the theta return and host reads. Ratio results wait in the four

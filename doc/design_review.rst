@@ -24,6 +24,8 @@ and found the rule kept, which ``dv/unit/ingress/test_ingress.py``
 ``test_two_closes_at_marker_pulse`` checks.
 Automatic polarity was reviewed before its design began (DR-22 to DR-26), and
 independently of its design once it was built (CR-35 to CR-40).
+A marker latency miss with block ends in different frames gave DR-27, which
+the overlap of block-end work across frames in the model path fixes.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -809,3 +811,25 @@ case only where it passes. A case with no passing test is marked not covered.
        is kept, as for a change of ``POLARITY``, and listed in the known
        issues.
      - Not a test case (documents).
+   * - DR-27
+     - Total-body, 16 zones with ``MIN_COUNT`` 1, order 8, blocks of 4, H = 8,
+       one-tag and two-tag beats in turn with random events. The zones take
+       their first valid cod in different frames, so each of the three frames
+       in process ends the blocks of some contexts. Each frame waited for the
+       solves of the frame ahead, because the array took no item of a frame
+       before the model frame of the one ahead, and that waited for every
+       solve. The second frame of a two-tag beat left up to 6,033 cycles after
+       its closing tag. The Frame limit derivation counted one block end per
+       chain, which holds only when every context ends its block in the same
+       frame.
+     - high
+     - Zone items are parked per context in frame slots, and each context
+       records its theta and fresh flag for a frame when it is done with it,
+       so the block ends of the frames in process overlap in the array and the
+       prediction arithmetic is unchanged. ``fw_pred`` takes the next frame
+       sample into an input register, so conditioning delivers the frame
+       behind during a prediction. The Frame limit derivation now bounds the
+       three frames together by one block end of every context.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_staggered_block_ends`` covers the
+       overlap in the array. The marker latency of the case is not covered by
+       a top-level test.

@@ -545,13 +545,17 @@ The holds bound the frames ahead of a marker. A frame has at most one frame
 ahead of it from an earlier beat, and in the total-body variant one more that
 its own beat closes. The frame ahead from an earlier beat is never the second
 frame of a beat that closed two, because the drain rule accepts no beat behind
-such a beat before both its markers have left. The worst case is a beat that
-closes two frames while a block end of every context is in process, with
-nothing ahead of that block end. The second frame's marker then leaves after
-the rest of that block end and the model update and prediction of both frames
-of the beat, which stays within the marker latency of `Tagger`_ at order 8 with
-16 zones and H = 8. The derivation and the measured figures are given in the
-Fireweed-DDG architecture, Frame limit.
+such a beat before both its markers have left. The block ends of the frames in
+process run side by side in the model, and with a block length of at least 4
+the three frames end the blocks of different contexts, so together they never
+carry more block-end work than one block end of every context, however the
+block ends fall among them. The worst case is a beat that closes two frames
+behind a frame whose block ends are still in process. The second frame's
+marker then leaves after the block ends of all three frames, the operand
+fetch of the second frame once the first has been predicted, and the three
+predictions, which stays within the marker latency of `Tagger`_ at order 8
+with 16 zones and H = 8. The derivation and the measured figures are given in
+the Fireweed-DDG architecture, Frame limit.
 
 When every frame is at least 4,096 cycles long and ``i_m_axis_tready`` is high,
 the marker of a frame has left before the next frame closes, so only the marker

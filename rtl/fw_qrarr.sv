@@ -184,6 +184,8 @@ module fw_qrarr
   logic        [QR_SLOTS-1:0]                   slot_half;
   logic        [QR_SLOTS-1:0]                   fetch_open;
   logic                                         head_done;
+  logic                                         host_quiet;
+  logic                                         offer;
   logic        [ZONES-1:0]                      head_fresh;
   logic                                         mframe_take;
 
@@ -639,6 +641,17 @@ module fw_qrarr
     end
   end
 
+  // Host samples have no slot of their own, so the hand-over waits for every host-sample row
+  // and solve in flight and takes the current theta of those contexts.
+  always_comb begin
+    host_quiet = ((solving & ctx_host) == '0);
+    if ((!taps_idle && ctx_host[taps_ctx]) || (row_done && ctx_host[row_ctx])
+        || (tap_start && ctx_host[tap_ctx])) begin
+      host_quiet = 1'b0;
+    end
+  end
+
+  assign offer = !mframe_valid_r && head_done && host_quiet;
   assign mframe_take = mframe_valid_r && i_mframe_ready;
 
   always_ff @(posedge i_clk) begin
@@ -683,7 +696,7 @@ module fw_qrarr
         end
       end
       slot_count_r <= slot_count_r + (zone_take && !open_found) - mframe_take;
-      if (!mframe_valid_r && head_done) begin
+      if (offer) begin
         mframe_valid_r <= 1'b1;
       end else if (mframe_take) begin
         mframe_valid_r <= 1'b0;
@@ -717,7 +730,7 @@ module fw_qrarr
       | (~slot_rec_r[head_slot_r] & sampled_r);
 
   always_ff @(posedge i_clk) begin
-    if (!mframe_valid_r && head_done) begin
+    if (offer) begin
       mframe_r <= '0;
       mframe_r.frame <= slot_frame_r[head_slot_r];
       mframe_r.abort <= slot_abort_r[head_slot_r];
