@@ -641,8 +641,8 @@ module fw_qrarr
     end
   end
 
-  // Host samples have no slot of their own, so the hand-over waits for every host-sample row
-  // and solve in flight and takes the current theta of those contexts.
+  // Host-sample contexts make no records, so the hand-over waits for every host-sample row and
+  // solve in flight and takes their current theta.
   always_comb begin
     host_quiet = ((solving & ctx_host) == '0);
     if ((!taps_idle && ctx_host[taps_ctx]) || (row_done && ctx_host[row_ctx])
