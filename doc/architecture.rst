@@ -1753,8 +1753,10 @@ slots, from the first zone item of a frame to its ``mframe``. It takes every
 zone item of a frame-path context at once into a park of two items per
 context, tagged with the item's slot, so a context that is still busy with the
 block end of one frame holds up only its own items and the other contexts go
-on with the frames behind it. Zone items of host-sample contexts, of unknown
-zones and aborts are taken without a park. A new slot gets the bank half after
+on with the frames behind it. Zone items of unknown zones and aborts are taken
+without a park. Whether a parked item is a frame-path sample is decided when it
+starts, because a model commit taken at the block end ahead of it can make the
+context a host-sample context, whose parked items are then dropped. A new slot gets the bank half after
 that of the last closed frame, and an abort gets the same half as the frame
 after it.
 
@@ -1766,8 +1768,10 @@ fetched and has no record outstanding. It starts a full reset (restart or a
 model commit owed at a disabled zone), a row, or nothing when the zone gave no
 sample. A restart with a sample leaves the sample parked for the next start,
 and an idle context takes a model commit only when no parked item of an
-earlier frame is ahead of it. A host sample is tagged with the slot that is
-still taking items, or with the next one.
+earlier frame is ahead of it. A context that turns idle at the end of a scan
+takes it after the items that it had parked by then (``fence_r``). A host
+sample is tagged with the slot that is still taking items, or with the next
+one.
 
 When a parked item has started, the context owes a record to its slot. The
 record is made in the first cycle in which the context is neither solving nor
@@ -1807,6 +1811,9 @@ prediction needs only the operands and theta.
        disabled, y and u
    * - ``owed_r``, ``owed_slot_r``
      - per context, the slot that is owed a record
+   * - ``fence_r``
+     - per context, the parked items ahead of a model commit taken at the end
+       of a scan
    * - ``next_half_r``
      - bank half of the next closed frame
 

@@ -198,6 +198,8 @@ module fw_qrarr
   logic        [CTX_IDX_W-1:0]                  park_ctx;
   park_t                                        park_head;
   logic                                         park_owe;
+  logic                                         park_skip;
+  logic        [ZONES-1:0][1:0]                 fence_r;
   logic                                         park_pop;
   logic                                         park_strip;
   logic                                         park_push;
@@ -287,7 +289,8 @@ module fw_qrarr
       init_ready[c] = init_r[c] && !engaged[c] && cfg_known_r;
       take_ready[c] = model_live && !took_r[c] && !engaged[c] && !owed_r[c]
           && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached))
-          && (!parked[c] || !frame_before(slot_frame_r[park_r[c][0].slot]));
+          && (!parked[c] || !frame_before(slot_frame_r[park_r[c][0].slot]))
+          && (fence_r[c] == '0);
     end
   end
 
@@ -488,7 +491,9 @@ module fw_qrarr
         tap_u = i_host_u;
         tap_after = 1'b1;
       end else if (park_found) begin
-        if (park_head.restart || park_owe) begin
+        if (park_skip) begin
+          park_pop = 1'b1;
+        end else if (park_head.restart || park_owe) begin
           if (!row_done) begin
             full_start = 1'b1;
             full_ctx = park_ctx;
@@ -511,10 +516,12 @@ module fw_qrarr
     end
   end
 
-  // Every zone item of a known frame-path context is parked, so a context still busy with an
-  // earlier frame holds up only its own items.
-  assign zone_skip = i_zone.hdr.abort || !zone_known || ctx_host[zone_ctx]
-      || (host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame));
+  // Every zone item of a known zone is parked, so a context still busy with an earlier frame
+  // holds up only its own items. Whether the context takes it from the frame path is decided
+  // when it starts, because a model commit taken at the block end ahead of it can change that.
+  assign zone_skip = i_zone.hdr.abort || !zone_known;
+  assign park_skip = ctx_host[park_ctx]
+      || (host_before_r[park_ctx] && frame_before(slot_frame_r[park_head.slot]));
   assign park_push = zone_take && !zone_skip;
   assign zone_take = i_zone_valid && item_slot_ok
       && (zone_skip || (park_count_r[zone_ctx] != 2'(PARK_DEPTH)));
@@ -546,6 +553,22 @@ module fw_qrarr
           end
         end else if (park_push && (zone_ctx == CTX_IDX_W'(c))) begin
           park_count_r[c] <= park_count_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A context that turns idle at the end of a scan takes a model commit after the items it
+  // has parked by then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_r <= '0;
+    end else begin
+      for (int c = 0; c < ZONES; c++) begin
+        if (zone_take && i_zone.hdr.abort) begin
+          fence_r[c] <= park_count_r[c] - 2'(park_pop && (park_ctx == CTX_IDX_W'(c)));
+        end else if (park_pop && (park_ctx == CTX_IDX_W'(c)) && (fence_r[c] != '0)) begin
+          fence_r[c] <= fence_r[c] - 1'b1;
         end
       end
     end
@@ -589,7 +612,7 @@ module fw_qrarr
     end else begin
       record_r <= record;
       owed_r <= owed_r & ~resolve;
-      if (park_pop) begin
+      if (park_pop && !park_skip) begin
         owed_r[park_ctx] <= 1'b1;
         owed_slot_r[park_ctx] <= park_head.slot;
       end

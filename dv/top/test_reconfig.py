@@ -1047,6 +1047,10 @@ class test_reset_mid_prediction(ReconfigTest):
         # the run from reset
         stream_seed = int(self.rng.integers(1 << 16))
         periods, close = await self.scan_to_target("run from reset", stream_seed)
+        # The frames behind the target go in only after its record has been answered, as in
+        # the runs with a reset, because they share the model array with it and move its marker.
+        await bench.until(lambda: len(self.burst_log["b"]) > self.target, 20_000,
+                          lambda: "run from reset: the target record was never answered", step=1)
         await self.finish_scan_from(periods, "run from reset")
         marker, out = bench.scoreboard.markers_out[self.target]
         frame = bench.model.frame_path.history[self.target]
