@@ -1756,7 +1756,11 @@ block end of one frame holds up only its own items and the other contexts go
 on with the frames behind it. Zone items of unknown zones and aborts are taken
 without a park. Whether a parked item is a frame-path sample is decided when it
 starts, because a model commit taken at the block end ahead of it can make the
-context a host-sample context, whose parked items are then dropped. A new slot gets the bank half after
+context a host-sample context, whose parked items are then dropped, or change
+its ``EXT_SOURCE`` bit. The choice of u between the zone's transaxial signal and
+``HOST_U`` is therefore made at the start as well. A host-sample context drops
+its parked items even while it is busy, because the fetch of its latest host
+sample can wait for a frame slot younger than those items. A new slot gets the bank half after
 that of the last closed frame, and an abort gets the same half as the frame
 after it.
 

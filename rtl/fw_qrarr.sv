@@ -199,6 +199,7 @@ module fw_qrarr
   park_t                                        park_head;
   logic                                         park_owe;
   logic                                         park_skip;
+  logic        [ZONES-1:0]                      skip_ready;
   logic        [ZONES-1:0][1:0]                 fence_r;
   logic                                         park_pop;
   logic                                         park_strip;
@@ -440,13 +441,22 @@ module fw_qrarr
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < ZONES; c++) begin
+      skip_ready[c] = ctx_host[c]
+          || (host_before_r[c] && frame_before(slot_frame_r[park_r[c][0].slot]));
+    end
+  end
+
   // parked items, lowest ready context first
   always_comb begin
     park_found = 1'b0;
     park_ctx = '0;
     for (int c = ZONES - 1; c >= 0; c--) begin
       parked[c] = (park_count_r[c] != '0);
-      park_ready[c] = parked[c] && !engaged[c] && !owed_r[c] && !init_r[c];
+      // A host-sample context drops its items at once, because its fetch can wait for a
+      // younger frame than theirs.
+      park_ready[c] = parked[c] && !owed_r[c] && !init_r[c] && (!engaged[c] || skip_ready[c]);
       if (park_ready[c]) begin
         park_found = 1'b1;
         park_ctx = CTX_IDX_W'(c);
@@ -508,7 +518,7 @@ module fw_qrarr
             tap_ctx = park_ctx;
             tap_slot = park_head.slot;
             tap_y = park_head.y;
-            tap_u = park_head.u;
+            tap_u = ctx_ext[park_ctx] ? park_head.u : i_host_u;
             tap_after = !frame_before(slot_frame_r[park_head.slot]);
           end
         end
@@ -520,8 +530,7 @@ module fw_qrarr
   // holds up only its own items. Whether the context takes it from the frame path is decided
   // when it starts, because a model commit taken at the block end ahead of it can change that.
   assign zone_skip = i_zone.hdr.abort || !zone_known;
-  assign park_skip = ctx_host[park_ctx]
-      || (host_before_r[park_ctx] && frame_before(slot_frame_r[park_head.slot]));
+  assign park_skip = skip_ready[park_ctx];
   assign park_push = zone_take && !zone_skip;
   assign zone_take = i_zone_valid && item_slot_ok
       && (zone_skip || (park_count_r[zone_ctx] != 2'(PARK_DEPTH)));
@@ -533,7 +542,7 @@ module fw_qrarr
     park_in.restart = i_zone.restart;
     park_in.off = !item_enable[zone_ctx];
     park_in.y = i_zone.y;
-    park_in.u = ctx_ext[zone_ctx] ? i_zone.u : i_host_u;
+    park_in.u = i_zone.u;
   end
 
   assign o_zone_ready = zone_take;
