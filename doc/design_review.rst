@@ -26,6 +26,8 @@ Automatic polarity was reviewed before its design began (DR-22 to DR-26), and
 independently of its design once it was built (CR-35 to CR-40). CR-41 and
 CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
+A marker latency miss with block ends in different frames gave DR-27, which
+the overlap of block-end work across frames in the model path fixes.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -858,3 +860,27 @@ case only where it passes. A case with no passing test is marked not covered.
        ``test_close_flags_through_stalls`` for the flags, and
        ``dv/top/test_stream.py`` ``test_marker_after_stalled_close`` with one
        to four beats ahead of the closing beat.
+   * - DR-27
+     - Total-body, 16 zones with ``MIN_COUNT`` 1, order 8, blocks of 4, H = 8,
+       one-tag and two-tag beats in turn with random events. The zones take
+       their first valid cod in different frames, so each of the three frames
+       in process ends the blocks of some contexts. Each frame waited for the
+       solves of the frame ahead, because the array took no item of a frame
+       before the model frame of the one ahead, and that waited for every
+       solve. The second frame of a two-tag beat left up to 6,033 cycles after
+       its closing tag. The Frame limit derivation counted one block end per
+       chain, which holds only when every context ends its block in the same
+       frame.
+     - high
+     - Zone items are parked per context in frame slots, and each context
+       records its theta and fresh flag for a frame when it is done with it,
+       so the block ends of the frames in process overlap in the array and the
+       prediction arithmetic is unchanged. ``fw_pred`` takes the next frame
+       sample into an input register, so conditioning delivers the frame
+       behind during a prediction. The Frame limit derivation now bounds the
+       three frames together by one block end of every context.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_staggered_block_ends`` covers the
+       overlap in the array. ``dv/top/test_drain.py``
+       ``test_latency_staggered_block_ends`` (random events) and
+       ``test_latency_staggered_block_ends_directed`` measure the marker
+       latency of the case.

@@ -4310,24 +4310,8 @@ Known failures
 
 Tests that fail are listed with their reasons in ``dv/known_failures.txt``.
 They stay in their suites and cover nothing until they pass. The list holds
-the tests below, with the figures that the runner of ``make test`` measured.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 24 36
-
-   * - Test
-     - Runs
-     - Case
-   * - ``test_latency_staggered_block_ends``
-     - ``top_trace_total_body``, stimulus seeds 1 to 3
-     - 12 to 14 of 35 markers later than 4,096 cycles, at most 6,055.
-   * - ``test_latency_staggered_block_ends_directed``
-     - ``top_trace_total_body``, stimulus seeds 1 to 3
-     - 6 of 27 markers later than 4,096 cycles, at most 5,963.
-   * - ``test_polarity_latency_every_rate``
-     - ``cond_polarity``
-     - More than 20 cycles added to the conditioning at 3 sections or fewer.
+``test_polarity_latency_every_rate`` of ``cond_polarity``, which measures more
+than 20 cycles added to the conditioning at 3 biquad sections or fewer.
 
 Acceptance targets
 ------------------
@@ -4380,10 +4364,8 @@ exist for them.
    * - Marker within 4,096 cycles of its closing tag at order 8 with 16 zones
      - ``test_latency_order8``, ``test_marker_latency``,
        ``test_latency_short_frames``, ``test_two_closes_after_block_end``,
-       ``test_drain_after_block_end``, ``test_latency_staggered_block_ends``
-       (failing in the total-body variant),
-       ``test_latency_staggered_block_ends_directed`` (failing in the
-       total-body variant)
+       ``test_drain_after_block_end``, ``test_latency_staggered_block_ends``,
+       ``test_latency_staggered_block_ends_directed``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
        configuration with one-tag frames at stimulus seeds 1 to 3,
@@ -4392,9 +4374,7 @@ exist for them.
        frames, the second of which ends a block of every context, with a
        second such beat right behind. The two staggered tests close one frame
        and then two with a block end of different contexts in each of the
-       three. In the total-body variant the second frame of such a beat
-       leaves up to 6,055 cycles after its closing beat, so the target is
-       not met there.
+       three.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
