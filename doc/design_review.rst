@@ -559,9 +559,13 @@ case only where it passes. A case with no passing test is marked not covered.
        the rows of the next frame start early would let the prediction of
        frame k read y(k+1).
      - low
-     - None in this release. The overlap is only between contexts of one
-       frame.
-     - Not covered.
+     - The overlap of block ends across frames (DR-27) lets the rows of the
+       next frame start early. The feeder starts no row or full reset for a
+       context whose fetch mark is pending, so the history of a context never
+       moves before its fetch.
+     - Assertion ``mark_not_pending`` of ``fw_qr_taps`` in every test that
+       runs the array, and ``dv/unit/qrarr/test_qrarr.py``
+       ``test_staggered_block_ends``.
    * - CR-16
      - The tap unit change moved three lines of ``fw_qrarr`` that mutant rows
        23, 24 and 33 name, so the mutant run failed on them.

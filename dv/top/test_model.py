@@ -774,33 +774,18 @@ class test_host_context_between_scans(HostScanSeries):
         self.compare_series(labels)
 
     def compare_series(self, labels):
-        bench = self.bench
-        history = bench.model.frame_path.history
-        markers = bench.scoreboard.markers_out
-        expected = bench.model.trace.records
-        published = [burst for burst in bench.model.trace.bursts if burst.published]
-        assert len(history) == len(markers) == len(expected) == len(published) == len(labels), \
-            (f"{len(history)} frames closed, {len(markers)} markers and {len(published)} of "
-             f"{len(expected)} records for {len(labels)} frames")
+        lines = []
         for index, label in enumerate(labels):
-            frame = history[index]
-            marker = markers[index][0]
-            want = dict(inline=frame["inline_gate"], chat=frame["chat"], ahat=frame["ahat"],
-                        residual=frame["residual"])
             before = ""
             if label["frame"] == 0:
                 before = (f", {label['abandoned']} in the abandoned frame before the scan and "
                           f"{label['disabled']} while disabled")
                 if label["after"] is not None and label["disabled"]:
                     before += f" (the first of them {label['after']} cycles after the disable)"
-            line = (f"scan {label['scan']} frame {label['frame']}: {label['pushes']} host "
-                    f"samples ahead of it in the scan{before}; yhat from the context's samples "
-                    f"{self.history_based[index]}; model {want}; record "
-                    f"{record_prediction(published[index].words)}; marker inline gate "
-                    f"{(marker.seen >> 34) & 0xF}")
-            self.log.info(line)
-            if published[index].words != expected[index].words or marker.seen != marker.word:
-                bench.error(f"host-sample prediction differs from the model, {line}")
+            lines.append(f"scan {label['scan']} frame {label['frame']}: {label['pushes']} host "
+                         f"samples ahead of it in the scan{before}; yhat from the context's "
+                         f"samples {self.history_based[index]}")
+        compare_predictions(self, lines)
 
 
 # launch of each push against the closing beat of its frame, in cycles: ahead of the frame, a
@@ -1125,9 +1110,9 @@ def compare_predictions(test, labels):
     markers = bench.scoreboard.markers_out
     published = [burst for burst in bench.model.trace.bursts if burst.published]
     expected = bench.model.trace.records
-    assert len(history) == len(markers) == len(published) == len(labels), \
-        (f"{len(history)} frames closed, {len(markers)} markers and {len(published)} records "
-         f"for {len(labels)} frames")
+    assert len(history) == len(markers) == len(expected) == len(published) == len(labels), \
+        (f"{len(history)} frames closed, {len(markers)} markers and {len(published)} of "
+         f"{len(expected)} records for {len(labels)} frames")
     for index, label in enumerate(labels):
         frame = history[index]
         marker = markers[index][0]

@@ -65,8 +65,10 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
   4 to 1,024 samples, optional forgetting, covariance resetting to [sigma0 I | sigma0 theta],
   up to eight regressor taps (y or u, lag 1 to 32, negate), the solve by a second triangular pass
   and theta by the divider, with a pivot floor for rank-deficient blocks. A scheduler whose pair
-  slot wait is bounded by a queue, with its bound proved at two and three contexts. Host-sample
-  mode and read-back of theta, R and b through the register window.
+  slot wait is bounded by a queue, with its bound proved at two and three contexts. Zone samples
+  of a busy context wait in a park of two per context, so the block ends of the frames in process
+  overlap in the array. Host-sample mode and read-back of theta, R and b through the register
+  window.
 - Multi-step prediction up to 8 frames ahead on one datapath of four products per cycle, from
   operand banks in register files that are double-buffered by frame, with a theta version kept
   for each frame still to be predicted. Residual rejection of irregular breathing and a breathing-rate estimate
@@ -75,7 +77,8 @@ uses `include/fw_ddg_regs.h`, which also holds the trace record layout.
   from a 256-bin histogram over a learning window of up to 1,024 frames, kept as a Fenwick tree
   with fixed-depth descents. Hysteresis, a reject gate, and the inline gate from the predicted
   amplitude.
-- One gate marker per frame, inserted as a beat of its own.
+- One gate marker per frame, inserted as a beat of its own after the beat of its closing tag, also
+  while the output is stalled.
 - Motion trace: one record per frame as one AXI4 burst into a host ring buffer, up to four bursts
   outstanding, head advanced over contiguous OKAY responses, error rewind and whole-record
   overflow drops.
@@ -148,31 +151,32 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 565 of 566, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 62e4f9b (1,610 s with 6 jobs beside the proofs, the mutant rows and one layout) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,336 of 4,376 lines) | | at least 90% | `make coverage` in `.ci/run` on 62e4f9b |
-| branch coverage of the RTL, merged the same way | 99.5% (1,294 of 1,300 arms) | | at least 90% | `make coverage` in `.ci/run` on 62e4f9b |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 62e4f9b |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 600 of 601, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 963f2fd (1,771 s with 6 jobs beside the proofs, the mutant rows, one layout and one synthesis) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,502 of 4,542 lines) | | at least 90% | `make coverage` in `.ci/run` on 963f2fd |
+| branch coverage of the RTL, merged the same way | 99.5% (1,351 of 1,358 arms) | | at least 90% | `make coverage` in `.ci/run` on 963f2fd |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 963f2fd |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
-| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,981 cycles (4 zones) | 2,789 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
-| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,209, 2,198 and 2,221 cycles | 2,869, 2,900 and 2,899 cycles | 4,096 cycles | `make test` (`test_latency_short_frames`) |
-| largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,206 cycles (tags sent as consecutive beats) | 3,253 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
-| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,904, 2,048 and 446 cycles (two-tag beats sent as consecutive beats) | 2,712, 3,252 and 3,793 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,984 cycles (4 zones) | 2,792 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
+| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,211, 2,200 and 2,215 cycles | 2,678, 2,719 and 2,716 cycles | 4,096 cycles | `make test` (`test_latency_short_frames`) |
+| largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,209 cycles (tags sent as consecutive beats) | 3,069 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
+| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,907, 2,034 and 429 cycles (two-tag beats sent as consecutive beats) | 2,914, 3,182 and 3,707 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| largest marker latency, block ends of different contexts in a one-tag frame and in both frames of the two-tag beat behind it, random events at seeds 1 to 3 and a directed case | 2,187, 2,186 and 2,200 cycles, directed 2,161 (one tag per beat) | 3,382, 3,382 and 3,423 cycles, directed 3,350 | 4,096 cycles | `make test` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
 | automatic polarity, phantom scan of 200 frames with six zones started at the wrong polarity: zones locked to their true polarity, and gate per frame equal to the floating-point model | | 6 of 6 flipped in frame 19 of a 60-frame lock phase, none after it, 100% | every zone locked, at least 99% | `make test` (`test_lock_phantom`) |
-| largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,779, 2,869 and 3,793 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
+| largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,782, 2,678 and 3,707 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
 | conditioning cycles added by automatic polarity, 16 zones, four biquad sections (fewer sections under Known issues) | | 8 cycles | at most 20 | `make test` (`cond_polarity::test_polarity_latency`) |
 | prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
-| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 390 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
-| array block end, the same configuration | | 2,106 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
+| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 391 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
+| array block end, the same configuration | | 2,108 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | filter output of the block (trace record C of a one-zone scan) against `scipy.signal.sosfilt`, worst over four designs | 0.494 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 62e4f9b |
-| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 742 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 62e4f9b |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 963f2fd |
+| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 751 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 963f2fd |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
@@ -180,16 +184,14 @@ figures above were read from the logs of the last `.ci/run` on 17c2585. The pred
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
-counts from the last zone sample of a frame. The update rows of one context no longer wait for the operand
-fetch of another, so a frame behind another adds about 540 cycles to the marker latency in the
-total-body variant (`test_two_closes_after_block_end`). The latency figures above are those of
-the last `.ci/run` on 17c2585. Against the run on 774a009, the register slice of the zone samples
-added one cycle to those of `test_latency_order8` and `test_two_closes_after_block_end` but for
-the last marker of the latter. The drain rule of the input hold (Fireweed-DDG interface, Input
-hold) brought the largest latency of `test_latency_short_frames` in the total-body variant from
-4,318, 4,350 and 4,345 cycles at seeds 1 to 3 (38 of 81 markers late) to the figures above, and
-moved no other latency figure of the table. The architecture description gives the derivation
-(Frame limit).
+counts from the parked item of the last zone of a frame. The latency figures above are those of
+the `.ci/run` on 963f2fd. Before the overlap of block ends across frames, a frame waited for every
+solve of the frame ahead, and the staggered block-end tests measured 12 to 14 of 35 markers late in
+the total-body variant, the largest 6,024, 6,009 and 6,055 cycles at seeds 1 to 3, and 6 of 27
+late in the directed case (5,963 cycles). With the overlap, the frames behind a frame share the
+array with it, which moved the other total-body figures by up to 202 cycles either way
+(`test_two_closes_after_block_end` 2,712, 3,252 and 3,793 cycles before). The architecture
+description gives the derivation (Frame limit).
 
 Full-block synthesis (`make synth`) on f4bcbff, before placement. The commits up to release 1.0
 (d1345a6) change no RTL, and the drain rule and automatic polarity after it have not been
@@ -321,8 +323,8 @@ reduced size keeps all of its distinct paths there.
 | `fw_fifo`, `fw_reg_slice`, `fw_ram_1r1w`, `fw_ram_1r1w_macro` | the pieces of the units that use them |
 | own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | `qr_ctx`, not yet laid out |
 | own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | `qrarr`, not yet laid out |
-| `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`) |
-| own logic of `fw_ddg` (one register of the open frame's zone enables and delay, the register slice of the zone samples, the model read mux) | none |
+| `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`). Automatic polarity and the overlap of block ends changed `fw_pred` and `fw_pred_solve` after its layout |
+| own logic of `fw_ddg` (one register of the open frame's zone enables, the register slice of the zone samples, the model read mux) | none |
 
 A hard block is the abstract view (LEF and a timing library per corner) that the flow writes from
 the routed layout of its own piece, and `make pnr-<piece>` builds the blocks of a piece first. The
@@ -354,14 +356,14 @@ measured, and the piece has not been checked against the four-check rule.
 
 | piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tag` | 1,446 | 1,536 | 0 | 541.7 | 42.3% | 480.9 | 60.9 | 619.5 | 41.1 | 0 | 0 | `make pnr-tag` on aeb2d2e (no change to `fw_tag` since 627b883) |
+| `tag` | 1,413 | 1,536 | 0 | 527.9 | 43.0% | 506.5 | 59.1 | 625.6 | 39.3 | 0 | 0 | `make pnr-tag` on 6c64a6b, with the close count of the tagger |
 | `geom_table` | 2,548 | 3,512 | 8 | 6,439.1 | 41.5% | 1,292.1 | 31.9 (138.7 at the macro pins) | 1,614.4 | 24.5 (24.7 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 9c080a3 with the 30 ps hold margin of `syn/Makefile`. With the default margin on aeb2d2e it missed BC hold by 1.9 ps at a register-file write-address pin (3,218 cells after layout, WC setup 1,289.5 ps, WC hold 15.8 ps, 78.8 ps at the macro pins, BC setup 1,614.2 ps) |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 90.1 | 1,133.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11) |
-| `ingress` | 4,123 | 4,679 | 0 | 3,322.9 | 22.1% | 577.7 | not measured | not measured | 20.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-ingress` on de02475, after the drain rule of the input hold |
+| `ingress` | 4,229 | 4,688 | 0 | 3,379.2 | 21.7% | 534.1 | 25.3 | 662.1 | 18.6 | 0 | 0 | `make pnr-ingress` on 6c64a6b, with the close flags of the beats to the tagger |
 | `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | not measured | not measured | 24.4 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
 | `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
 | `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | not measured | not measured | 34.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
-| `qr_taps` | 4,856 | 5,099 | 8 | 7,160.2 | 40.8% | 1,104.5 | 58.3 (77.5 at the macro pins) | 1,583.0 | 8.2 (8.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 9c080a3 (no change to `fw_qr_taps` since 497e814) |
+| `qr_taps` | 5,574 | 5,969 | 8 | 7,348.8 | 41.0% | 589.6 | 56.0 (77.5 at the macro pins) | 1,347.8 | 8.8 (8.8 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 963f2fd, with the fetch of every step and the frame slots of the overlap of block ends |
 | `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | not measured | not measured | 18.5 (18.5 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | not measured | not measured | 11.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
 | `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | not measured | not measured | 5.7 (5.7 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
@@ -369,7 +371,7 @@ measured, and the piece has not been checked against the four-check rule.
 | `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | not measured | not measured | 6.9 | 0 | 0 | Old two-check report (WC setup and BC hold only). The same run as `cordic_vec`, as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC +239.5 ps, BC +12.7 ps |
 | `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 867.7 | 81.7 | 1,209.9 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | not measured | not measured | 15.6 (37.6 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
-| `gate` | 33,341 | 32,757 | 10 | 17,970.7 | 40.6% | 408.9 | not measured | not measured | 11.1 (11.1 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-gate` on 5db173b (the lock flag of automatic polarity changed the unit later, and it has not been laid out again) from the clock tree on with the 30 ps hold margin of `syn/Makefile`, the third attempt, also by `make -C syn retime-gate` on 9b58bf1 |
+| `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
 the same config and constraints, on the commit named. The clinical build of `fw_gate` is the
@@ -435,7 +437,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag`, `qr_sched4`, `qr_sched`, `qr_taps`, `cond` (with automatic polarity) and `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) were laid out again and pass. The other 10 routed pieces (`cordic_vec`, `cordic_rot`, `geom`, `codacc`, `div`, `pred`, `gate`, `trace`, `csr`, `ingress`) have not been run again, and `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag` and `ingress` (with the close flags of the tagger), `qr_sched4`, `qr_sched`, `cond` and `gate` (with automatic polarity), `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) and `qr_taps` (with the fetch of every step and the frame slots of the overlap of block ends) were laid out again and pass. The other 8 routed pieces (`cordic_vec`, `cordic_rot`, `geom`, `codacc`, `div`, `pred`, `trace`, `csr`) have not been run again, and `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -446,10 +448,8 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on 62e4f9b and the suites named there. The commits after it add one unit
-test of automatic polarity (`cond_polarity` was run again and passes but for its listed known
-failure), the layout scripts and documents. Release 1.1 is not yet marked,
-because the units that automatic polarity changed have not been laid out again and the full block
+table, in the `.ci/run` on 963f2fd and the suites named there. Release 1.1 is not yet marked,
+because the units that these changes touched have not all been laid out again and the full block
 has not been synthesized or run at gate level since (Known issues).
 
 | change | what it is | tests |
@@ -457,6 +457,12 @@ has not been synthesized or run at gate level since (Known issues).
 | drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
 | layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
+| marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
+| overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots) | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`) |
+| clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
+| operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
+| specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
+| layout checks at both corners | `make pnr` reads and checks setup and hold at the slow and the fast corner, and the register-file macros are timed with their typical-corner library in both (Layout) | `make pnr-<piece>` |
 | CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,665 s on 62e4f9b with an empty HOME, on this 8-core machine while one layout ran beside it (2,147 s on 5434c29 with a larger layout beside it), against 37 minutes in series on d1345a6 on an idle machine, so within the half hour aimed at even with the layout beside it. The time on an idle machine was not measured | `.ci/run` |
 
 ## Known issues
@@ -477,9 +483,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   `cond_polarity::test_polarity_latency_every_rate` fails and is listed in `dv/known_failures.txt`.
   Taking a zone every two cycles would need two more sets of Booth rows, which the cell count
   above does not allow.
-- The units changed by automatic polarity (`fw_cond`, `fw_csr`, `fw_pred`, `fw_gate`, `fw_trace`)
-  have not been laid out again, and the full block has not been synthesized or run at gate level
-  since (Layout, sign-off table). A change of `POL_CTRL.AUTO` resets the model contexts of the
+- Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress` and
+  `fw_qr_taps` have been laid out again and pass the four checks of Layout. `fw_csr` and `fw_trace`
+  (automatic polarity) and `fw_pred` with `fw_pred_solve` (automatic polarity and the overlap of block ends)
+  have not, the own logic of `fw_qrarr` has no completed layout, and the full block has not been
+  synthesized or run at gate level since (Layout, sign-off table). A change of `POL_CTRL.AUTO` resets the model contexts of the
   zone like a change of `POLARITY`, although the model fits the zone signal before polarity.
 - `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its
   budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
@@ -545,8 +553,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   memory holds one table of axial positions by ring and one of transaxial positions by crystal
   within a ring, shared by every ring, so a scanner whose rings are not alike cannot be described.
 - Design review entries without a test of their own: CR-14 (a full reset at a block end under an
-  operand fetch, checked by reading), CR-15 (a hazard for a later change that lets the rows of the
-  next frame start early), CR-25 (a theta load in the cycle of the first solve result, checked by
+  operand fetch, checked by reading), CR-25 (a theta load in the cycle of the first solve result, checked by
   an assertion in every prediction and top-level test, although no test drives it), CR-26 (the
   clinical step datapath, run only by the top-level clinical tests) and CR-30 (the host-sample item
   above).
