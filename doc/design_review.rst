@@ -28,6 +28,7 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
+CR-44 and CR-45 are faults of that overlap found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -884,3 +885,33 @@ case only where it passes. A case with no passing test is marked not covered.
        ``test_latency_staggered_block_ends`` (random events) and
        ``test_latency_staggered_block_ends_directed`` measure the marker
        latency of the case.
+   * - CR-44
+     - Context 15 is host-sample at order 2 with blocks of 4 and has taken 3
+       host samples. A commit clears its ``HOST_SAMPLE`` bit with the stamp at
+       frame 0, and a 4th host sample ends the block. While its theta is
+       outstanding, items of frames 0xFFFF and 0 are parked. The first item of
+       frame 0 cleared the record of the old host-sample bits, and after the
+       full theta take the item of frame 0xFFFF started a frame-path row.
+     - high
+     - Each parked item carries a flag for a frame closed before the stamp of
+       a context that was host-sample in the active group. It is set when the
+       item is parked and, at the commit, on the items already parked, so the
+       item is dropped however late it starts.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_host_sample_off_old_frame`` in
+       the total-body variant. In the clinical variant the test also runs, but
+       the tap unit is free soon enough that the item of frame 0xFFFF is
+       dropped before the theta take, so the case is not reached there.
+   * - CR-45
+     - Context 0 is host-sample with its block just ended, and frame 0x10 is
+       offered with ``mframe_ready`` low and a fresh flag of 1 for context 0.
+       A commit with a new ``THETA0`` is then taken at once by the idle
+       context. ``fw_pred_solve`` snapshots its current theta at the take,
+       which is then ``THETA0``, against the fresh flag of the offer.
+     - high
+     - While a frame is offered, a context without a record in it and with a
+       fresh flag of 1 is held out of every full reset, and a theta return
+       that would give it a full take waits, until the frame has been taken.
+       The offered flags therefore stay stable, as the ``mframe`` handshake
+       requires.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_fresh_flag_full_reset`` in both
+       variants, and the assertion ``offer_fresh_kept`` in ``fw_qrarr``.

@@ -72,6 +72,7 @@ module fw_qrarr
     logic                       sample;
     logic                       restart;
     logic                       off;
+    logic                       old_host;
     logic signed [SAMPLE_W-1:0] y;
     logic signed [SAMPLE_W-1:0] u;
   } park_t;
@@ -84,6 +85,8 @@ module fw_qrarr
   logic        [ZONES-1:0]                      after_r;
   logic        [ZONES-1:0]                      idle_take_r;
   logic        [ZONES-1:0]                      host_before_r;
+  logic                                         commit_start;
+  logic        [ZONES-1:0]                      active_host;
   logic                                         snap_r;
   logic                                         snap_scanning_r;
   logic                                         reached_r;
@@ -198,6 +201,8 @@ module fw_qrarr
   park_t                                        park_head;
   logic                                         park_owe;
   logic                                         park_skip;
+  logic        [ZONES-1:0][PARK_DEPTH-1:0]      park_mark;
+  logic        [ZONES-1:0]                      pinned;
   logic        [ZONES-1:0]                      skip_ready;
   logic        [ZONES-1:0][1:0]                 fence_r;
   logic                                         park_pop;
@@ -256,10 +261,15 @@ module fw_qrarr
   endfunction
 
   // a frame that closed before the commit took effect, so its block end keeps the old group
-  function automatic logic frame_before(input logic [FRAME_W-1:0] frame);
+  function automatic logic closed_before(input logic [FRAME_W-1:0] frame,
+                                         input logic [FRAME_W-1:0] stamp);
     logic [FRAME_W-1:0] distance;
-    distance = frame - stamp_r;
+    distance = frame - stamp;
     return distance[FRAME_W-1];
+  endfunction
+
+  function automatic logic frame_before(input logic [FRAME_W-1:0] frame);
+    return closed_before(frame, stamp_r);
   endfunction
 
   function automatic logic [QR_LEVEL_W-1:0] clamp_order(input logic [3:0] order);
@@ -273,6 +283,8 @@ module fw_qrarr
 
   // model group take, the committed group is held here until every context has it
   assign model_live = live_r;
+  assign commit_start = cfg_known_r && i_model_pending && !pending_seen_r && !live_r;
+  assign active_host = active_r.host_sample[ZONES-1:0];
   assign all_took = &took_r;
 
   always_comb begin
@@ -291,7 +303,7 @@ module fw_qrarr
       take_ready[c] = model_live && !took_r[c] && !engaged[c] && !owed_r[c]
           && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached))
           && (!parked[c] || !frame_before(slot_frame_r[park_r[c][0].slot]))
-          && (fence_r[c] == '0);
+          && (fence_r[c] == '0) && !pinned[c];
     end
   end
 
@@ -443,8 +455,7 @@ module fw_qrarr
 
   always_comb begin
     for (int c = 0; c < ZONES; c++) begin
-      skip_ready[c] = ctx_host[c]
-          || (host_before_r[c] && frame_before(slot_frame_r[park_r[c][0].slot]));
+      skip_ready[c] = ctx_host[c] || park_r[c][0].old_host;
     end
   end
 
@@ -456,7 +467,8 @@ module fw_qrarr
       parked[c] = (park_count_r[c] != '0);
       // A host-sample context drops its items at once, because its fetch can wait for a
       // younger frame than theirs.
-      park_ready[c] = parked[c] && !owed_r[c] && !init_r[c] && (!engaged[c] || skip_ready[c]);
+      park_ready[c] = parked[c] && !owed_r[c] && !init_r[c] && (!engaged[c] || skip_ready[c])
+          && !(pinned[c] && !skip_ready[c] && (park_r[c][0].restart || park_r[c][0].off));
       if (park_ready[c]) begin
         park_found = 1'b1;
         park_ctx = CTX_IDX_W'(c);
@@ -529,8 +541,9 @@ module fw_qrarr
   // Every zone item of a known zone is parked, so a context still busy with an earlier frame
   // holds up only its own items. Whether the context takes it from the frame path is decided
   // when it starts, because a model commit taken at the block end ahead of it can change that.
+  // An item of a frame closed before the stamp keeps the old HOST_SAMPLE bit in old_host.
   assign zone_skip = i_zone.hdr.abort || !zone_known;
-  assign park_skip = skip_ready[park_ctx];
+  assign park_skip = ctx_host[park_ctx] || park_head.old_host;
   assign park_push = zone_take && !zone_skip;
   assign zone_take = i_zone_valid && item_slot_ok
       && (zone_skip || (park_count_r[zone_ctx] != 2'(PARK_DEPTH)));
@@ -541,6 +554,9 @@ module fw_qrarr
     park_in.sample = i_zone.valid_sample;
     park_in.restart = i_zone.restart;
     park_in.off = !item_enable[zone_ctx];
+    park_in.old_host = commit_start
+        ? (active_host[zone_ctx] && closed_before(i_zone.hdr.frame, i_open_frame))
+        : (host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame));
     park_in.y = i_zone.y;
     park_in.u = i_zone.u;
   end
@@ -583,10 +599,25 @@ module fw_qrarr
     end
   end
 
+  // At a commit every parked item of a host-sample context that belongs to a frame closed before
+  // the stamp is marked, because it keeps the old HOST_SAMPLE bit however late it starts.
+  always_comb begin
+    for (int c = 0; c < ZONES; c++) begin
+      for (int i = 0; i < PARK_DEPTH; i++) begin
+        park_mark[c][i] = commit_start && active_host[c]
+            && closed_before(slot_frame_r[park_r[c][i].slot], i_open_frame);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < ZONES; c++) begin
+      for (int i = 0; i < PARK_DEPTH; i++) begin
+        park_r[c][i].old_host <= park_r[c][i].old_host || park_mark[c][i];
+      end
       if (park_pop && (park_ctx == CTX_IDX_W'(c))) begin
         park_r[c][0] <= park_r[c][1];
+        park_r[c][0].old_host <= park_r[c][1].old_host || park_mark[c][1];
         if (park_push && (zone_ctx == CTX_IDX_W'(c))) begin
           park_r[c][park_count_r[c]-1'b1] <= park_in;
         end
@@ -684,6 +715,16 @@ module fw_qrarr
   end
 
   assign offer = !mframe_valid_r && head_done && host_quiet;
+
+  // While a frame is offered, contexts that give their fresh flag from sampled_r hold back
+  // every full reset and full theta take. Otherwise fw_pred_solve would snapshot THETA0 at the
+  // take against a fresh flag that still claims a sample.
+  always_comb begin
+    for (int c = 0; c < ZONES; c++) begin
+      pinned[c] = mframe_valid_r && mframe_r.fresh[c] && !slot_rec_r[head_slot_r][c];
+    end
+  end
+
   assign mframe_take = mframe_valid_r && i_mframe_ready;
 
   always_ff @(posedge i_clk) begin
@@ -817,7 +858,8 @@ module fw_qrarr
   assign theta_ctx = CTX_IDX_W'(i_theta.ctx);
   assign theta_full = model_live && !took_r[theta_ctx] && after_r[theta_ctx]
       && ctx_changed[theta_ctx];
-  assign o_theta_ready = !hold_busy_r && !full_start && wait_theta[theta_ctx];
+  assign o_theta_ready = !hold_busy_r && !full_start && wait_theta[theta_ctx]
+      && !(theta_full && pinned[theta_ctx]);
   assign theta_take = i_theta_valid && o_theta_ready;
 
   always_ff @(posedge i_clk) begin
@@ -1091,6 +1133,10 @@ module fw_qrarr
   group_taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     full_start && full_take |-> model_live && !took_r[full_ctx]);
+
+  offer_fresh_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(full_start && pinned[full_ctx]) && !(theta_take && theta_full && pinned[theta_ctx]));
 `endif
 
 endmodule

@@ -1244,3 +1244,172 @@ async def test_block_len_limit(dut):
         bench.check(len(record.rows) == BLOCK_LIMIT and error < LSTSQ_LIMIT,
                     f"block {index} of {len(record.rows)} samples: theta {error:.2e} from lstsq")
     bench.finish("block length limit")
+
+
+@cocotb.test()
+async def test_host_solves_frame_handover(dut):
+    """Three host-sample contexts at order 8 with blocks of 4 are pushed again as soon as each
+    is free, so a host solve is in flight most of the time. The frames of the frame-path
+    contexts are still handed over within 4,096 cycles."""
+    bench = await setup(dut, 21)
+    rng = bench.rng
+    hosts = int(os.environ.get("HOST_CONTEXTS", "3"))
+    host = (1 << hosts) - 1
+    group = random_group(rng, host_sample=host, order=MAX_ORDER, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("host hold")
+    bench.frame_budget = False
+    bench.held_u = 1234
+    bench.set_host_u(1234)
+    state = dict(done=False, quiet=0, cycles=0, turn=0)
+
+    async def host_load():
+        while not state["done"]:
+            await RisingEdge(dut.clk)
+            state["cycles"] += 1
+            state["quiet"] += int(dut.dut.host_quiet.value)
+            if bench.push_current is not None or bench.push_queue:
+                continue
+            engaged = int(dut.dut.engaged.value)
+            for k in range(hosts):
+                context = (state["turn"] + k) % hosts
+                if not (engaged >> context) & 1:
+                    bench.push(context, sample(rng), sample(rng))
+                    state["turn"] = context + 1
+                    break
+
+    cocotb.start_soon(host_load())
+    await bench.cycles(6000)
+    quiet_before = state["quiet"]
+    bench.scanning = 1
+    bench.zone_enable = ((1 << ZONES) - 1) & ~host
+    start = bench.cycle
+    for frame in range(2):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                            if not (host >> z) & 1})
+    await bench.cycles(20000)
+    took = [bench.mframe_cycle.get(f) for f in range(2)]
+    solves = bench.solves
+    dut._log.info(f"host hold: host_quiet high in {quiet_before} of the first 6000 cycles and "
+                  f"{state['quiet'] - quiet_before} of the next 20000, model frames at "
+                  f"{[None if t is None else t - start for t in took]} cycles after the first "
+                  f"item, {solves} solves checked")
+    bench.check(all(t is not None and t - start <= 4096 for t in took),
+                f"model frames {took} not handed over within 4096 cycles of cycle {start}")
+    state["done"] = True
+    await bench.drain()
+    bench.finish("host hold")
+
+
+@cocotb.test()
+async def test_host_sample_off_old_frame(dut):
+    """A commit clears HOST_SAMPLE of the last context with the stamp at frame 0, and the block
+    end that takes it falls after the first item of frame 0 while the item of frame 0xFFFF is
+    still parked. Frame 0xFFFF closed before the commit and keeps the old HOST_SAMPLE bit, so
+    the context starts no frame-path row for it."""
+    bench = await setup(dut, 22)
+    rng = bench.rng
+    c = ZONES - 1
+    group = random_group(rng, host_sample=1 << c, order=2, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("host sample off")
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for f in range(0xFFF0, 0xFFF4):
+        bench.frame(f, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        await bench.drain()
+    for _ in range(3):
+        bench.push(c, sample(rng), 77)
+    await bench.drain()
+    events = []
+
+    async def watch():
+        inner = dut.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(inner.theta_take.value) and int(inner.theta_ctx.value) == c:
+                events.append((bench.cycle, "theta take", int(inner.theta_full.value)))
+            if int(inner.park_pop.value) and int(inner.park_ctx.value) == c:
+                events.append((bench.cycle, "park pop", int(inner.park_skip.value)))
+            if int(inner.tap_start.value) and int(inner.tap_ctx.value) == c:
+                events.append((bench.cycle, "row", int(inner.tap_after.value)))
+
+    cocotb.start_soon(watch())
+    bench.theta_delay = (10**7, 10**7)
+    bench.commit_request = replace(group, host_sample=0)
+    await bench.cycles(20)
+    bench.push(c, sample(rng), 77)
+    while not any(entry[1] == c for entry in bench.theta_queue):
+        await bench.cycles(1)
+    last_place = bench.cycle
+    bench.frame(0xFFFF, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+    bench.frame(0, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+    while len(bench.zone_queue) > ZONES - 2:
+        await bench.cycles(1)
+    entry = next(e for e in bench.theta_queue if e[1] == c)
+    bench.theta_queue.remove(entry)
+    bench.theta_queue.appendleft((bench.cycle,) + entry[1:])
+    dut._log.info(f"host sample off: theta released {bench.cycle - last_place} cycles after "
+                  f"the last pair")
+    await bench.cycles(600)
+    for event in events:
+        dut._log.info(f"host sample off: {event}")
+    old_rows = [e for e in events if e[1] == "row" and e[2] == 0
+                and any(t[1] == "theta take" and t[0] < e[0] for t in events)]
+    assert not old_rows, f"frame-path rows of a frame before the commit: {old_rows}"
+
+
+@cocotb.test()
+async def test_fresh_flag_full_reset(dut):
+    """Context 0 is host-sample with its block just ended, and frame 0x10 is offered with
+    mframe_ready low. A commit with a new THETA0 is then requested. The model frame is taken
+    with a fresh bit for context 0 that matches the theta snapshot of the take, so a fresh bit
+    of 1 is never taken after a THETA0 load that followed the offer."""
+    bench = await setup(dut, 23)
+    rng = bench.rng
+    h = 0
+    group = random_group(rng, host_sample=1 << h, order=2, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("fresh flag")
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    for _ in range(4):
+        bench.push(h, sample(rng), 77)
+    await bench.drain()
+    loads = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.theta_load_valid.value) and int(dut.theta_load_ctx.value) == h:
+                loads.append(bench.cycle)
+
+    cocotb.start_soon(watch())
+    bench.mframe_ready_rate = 0.0
+    bench.frame(0x10, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+    while not int(dut.mframe_valid.value):
+        await bench.cycles(1)
+    offered = bench.cycle
+    fresh = int(dut.mframe_fresh.value) >> h & 1
+    bench.commit_request = replace(group, theta0=tuple(v + 1 for v in group.theta0))
+    for _ in range(200):
+        if loads:
+            break
+        await bench.cycles(1)
+    await bench.cycles(4)
+    bench.mframe_ready_rate = 1.0
+    while 0x10 not in bench.mframe_cycle:
+        await bench.cycles(1)
+    taken = bench.mframe_cycle[0x10]
+    dut._log.info(f"fresh flag: offered at {offered} with fresh bit {fresh} for context {h}, full "
+                  f"reset loads of context {h} at {loads}, model frame taken at {taken}")
+    assert not (fresh and loads and offered < loads[0] < taken), \
+        "model frame taken after a THETA0 load of a host-sample context still marks it fresh"
