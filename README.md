@@ -623,10 +623,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on 17c2585 (lint, elab, 19 formal tasks, 40 mutant rows, test at three
-  stimulus seeds and coverage) passed in 2,410 s (40 minutes) with 4 jobs on an 8-core machine
-  loaded by one layout and two syntheses. It has not been timed on an idle machine or with 8
-  jobs. Its `make test` alone took 1,599 s, past the ten minutes that lint, test and elab should
-  take together, although the suites now share two top-level builds and the testbench reads its
-  signals more cheaply (about 20% less simulation time on the longest test). Most of the rest is
-  the Python side of the testbench in the long top-level tests.
+- The last `.ci/run` on 963f2fd (lint, elab, 19 formal tasks, 48 mutant rows, test at three
+  stimulus seeds and coverage) passed in 1,820 s (30 minutes) with an empty HOME on this 8-core
+  machine, while one layout and one synthesis ran beside it. It has not been timed on an idle
+  machine. Its `make test` alone took 1,771 s with 6 jobs, past the ten minutes that lint, test and
+  elab should take together. Most of it is the Python side of the testbench in the long top-level
+  tests.
