@@ -1768,7 +1768,11 @@ on with the frames behind it. Zone items of unknown zones and aborts are taken
 without a park. Whether a parked item is a frame-path sample is decided when it
 starts, because a model commit taken at the block end ahead of it can make the
 context a host-sample context, whose parked items are then dropped, or change
-its ``EXT_SOURCE`` bit. The choice of u between the zone's transaxial signal and
+its ``EXT_SOURCE`` bit. An item of a frame closed before a model commit keeps
+the old ``HOST_SAMPLE`` bit in its park entry (``old_host``), set when it is
+parked or, for the items already parked, in the cycle in which the commit is
+copied, so it is dropped as the Model group rule requires even after the
+context has taken the new group. The choice of u between the zone's transaxial signal and
 ``HOST_U`` is therefore made at the start as well. A host-sample context drops
 its parked items even while it is busy, because the fetch of its latest host
 sample can wait for a frame slot younger than those items. A new slot gets the bank half after
@@ -1805,7 +1809,10 @@ item of it is parked, in the tap unit, marked, fetched or owes a record. The
 contents are held in a register while offered. Contexts without a record in
 the slot, which are the host-sample contexts, give their sampled flag and
 their current theta at the hand-over, so the offer also waits until no
-host-sample row or solve is in flight. Updates that do not end a block may still be running, because the
+host-sample row or solve is in flight. While the ``mframe`` is offered, such a
+context with its fresh flag set takes no full reset, no idle model commit and
+no full theta take, because the flag and the theta that the hand-over records
+must stay consistent. The theta return then waits until the frame is taken. Updates that do not end a block may still be running, because the
 prediction needs only the operands and theta.
 
 .. list-table:: Feeder state
@@ -1823,7 +1830,8 @@ prediction needs only the operands and theta.
        fresh flag
    * - ``park_r``, ``park_count_r``
      - two parked items per context: slot, sample flag, restart, zone
-       disabled, y and u
+       disabled, frame closed before a commit under the old host-sample bit
+       (``old_host``), y and u
    * - ``owed_r``, ``owed_slot_r``
      - per context, the slot that is owed a record
    * - ``fence_r``
