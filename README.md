@@ -499,6 +499,21 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   attempts (state in register files, 55,259 cells, then the biquad and weight products as Booth
   rows in carry-save trees, now in the shared `fw_booth_csa`). The rest is mostly the unit's
   per-zone configuration copies and its two 8-entry FIFOs in flops, which were not trimmed.
+- The overlap of block ends across frames (architecture description, Frame slots) rests on
+  arguments that no proof covers. Four theta versions per context in `fw_pred_solve` suffice
+  because a frame-path context ends at most one block in three consecutive frames (`BLOCK_LEN` is
+  at least 4), and an assertion checks every version write, but an abort's snapshot together with
+  several idle model commits taken while the oldest frame's theta is held was not worked through.
+  The frames behind a frame share the array with it and slow its block end by about 200 cycles.
+  While an offered frame holds back the full theta take of a host-sample context, the theta return
+  of every other context waits as well (one theta register), which no test measures.
+  `test_host_sample_off_old_frame` reaches its case (CR-44) only in the total-body variant. The new
+  feeder logic of `fw_qrarr` (the park pick and the slot and frame compares ahead of a full reset)
+  has not been synthesized since the change, so its paths at 450 MHz are not yet known; the fetch
+  pick of `fw_qr_taps` is in the `qr_taps` layout, which passes.
+- The proofs of `fw_tag` assume that the tagger never owes more than 1 + LANES closes, which the
+  frame limit of `fw_ingress` gives and which simulation checks (`owed_bounded` of `fw_tag`,
+  `frames_bounded` of `fw_ingress`) but no proof of the two units together.
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
