@@ -599,7 +599,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
   layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
   too. `div` was laid out again on d1345a6 with those budgets and passes (Layout). `tag`, `geom_table` and `cordic_vec` have no changed budget and
-  were not run again. No changed port misses its budget. Before placement,
+  were not run again. No changed port misses its budget. These runs read the WC setup and BC hold
+  slacks only, as the retime target did then, and none of them was repeated with its four checks. Before placement,
   the slack of a port is the period less its budget and the share that `ports.rpt` gives.
 
   | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | ports whose budget differs from that of the layout, worst WC setup slack (ps) |
