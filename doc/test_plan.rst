@@ -2878,32 +2878,30 @@ four second places therefore find every slot held.
      - Order 8 with blocks of 4. The zones give their first sample in frames
        0, 1 and 2, so each frame ends the blocks of about a third of the
        contexts, and three frames arrive back to back. A second run sends
-       every frame back to back and fills the parks.
-     - The third model frame comes within one block-end frame and two update
-       frames of the first item of the first, so the block ends of the later
-       frames do not wait for those of the first. Every solve pair, theta
-       load, operand set and frame completion equals the model.
+       every frame back to back and fills the parks. The third model frame
+       comes within one block-end frame and two update frames of the first
+       item of the first, so the block ends of the later frames do not wait
+       for those of the first. Every solve pair, theta load, operand set and
+       frame completion equals the model.
    * - ``test_host_solves_frame_handover``
      - Three host-sample contexts at order 8 with blocks of 4 are pushed again
-       as soon as each is free, beside frame-path contexts.
-     - Every model frame of the frame-path contexts is handed over within
-       4,096 cycles, and every result equals the model.
+       as soon as each is free, beside frame-path contexts. Every model frame
+       of the frame-path contexts is handed over within 4,096 cycles, and
+       every result equals the model.
    * - ``test_host_sample_off_old_frame``
      - A commit clears ``HOST_SAMPLE`` of the last context with its stamp at
        frame 0. The block end that takes it falls after the first item of
        frame 0, while the item of frame 0xFFFF, closed before the commit, is
-       still parked.
-     - The context starts no frame-path row for frame 0xFFFF (CR-44). The
-       total-body variant reaches the case. In the clinical variant the
-       item leaves the park before the theta take, so the case is not
-       reached there.
+       still parked. The context starts no frame-path row for frame 0xFFFF
+       (CR-44). The total-body variant reaches the case. In the clinical
+       variant the item leaves the park before the theta take, so the case is
+       not reached there.
    * - ``test_fresh_flag_full_reset``
      - Context 0 is a host-sample context whose block has just ended. Frame
        0x10 is offered with ``mframe_ready`` low, and a model commit with a
-       new ``THETA0`` is requested.
-     - The model frame is taken with a fresh bit for context 0 that matches
-       the theta snapshot of the take, and the ``THETA0`` load follows the
-       take (CR-45).
+       new ``THETA0`` is requested. The model frame is taken with a fresh bit
+       for context 0 that matches the theta snapshot of the take, and the
+       ``THETA0`` load follows the take (CR-45).
    * - ``test_block_len_limit``
      - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
        reference plant at order 4. [R | b] and the status word are compared
