@@ -151,10 +151,10 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 600 of 601, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 963f2fd (1,771 s with 6 jobs beside the proofs, the mutant rows, one layout and one synthesis) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,502 of 4,542 lines) | | at least 90% | `make coverage` in `.ci/run` on 963f2fd |
-| branch coverage of the RTL, merged the same way | 99.5% (1,351 of 1,358 arms) | | at least 90% | `make coverage` in `.ci/run` on 963f2fd |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 963f2fd |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 606 of 607, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 83e2ef4 (1,089 s with 6 jobs beside the proofs, the mutant rows and one synthesis) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,518 of 4,558 lines) | | at least 90% | `make coverage` in `.ci/run` on 83e2ef4 |
+| branch coverage of the RTL, merged the same way | 99.5% (1,353 of 1,360 arms) | | at least 90% | `make coverage` in `.ci/run` on 83e2ef4 |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 83e2ef4 |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -175,8 +175,8 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 963f2fd |
-| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 751 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 963f2fd |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 83e2ef4 |
+| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 642 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 83e2ef4 |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
@@ -185,7 +185,8 @@ prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
 counts from the parked item of the last zone of a frame. The latency figures above are those of
-the `.ci/run` on 963f2fd. Before the overlap of block ends across frames, a frame waited for every
+the `.ci/run` on 963f2fd, and the run on 83e2ef4 (with the two mends of the review, CR-44 and
+CR-45) gave the same figures. Before the overlap of block ends across frames, a frame waited for every
 solve of the frame ahead, and the staggered block-end tests measured 12 to 14 of 35 markers late in
 the total-body variant, the largest 6,024, 6,009 and 6,055 cycles at seeds 1 to 3, and 6 of 27
 late in the directed case (5,963 cycles). With the overlap, the frames behind a frame share the
@@ -448,7 +449,8 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on 963f2fd and the suites named there. Release 1.1 is not yet marked,
+table, in the `.ci/run` on 83e2ef4 and the suites named there. The commits after it change
+documents only. Release 1.1 is not yet marked,
 because the units that these changes touched have not all been laid out again and the full block
 has not been synthesized or run at gate level since (Known issues).
 
@@ -458,7 +460,7 @@ has not been synthesized or run at gate level since (Known issues).
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
 | layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
 | marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
-| overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots) | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`) |
+| overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). The new fetch pick misses 450 MHz in synthesis of `fw_qrarr` by 1,024 ps (Known issues) | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`) |
 | clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
@@ -507,10 +509,16 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   The frames behind a frame share the array with it and slow its block end by about 200 cycles.
   While an offered frame holds back the full theta take of a host-sample context, the theta return
   of every other context waits as well (one theta register), which no test measures.
-  `test_host_sample_off_old_frame` reaches its case (CR-44) only in the total-body variant. The new
-  feeder logic of `fw_qrarr` (the park pick and the slot and frame compares ahead of a full reset)
-  has not been synthesized since the change, so its paths at 450 MHz are not yet known; the fetch
-  pick of `fw_qr_taps` is in the `qr_taps` layout, which passes.
+  `test_host_sample_off_old_frame` reaches its case (CR-44) only in the total-body variant.
+- The overlap of block ends misses 450 MHz. `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on
+  83e2ef4 gives 216,635 cells (26 macros), WC setup WNS -1,024.0 ps and TNS -124,482.7 ps before
+  placement, and BC hold WNS -1.5 ps at 3 endpoints. The worst paths run from
+  `i_pred_half_busy` through the open slots and the serial pick of the oldest marked context in
+  `fw_qr_taps`, then through `o_fetch_ctx` and the configuration multiplexers of `fw_qrarr`, back
+  into the fetch registers of `fw_qr_taps` (`o_marked`, `fetch_half_r`, `fetch_taps_r`). The
+  `qr_taps` layout passes because its port budgets predate the change and split this loop. The
+  mend still to be made is to pick the oldest slot with a marked and open context first and then
+  one context within it, and to register the pick, which a fetch of 4n cycles can afford.
 - The proofs of `fw_tag` assume that the tagger never owes more than 1 + LANES closes, which the
   frame limit of `fw_ingress` gives and which simulation checks (`owed_bounded` of `fw_tag`,
   `frames_bounded` of `fw_ingress`) but no proof of the two units together.
@@ -639,9 +647,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on 963f2fd (lint, elab, 19 formal tasks, 48 mutant rows, test at three
-  stimulus seeds and coverage) passed in 1,820 s (30 minutes) with an empty HOME on this 8-core
-  machine, while one layout and one synthesis ran beside it. It has not been timed on an idle
-  machine. Its `make test` alone took 1,771 s with 6 jobs, past the ten minutes that lint, test and
-  elab should take together. Most of it is the Python side of the testbench in the long top-level
-  tests.
+- The last `.ci/run` on 83e2ef4 (lint, elab, 19 formal tasks, 48 mutant rows, test at three
+  stimulus seeds and coverage) passed in 1,132 s (19 minutes) with an empty HOME on this 8-core
+  machine, with one synthesis at low priority beside it (1,820 s on 963f2fd with a layout and a
+  synthesis beside it). It has not been timed on an idle machine. Its `make test` alone took
+  1,089 s with 6 jobs, past the ten minutes that lint, test and elab should take together. Most
+  of it is the Python side of the testbench in the long top-level tests.
