@@ -740,6 +740,20 @@ def sample(rng, scale=1 << 18):
     return int(max(-(1 << 23), min((1 << 23) - 1, rng.gauss(0, scale))))
 
 
+async def host_order2_scan(bench, rng, context, name):
+    """One host-sample context at order 2 with blocks of 4, HOST_U 77 and a scan with every zone
+    enabled, whose model group is returned."""
+    group = random_group(rng, host_sample=1 << context, order=2, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish(name)
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    return group
+
+
 async def setup(dut, seed, group=None):
     bench = QrarrBench(dut, seed)
     await bench.start()
@@ -1310,14 +1324,7 @@ async def test_host_sample_off_old_frame(dut):
     bench = await setup(dut, 22)
     rng = bench.rng
     c = ZONES - 1
-    group = random_group(rng, host_sample=1 << c, order=2, block_len=4, forget=False)
-    if not bench.check(await bench.commit(group), "commit not taken"):
-        bench.finish("host sample off")
-    bench.frame_budget = False
-    bench.held_u = 77
-    bench.set_host_u(77)
-    bench.scanning = 1
-    bench.zone_enable = (1 << ZONES) - 1
+    group = await host_order2_scan(bench, rng, c, "host sample off")
     for f in range(0xFFF0, 0xFFF4):
         bench.frame(f, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
         await bench.drain()
@@ -1372,14 +1379,7 @@ async def test_fresh_flag_full_reset(dut):
     bench = await setup(dut, 23)
     rng = bench.rng
     h = 0
-    group = random_group(rng, host_sample=1 << h, order=2, block_len=4, forget=False)
-    if not bench.check(await bench.commit(group), "commit not taken"):
-        bench.finish("fresh flag")
-    bench.frame_budget = False
-    bench.held_u = 77
-    bench.set_host_u(77)
-    bench.scanning = 1
-    bench.zone_enable = (1 << ZONES) - 1
+    group = await host_order2_scan(bench, rng, h, "fresh flag")
     for _ in range(4):
         bench.push(h, sample(rng), 77)
     await bench.drain()
