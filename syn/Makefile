@@ -137,11 +137,18 @@ pnr: $(addprefix pnr-,$(PIECES))
 
 .PHONY: $(addprefix pnr-,$(PIECES))
 
-$(foreach piece,$(PIECES),$(eval pnr-$(piece): $(addprefix pnr-,$($(piece)_BLOCKS))))
+# A piece lays out its hard blocks first. With PNR_BLOCKS_READY=1 it takes the blocks already in
+# PNR_BUILD as they are and fails when one has no abstract, so a piece whose own sources changed
+# can be laid out around blocks whose sources did not, without the new checkout making the flow
+# run the blocks again.
+PNR_BLOCKS_READY ?=
+$(if $(PNR_BLOCKS_READY),,$(foreach piece,$(PIECES),$(eval pnr-$(piece): $(addprefix pnr-,$($(piece)_BLOCKS)))))
 
 # A block with a cell name of its own is read under its module name, which syn/hard_blocks.tcl
 # changes to the cell name before the sources are saved, and the flow goes on under the cell name.
 $(addprefix pnr-,$(PIECES)): pnr-%:
+	@$(foreach block,$($*_BLOCKS),test -f $(call results_of,$(block))/$(call cell_of,$(block)).lef \
+	  || { echo "$*: hard block $(block) has no abstract in $(PNR_BUILD)"; exit 1; };) true
 	$(if $($*_CELL),$(ORFS) $(call piece_args,$*) DESIGN_NAME=$($*_UNIT) BLOCK_CELL=$($*_CELL) \
 	  $(call results_of,$*)/1_1_yosys_canonicalize.rtlil)
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) NUM_CORES=$(PNR_CORES) \

@@ -222,7 +222,10 @@ to `pnr_summary.txt` in the reports folder of the run, with their start and end 
 paths to `pnr_setup_wc.rpt`, `pnr_hold_wc.rpt`, `pnr_setup_bc.rpt` and `pnr_hold_bc.rpt` beside it.
 The script fails on a missing report, a missing line or a line it cannot parse. `make pnr-<piece>`
 runs one piece, `PNR_BUILD` names the folder of the runs (default `build/pnr`), `PNR_CORES` the
-threads of each run, and `RTL_DIR` another source tree. A piece may set its own core utilization in
+threads of each run, and `RTL_DIR` another source tree. A piece with hard blocks lays them out
+first, and `PNR_BLOCKS_READY=1` takes the blocks already in `PNR_BUILD` as they are (it fails
+when one has no abstract), so that a piece can be laid out around blocks whose sources did not
+change without the flow running them again for the newer files of a fresh checkout. A piece may set its own core utilization in
 `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
 default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
 did not finish its first iteration in three hours, while at 30% its detailed route and the steps
