@@ -121,6 +121,10 @@ gate_HOLD_MARGIN := 30
 # straight from a flop, after routing with the default hold repair, so it keeps the same margin
 geom_table_HOLD_MARGIN := 30
 
+# pred missed hold at BC by 4.9 ps at a read-address pin of an operand register file, driven
+# straight from a flop, after routing with the default hold repair, so it keeps the same margin
+pred_HOLD_MARGIN := 30
+
 # A hard block is the abstract of its own piece, built first, in the cell named by _CELL or else
 # by its module. The abstract is written again only after a new layout of the block, since the
 # layout of every piece that holds it depends on its files.
