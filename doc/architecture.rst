@@ -496,14 +496,14 @@ order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
    * - First frame of a beat accepted right behind that block end
      - 3,182
    * - Second frame of that beat
-     - 3,707
+     - 3,708
 
 A block end of every context adds about 1,780 cycles to a frame alone, and
 about 2,000 when the frames of the beat behind it share the array with it. The
 frames of that beat add about 270 and 530 cycles, their fetches and
 predictions. Moving block ends from the frame ahead into the frames of the beat
 leaves the total block-end work the same and lets it start earlier, so the
-worst case found is the one in the table, 389 cycles within the limit. The stimulus
+worst case found is the one in the table, 388 cycles within the limit. The stimulus
 of DR-27 (twelve rounds of a one-tag beat and a two-tag beat, each behind ten
 beats of random events, every zone with ``MIN_COUNT`` 1, blocks of 4, taps at
 lags 1 to 32 with some from u and some negated) gave at most 3,429 cycles. The
@@ -1665,7 +1665,7 @@ contexts and every place with the longest slot wait. In the unit smoke test at
 order 8 with 16 contexts (``block_end_latency`` of the
 ``qrarr_smoke_total_body`` suite, ``make test``), a frame in which every
 context ends its block takes 2,326 cycles from its first zone item to the model
-frame, and any other frame 542 cycles, most of it the operand fetch.
+frame, and any other frame 543 cycles, most of it the operand fetch.
 
 At a block end the array is limited by rotation pipeline A, which takes b and
 every even q, so a job of r rotations holds the issuer for ceil(r/2) cycles.
@@ -1689,7 +1689,7 @@ taken. The budgets are those of the latency budget above.
      - Measured, cycles
      - Budget, cycles
    * - without a block end (QR update)
-     - 391
+     - 392
      - 600
    * - with a block end in every context (update, solve, theta return)
      - 2,108
@@ -1698,7 +1698,7 @@ taken. The budgets are those of the latency budget above.
 ``test_staggered_block_ends`` of the same suite ends the blocks of a third of
 the contexts in each frame and sends three frames back to back. From the
 first zone item of the first frame to the ``mframe`` of the third it measures
-2,700 to 3,008 cycles, against the budget of one frame with a block end and two
+2,701 to 3,026 cycles, against the budget of one frame with a block end and two
 without (3,400 cycles), because the solves of the three frames overlap.
 
 In every simulation the assertions of ``fw_qr_sched`` count every cycle and
@@ -1727,15 +1727,28 @@ buffer, and starts the update. It then stores the sample and marks the context
 for an operand fetch.
 
 The fetch sequencer runs beside the row sequencer and each fetch runs to its
-end. It takes the marked context of the oldest frame slot first, and the
-lowest one within a slot. The fetches of a frame therefore overlap its rows as
-well as the updates in the array. A context's history must not move under its
-fetch, so the feeder starts no row or full reset for a context that is marked
-or being fetched, and a fetch waits while a row of its own context is read. The
-one exception is the full reset that a theta take starts at a block end. It
-can clear the history and the mark under a fetch, but the same take clears the
-context's sampled flag, so the prediction of that frame is 0 as after any full
-reset.
+end, so the fetches of a frame overlap its rows as well as the updates in the
+array. A context's history must not move under its fetch, so the feeder starts
+no row or full reset for a context that is marked or being fetched, and a fetch
+waits while a row of its own context is read. The one exception is the full
+reset that a theta take starts at a block end. It can clear the history and the
+mark under a fetch, but the same take clears the context's sampled flag, so the
+prediction of that frame is 0 as after any full reset.
+
+A pick register holds the next fetch, chosen in the cycle before: the oldest
+frame slot that holds a marked context and whose bank half may be filled, and
+the lowest marked context in that slot. The order and taps of the picked
+context are selected from the pick register and loaded into the fetch
+sequencer in every cycle in which it is free. A fetch starts from the pick
+register when its context is still marked and has no row in the row sequencer,
+its slot may still be filled, and no theta return that could start a full
+reset of the context is offered in that cycle, since a full theta take is the
+only clear that can meet a marked context. These checks are enough for a pick
+made a cycle earlier, because a marked context keeps its slot, and a slot that
+may be filled loses that only when its half turns busy. Slots leave the ring at
+the head only once nothing of them is marked, and new slots join it behind all
+the others. The pick adds a cycle to a fetch that finds the sequencer free, and
+none between the fetches of a frame.
 
 A fetch reads the 8 x n prediction operands of one context, every step of
 the longest horizon. The horizon of the frame that a sample counts for is not

@@ -24,6 +24,7 @@ module fw_qr_taps
     // deferred operand fetch, configuration of the context it is about to serve, and the frame
     // slots whose bank half may be filled
     output logic        [       CTX_IDX_W-1:0]  o_fetch_ctx,
+    input  logic                                i_fetch_hold,
     input  logic        [      QR_LEVEL_W-1:0]  i_fetch_order,
     input  tap_t        [       MAX_ORDER-1:0]  i_fetch_taps,
     input  logic        [        QR_SLOTS-1:0]  i_fetch_open,
@@ -100,10 +101,18 @@ module fw_qr_taps
   logic        [QR_SLOT_W-1:0]               mark_slot_r   [CONTEXTS];
   logic        [QR_SLOT_W-1:0]               fetch_slot_r;
   logic                                      fetch_half_r;
-  logic                                      fetch_any;
-  logic        [CTX_IDX_W-1:0]               fetch_ctx;
-  logic        [QR_SLOT_W-1:0]               fetch_age;
   logic                                      fetch_go;
+
+  // pick of the next fetch
+  logic        [ QR_SLOTS-1:0][CONTEXTS-1:0] slot_marks;
+  logic        [ QR_SLOTS-1:0][CTX_IDX_W-1:0] slot_first;
+  logic        [ QR_SLOTS-1:0]               slot_ready;
+  logic                                      pick_any;
+  logic        [QR_SLOT_W-1:0]               pick_slot;
+  logic                                      pick_valid_r;
+  logic        [CTX_IDX_W-1:0]               pick_ctx_r;
+  logic        [QR_SLOT_W-1:0]               pick_slot_r;
+  logic                                      pick_half_r;
 
   // history reads
   logic        [   SLOT_W-1:0]               row_rd_slot;
@@ -178,27 +187,58 @@ module fw_qr_taps
     end
   end
 
-  // oldest frame slot first, then lowest context, among the slots whose half may be filled
+  // marked contexts of each slot, lowest first
   always_comb begin
-    logic [QR_SLOT_W-1:0] age;
-    fetch_any = 1'b0;
-    fetch_ctx = '0;
-    fetch_age = '1;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      age = mark_slot_r[c] - i_head_slot;
-      if (fetch_r[c] && i_fetch_open[mark_slot_r[c]] && (!fetch_any || (age <= fetch_age))) begin
-        fetch_any = 1'b1;
-        fetch_ctx = CTX_IDX_W'(c);
-        fetch_age = age;
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      slot_first[s] = '0;
+      for (int c = CONTEXTS - 1; c >= 0; c--) begin
+        slot_marks[s][c] = fetch_r[c] && (mark_slot_r[c] == QR_SLOT_W'(s));
+        if (slot_marks[s][c]) begin
+          slot_first[s] = CTX_IDX_W'(c);
+        end
+      end
+      slot_ready[s] = i_fetch_open[s] && (slot_marks[s] != '0);
+    end
+  end
+
+  // oldest frame slot first, among the slots whose half may be filled
+  always_comb begin
+    logic [QR_SLOT_W-1:0] slot;
+    pick_any  = 1'b0;
+    pick_slot = '0;
+    for (int k = QR_SLOTS - 1; k >= 0; k--) begin
+      slot = i_head_slot + QR_SLOT_W'(k);
+      if (slot_ready[slot]) begin
+        pick_any  = 1'b1;
+        pick_slot = slot;
       end
     end
   end
 
-  assign o_fetch_ctx = fetch_ctx;
-  assign fetch_go = !fetch_active_r && fetch_any
-      && !(i_clear && i_clear_ctx == fetch_ctx)
-      && !((row_phase_r != RW_IDLE) && (row_ctx_r == fetch_ctx))
-      && !(i_start && (i_ctx == fetch_ctx));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_ctx_r  <= slot_first[pick_slot];
+    pick_slot_r <= pick_slot;
+    pick_half_r <= i_slot_half[pick_slot];
+  end
+
+  // The pick is a cycle old when the fetch starts, so the start checks it again. A context keeps
+  // its slot while it is marked, and a slot that was open stays open until its half turns busy,
+  // because slots leave the ring only at the head once nothing of them is marked and new slots
+  // join it behind every other. The mark and the open flag of that slot are therefore enough.
+  // Rows and full resets never start for a marked context, so of the clears only a theta take
+  // can meet the pick, and i_fetch_hold flags every cycle in which it might.
+  assign o_fetch_ctx = pick_ctx_r;
+  assign fetch_go = !fetch_active_r && pick_valid_r && fetch_r[pick_ctx_r]
+      && i_fetch_open[pick_slot_r] && !i_fetch_hold
+      && !((row_phase_r != RW_IDLE) && (row_ctx_r == pick_ctx_r));
 
   // Row taps are read before the insert, so lag 32 still finds its sample
   always_comb begin
@@ -301,22 +341,22 @@ module fw_qr_taps
         mark_slot_r[c] <= '0;
       end
     end else begin
-      if (fetch_go) begin
-        fetch_active_r <= 1'b1;
+      if (!fetch_active_r) begin
         fetch_tap_r <= '0;
         pair_r <= '0;
-        fetch_r[fetch_ctx] <= 1'b0;
-      end else if (fetch_active_r) begin
-        if (fetch_last_tap) begin
-          fetch_tap_r <= '0;
-          if (last_pair) begin
-            fetch_active_r <= 1'b0;
-          end else begin
-            pair_r <= pair_r + 1'b1;
-          end
+      end else if (fetch_last_tap) begin
+        fetch_tap_r <= '0;
+        if (last_pair) begin
+          fetch_active_r <= 1'b0;
         end else begin
-          fetch_tap_r <= fetch_tap_r + 1'b1;
+          pair_r <= pair_r + 1'b1;
         end
+      end else begin
+        fetch_tap_r <= fetch_tap_r + 1'b1;
+      end
+      if (fetch_go) begin
+        fetch_active_r <= 1'b1;
+        fetch_r[pick_ctx_r] <= 1'b0;
       end
       if (row_phase_r == RW_INSERT) begin
         fetch_r[row_ctx_r] <= 1'b1;
@@ -328,13 +368,17 @@ module fw_qr_taps
     end
   end
 
+  // The configuration of the pick is loaded in every cycle without a fetch, so the start only
+  // sets the slot. The slot stays with the operands until the last of them has left.
   always_ff @(posedge i_clk) begin
-    if (fetch_go) begin
-      fetch_ctx_r <= fetch_ctx;
-      fetch_slot_r <= mark_slot_r[fetch_ctx];
-      fetch_half_r <= i_slot_half[mark_slot_r[fetch_ctx]];
+    if (!fetch_active_r) begin
+      fetch_ctx_r <= pick_ctx_r;
+      fetch_half_r <= pick_half_r;
       fetch_order_r <= i_fetch_order;
       fetch_taps_r <= i_fetch_taps;
+    end
+    if (fetch_go) begin
+      fetch_slot_r <= pick_slot_r;
     end
   end
 
@@ -463,6 +507,9 @@ module fw_qr_taps
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
 
+  start_not_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !fetch_r[i_ctx]);
+
   start_not_fetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !(fetch_active_r && (i_ctx == fetch_ctx_r)));
@@ -496,6 +543,29 @@ module fw_qr_taps
   mark_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_phase_r == RW_INSERT |-> !fetch_r[row_ctx_r]);
+
+  // the picked context keeps its slot and half until it starts or is cleared
+  pick_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid_r && fetch_r[pick_ctx_r] |-> (mark_slot_r[pick_ctx_r] == pick_slot_r)
+        && (i_slot_half[pick_slot_r] == pick_half_r));
+
+  logic [CONTEXTS-1:0] marked_before_r;
+  logic [QR_SLOTS-1:0] open_before_r;
+
+  always_ff @(posedge i_clk) begin
+    marked_before_r <= fetch_r;
+    open_before_r <= i_fetch_open;
+  end
+
+  pick_was_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid_r |-> marked_before_r[pick_ctx_r] && open_before_r[pick_slot_r]);
+
+  fetch_go_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_go |-> fetch_r[pick_ctx_r] && i_fetch_open[mark_slot_r[pick_ctx_r]]
+        && !(i_clear && (i_clear_ctx == pick_ctx_r)));
 
   operand_lanes_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

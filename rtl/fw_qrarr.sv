@@ -106,6 +106,7 @@ module fw_qrarr
   logic        [ZONES-1:0]                      ctx_host;
   logic        [ZONES-1:0]                      ctx_ext;
   logic        [ZONES-1:0]                      ctx_changed;
+  logic        [ZONES-1:0]                      ctx_full_take;
 
   // scheduler
   logic        [ZONES-1:0]                      wait_theta;
@@ -157,6 +158,7 @@ module fw_qrarr
   logic        [QR_SLOT_W-1:0]                  taps_slot;
   logic        [ZONES-1:0]                      fetching;
   logic        [CTX_IDX_W-1:0]                  fetch_ctx;
+  logic                                         fetch_hold;
   logic        [ZONES-1:0]                      marked;
   logic        [ZONES-1:0][QR_SLOT_W-1:0]       mark_slot;
   logic                                         fetch_busy;
@@ -184,6 +186,7 @@ module fw_qrarr
   logic        [QR_SLOT_W-1:0]                  item_slot;
   logic                                         item_slot_ok;
   logic        [QR_SLOTS-1:0]                   slot_half;
+  logic        [QR_SLOTS-1:0]                   fetch_free;
   logic        [QR_SLOTS-1:0]                   fetch_open;
   logic                                         head_done;
   logic                                         host_quiet;
@@ -200,6 +203,8 @@ module fw_qrarr
   logic        [CTX_IDX_W-1:0]                  park_ctx;
   park_t                                        park_head;
   logic                                         park_owe;
+  logic        [ZONES-1:0]                      park_after;
+  logic        [ZONES-1:0]                      park_due;
   logic                                         park_skip;
   logic        [ZONES-1:0][PARK_DEPTH-1:0]      park_mark;
   logic        [ZONES-1:0]                      pinned;
@@ -297,12 +302,13 @@ module fw_qrarr
       ctx_changed[c] = (pend_r.order != active_r.order) || (pend_r.taps != active_r.taps)
           || (pend_r.host_sample[c] != active_r.host_sample[c])
           || (pend_r.ext_source[c] != active_r.ext_source[c]);
+      ctx_full_take[c] = model_live && !took_r[c] && after_r[c] && ctx_changed[c];
       idle_ctx[c] = ctx_host[c] ? (count[c] == '0)
           : (!i_zone_enable[c] || !i_scanning);
       init_ready[c] = init_r[c] && !engaged[c] && cfg_known_r;
       take_ready[c] = model_live && !took_r[c] && !engaged[c] && !owed_r[c]
           && (ctx_host[c] ? (count[c] == '0) : (idle_take_r[c] && reached))
-          && (!parked[c] || !frame_before(slot_frame_r[park_r[c][0].slot]))
+          && (!parked[c] || park_after[c])
           && (fence_r[c] == '0) && !pinned[c];
     end
   end
@@ -476,9 +482,17 @@ module fw_qrarr
     end
   end
 
+  // Each context compares the frame of its park head ahead of the pick, which then only selects
+  // the result, so the frame compare stays off the path from the busy flags to the start.
+  always_comb begin
+    for (int c = 0; c < ZONES; c++) begin
+      park_after[c] = !frame_before(slot_frame_r[park_r[c][0].slot]);
+      park_due[c] = model_live && !took_r[c] && park_after[c];
+    end
+  end
+
   assign park_head = park_r[park_ctx][0];
-  assign park_owe = model_live && !took_r[park_ctx] && park_head.off
-      && !frame_before(slot_frame_r[park_head.slot]);
+  assign park_owe = park_head.off && park_due[park_ctx];
 
   always_comb begin
     full_start = 1'b0;
@@ -531,7 +545,7 @@ module fw_qrarr
             tap_slot = park_head.slot;
             tap_y = park_head.y;
             tap_u = ctx_ext[park_ctx] ? park_head.u : i_host_u;
-            tap_after = !frame_before(slot_frame_r[park_head.slot]);
+            tap_after = park_after[park_ctx];
           end
         end
       end
@@ -672,14 +686,20 @@ module fw_qrarr
     end
     for (int s = 0; s < QR_SLOTS; s++) begin
       age = QR_SLOT_W'(s) - head_slot_r;
-      fetch_open[s] = (slot_live[s] || (QR_SLOT_W'(s) == tail_slot_r))
-          && !i_pred_half_busy[slot_half[s]];
+      fetch_free[s] = slot_live[s] || (QR_SLOT_W'(s) == tail_slot_r);
       for (int t = 0; t < QR_SLOTS; t++) begin
         other_age = QR_SLOT_W'(t) - head_slot_r;
         if (slot_live[t] && (other_age < age) && (slot_half[t] == slot_half[s])) begin
-          fetch_open[s] = 1'b0;
+          fetch_free[s] = 1'b0;
         end
       end
+    end
+  end
+
+  // busy halves last, the rest is from flops
+  always_comb begin
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      fetch_open[s] = fetch_free[s] && !i_pred_half_busy[slot_half[s]];
     end
   end
 
@@ -834,6 +854,7 @@ module fw_qrarr
       .o_busy_slot    (taps_slot),
       .o_fetching     (fetching),
       .o_fetch_ctx    (fetch_ctx),
+      .i_fetch_hold   (fetch_hold),
       .i_fetch_order  (ctx_order[fetch_ctx]),
       .i_fetch_taps   (cfg_of(took_r[fetch_ctx]).taps),
       .i_fetch_open   (fetch_open),
@@ -856,11 +877,15 @@ module fw_qrarr
 
   // theta back from the solve, and THETA0 out at every full reset
   assign theta_ctx = CTX_IDX_W'(i_theta.ctx);
-  assign theta_full = model_live && !took_r[theta_ctx] && after_r[theta_ctx]
-      && ctx_changed[theta_ctx];
+  assign theta_full = ctx_full_take[theta_ctx];
   assign o_theta_ready = !hold_busy_r && !full_start && wait_theta[theta_ctx]
       && !(theta_full && pinned[theta_ctx]);
   assign theta_take = i_theta_valid && o_theta_ready;
+
+  // A full theta take clears the history and the mark of its context. The fetch pick waits in
+  // every cycle in which one might be taken for it, which leaves the feeder out of this check.
+  assign fetch_hold = i_theta_valid && !hold_busy_r && (theta_ctx == fetch_ctx)
+      && wait_theta[fetch_ctx] && ctx_full_take[fetch_ctx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1060,6 +1085,10 @@ module fw_qrarr
   pair_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pair_count) <= PAIR_SLOTS);
 
+  full_start_not_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    full_start |-> !marked[full_ctx] && !fetching[full_ctx]);
+
   one_theta_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_start && theta_take && theta_full));
 
@@ -1125,6 +1154,37 @@ module fw_qrarr
   // the slot handed over stays complete until it is taken
   mframe_slot_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mframe_valid_r |-> head_done);
+
+  // A slot that may be filled and holds a marked context stays so, with its half, while the
+  // context is marked. The pick register of fw_qr_taps relies on it.
+  logic [QR_SLOTS-1:0] slot_marked;
+  logic [QR_SLOTS-1:0] free_marked_r;
+  logic [QR_SLOTS-1:0] free_half_r;
+  logic                free_lost;
+
+  always_comb begin
+    slot_marked = '0;
+    for (int c = 0; c < ZONES; c++) begin
+      if (marked[c]) begin
+        slot_marked[mark_slot[c]] = 1'b1;
+      end
+    end
+    free_lost = 1'b0;
+    for (int s = 0; s < QR_SLOTS; s++) begin
+      if (free_marked_r[s] && slot_marked[s]
+          && (!fetch_free[s] || (slot_half[s] != free_half_r[s]))) begin
+        free_lost = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_marked_r <= fetch_free & slot_marked;
+    free_half_r <= slot_half;
+  end
+
+  fetch_free_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !free_lost);
 
   mframe_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
