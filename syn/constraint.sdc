@@ -267,12 +267,15 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_input_delay -max 500 -clock clk {*}$ref [get_ports i_div_ready]
 
       # fw_qrarr selects the pair FIFO head and compares its count (373 and 220 ps in its clinical
-      # netlist), takes the pop into its scheduler credit (221 ps) and the busy halves into its
-      # frame hand-over (382 ps)
+      # netlist) and takes the pop into its scheduler credit (221 ps)
       set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_pair[*]}]
       set_input_delay -max 250 -clock clk {*}$ref [get_ports i_pair_valid]
       set_output_delay -max 250 -clock clk {*}$ref [get_ports o_pair_ready]
-      set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_half_busy[*]}]
+
+      # o_half_busy leaves half_busy_r, and fw_qrarr gates the slot flags of its operand fetch
+      # with it into the pick register of fw_qr_taps, so that unit keeps all of the period but the
+      # 200 ps of this flop and its wire
+      set_output_delay -max 2022 -clock clk {*}$ref [get_ports {o_half_busy[*]}]
 
       # A theta return takes the wait flag of its context in fw_qrarr, whose o_theta_ready also
       # follows the zone sample from the register slice through the feeder (1,146 ps) and its own
@@ -356,17 +359,55 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # read data of the model window by pipeline and half word into its answer register
       set_output_delay -max 250 -clock clk {*}$ref [get_ports {o_pair_push o_pair[*] o_rd_data[*]}]
     }
+    fw_qr_taps {
+      # The figures of fw_qrarr come from its total-body netlist, less the share of this unit in
+      # its own netlist at 16 contexts. The feeder of fw_qrarr starts a row from the busy flags
+      # and marks of this unit (1,585 ps for the sample, 1,771 ps for the taps of the started
+      # context, selected by its context), and a full theta take clears the history behind the
+      # 1,472 ps of fw_pred (2,000 ps). The fetch hold is the theta valid of fw_pred (1,722 ps)
+      # through an AND (1,780 ps), the open flags and halves of the frame slots come from the slot
+      # ring and the busy halves (812 ps), and the configuration of the pick is selected by
+      # o_fetch_ctx (620 ps).
+      set_input_delay -max 1600 -clock clk {*}$ref [get_ports {i_start i_ctx[*] i_slot[*] i_y[*] \
+        i_u[*]}]
+      set_input_delay -max 1800 -clock clk {*}$ref [get_ports {i_order[*] i_taps[*]}]
+      set_input_delay -max 2000 -clock clk {*}$ref [get_ports {i_clear i_clear_ctx[*]}]
+      set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_fetch_hold]
+      set_input_delay -max 850 -clock clk {*}$ref [get_ports {i_fetch_open[*] i_slot_half[*]}]
+      set_input_delay -max 650 -clock clk {*}$ref [get_ports {i_fetch_order[*] i_fetch_taps[*]}]
+
+      # The feeder of fw_qrarr decodes the busy context and the marks into its start and its
+      # o_theta_ready, whose 422 ps budget in fw_pred it meets with 250 and 554 ps to spare (1,690
+      # and 1,552 ps after the port). The fetching flags take 1,449 ps, the last row 1,626 ps and
+      # the idle flag, through the host take, 1,188 ps. The slots of the row, the marks and the
+      # fetch, and the fetch busy flag, go into the hand-over of the head slot (854, 877, 685 and
+      # 477 ps), o_fetch_ctx selects the configuration of the pick and compares with the theta
+      # return (584 ps), and the row goes into the row buffer of fw_qr_ctx (478 ps for the
+      # valid, 449 ps for the index, 290 ps for the value).
+      set_output_delay -max 1700 -clock clk {*}$ref [get_ports {o_busy_ctx[*] o_row_ctx[*]}]
+      set_output_delay -max 1550 -clock clk {*}$ref [get_ports {o_marked[*]}]
+      set_output_delay -max 1450 -clock clk {*}$ref [get_ports {o_fetching[*]}]
+      set_output_delay -max 1650 -clock clk {*}$ref [get_ports o_row_done]
+      set_output_delay -max 1200 -clock clk {*}$ref [get_ports o_idle]
+      set_output_delay -max 850 -clock clk {*}$ref [get_ports {o_busy_slot[*]}]
+      set_output_delay -max 900 -clock clk {*}$ref [get_ports {o_mark_slot[*]}]
+      set_output_delay -max 700 -clock clk {*}$ref [get_ports {o_fetch_slot[*]}]
+      set_output_delay -max 500 -clock clk {*}$ref [get_ports o_fetch_busy]
+      set_output_delay -max 600 -clock clk {*}$ref [get_ports {o_fetch_ctx[*]}]
+      set_output_delay -max 500 -clock clk {*}$ref [get_ports o_row_valid]
+      set_output_delay -max 450 -clock clk {*}$ref [get_ports {o_row_index[*]}]
+      set_output_delay -max 300 -clock clk {*}$ref [get_ports {o_row_value[*]}]
+    }
     fw_qrarr {
       # The budgets of the neighbours on these ports give this unit 1,300 ps for the zone ready
       # (1,350 ps in fw_cond, less the OR of the slice in fw_ddg), 1,250 ps for the host take in
-      # fw_csr, and in fw_pred 400 ps for the pair and 250 ps for its valid, and 250 and 450 ps
-      # behind the pop and the busy halves.
+      # fw_csr, and in fw_pred 400 ps for the pair and 250 ps for its valid, and 250 ps behind
+      # the pop. The busy halves come from a flop of fw_pred and keep the 200 ps default.
       set_output_delay -max 922 -clock clk {*}$ref [get_ports o_zone_ready]
       set_output_delay -max 972 -clock clk {*}$ref [get_ports o_host_taken]
       set_output_delay -max 1822 -clock clk {*}$ref [get_ports {o_pair[*]}]
       set_output_delay -max 1972 -clock clk {*}$ref [get_ports o_pair_valid]
       set_input_delay -max 1972 -clock clk {*}$ref [get_ports i_pair_ready]
-      set_input_delay -max 1772 -clock clk {*}$ref [get_ports {i_pred_half_busy[*]}]
 
       # The theta return loop of fw_pred: its theta and valid leave that unit after 1,472 and
       # 1,722 ps, and it keeps 422 ps behind o_theta_ready, which selects the wait flag by the
