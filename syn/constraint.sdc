@@ -176,9 +176,9 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_div ANDs the low-zone flag from its result register (291 ps in its own netlist)
       set_input_delay -max 300 -clock clk {*}$ref [get_ports i_low_zone]
 
-      # fw_qrarr takes a host sample through its feeder, from the zone sample of the register
-      # slice in fw_ddg (1,203 ps in its clinical netlist)
-      set_input_delay -max 1250 -clock clk {*}$ref [get_ports i_host_push_taken]
+      # the host take only clears the push flag (72 ps in the total-body netlist of this unit, 116 ps
+      # in its routed layout), so this unit keeps 300 ps and fw_qrarr the rest for its feeder
+      set_input_delay -max 1922 -clock clk {*}$ref [get_ports i_host_push_taken]
     }
     fw_div {
       # fw_codacc turns o_cod_ready into its drain issue, which pops its queue and steps the
@@ -266,26 +266,29 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       set_output_delay -max 850 -clock clk {*}$ref [get_ports o_div_valid]
       set_input_delay -max 500 -clock clk {*}$ref [get_ports i_div_ready]
 
-      # fw_qrarr selects the pair FIFO head and compares its count (373 and 220 ps in its clinical
-      # netlist) and takes the pop into its scheduler credit (221 ps)
-      set_input_delay -max 400 -clock clk {*}$ref [get_ports {i_pair[*]}]
-      set_input_delay -max 250 -clock clk {*}$ref [get_ports i_pair_valid]
-      set_output_delay -max 250 -clock clk {*}$ref [get_ports o_pair_ready]
+      # fw_qrarr selects the pair FIFO head and compares its count (383 and 220 ps in its
+      # total-body netlist) and takes the pop into its scheduler credit (219 ps). This unit takes
+      # the pair into its divider request (1,177 ps in its total-body netlist) and the valid into
+      # its request register (223 ps), and passes i_div_ready on to o_pair_ready (152 ps, 320 ps in
+      # its routed layout), so it keeps 1,622, 1,772 and 1,000 ps on these ports.
+      set_input_delay -max 600 -clock clk {*}$ref [get_ports {i_pair[*]}]
+      set_input_delay -max 450 -clock clk {*}$ref [get_ports i_pair_valid]
+      set_output_delay -max 1222 -clock clk {*}$ref [get_ports o_pair_ready]
 
       # o_half_busy leaves half_busy_r, and fw_qrarr gates the slot flags of its operand fetch
       # with it into the pick register of fw_qr_taps, so that unit keeps all of the period but the
       # 200 ps of this flop and its wire
       set_output_delay -max 2022 -clock clk {*}$ref [get_ports {o_half_busy[*]}]
 
-      # A theta return takes the wait flag of its context in fw_qrarr, whose o_theta_ready also
-      # follows the zone sample from the register slice through the feeder (1,146 ps) and its own
-      # frame compare (1,265 ps). The returned theta goes on
-      # into the operand fetch of the taps (631 ps) and reaches o_theta_ready (273 ps) behind
-      # the 1,472 ps of this unit. This unit keeps 422 ps behind i_theta_ready. The figures come
-      # from the clinical netlist of fw_qrarr.
+      # This unit keeps 422 ps behind i_theta_ready for the pop of its return FIFO (294 ps in its
+      # total-body netlist, 363 ps in its routed layout). The context and kept flag of o_theta
+      # are read from the FIFO head (608 ps in the same netlist) and o_theta_valid leaves
+      # ret_loaded_r (110 ps), so this unit keeps 1,022 and 300 ps for them. In the rest fw_qrarr
+      # selects the wait flag by the returned context into o_theta_ready and takes the theta into
+      # its scheduler.
       set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_theta_ready]
-      set_output_delay -max 750 -clock clk {*}$ref [get_ports {o_theta[*]}]
-      set_output_delay -max 500 -clock clk {*}$ref [get_ports o_theta_valid]
+      set_output_delay -max 1200 -clock clk {*}$ref [get_ports {o_theta[*]}]
+      set_output_delay -max 1922 -clock clk {*}$ref [get_ports o_theta_valid]
 
       # fw_csr_counters add the pivot flag into a 32-bit counter (549 ps in the netlist of fw_csr),
       # and fw_csr_host sets the pivot flag of the context (216 ps)
@@ -400,20 +403,19 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
     }
     fw_qrarr {
       # The budgets of the neighbours on these ports give this unit 1,300 ps for the zone ready
-      # (1,350 ps in fw_cond, less the OR of the slice in fw_ddg), 1,250 ps for the host take in
-      # fw_csr, and in fw_pred 400 ps for the pair and 250 ps for its valid, and 250 ps behind
+      # (1,350 ps in fw_cond, less the OR of the slice in fw_ddg), 1,922 ps for the host take in
+      # fw_csr, and in fw_pred 600 ps for the pair and 450 ps for its valid, and 1,222 ps behind
       # the pop. The busy halves come from a flop of fw_pred and keep the 200 ps default.
       set_output_delay -max 922 -clock clk {*}$ref [get_ports o_zone_ready]
-      set_output_delay -max 972 -clock clk {*}$ref [get_ports o_host_taken]
-      set_output_delay -max 1822 -clock clk {*}$ref [get_ports {o_pair[*]}]
-      set_output_delay -max 1972 -clock clk {*}$ref [get_ports o_pair_valid]
-      set_input_delay -max 1972 -clock clk {*}$ref [get_ports i_pair_ready]
+      set_output_delay -max 300 -clock clk {*}$ref [get_ports o_host_taken]
+      set_output_delay -max 1622 -clock clk {*}$ref [get_ports {o_pair[*]}]
+      set_output_delay -max 1772 -clock clk {*}$ref [get_ports o_pair_valid]
+      set_input_delay -max 1000 -clock clk {*}$ref [get_ports i_pair_ready]
 
-      # The theta return loop of fw_pred: its theta and valid leave that unit after 1,472 and
-      # 1,722 ps, and it keeps 422 ps behind o_theta_ready, which selects the wait flag by the
-      # context of i_theta.
-      set_input_delay -max 1472 -clock clk {*}$ref [get_ports {i_theta[*]}]
-      set_input_delay -max 1722 -clock clk {*}$ref [get_ports i_theta_valid]
+      # the theta return of fw_pred arrives after 1,022 ps, its valid after 300 ps, and fw_pred
+      # keeps 422 ps behind o_theta_ready
+      set_input_delay -max 1022 -clock clk {*}$ref [get_ports {i_theta[*]}]
+      set_input_delay -max 300 -clock clk {*}$ref [get_ports i_theta_valid]
       set_output_delay -max 422 -clock clk {*}$ref [get_ports o_theta_ready]
 
       # the model window answer passes the OR and mux of fw_ddg into the read data register of
