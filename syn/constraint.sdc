@@ -307,14 +307,14 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # fw_qr_ctx
       set_input_delay -max 300 -clock clk {*}$ref [get_ports {i_ret_valid i_ret_ctx[*]}]
 
-      # a pair pop is o_solve_ready of fw_div (467 ps in its own netlist) through the OR in
-      # fw_pred_solve (152 ps in its own netlist, 320 ps in its routed layout) and the AND with
-      # the pair valid in fw_qrarr
-      set_input_delay -max 850 -clock clk {*}$ref [get_ports i_pair_pop]
+      # a pair pop is o_pair_ready of fw_pred (1,000 ps) through the AND with the pair valid in
+      # fw_qrarr
+      set_input_delay -max 1050 -clock clk {*}$ref [get_ports i_pair_pop]
 
       # a theta take selects the wait flag of the returned context (16:1) in fw_qrarr, behind the
-      # head mux of the theta return FIFO in fw_pred_solve
-      set_input_delay -max 500 -clock clk {*}$ref [get_ports {i_theta_take i_theta_ctx[*]}]
+      # 1,022 ps of fw_pred (1,480 ps in the total-body netlist of fw_qrarr, less the share of this
+      # unit in its own netlist at 16 contexts)
+      set_input_delay -max 1600 -clock clk {*}$ref [get_ports {i_theta_take i_theta_ctx[*]}]
 
       # starts and the issue hold come from the row and reset sequencing of fw_qrarr, which
       # decodes the context state outputs below
@@ -366,16 +366,16 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # The figures of fw_qrarr come from its total-body netlist, less the share of this unit in
       # its own netlist at 16 contexts. The feeder of fw_qrarr starts a row from the busy flags
       # and marks of this unit (1,585 ps for the sample, 1,771 ps for the taps of the started
-      # context, selected by its context), and a full theta take clears the history behind the
-      # 1,472 ps of fw_pred (2,000 ps). The fetch hold is the theta valid of fw_pred (1,722 ps)
-      # through an AND (1,780 ps), the open flags and halves of the frame slots come from the slot
-      # ring and the busy halves (812 ps), and the configuration of the pick is selected by
-      # o_fetch_ctx (620 ps).
+      # context, selected by its context), and a full reset or full theta take clears the history
+      # (1,597 ps, from the zone sample through the feeder or the theta context of fw_pred). The
+      # fetch hold compares that context with the fetch context (1,371 ps), the open flags and
+      # halves of the frame slots come from the slot ring and the busy halves (812 ps), and the
+      # configuration of the pick is selected by o_fetch_ctx (620 ps).
       set_input_delay -max 1600 -clock clk {*}$ref [get_ports {i_start i_ctx[*] i_slot[*] i_y[*] \
         i_u[*]}]
       set_input_delay -max 1800 -clock clk {*}$ref [get_ports {i_order[*] i_taps[*]}]
-      set_input_delay -max 2000 -clock clk {*}$ref [get_ports {i_clear i_clear_ctx[*]}]
-      set_input_delay -max 1800 -clock clk {*}$ref [get_ports i_fetch_hold]
+      set_input_delay -max 1650 -clock clk {*}$ref [get_ports {i_clear i_clear_ctx[*]}]
+      set_input_delay -max 1450 -clock clk {*}$ref [get_ports i_fetch_hold]
       set_input_delay -max 850 -clock clk {*}$ref [get_ports {i_fetch_open[*] i_slot_half[*]}]
       set_input_delay -max 650 -clock clk {*}$ref [get_ports {i_fetch_order[*] i_fetch_taps[*]}]
 
