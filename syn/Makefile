@@ -125,6 +125,10 @@ geom_table_HOLD_MARGIN := 30
 # straight from a flop, after routing with the default hold repair, so it keeps the same margin
 pred_HOLD_MARGIN := 30
 
+# qr_taps missed hold at BC by 0.5 ps at a read-address pin of a history register file, driven
+# straight from a flop, after routing with the default hold repair, so it keeps the same margin
+qr_taps_HOLD_MARGIN := 30
+
 # A hard block is the abstract of its own piece, built first, in the cell named by _CELL or else
 # by its module. The abstract is written again only after a new layout of the block, since the
 # layout of every piece that holds it depends on its files.
