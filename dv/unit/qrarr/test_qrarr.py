@@ -75,6 +75,7 @@ class QrarrBench:
         self.first_take = {}
         self.mframe_cycle = {}
         self.theta_delay = (0, 8)
+        self.theta_gate = None
         self.scanning = 0
         self.zone_enable = 0
         self.host_u = 0
@@ -252,7 +253,8 @@ class QrarrBench:
         dut.mframe_ready.value = int(rng.random() < self.mframe_ready_rate)
 
         if self.theta_current is None and self.theta_queue and \
-                self.theta_queue[0][0] <= self.cycle:
+                self.theta_queue[0][0] <= self.cycle and \
+                (self.theta_gate is None or self.theta_gate(self.theta_queue[0])):
             self.theta_current = self.theta_queue.popleft()
         theta = self.theta_current
         dut.theta_valid.value = int(theta is not None)
@@ -1413,3 +1415,160 @@ async def test_fresh_flag_full_reset(dut):
                   f"reset loads of context {h} at {loads}, model frame taken at {taken}")
     assert not (fresh and loads and offered < loads[0] < taken), \
         "model frame taken after a THETA0 load of a host-sample context still marks it fresh"
+
+
+@cocotb.test()
+async def test_full_take_at_fetch_start(dut):
+    """Every context ends its block of 4 in one frame after a commit that changes the order,
+    so each block end takes a full theta take. The frame two ahead of it is held at the
+    hand-over while the rows and solves run, so the fetches of the block-end frame wait for
+    their bank half. The theta return of context 0 is then held until its fetch is picked and
+    offered in the cycle of the pick, in the cycle in which the fetch would start, and in the
+    first cycle of the fetch, one commit each. A take before the start clears the mark, so the
+    fetch never starts and the frame predicts 0 for the context. A take in the cycle of the
+    start holds the start. The operand sets of every later sample are compared with the model,
+    which takes the new order and an empty history."""
+    bench = await setup(dut, 25)
+    rng = bench.rng
+    inner = dut.dut
+    taps = inner.u_taps
+    c = 0
+    slot_w = 2
+    ctx_w = 4 if ZONES == 16 else 2
+    group = random_group(rng, order=4, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("full take at fetch start")
+    bench.frame_budget = False
+    bench.held_u = sample(rng)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    frame = 0
+    for _ in range(group.block_len):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        frame += 1
+    await bench.drain()
+
+    state = dict(mode=None, released=None, takes=[], starts=[])
+
+    def bit(signal, index, width=1):
+        return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
+    def go_ready(context):
+        """The start conditions of the pick register other than the theta hold."""
+        return (int(taps.pick_valid_r.value) and int(taps.pick_ctx_r.value) == context
+                and bit(taps.fetch_r, context) and not int(taps.fetch_active_r.value)
+                and bit(inner.fetch_open, int(taps.pick_slot_r.value))
+                and not (int(taps.row_phase_r.value) != 0
+                         and int(taps.row_ctx_r.value) == context))
+
+    def gate(entry):
+        if entry[1] != c or state["released"] is not None:
+            return True
+        mode = state["mode"]
+        if mode == "pick":
+            slot = int(taps.pick_slot.value)
+            ready = (int(taps.pick_any.value) and bit(taps.slot_first, slot, ctx_w) == c
+                     and not int(taps.fetch_active_r.value) and not go_ready(c))
+        elif mode == "start":
+            ready = go_ready(c)
+        else:
+            ready = (int(taps.fetch_active_r.value) and int(taps.fetch_ctx_r.value) == c
+                     and int(taps.fetch_tap_r.value) == 0 and int(taps.pair_r.value) == 0)
+        if ready:
+            state["released"] = bench.cycle
+        return bool(ready)
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(taps.fetch_go.value):
+                state["starts"].append((bench.cycle, int(taps.pick_ctx_r.value)))
+            if not int(inner.theta_take.value):
+                continue
+            context = int(inner.theta_ctx.value)
+            full = int(inner.theta_full.value)
+            marked = bit(taps.fetch_r, context)
+            state["takes"].append(dict(cycle=bench.cycle, ctx=context, full=full,
+                                       marked=marked, hold=int(inner.fetch_hold.value),
+                                       go=int(taps.fetch_go.value)))
+            if full and marked:
+                # the take clears the mark, so the fetch of that sample never starts and the
+                # frame predicts 0 for the context, whose model entry is not fresh
+                slot = bit(inner.mark_slot, context, slot_w)
+                number = bit(inner.slot_frame_r, slot, 16)
+                queue = bench.expected_operands.get(context, deque())
+                entry = next((e for e in queue if e[0] == number), None)
+                if bench.check(entry is not None and not entry[2],
+                               f"cycle {bench.cycle}: full take clears the mark of context "
+                               f"{context} for frame {number}, model entry {entry}"):
+                    queue.remove(entry)
+
+    cocotb.start_soon(watch())
+    bench.theta_gate = gate
+    order = group.order
+    for mode in ("pick", "start", "fetch"):
+        order = order % MAX_ORDER + 1
+        group = replace(group, order=order)
+        bench.commit_request = group
+        await bench.cycles(8)
+        bench.check(bench.commit_request is None, f"{mode}: commit not presented")
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        frame += 1
+        await bench.drain()
+        await bench.cycles(400)
+        state.update(mode=mode, released=None)
+        del state["takes"][:]
+        del state["starts"][:]
+        bench.mframe_ready_rate = 0.0
+        for _ in range(group.block_len - 1):
+            bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+            frame += 1
+        start = bench.cycle
+        while not (any(e[1] == c for e in bench.theta_queue) or bench.cycle - start > 20_000):
+            await bench.cycles(1)
+        bench.check(any(e[1] == c for e in bench.theta_queue),
+                    f"{mode}: no theta return of context {c} while its fetch waits")
+        bench.check(bit(taps.fetch_r, c), f"{mode}: context {c} not marked at its theta return")
+        del state["starts"][:]
+        bench.mframe_ready_rate = 1.0
+        start = bench.cycle
+        while state["released"] is None and bench.cycle - start < 20_000:
+            await bench.cycles(1)
+        await bench.drain()
+        released = state["released"]
+        take = next((t for t in state["takes"] if t["ctx"] == c), None)
+        starts = [s for s in state["starts"] if s[1] == c]
+        dut._log.info(f"{mode}: theta of context {c} offered at {released}, take {take}, "
+                      f"fetch starts of context {c} at {starts}")
+        if not bench.check(released is not None and take is not None and take["full"]
+                           and take["cycle"] == released,
+                           f"{mode}: theta of context {c} offered at {released}, take {take}"):
+            continue
+        if mode == "pick":
+            bench.check(take["marked"] and not starts,
+                        f"{mode}: a take in the cycle of the pick must clear the mark before "
+                        f"the start, fetch starts {starts}")
+        elif mode == "start":
+            bench.check(take["marked"] and take["hold"] and not take["go"] and not starts,
+                        f"{mode}: a take in the cycle of the start must hold the start, "
+                        f"take {take}, fetch starts {starts}")
+        else:
+            bench.check(not take["marked"] and starts and starts[0][0] == released - 1,
+                        f"{mode}: the take must meet the fetch in its first cycle, fetch "
+                        f"starts {starts}")
+        bench.check(not bench.pending, f"{mode}: commit still pending after the block end")
+
+    bench.theta_gate = None
+    bench.operands_since(bench.operand_counts)
+    before = dict(bench.operand_counts)
+    for _ in range(2 * group.block_len):
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        frame += 1
+    await bench.drain()
+    sets, _ = bench.operands_since(before)
+    bench.check(sets == 2 * group.block_len * ZONES,
+                f"{sets} operand sets compared after the full takes, expected "
+                f"{2 * group.block_len * ZONES}")
+    await bench.compare_state()
+    bench.finish("full take at fetch start")
