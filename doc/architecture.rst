@@ -1788,7 +1788,10 @@ copied, so it is dropped as the Model group rule requires even after the
 context has taken the new group. The choice of u between the zone's transaxial signal and
 ``HOST_U`` is therefore made at the start as well. A host-sample context drops
 its parked items even while it is busy, because the fetch of its latest host
-sample can wait for a frame slot younger than those items. A new slot gets the bank half after
+sample can wait for a frame slot younger than those items. A context that
+leaves host-sample mode with the update in flight is the exception. Its items
+from the stamped frame on wait for the theta take that gives it the new group,
+and then start as frame-path samples. A new slot gets the bank half after
 that of the last closed frame, and an abort gets the same half as the frame
 after it.
 
@@ -1822,7 +1825,9 @@ item of it is parked, in the tap unit, marked, fetched or owes a record. The
 contents are held in a register while offered. Contexts without a record in
 the slot, which are the host-sample contexts, give their sampled flag and
 their current theta at the hand-over, so the offer also waits until no
-host-sample row or solve is in flight. While the ``mframe`` is offered, such a
+host-sample row or solve is in flight. A context that has left host-sample
+mode since it dropped its item gives a fresh flag of 0, because the change
+took a full reset and its samples from then on belong to later frames. While the ``mframe`` is offered, such a
 context with its fresh flag set takes no full reset, no idle model commit and
 no full theta take, because the flag and the theta that the hand-over records
 must stay consistent. The theta return then waits until the frame is taken. Updates that do not end a block may still be running, because the

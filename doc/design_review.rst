@@ -28,7 +28,7 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
-CR-44 and CR-45 are faults of that overlap found in the built design.
+CR-44 to CR-47 are faults of that overlap found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -919,3 +919,29 @@ case only where it passes. A case with no passing test is marked not covered.
        requires.
      - ``dv/unit/qrarr/test_qrarr.py`` ``test_fresh_flag_full_reset`` in both
        variants, and the assertion ``offer_fresh_kept`` in ``fw_qrarr``.
+   * - CR-46
+     - As in CR-44 in the clinical variant, where the items of frames 0xFFFF
+       and 0 leave the park before the theta take. The context is still
+       host-sample until that take, so the item of frame 0 is dropped as well,
+       and frame 0 predicts 0 for the context although its sample follows the
+       block end that took the group.
+     - high
+     - A context whose update in flight takes a group that clears its
+       ``HOST_SAMPLE`` bit drops only the items flagged as closed before the
+       stamp. Its other items wait for the theta take and then start as
+       frame-path samples.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_host_sample_off_old_frame`` in
+       the clinical variant, which compares the fresh flags of frames 0xFFFF
+       and 0 and the operands of frame 0 with the model.
+   * - CR-47
+     - As in CR-44 in the total-body variant. The item of frame 0xFFFF is
+       dropped after the full theta take, and the row of frame 0 starts before
+       frame 0xFFFF is handed over. The context has no record in the slot of
+       frame 0xFFFF, so its fresh flag there is taken from the sampled flag,
+       which the sample of frame 0 has set.
+     - medium
+     - A context without a record in the slot gives its sampled flag only while
+       it is host-sample. One that has left host-sample mode took a full reset
+       with the change, so it gives 0.
+     - ``dv/unit/qrarr/test_qrarr.py`` ``test_host_sample_off_old_frame`` in
+       the total-body variant.

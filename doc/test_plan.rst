@@ -2893,9 +2893,11 @@ four second places therefore find every slot held.
        frame 0. The block end that takes it falls after the first item of
        frame 0, while the item of frame 0xFFFF, closed before the commit, is
        still parked. The context starts no frame-path row for frame 0xFFFF
-       (CR-44). The total-body variant reaches the case. In the clinical
-       variant the item leaves the park before the theta take, so the case is
-       not reached there.
+       (CR-44), predicts 0 in frame 0xFFFF (CR-47) and takes the sample of
+       frame 0 from the frame path (CR-46). The total-body variant reaches the
+       parked item at the theta take. In the clinical variant the item of frame
+       0xFFFF leaves the park before it and that of frame 0 waits for it. The
+       fresh flags and operand sets are compared with the model.
    * - ``test_fresh_flag_full_reset``
      - Context 0 is a host-sample context whose block has just ended. Frame
        0x10 is offered with ``mframe_ready`` low, and a model commit with a

@@ -209,6 +209,7 @@ module fw_qrarr
   logic        [ZONES-1:0][PARK_DEPTH-1:0]      park_mark;
   logic        [ZONES-1:0]                      pinned;
   logic        [ZONES-1:0]                      skip_ready;
+  logic        [ZONES-1:0]                      host_leaving;
   logic        [ZONES-1:0][1:0]                 fence_r;
   logic                                         park_pop;
   logic                                         park_strip;
@@ -459,9 +460,13 @@ module fw_qrarr
     end
   end
 
+  // A context that leaves host-sample mode at the update in flight takes the group at its theta
+  // take, so its items from the stamped frame on wait there for the frame path.
   always_comb begin
     for (int c = 0; c < ZONES; c++) begin
-      skip_ready[c] = ctx_host[c] || park_r[c][0].old_host;
+      host_leaving[c] = (busy[c] || (row_done && (row_ctx == CTX_IDX_W'(c)))) && model_live
+          && !took_r[c] && after_r[c] && !pend_r.host_sample[c];
+      skip_ready[c] = (ctx_host[c] && !host_leaving[c]) || park_r[c][0].old_host;
     end
   end
 
@@ -818,9 +823,10 @@ module fw_qrarr
   end
 
   // Contexts without a record in the slot (host-sample contexts) give their flag at the
-  // hand-over, as their samples can count for either frame.
+  // hand-over, as their samples can count for either frame. A context that has left host-sample
+  // mode since has had a full reset, and its samples from then on belong to later frames.
   assign head_fresh = (slot_rec_r[head_slot_r] & slot_fresh_r[head_slot_r])
-      | (~slot_rec_r[head_slot_r] & sampled_r);
+      | (~slot_rec_r[head_slot_r] & sampled_r & ctx_host);
 
   always_ff @(posedge i_clk) begin
     if (offer) begin

@@ -30,6 +30,9 @@ LSTSQ_LIMIT = 1e-3
 # the specification's bound on the take of the pair at the head of the pair FIFO
 T_TAKE = 40
 
+# the testbench ties the open frame number to 0, so every model commit is stamped at frame 0
+OPEN_FRAME = 0
+
 # latency budget of the specification at order 8 with 16 contexts: a frame without a block
 # end must finish within the QR update row, one with a block end within update, solve and the
 # parameter divisions with the theta return
@@ -42,6 +45,11 @@ BLOCK_END_BOUND = 600 + 1_400 + 200
 
 def signed(value, bits):
     return wrap(int(value), bits)
+
+
+def closed_before(frame, stamp):
+    """A frame that closed before a commit stamped at frame stamp, in 16-bit serial order."""
+    return bool(((frame - stamp) >> 15) & 1)
 
 
 class LoggedContext(Context):
@@ -96,6 +104,7 @@ class QrarrBench:
         self.block.contexts = [LoggedContext(c, group) for c in range(ZONES)]
         LoggedContext.log = self.theta_loads
         self.group = group
+        self.host_before = 0
         self.committed = False
         self.checked_blocks = [0] * ZONES
         self.pairs = {}
@@ -228,6 +237,7 @@ class QrarrBench:
         if self.commit_request is not None and not self.pending and self.pending_low > 4:
             group = self.commit_request
             self.commit_request = None
+            self.host_before = self.group.host_sample
             self.drive_cfg(group)
             self.group = group
             self.block.commit(group, self.idle)
@@ -378,7 +388,10 @@ class QrarrBench:
             self.frame_taken[item["frame"]] = dict(fresh=0, block_end=False, alone=alone)
             self.first_take[item["frame"]] = self.cycle
         frame = self.frame_taken[item["frame"]]
+        # a frame closed before the commit keeps the old HOST_SAMPLE bit
         host = (context.group.host_sample >> context.index) & 1
+        if closed_before(item["frame"], OPEN_FRAME):
+            host |= (self.host_before >> context.index) & 1
         if not host:
             if item.get("restart"):
                 context.full_reset()
@@ -1322,7 +1335,8 @@ async def test_host_sample_off_old_frame(dut):
     """A commit clears HOST_SAMPLE of the last context with the stamp at frame 0, and the block
     end that takes it falls after the first item of frame 0 while the item of frame 0xFFFF is
     still parked. Frame 0xFFFF closed before the commit and keeps the old HOST_SAMPLE bit, so
-    the context starts no frame-path row for it."""
+    the context starts no frame-path row for it and predicts 0 there. The sample of frame 0
+    follows the block end, so the context takes it from the frame path."""
     bench = await setup(dut, 22)
     rng = bench.rng
     c = ZONES - 1
@@ -1355,6 +1369,18 @@ async def test_host_sample_off_old_frame(dut):
     while not any(entry[1] == c for entry in bench.theta_queue):
         await bench.cycles(1)
     last_place = bench.cycle
+
+    # The operand set of the last host row, if its fetch runs before the full theta take clears
+    # it, carries no expectation. It is closed before the first frame-path set of the context
+    # opens, as sets are matched to frame samples in order.
+    taps = dut.dut.u_taps
+    for _ in range(READ_LIMIT):
+        fetched = int(taps.fetch_active_r.value) and int(taps.fetch_ctx_r.value) == c
+        if not (int(taps.fetch_r.value) >> c) & 1 and not fetched:
+            break
+        await bench.cycles(1)
+    await bench.cycles(4)
+    bench.close_operands(c)
     bench.frame(0xFFFF, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
     bench.frame(0, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
     while len(bench.zone_queue) > ZONES - 2:
@@ -1370,6 +1396,10 @@ async def test_host_sample_off_old_frame(dut):
     old_rows = [e for e in events if e[1] == "row" and e[2] == 0
                 and any(t[1] == "theta take" and t[0] < e[0] for t in events)]
     assert not old_rows, f"frame-path rows of a frame before the commit: {old_rows}"
+    bench.theta_delay = (0, 8)
+    bench.theta_queue = deque((bench.cycle,) + e[1:] for e in bench.theta_queue)
+    await bench.drain()
+    bench.finish("host sample off")
 
 
 @cocotb.test()
@@ -1415,6 +1445,8 @@ async def test_fresh_flag_full_reset(dut):
                   f"reset loads of context {h} at {loads}, model frame taken at {taken}")
     assert not (fresh and loads and offered < loads[0] < taken), \
         "model frame taken after a THETA0 load of a host-sample context still marks it fresh"
+    await bench.drain()
+    bench.finish("fresh flag")
 
 
 @cocotb.test()
