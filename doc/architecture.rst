@@ -1750,6 +1750,21 @@ the head only once nothing of them is marked, and new slots join it behind all
 the others. The pick adds a cycle to a fetch that finds the sequencer free, and
 none between the fetches of a frame.
 
+The theta check (``i_fetch_hold``) holds the start of every fetch, not only that
+of the picked context. It is raised in each cycle in which a theta return for
+the picked context is offered whose take would be a full take, including the
+cycles in which that take is held back by a pinned frame (see Frame slots). No
+fetch of any context starts in that window while the context stays the pick,
+which changes only to an older slot or to a lower marked context of the same
+slot. A take that is not held back is made in the first cycle in which no full
+reset starts, which ends the window. A pinned frame costs no latency at the top
+level, because ``fw_pred`` takes a model frame as soon as its half is free and
+frees its halves in frame order. While a pinned frame waits for its half, the
+frame ahead of it holds the other half, so no later slot could fetch either.
+The exception is an abandoned frame just ahead of the pinned one. It has the
+same half as the frame after it and frees it only when ``fw_pred`` reaches it,
+so after a disable a fetch of the next slot can wait that long.
+
 A fetch reads the 8 x n prediction operands of one context, every step of
 the longest horizon. The horizon of the frame that a sample counts for is not
 known when the sample is taken, because a frame commit applied outside a scan,

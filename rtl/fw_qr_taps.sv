@@ -369,7 +369,8 @@ module fw_qr_taps
   end
 
   // The configuration of the pick is loaded in every cycle without a fetch, so the start only
-  // sets the slot. The slot stays with the operands until the last of them has left.
+  // sets the slot. In back-to-back fetches the slot moves on while the last operands of the
+  // fetch before are still on the lanes, and their model frame is offered a cycle later.
   always_ff @(posedge i_clk) begin
     if (!fetch_active_r) begin
       fetch_ctx_r <= pick_ctx_r;
