@@ -28,7 +28,7 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
-CR-44 to CR-47 are faults of that overlap found in the built design.
+CR-44 to CR-48 are faults of that overlap found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -945,3 +945,16 @@ case only where it passes. A case with no passing test is marked not covered.
        with the change, so it gives 0.
      - ``dv/unit/qrarr/test_qrarr.py`` ``test_host_sample_off_old_frame`` in
        the total-body variant.
+   * - CR-48
+     - A commit clears ``HOST_SAMPLE`` of a host-sample context whose next
+       sample ends its block. The context's item of frame 0, at or after the
+       stamp, is parked while other rows hold the taps, and that host sample
+       is taken ahead of it, because host samples start before parked items.
+       The item then waits for the theta take as an item of a context leaving
+       host-sample mode and starts a frame-path row, although it reached the
+       array while the context was still host-sample and must be ignored.
+     - high
+     - Not fixed.
+     - ``dv/unit/qrarr/test_qrarr.py``
+       ``test_host_sample_off_item_before_push``, failing in both variants.
+       The case is not covered.

@@ -2898,6 +2898,14 @@ four second places therefore find every slot held.
        parked item at the theta take. In the clinical variant the item of frame
        0xFFFF leaves the park before it and that of frame 0 waits for it. The
        fresh flags and operand sets are compared with the model.
+   * - ``test_host_sample_off_item_before_push``
+     - A commit clears ``HOST_SAMPLE`` of the last context with its stamp at
+       frame 0, and the next host sample of the context ends its block. The
+       context's item of frame 0 is parked while the rows of the lower zones
+       hold the taps, and that host sample is pushed only then, so it starts
+       ahead of the item. The context is host-sample when the item arrives,
+       so it starts no frame-path row for frame 0 (CR-48), and its state is
+       compared with the model. Fails in both variants.
    * - ``test_fresh_flag_full_reset``
      - Context 0 is a host-sample context whose block has just ended. Frame
        0x10 is offered with ``mframe_ready`` low, and a model commit with a

@@ -1379,6 +1379,9 @@ async def test_host_sample_off_old_frame(dut):
         if not (int(taps.fetch_r.value) >> c) & 1 and not fetched:
             break
         await bench.cycles(1)
+    else:
+        raise AssertionError(f"cycle {bench.cycle}: context {c} still marked or fetched "
+                             f"{READ_LIMIT} cycles after its last place")
     await bench.cycles(4)
     bench.close_operands(c)
     bench.frame(0xFFFF, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
@@ -1400,6 +1403,80 @@ async def test_host_sample_off_old_frame(dut):
     bench.theta_queue = deque((bench.cycle,) + e[1:] for e in bench.theta_queue)
     await bench.drain()
     bench.finish("host sample off")
+
+
+@cocotb.test()
+async def test_host_sample_off_item_before_push(dut):
+    """A commit clears HOST_SAMPLE of the last context, whose next host sample ends its block.
+    Its item of frame 0 reaches the array while the rows of the lower zones hold the taps, and
+    that host sample is pushed only then, so it starts ahead of the parked item. The context
+    is host-sample until that block end, so it ignores the item of frame 0 and starts no
+    frame-path row for it, and its state after the full reset is compared with the model."""
+    bench = await setup(dut, 24)
+    rng = bench.rng
+    inner = dut.dut
+    c = ZONES - 1
+    group = await host_order2_scan(bench, rng, c, "host item before push")
+    for _ in range(3):
+        bench.push(c, sample(rng), 77)
+    await bench.drain()
+
+    # the frames fetch the last host sample, so the context is neither busy nor marked
+    for f in range(0xFFF0, 0xFFF4):
+        bench.frame(f, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+        await bench.drain()
+    assert not (int(inner.engaged.value) >> c) & 1, f"context {c} still engaged"
+    events = []
+
+    def field(signal, index, width):
+        return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
+    # the values that the next rising edge samples, as the bench drives at the falling edge
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(inner.theta_take.value) and int(inner.theta_ctx.value) == c:
+                events.append((bench.cycle, "theta take", int(inner.theta_full.value)))
+            if int(inner.park_pop.value) and int(inner.park_ctx.value) == c:
+                events.append((bench.cycle, "park pop", int(inner.park_skip.value)))
+            if int(inner.host_take.value) and int(inner.host_ctx.value) == c:
+                events.append((bench.cycle, "push", int(inner.tap_start.value)))
+            if int(inner.tap_start.value) and int(inner.tap_ctx.value) == c:
+                slot = int(inner.tap_slot.value)
+                events.append((bench.cycle, "row", field(inner.slot_frame_r, slot, 16)))
+
+    cocotb.start_soon(watch())
+    bench.commit_request = replace(group, host_sample=0)
+    await bench.cycles(20)
+    assert int(inner.live_r.value), "commit not live"
+
+    # every item of frame 0 is in, and the one of the last context is still parked
+    bench.frame(0, {z: (sample(rng), sample(rng)) for z in range(ZONES)})
+    for _ in range(READ_LIMIT):
+        if not bench.zone_queue and bench.zone_current is None:
+            break
+        await bench.cycles(1)
+    else:
+        raise AssertionError(f"items of frame 0 not taken within {READ_LIMIT} cycles")
+    await bench.cycles(1)
+    parked = field(inner.park_count_r, c, 2)
+    assert parked == 1, f"context {c} has {parked} parked items when its sample is pushed"
+    bench.push(c, sample(rng), 77)
+    await bench.drain()
+    await bench.compare_state([c])
+    for event in events:
+        dut._log.info(f"host item before push: {event}")
+    pushes = [e for e in events if e[1] == "push" and e[2]]
+    pops = [e for e in events if e[1] == "park pop"]
+    assert pushes and pops and pushes[0][0] < pops[0][0], \
+        f"the push did not start ahead of the parked item: {events}"
+    assert any(e[1] == "theta take" and e[2] for e in events), \
+        f"no full theta take of context {c}: {events}"
+    rows = [e for e in events if e[1] == "row" and e[0] > pushes[0][0] and e[2] == 0]
+    assert not rows, (f"context {c} starts a frame-path row for frame 0, whose item reached "
+                      f"it before the block-end host sample: {rows}")
+    bench.finish("host item before push")
 
 
 @cocotb.test()
