@@ -1805,9 +1805,14 @@ context has taken the new group. The choice of u between the zone's transaxial s
 its parked items even while it is busy, because the fetch of its latest host
 sample can wait for a frame slot younger than those items. A context that
 leaves host-sample mode with the update in flight is the exception. Its items
-from the stamped frame on wait for the theta take that gives it the new group,
-and then start as frame-path samples. A new slot gets the bank half after
-that of the last closed frame, and an abort gets the same half as the frame
+of the stamped frame and later ones that were parked after that update started
+wait for the theta take that gives it the new group, and then start as
+frame-path samples. The items parked before are marked ``old_host`` at the
+start of each host sample that the context takes while it still owes a group
+that clears its ``HOST_SAMPLE`` bit, because they reached the context while it
+was host-sample. They are dropped whether or not that sample ends the block.
+An item parked in the cycle of that start is marked with them. A new slot gets
+the bank half after that of the last closed frame, and an abort gets the same half as the frame
 after it.
 
 One item at a time goes from the feeder into the tap unit, in order of
@@ -1863,8 +1868,7 @@ prediction needs only the operands and theta.
        fresh flag
    * - ``park_r``, ``park_count_r``
      - two parked items per context: slot, sample flag, restart, zone
-       disabled, frame closed before a commit under the old host-sample bit
-       (``old_host``), y and u
+       disabled, dropped under the old host-sample bit (``old_host``), y and u
    * - ``owed_r``, ``owed_slot_r``
      - per context, the slot that is owed a record
    * - ``fence_r``

@@ -954,7 +954,11 @@ case only where it passes. A case with no passing test is marked not covered.
        host-sample mode and starts a frame-path row, although it reached the
        array while the context was still host-sample and must be ignored.
      - high
-     - Not fixed.
+     - A host sample that starts while its context owes a group that clears
+       its ``HOST_SAMPLE`` bit marks the items parked up to then, and one
+       parked in the same cycle, as ``old_host``, so they are dropped whether
+       or not that sample ends the block. Only items parked after it wait for
+       the theta take.
      - ``dv/unit/qrarr/test_qrarr.py``
-       ``test_host_sample_off_item_before_push``, failing in both variants.
-       The case is not covered.
+       ``test_host_sample_off_item_before_push`` in both variants, and the
+       assertion ``park_leave_marked`` in ``fw_qrarr``.

@@ -2767,7 +2767,9 @@ hold ``HOST_U`` at one value, as the specification asks. ``fresh`` of a frame
 completion is taken to mark the contexts with a sample since their last full
 reset, the contexts whose prediction is not 0, and its bits for host-sample
 contexts are not compared because a push can land on either side of the
-frame. An operand set ends where a tap and step repeat. Sets of a context
+frame. A context counts as host-sample for a frame if it is host-sample under
+the current group, or was under its own group when the frame's last item was
+taken. An operand set ends where a tap and step repeat. Sets of a context
 with no sample since its full reset are not compared, because such a context
 predicts 0. Model commits are made while every context is idle, except in
 ``test_model_commits``, because a commit that meets a push in flight may find
@@ -2905,7 +2907,7 @@ four second places therefore find every slot held.
        hold the taps, and that host sample is pushed only then, so it starts
        ahead of the item. The context is host-sample when the item arrives,
        so it starts no frame-path row for frame 0 (CR-48), and its state is
-       compared with the model. Fails in both variants.
+       compared with the model.
    * - ``test_fresh_flag_full_reset``
      - Context 0 is a host-sample context whose block has just ended. Frame
        0x10 is offered with ``mframe_ready`` low, and a model commit with a

@@ -210,6 +210,7 @@ module fw_qrarr
   logic        [ZONES-1:0]                      pinned;
   logic        [ZONES-1:0]                      skip_ready;
   logic        [ZONES-1:0]                      host_leaving;
+  logic        [ZONES-1:0]                      leave_start;
   logic        [ZONES-1:0][1:0]                 fence_r;
   logic                                         park_pop;
   logic                                         park_strip;
@@ -461,9 +462,11 @@ module fw_qrarr
   end
 
   // A context that leaves host-sample mode at the update in flight takes the group at its theta
-  // take, so its items from the stamped frame on wait there for the frame path.
+  // take, so its items parked after that update started wait there for the frame path.
   always_comb begin
     for (int c = 0; c < ZONES; c++) begin
+      leave_start[c] = host_take && tap_start && (host_ctx == CTX_IDX_W'(c)) && model_live
+          && !took_r[c] && !pend_r.host_sample[c];
       host_leaving[c] = (busy[c] || (row_done && (row_ctx == CTX_IDX_W'(c)))) && model_live
           && !took_r[c] && after_r[c] && !pend_r.host_sample[c];
       skip_ready[c] = (ctx_host[c] && !host_leaving[c]) || park_r[c][0].old_host;
@@ -575,7 +578,7 @@ module fw_qrarr
     park_in.off = !item_enable[zone_ctx];
     park_in.old_host = commit_start
         ? (active_host[zone_ctx] && closed_before(i_zone.hdr.frame, i_open_frame))
-        : (host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame));
+        : ((host_before_r[zone_ctx] && frame_before(i_zone.hdr.frame)) || leave_start[zone_ctx]);
     park_in.y = i_zone.y;
     park_in.u = i_zone.u;
   end
@@ -619,12 +622,13 @@ module fw_qrarr
   end
 
   // At a commit every parked item of a host-sample context that belongs to a frame closed before
-  // the stamp is marked, because it keeps the old HOST_SAMPLE bit however late it starts.
+  // the stamp is marked, because it keeps the old HOST_SAMPLE bit however late it starts. So is
+  // every item parked ahead of a host sample that may end the block and take the new group.
   always_comb begin
     for (int c = 0; c < ZONES; c++) begin
       for (int i = 0; i < PARK_DEPTH; i++) begin
-        park_mark[c][i] = commit_start && active_host[c]
-            && closed_before(slot_frame_r[park_r[c][i].slot], i_open_frame);
+        park_mark[c][i] = (commit_start && active_host[c]
+            && closed_before(slot_frame_r[park_r[c][i].slot], i_open_frame)) || leave_start[c];
       end
     end
   end
@@ -1137,6 +1141,11 @@ module fw_qrarr
   park_started_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park_pop || park_strip |-> parked[park_ctx] && !owed_r[park_ctx]);
+
+  // items parked ahead of a host sample that may take the new group are dropped
+  park_leave_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leave_start[host_ctx] && parked[host_ctx] |=> park_r[$past(host_ctx)][0].old_host);
 
   park_depth_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -409,6 +409,9 @@ class QrarrBench:
             # fresh marks the contexts that predict, those with a sample since their last
             # full reset
             frame["fresh"] = sum(1 << c.index for c in self.block.contexts if c.fresh)
+            # contexts still host-sample under their own group when the frame closes
+            frame["host"] = sum(1 << c.index for c in self.block.contexts
+                                if (c.group.host_sample >> c.index) & 1)
             self.frame_close[item["frame"]] = (self.cycle, frame["alone"])
             del self.frame_taken[item["frame"]]
             self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
@@ -436,8 +439,10 @@ class QrarrBench:
         expected = self.pending_frames.popleft()
         self.mframe_cycle[frame] = self.cycle
 
-        # a host context may take a push on either side of the frame, so its bit is free
-        care = ~self.group.host_sample & ((1 << ZONES) - 1)
+        # A host context may take a push on either side of the frame, so its bit is free. That
+        # holds for a context that was host-sample when the frame closed and has left host-sample
+        # mode at a later block end, as the push that ended the block can count for either frame.
+        care = ~(self.group.host_sample | expected.get("host", 0)) & ((1 << ZONES) - 1)
         self.check(frame == expected["frame"] and abort == expected["abort"]
                    and (fresh ^ expected["fresh"]) & care == 0,
                    f"cycle {self.cycle}: mframe frame {frame} abort {abort} fresh {fresh:#x}, "
