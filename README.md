@@ -151,42 +151,45 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 606 of 607, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 83e2ef4 (1,089 s with 6 jobs beside the proofs, the mutant rows and one synthesis) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,518 of 4,558 lines) | | at least 90% | `make coverage` in `.ci/run` on 83e2ef4 |
-| branch coverage of the RTL, merged the same way | 99.5% (1,353 of 1,360 arms) | | at least 90% | `make coverage` in `.ci/run` on 83e2ef4 |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 83e2ef4 |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 610 of 611, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on c686c22 (1,247 s with 6 jobs beside the proofs, the mutant rows, two layouts and one synthesis) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,545 of 4,585 lines) | | at least 90% | `make coverage` in `.ci/run` on c686c22 |
+| branch coverage of the RTL, merged the same way | 99.5% (1,357 of 1,364 arms) | | at least 90% | `make coverage` in `.ci/run` on c686c22 |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on c686c22 |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
 | largest marker latency, order 8, H = 8, eight taps with lags up to 32, block ends, frames longer than 4,096 cycles | 1,984 cycles (4 zones) | 2,792 cycles (16 zones) | 4,096 cycles | `make test` (`test_latency_order8`) |
-| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,211, 2,200 and 2,215 cycles | 2,678, 2,719 and 2,716 cycles | 4,096 cycles | `make test` (`test_latency_short_frames`) |
-| largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,209 cycles (tags sent as consecutive beats) | 3,069 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
-| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,907, 2,034 and 429 cycles (two-tag beats sent as consecutive beats) | 2,914, 3,182 and 3,707 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
-| largest marker latency, block ends of different contexts in a one-tag frame and in both frames of the two-tag beat behind it, random events at seeds 1 to 3 and a directed case | 2,187, 2,186 and 2,200 cycles, directed 2,161 (one tag per beat) | 3,382, 3,382 and 3,423 cycles, directed 3,350 | 4,096 cycles | `make test` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`) |
+| largest marker latency, one-tag frames with every tag doubled, the same model, seeds 1 to 3 | 2,210, 2,199 and 2,215 cycles | 2,678, 2,719 and 2,716 cycles | 4,096 cycles | `make test` (`test_latency_short_frames`) |
+| largest marker latency, a beat with two closing tags whose second frame ends a block in every context, then at once another such beat, seeds 1 to 3 | 2,209 cycles (tags sent as consecutive beats) | 3,052 cycles | 4,096 cycles | `make test` (`test_drain_after_block_end`) |
+| markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,907, 2,035 and 430 cycles (two-tag beats sent as consecutive beats) | 2,914, 3,182 and 3,708 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
+| largest marker latency, block ends of different contexts in a one-tag frame and in both frames of the two-tag beat behind it, random events at seeds 1 to 3 and a directed case | 2,185, 2,184 and 2,199 cycles, directed 2,161 (one tag per beat) | 3,383, 3,383 and 3,412 cycles, directed 3,352 | 4,096 cycles | `make test` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
 | automatic polarity, phantom scan of 200 frames with six zones started at the wrong polarity: zones locked to their true polarity, and gate per frame equal to the floating-point model | | 6 of 6 flipped in frame 19 of a 60-frame lock phase, none after it, 100% | every zone locked, at least 99% | `make test` (`test_lock_phantom`) |
-| largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,782, 2,678 and 3,707 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
+| largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,782, 2,678 and 3,708 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
 | conditioning cycles added by automatic polarity, 16 zones, four biquad sections (fewer sections under Known issues) | | 8 cycles | at most 20 | `make test` (`cond_polarity::test_polarity_latency`) |
 | prediction of one frame, 16 contexts, H = 8, eight taps | | 261 cycles | 310 cycles | `make test` (`pred_step::test_fetch_overlaps_prediction`) |
-| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 391 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
+| array frame update, order 8, H = 8, eight taps with lags up to 32, every context | | 392 cycles (16 contexts) | 600 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | array block end, the same configuration | | 2,108 cycles (16 contexts) | 2,200 cycles | `make test` (`qrarr_total_body::test_frame_all_contexts`) |
 | filter output of the block (trace record C of a one-zone scan) against `scipy.signal.sosfilt`, worst over four designs | 0.494 LSB | 0.499 LSB | 4 LSB | `make test` (`test_filter_vs_sosfilt`) |
 | reference plant, every block's estimate against `numpy.linalg.lstsq` on the augmented block system, worst relative norm | 2.1e-6 (noiseless), 5.6e-6 (noise variance 0.5) | same tests | 1e-3 | `make test` (`test_plant_noiseless`, `test_plant_noise`) |
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 83e2ef4 |
-| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 642 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 83e2ef4 |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on c686c22 |
+| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 540 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on c686c22 |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
-figures above were read from the logs of the last `.ci/run` on 17c2585. The prediction test
+figures above were read from the logs of the `.ci/run` on 17c2585. In the `.ci/run` on c686c22
+the worst lstsq errors and the norm growth share read the same, and the distances from theta
+were not read again. The prediction test
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
-counts from the parked item of the last zone of a frame. The latency figures above are those of
-the `.ci/run` on 963f2fd, and the run on 83e2ef4 (with the two mends of the review, CR-44 and
-CR-45) gave the same figures. Before the overlap of block ends across frames, a frame waited for every
+counts from the parked item of the last zone of a frame. The latency, array and prediction
+figures above are those of the `.ci/run` on c686c22. The registered fetch pick moved them by 17
+cycles at most against the run on 83e2ef4 (`test_drain_after_block_end` 3,069 cycles before,
+`test_latency_staggered_block_ends` 3,423 at seed 3). Before the overlap of block ends across frames, a frame waited for every
 solve of the frame ahead, and the staggered block-end tests measured 12 to 14 of 35 markers late in
 the total-body variant, the largest 6,024, 6,009 and 6,055 cycles at seeds 1 to 3, and 6 of 27
 late in the directed case (5,963 cycles). With the overlap, the frames behind a frame share the
@@ -233,7 +236,8 @@ after it took 14 minutes). A piece may also set the margin that the flow's hold 
 `gate` keeps 30 ps, because its register-file write-data pins, driven straight from flops, missed
 hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps, and `geom_table` keeps 30
 ps, because a register-file write-address pin driven straight from a flop missed hold at BC by 1.9
-ps with the default.
+ps with the default. `pred` and `qr_taps` keep 30 ps too, because a register-file read-address pin
+driven straight from a flop missed hold at BC by 4.9 ps and 0.5 ps with the default.
 
 The two corners read the libraries that `syn/config.mk` gives them. WC reads the platform's RVT
 standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read at
@@ -264,9 +268,9 @@ path split between two units adds up to the period. Each share was measured on t
 synthesized netlist (`ports.rpt` of `make -C syn synth-unit`) or, where noted in the
 constraints, read from its RTL. Where the neighbour has been routed and takes more there, the
 share covers the routed figure too (`port` lines of `make -C syn retime-<piece>`). The
-total-body `fw_qrarr` has no unit netlist with port figures on the current sources (its last
-synthesis is from cb6244b), so the shares of its feeder, pair FIFO and theta return come from its
-clinical netlist. Where both ends of a port have logic, the two
+shares on the ports between `fw_qrarr` and `fw_pred`, `fw_csr`, `fw_qr_taps` and `fw_qr_sched`
+come from the total-body netlists of `make -C syn synth-unit` (6a385ea), and the zone ready of
+`fw_cond` still from the clinical netlist of the array. Where both ends of a port have logic, the two
 budgets are set from the two figures. The frame group of `fw_csr`, for example, leaves its flops
 after 138 ps and keeps the 200 ps default in `fw_geom`, so the output budget in `fw_csr` is
 1,300 ps, enough for the 1,243 ps of the TOF width multiply that it sets in `fw_geom`. Where a path
@@ -291,9 +295,9 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_rot` | full size, and the hard block of the two rotation pipelines of `qr_ctx`. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
-| `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 60% utilization, because the blocks take about 90% of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not yet laid out |
-| `qrarr` | `fw_qrarr`, VARIANT 0, with `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks | the own logic of the array at 4 contexts (about 12,900 cells at 16 contexts beside the three blocks). Not yet laid out |
-| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 30% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces |
+| `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 60% utilization, because the blocks take about 90% of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not laid out: the first attempt stopped in the power grid step of the floorplan (Known issues) |
+| `qrarr` | `fw_qrarr`, VARIANT 0, with `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks | the own logic of the array at 4 contexts (about 12,900 cells at 16 contexts beside the three blocks). Not laid out, since it holds `qr_ctx` and `qr_taps4` as blocks |
+| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 30% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces. `qr_taps4` is 35,472 cells after synthesis (its history in flops) and has not completed a layout |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
 | `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. The lanes from `fw_geom` and the bank credit to `fw_ingress` meet flops or a short path on the other side and keep 200 ps, and the request port to `fw_div` has the shares measured on that unit's netlist. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
@@ -304,7 +308,7 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `gate` | `fw_gate` | whole unit, which has no variant |
 | `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 55,342 cells after synthesis with automatic polarity (45,593 before it), past the 40,000 cells of a piece, because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones before the Booth products), and most of the unit is its own configuration copies, FIFOs and the polarity statistics, which no submodule piece would hold. It was laid out with its current budgets. |
-| `pred` | `fw_pred`, VARIANT 1 | whole unit at 43,455 cells after synthesis, taken as about 40,000. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. It was laid out again on f4bcbff, after an abort came to keep its operand half (7034139), with its budgets as set in a4a0bd7. Its worst WC setup path starts at `i_theta_ready`, on the theta return loop through `fw_qrarr`. |
+| `pred` | `fw_pred`, VARIANT 1 | whole unit at 45,841 cells after synthesis, past the 40,000 cells of a piece. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its worst WC setup path with the budgets of its layout starts at `i_theta_ready`, on the theta return loop through `fw_qrarr`. |
 
 Every module of the total-body block is covered as follows. A module that a piece holds at a
 reduced size keeps all of its distinct paths there.
@@ -325,9 +329,9 @@ reduced size keeps all of its distinct paths there.
 | `fw_trace`, `fw_trace_rec`, `fw_trace_axi` | `trace` |
 | `fw_csr`, `fw_csr_axil`, `fw_csr_decode`, `fw_csr_counters`, `fw_csr_host` | `csr` |
 | `fw_fifo`, `fw_reg_slice`, `fw_ram_1r1w`, `fw_ram_1r1w_macro` | the pieces of the units that use them |
-| own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | `qr_ctx`, not yet laid out |
-| own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | `qrarr`, not yet laid out |
-| `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`). Automatic polarity and the overlap of block ends changed `fw_pred` and `fw_pred_solve` after its layout |
+| own logic of `fw_qr_ctx` (row buffer, operand plans and stages, bank addressing, write back, solve pairs) | `qr_ctx`, not laid out (Known issues) |
+| own logic of `fw_qrarr` (feeder, configuration, theta hold, model window, pair FIFO) | `qrarr`, not laid out (Known issues) |
+| `fw_pred`, `fw_pred_solve`, `fw_pred_rate`, `fw_pred_step`, `fw_booth_csa` | `pred` (`fw_booth_csa` also in `cond`) |
 | own logic of `fw_ddg` (one register of the open frame's zone enables, the register slice of the zone samples, the model read mux) | none |
 
 A hard block is the abstract view (LEF and a timing library per corner) that the flow writes from
@@ -336,7 +340,8 @@ two CORDIC pipelines are one module with different parameters, so synthesis rena
 each block piece to its cell name and gives each instance in `fw_qr_ctx` the cell whose parameters
 it has (`syn/hard_blocks.tcl`). The constraints time the ports of each block like those of any
 other piece. The `qr_ctx` and `qrarr` pieces were set up this way after release 1.0 and have not
-yet completed a layout. Before the hard blocks, `fw_qr_ctx` had no piece because its own logic
+yet completed a layout. The first attempt at `qr_ctx` stopped in the power grid step, because the
+blocks and the piece use the platform's default grid (Known issues). Before the hard blocks, `fw_qr_ctx` had no piece because its own logic
 cannot be laid out without its three pipelines, and with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
 pipelines of 2 iterations, against 158,036 at 24 iterations. Each iteration removed saves about
 3,270 cells over the three pipelines, but the scale and compensation multipliers of the pipelines
@@ -362,18 +367,18 @@ measured, and the piece has not been checked against the four-check rule.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tag` | 1,413 | 1,536 | 0 | 527.9 | 43.0% | 506.5 | 59.1 | 625.6 | 39.3 | 0 | 0 | `make pnr-tag` on 6c64a6b, with the close count of the tagger |
 | `geom_table` | 2,548 | 3,512 | 8 | 6,439.1 | 41.5% | 1,292.1 | 31.9 (138.7 at the macro pins) | 1,614.4 | 24.5 (24.7 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 9c080a3 with the 30 ps hold margin of `syn/Makefile`. With the default margin on aeb2d2e it missed BC hold by 1.9 ps at a register-file write-address pin (3,218 cells after layout, WC setup 1,289.5 ps, WC hold 15.8 ps, 78.8 ps at the macro pins, BC setup 1,614.2 ps) |
-| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 612.5 | 90.1 | 1,133.5 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11) |
+| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 209.6 | 90.1 | 436.2 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), timed with the budgets of 8a87650 by `make -C syn retime-qr_sched` (its `i_theta_take` and `i_pair_pop` budgets moved with the theta return and pair splits of `fw_qrarr`). With the budgets of its layout: WC setup 612.5 ps, BC setup 1,133.5 ps |
 | `ingress` | 4,229 | 4,688 | 0 | 3,379.2 | 21.7% | 534.1 | 25.3 | 662.1 | 18.6 | 0 | 0 | `make pnr-ingress` on 6c64a6b, with the close flags of the beats to the tagger |
 | `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | not measured | not measured | 24.4 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
 | `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
-| `csr` | 24,873 | 26,414 | 0 | 8,536.6 | 42.7% | 478.6 | not measured | not measured | 34.1 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-csr` on 5db173b. The automatic polarity registers changed the unit later, and it has not been laid out again |
-| `qr_taps` | 5,574 | 5,969 | 8 | 7,348.8 | 41.0% | 589.6 | 56.0 (77.5 at the macro pins) | 1,347.8 | 8.8 (8.8 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 963f2fd, with the fetch of every step and the frame slots of the overlap of block ends |
-| `pred` | 43,455 | 43,791 | 12 | 22,237.1 | 40.8% | 71.1 | not measured | not measured | 18.5 (18.5 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-pred` on f4bcbff with its budgets as on a4a0bd7, also by `make -C syn retime-pred` on c0e23aa (the frame polarity vector of automatic polarity changed the unit later, and it has not been laid out again) |
-| `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | not measured | not measured | 11.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-codacc` on 5db173b (no change to `fw_codacc` since) |
-| `trace` | 32,131 | 31,673 | 10 | 17,891.2 | 41.0% | 697.4 | not measured | not measured | 5.7 (5.7 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-trace` on 5db173b. The polarity bits of the record changed the unit later, and it has not been laid out again |
-| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | not measured | not measured | 7.7 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-cordic_vec` with the layout scripts of e3bc583 on the sources of d1345a6 (no change to `fw_qr_cordic` since), as the hard block. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC +47.3 ps, BC +9.2 ps |
-| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | not measured | not measured | 6.9 | 0 | 0 | Old two-check report (WC setup and BC hold only). The same run as `cordic_vec`, as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC +239.5 ps, BC +12.7 ps |
-| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 867.7 | 81.7 | 1,209.9 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block |
+| `csr` | 26,045 | 27,804 | 0 | 8,899.6 | 43.0% | 193.6 | 43.6 | 254.6 | 27.4 | 0 | 0 | `make pnr-csr` on 8a87650 (no change to `fw_csr` or its budgets since), with the automatic polarity registers and the host take budget of 6a385ea. The worst path of all four checks is `i_host_push_taken` into the host push valid |
+| `qr_taps` | 5,317 | 5,880 | 8 | 7,293.3 | 41.1% | 226.1 | 45.4 (115.5 at the macro pins) | 354.8 | 26.2 (26.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 81a65ae, with the registered fetch pick, the port budgets of its own section of `syn/constraint.sdc` and the 30 ps hold margin of `syn/Makefile` (only a comment of `fw_qr_taps` changed since, and none of its budgets). The first attempt, on c64f103 with the default margin and the budgets of that commit, missed WC setup by 3.1 ps (`i_clear_ctx` to `fill_r`, 205.8 ps with the budgets of 8a87650) and BC hold by 0.5 ps at a read-address pin of a history register file |
+| `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
+| `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
+| `trace` | 35,054 | 34,171 | 10 | 18,924.1 | 40.8% | 701.0 | 32.7 (90.5 at the macro pins) | 891.9 | 14.4 (14.4 at the macro pins) | 0 | 0 | `make pnr-trace` on 8a87650 (no change to `fw_trace` or its budgets since), with the polarity bits of the record |
+| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | 4.0 | 126.7 | 7.7 | 0 | 0 | `make pnr-cordic_vec` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. The worst WC setup path is the flop of `o_dir` to its port. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC setup 47.3 ps, BC hold 9.2 ps |
+| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | 2.7 | 1,010.4 | 6.9 | 0 | 0 | `make pnr-cordic_rot` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC setup 239.5 ps, BC hold 12.7 ps |
+| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 248.9 | 81.7 | 448.7 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block, timed with the budgets of 8a87650 by `make -C syn retime-qr_sched4`. With the budgets of its layout: WC setup 867.7 ps, BC setup 1,209.9 ps |
 | `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | not measured | not measured | 15.6 (37.6 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
 | `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
@@ -389,12 +394,12 @@ only constants or unread outputs at its ports would remove.
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 55,788 | 55,342 | 6, 16 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 9e89e08 and `VARIANT=1` on a4b3541, with automatic polarity. Before it, 55,824 and 45,593 (14 macros) on d1345a6 by the same target. The clinical build holds none of the polarity logic |
-| `fw_qrarr` | 186,989 | 203,505 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 5db173b, total-body on cb6244b (since then the array gained the CORDIC iteration count parameter, at its default, and a bound check) |
-| `fw_pred` | 38,517 | 43,455 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b, and the synthesis step of `make pnr-pred` on f4bcbff for the total-body variant |
+| `fw_qrarr` | 193,071 | 217,194 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 6a385ea (WC setup WNS +226.9 ps), total-body on c686c22 (+211.7 ps) |
+| `fw_pred` | 38,517 | 45,841 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b (before the frame-sample input register), and `make -C syn synth-unit UNIT=fw_pred VARIANT=1` on 6a385ea, the same count as the synthesis step of `make pnr-pred` on 3a45c2a |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
 | `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
-| `fw_csr` | 24,794 | 24,873 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0/1` on ded51b7 |
+| `fw_csr` | 24,794 | 26,045 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0` on ded51b7, and `VARIANT=1` on 6a385ea with the automatic polarity registers |
 
 Reduced sizes and submodules in the total-body variant, from `make -C syn synth-unit` with `PARAMS`:
 `fw_codacc` at 4 zones 26,892 cells, `fw_geom` at one lane 52,334 cells (12 macros), `fw_geom_shift`
@@ -452,7 +457,7 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on 83e2ef4 and the suites named there. The commits after it change
+table, in the `.ci/run` on c686c22 and the suites named there. The commits after it change
 documents only. Release 1.1 is not yet marked,
 because the units that these changes touched have not all been laid out again and the full block
 has not been synthesized or run at gate level since (Known issues).
@@ -463,7 +468,8 @@ has not been synthesized or run at gate level since (Known issues).
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
 | layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
 | marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
-| overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). The new fetch pick misses 450 MHz in synthesis of `fw_qrarr` by 1,024 ps (Known issues) | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`) |
+| overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The next operand fetch is picked a cycle ahead (oldest open frame slot, then the lowest marked context in it) and checked again at its start. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). Timing of the array under Known issues | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`, `test_full_take_at_fetch_start`) |
+| leaving host-sample mode | a context whose `HOST_SAMPLE` bit a model commit clears drops the frame-path items that reached it before its next host sample and runs those after it on the frame path once it has taken the group, and a context that is no longer host-sample gives no fresh flag for a frame of which it has no record (Fireweed-DDG interface, Samples and Model group) | `dv/unit/qrarr` (`test_host_sample_off_old_frame`, `test_host_sample_off_item_before_push`, `test_fresh_flag_full_reset`) |
 | clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
@@ -488,14 +494,16 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   `cond_polarity::test_polarity_latency_every_rate` fails and is listed in `dv/known_failures.txt`.
   Taking a zone every two cycles would need two more sets of Booth rows, which the cell count
   above does not allow.
-- Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress` and
-  `fw_qr_taps` have been laid out again and pass the four checks of Layout. `fw_csr` and `fw_trace`
-  (automatic polarity) and `fw_pred` with `fw_pred_solve` (automatic polarity and the overlap of block ends)
-  have not, the own logic of `fw_qrarr` has no completed layout, and the full block has not been
-  synthesized or run at gate level since (Layout, sign-off table). A change of `POL_CTRL.AUTO` resets the model contexts of the
-  zone like a change of `POLARITY`, although the model fits the zone signal before polarity.
-- `fw_pred` is 43,455 cells in the total-body variant (`make pnr-pred` on f4bcbff) against its
-  budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
+- Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress`,
+  `fw_qr_taps`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been laid out again and
+  pass the four checks of Layout. The own logic of `fw_qrarr` has no layout (it changed with the
+  overlap of block ends, the registered fetch pick and the host-sample mends), and the full block
+  has not been synthesized or run at gate level since (Layout, sign-off table). A change of
+  `POL_CTRL.AUTO` resets the model contexts of the zone like a change of `POLARITY`, although the
+  model fits the zone signal before polarity.
+- `fw_pred` is 45,841 cells in the total-body variant (the synthesis step of `make pnr-pred` on
+  3a45c2a, 43,455 on f4bcbff before the frame-sample input register of the overlap of block ends)
+  against its budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
   cells, then the four taps of one step on one shared Booth tree). `fw_pred_step` alone is 23,931
   cells with about 1,500 flops, so most of it is the tree of four exact 32 x 25 products.
 - `fw_cond` is 45,593 cells in the total-body variant against its budget of 40,000 (55,824 in
@@ -513,29 +521,51 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   While an offered frame holds back the full theta take of a host-sample context, the theta return
   of every other context waits as well (one theta register), which no test measures.
   `test_host_sample_off_old_frame` reaches its case (CR-44) only in the total-body variant.
-- The overlap of block ends misses 450 MHz. `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on
-  83e2ef4 gives 216,635 cells (26 macros), WC setup WNS -1,024.0 ps and TNS -124,482.7 ps before
-  placement, and BC hold WNS -1.5 ps at 3 endpoints. The worst paths run from
-  `i_pred_half_busy` through the open slots and the serial pick of the oldest marked context in
-  `fw_qr_taps`, then through `o_fetch_ctx` and the configuration multiplexers of `fw_qrarr`, back
-  into the fetch registers of `fw_qr_taps` (`o_marked`, `fetch_half_r`, `fetch_taps_r`). The
-  `qr_taps` layout passes because its port budgets predate the change and split this loop. The
-  mend still to be made is to pick the oldest slot with a marked and open context first and then
-  one context within it, and to register the pick, which a fetch of 4n cycles can afford.
+- A context that leaves host-sample mode at a model commit drops its parked frame-path items that
+  arrived before the host sample taken after the commit, and runs those that arrived after it on
+  the frame path once it has taken the group (design review CR-46 to CR-48). The unit tests
+  `test_host_sample_off_old_frame` and `test_host_sample_off_item_before_push` drive both orders,
+  but no test parks an item in the cycle of that host sample, and none takes a host sample that
+  does not end the block while such items wait. The unit bench does not check the fresh bit of
+  such a context in the frame in which it leaves host-sample mode, because its model takes the
+  flags when the frame's last item arrives, before the block-ending sample. A host sample taken in
+  the cycle of a commit counts as before the commit in the RTL and after it in the unit bench
+  model; whether a test can reach that cycle was not checked.
+- The array's own logic meets 450 MHz only in unit synthesis, before placement:
+  `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on c686c22 gives 217,194 cells (26 macros), WC
+  setup WNS +211.7 ps (`i_theta` to `o_theta_ready`) and BC hold WNS -1.5 ps at 3 register-file pins,
+  which the hold repair of a layout would have to close. The overlap of
+  block ends first missed by 1,024 ps (216,635 cells on 83e2ef4), on a loop from the busy halves of
+  `fw_pred` through the serial pick of the next operand fetch in `fw_qr_taps` and the configuration
+  multiplexers of `fw_qrarr` back into the fetch registers. The pick is now registered (oldest open
+  slot, then the lowest marked context in it) and checked again at the start, and the port budgets
+  of the theta return, pair, host take and busy halves were split anew from the netlists of the
+  units on both sides (`syn/constraint.sdc`), which gave -209.9 ps and then +216.7 ps on c69a833.
+  Without a layout of `qrarr` (below), the placed and routed slack of these paths is not known.
+  The fetch start waits in every cycle in which a full theta take of the picked context may be
+  taken, also while a pinned frame holds that take back, and no test measures what that costs.
 - The proofs of `fw_tag` assume that the tagger never owes more than 1 + LANES closes, which the
   frame limit of `fw_ingress` gives and which simulation checks (`owed_bounded` of `fw_tag`,
   `frames_bounded` of `fw_ingress`) but no proof of the two units together.
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out yet. The `qr_ctx` and `qrarr`
-  pieces with their hard blocks are defined, the two CORDIC blocks and `qr_sched4` pass, and
-  `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout (Layout), so those paths are still
-  timed only in synthesis. The hold of `gate` at its register-file write-data pins, driven
-  straight from flops, closed only with a 30 ps margin in the flow's hold repair. The detailed
-  router of the flow needs about 9 GB for 25,000 cells (`csr`) and 16 to 18 GB for 45,000 cells
-  with register-file macros (`cond`, `pred`, `geom`), so on this 24 GB machine one large piece
-  routes at a time.
+- The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out, so those paths are timed only
+  in synthesis. The first attempt at `qr_ctx`, on 3a45c2a with the `cordic_vec` and `cordic_rot`
+  blocks of that commit, stopped in the power grid step of the floorplan: `[ERROR PDN-0006] VSS on
+  M6 is blocked by obstructions on M7 for g_cordic[1].u_cordic`. The blocks are laid out with the
+  platform's default grid, whose power pins are M6 straps under an obstruction of every layer up to
+  M7, and the piece uses the same grid. The platform also has a grid for a block (power pins on M5)
+  and one for a design holding such blocks (rings on M5 and M6, connected to the blocks on M5 and
+  M6), which the flow picks from its own `BLOCKS` variable and not from `HARD_BLOCKS`. Laying out the
+  blocks and `qr_ctx` with those two grids is the next step and was not tried: it needs the two
+  CORDIC blocks again (37 and 33 minutes) before `qr_ctx`, and then `qr_taps4` and `qrarr`. The
+  `qr_taps4` block is 35,472 cells after synthesis at 4 contexts, because its regressor history
+  falls under the register-file threshold and is held in flops, and its detailed router took 11 GB.
+  The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
+  flops closed only with a 30 ps margin in the flow's hold repair. The detailed router of the flow
+  needs about 10 GB for 25,000 cells and 15 to 17 GB for 40,000 to 46,000 cells (`cordic_rot`
+  14.8 GB, `pred` 17.0 GB), so on this 24 GB machine one large piece routes at a time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
@@ -602,40 +632,19 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   own AXI4 write slave, because the package's `AxiSlave` needs ID signals that `m_axi` does not have
   and can only answer SLVERR.
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
-  margin for the wire, from the routed layout of the neighbour where that takes more, and for the
-  ports to `fw_qrarr` from the clinical netlist of the array. A path split between two units is
-  timed only as two halves, one in each unit's layout, and no layout times the whole of it. The
-  budgets last changed on 85124c0, after most pieces were routed. The routed pieces in the table
-  below were timed again with those budgets by `syn/retime.tcl` of 821fd76 (the script of `make -C
-  syn retime-<piece>`) on the routed database of `make pnr-<piece>` on 5db173b, without a new
-  layout. `ingress` and `qr_sched` were laid out again, and both were checked before placement
-  too. `div` was laid out again on d1345a6 with those budgets and passes (Layout). `tag`, `geom_table` and `cordic_vec` have no changed budget and
-  were not run again. No changed port misses its budget. These runs read the WC setup and BC hold
-  slacks only, as the retime target did then, and none of them was repeated with its four checks. Before placement,
-  the slack of a port is the period less its budget and the share that `ports.rpt` gives.
-
-  | piece | run | WC setup WNS (ps) | BC hold WNS (ps) | ports whose budget differs from that of the layout, worst WC setup slack (ps) |
-  | --- | --- | --- | --- | --- |
-  | `ingress` | `make -C syn pnr-ingress` on 84b91c5 (its budgets as on 85124c0), ports from `make -C syn retime-ingress` on 821fd76 | 525.9 | 25.6 | `o_geom_valid` 1,583.4, `o_geom_lanes` 1,756.0 |
-  | `qr_sched` | `make -C syn pnr-qr_sched` on 19cf2fe (its budgets as on 85124c0), ports from `make -C syn retime-qr_sched` on c29c08b | 612.5 | 44.4 | `i_pair_pop` 1,167.6 |
-  | `qr_sched` | `make -C syn synth-unit UNIT=fw_qr_sched VARIANT=1 PARAMS="CONTEXTS 16 PAIR_SLOTS 4 ORDER_MAX 8 RET_LATENCY 32"` on 85124c0, before placement | 931.2 | 27.3 | `i_pair_pop` 1,204.6 |
-  | `ingress` | `make -C syn synth-unit UNIT=fw_ingress VARIANT=1` on 84b91c5 (its budgets as on 85124c0), before placement | 616.9 | 14.5 | `o_geom_valid` 1,604.0, `o_geom_lanes` 1,813.3 |
-  | `div` | `make -C syn synth-unit UNIT=fw_div VARIANT=1` on 85124c0, before placement | 762.9 | 23.1 | `i_solve_res_credit` 1,500.1, `o_cod_res_valid` 1,255.3 |
-  | `trace` | re-timed | 697.4 | 5.7 | `i_cod_valid` 1,272.5, `i_cod_res` 1,771.6, `i_cod_side` 1,634.2 |
-  | `csr` | re-timed | 478.6 | 34.1 | `o_frame_cfg` 717.5, `i_host_push_taken` 856.1 |
-  | `gate` | re-timed, routed by `make pnr-gate` on 5db173b with the default hold margin | 411.6 | -0.3 (at a register-file pin) | `i_pred` 1,614.2 |
-  | `gate` | laid out again with the 30 ps hold margin, ports from `make -C syn retime-gate` on 9b58bf1 | 408.9 | 11.1 | `i_pred` 1,601.0 |
-  | `pred` | re-timed, routed by `make pnr-pred` on 5db173b, before its new layout | 39.7 | 15.1 | `i_theta_ready` 39.7, `i_frame_ready` 349.8 |
-  | `pred` | laid out again by `make pnr-pred` on f4bcbff, ports from `make -C syn retime-pred` on c0e23aa | 71.1 | 18.5 | `i_theta_ready` 71.1, `i_frame_ready` 362.3 |
-  | `cond` | re-timed | 463.0 | 8.3 | `i_zone_ready` 463.0 |
-  | `geom` | `make -C syn retime-geom` on 719fb56, routed by `make pnr-geom` on 5db173b | 454.7 | 15.6 | `i_valid` 1,254.4, `o_lanes` 1,462.4, `o_valid` 1,814.8 |
-  | `codacc` | re-timed | 680.0 | 11.7 | none |
-  | `qr_taps` | re-timed | 1,104.5 | 8.2 | none |
-
-  The first routed `gate` missed hold at the fast corner by 0.3 ps at a write data pin of a
-  register-file macro of its histogram, which no port budget touches. The share that
-  `fw_trace` takes behind the result valid of `fw_div` (677 ps) was measured on the routed
-  `trace`, because `fw_trace` had no unit netlist with port figures.
+  margin for the wire, and from the routed layout of the neighbour where that takes more. A path
+  split between two units is timed only as two halves, one in each unit's layout, and no layout
+  times the whole of it. The budgets last changed on 6a385ea: the busy halves, theta return, pair
+  and host take ports of `fw_qrarr` were split anew from the total-body netlists of `fw_pred` and
+  `fw_csr` and of the array, `fw_qr_taps` got a section of its own, and the `fw_qr_sched` budgets
+  followed. Of the routed pieces whose budgets changed then, `pred`, `qr_sched` and `qr_sched4`
+  were timed again on their routed databases (`make -C syn retime-<piece>`) and pass the four
+  checks, and `qr_taps` and `csr` were laid out again (Layout). The budgets of every other piece are
+  those of its layout. The `fw_qr_taps` budgets are the arrival times in the flattened array netlist
+  less the unit's own share, since that netlist keeps no net at the unit's boundary, so they are
+  estimates. One split does not add up: `fw_div` keeps 1,572 ps for `o_solve_ready` (an output
+  budget of 650 ps), while `fw_pred` takes the same signal at 500 ps (467 ps in the netlist of
+  `fw_div`), so the layout of `div` checks a looser bound than the one `pred` relies on.
 - Some RTL is written more than once where one package function or module could serve: the
   saturation to `SAMPLE_W` (`sat_diff` and `sat_output` of `fw_cond_zone`, `sat_sample` of
   `fw_pred_step`, `sat_combined` of `fw_pkg`), the bit counts of `fw_gate`, `fw_pred_rate` and
@@ -650,9 +659,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on 83e2ef4 (lint, elab, 19 formal tasks, 48 mutant rows, test at three
-  stimulus seeds and coverage) passed in 1,132 s (19 minutes) with an empty HOME on this 8-core
-  machine, with one synthesis at low priority beside it (1,820 s on 963f2fd with a layout and a
-  synthesis beside it). It has not been timed on an idle machine. Its `make test` alone took
-  1,089 s with 6 jobs, past the ten minutes that lint, test and elab should take together. Most
-  of it is the Python side of the testbench in the long top-level tests.
+- The last `.ci/run` on c686c22 (lint, elab, 19 formal tasks, 48 mutant rows, test at three
+  stimulus seeds and coverage) passed in 1,289 s (21 minutes) with an empty HOME on this 8-core
+  machine, with two layouts and one synthesis beside it. It has not been timed on an idle machine.
+  Its `make test` alone took 1,247 s with 6 jobs, past the ten minutes that lint, test and elab
+  should take together. Most of it is the Python side of the testbench in the long top-level tests.
