@@ -306,7 +306,7 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `ingress` | `fw_ingress`, VARIANT 1 | whole unit |
 | `trace` | `fw_trace`, VARIANT 1 | whole unit |
 | `gate` | `fw_gate` | whole unit, which has no variant |
-| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It was laid out with the default 200 ps on every port, and its own budgets were set afterwards (3e7afae). |
+| `geom` | `fw_geom`, VARIANT 1, LANES 1, NEWTON_STEPS 1 | one lane of two and one Newton step of two in its reciprocal square root (43,277 cells after synthesis against 103,606). The lanes are identical, and so are the Newton steps. It holds the TOF shift of its lane, the ring and transaxial tables at two reads each, and the zone compares and select at 16 zones. It is laid out with its own budgets, set on 3e7afae. |
 | `cond` | `fw_cond`, VARIANT 1 | whole unit at 55,342 cells after synthesis with automatic polarity (45,593 before it), past the 40,000 cells of a piece, because no allowed reduction makes it smaller. A reduced zone count moves its register files into flops and makes it larger (85,304 cells at 8 zones before the Booth products), and most of the unit is its own configuration copies, FIFOs and the polarity statistics, which no submodule piece would hold. It was laid out with its current budgets. |
 | `pred` | `fw_pred`, VARIANT 1 | whole unit at 45,841 cells after synthesis, past the 40,000 cells of a piece. Every context goes through one product datapath, so a smaller context count would shrink only its register files, not its logic. Its worst WC setup path with the budgets of its layout starts at `i_theta_ready`, on the theta return loop through `fw_qrarr`. |
 
@@ -359,9 +359,7 @@ the zone samples and a multiplexer between the units.
 
 Results of the runs that completed, from `make pnr-<piece> PNR_BUILD=<folder>` on the commit
 named. Cells after layout leave out tap, filler and decap cells, and utilization is that of the
-standard cells and macros in the core. A row marked as the old two-check report was measured when
-the report read only the WC setup and BC hold slacks. Its WC hold and BC setup slacks were not
-measured, and the piece has not been checked against the four-check rule.
+standard cells and macros in the core.
 
 | piece | cells after synthesis | cells after layout | macros | core area (um2) | utilization | WC setup WNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS (ps) | router DRC violations | unrouted nets | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -369,7 +367,7 @@ measured, and the piece has not been checked against the four-check rule.
 | `geom_table` | 2,548 | 3,512 | 8 | 6,439.1 | 41.5% | 1,292.1 | 31.9 (138.7 at the macro pins) | 1,614.4 | 24.5 (24.7 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 9c080a3 with the 30 ps hold margin of `syn/Makefile`. With the default margin on aeb2d2e it missed BC hold by 1.9 ps at a register-file write-address pin (3,218 cells after layout, WC setup 1,289.5 ps, WC hold 15.8 ps, 78.8 ps at the macro pins, BC setup 1,614.2 ps) |
 | `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 209.6 | 90.1 | 436.2 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), timed with the budgets of 8a87650 by `make -C syn retime-qr_sched` (its `i_theta_take` and `i_pair_pop` budgets moved with the theta return and pair splits of `fw_qrarr`). With the budgets of its layout: WC setup 612.5 ps, BC setup 1,133.5 ps |
 | `ingress` | 4,229 | 4,688 | 0 | 3,379.2 | 21.7% | 534.1 | 25.3 | 662.1 | 18.6 | 0 | 0 | `make pnr-ingress` on 6c64a6b, with the close flags of the beats to the tagger |
-| `div` | 26,746 | 27,615 | 0 | 11,495.5 | 42.2% | 602.4 | not measured | not measured | 24.4 | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-div` on d1345a6, with its current budgets (no change to `fw_div` or its constraints since) |
+| `div` | 26,746 | 27,609 | 0 | 11,495.5 | 42.2% | 460.2 | 27.6 | 793.3 | 19.1 | 0 | 0 | `make pnr-div` on 8a87650 (no change to `fw_div` or its budgets since). The worst setup path at both corners is the reset into `o_cod_res_valid` |
 | `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
 | `csr` | 26,045 | 27,804 | 0 | 8,899.6 | 43.0% | 193.6 | 43.6 | 254.6 | 27.4 | 0 | 0 | `make pnr-csr` on 8a87650 (no change to `fw_csr` or its budgets since), with the automatic polarity registers and the host take budget of 6a385ea. The worst path of all four checks is `i_host_push_taken` into the host push valid |
 | `qr_taps` | 5,317 | 5,880 | 8 | 7,293.3 | 41.1% | 226.1 | 45.4 (115.5 at the macro pins) | 354.8 | 26.2 (26.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 81a65ae, with the registered fetch pick, the port budgets of its own section of `syn/constraint.sdc` and the 30 ps hold margin of `syn/Makefile` (only a comment of `fw_qr_taps` changed since, and none of its budgets). The first attempt, on c64f103 with the default margin and the budgets of that commit, missed WC setup by 3.1 ps (`i_clear_ctx` to `fill_r`, 205.8 ps with the budgets of 8a87650) and BC hold by 0.5 ps at a read-address pin of a history register file |
@@ -379,7 +377,7 @@ measured, and the piece has not been checked against the four-check rule.
 | `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | 4.0 | 126.7 | 7.7 | 0 | 0 | `make pnr-cordic_vec` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. The worst WC setup path is the flop of `o_dir` to its port. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC setup 47.3 ps, BC hold 9.2 ps |
 | `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | 2.7 | 1,010.4 | 6.9 | 0 | 0 | `make pnr-cordic_rot` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC setup 239.5 ps, BC hold 12.7 ps |
 | `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 248.9 | 81.7 | 448.7 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block, timed with the budgets of 8a87650 by `make -C syn retime-qr_sched4`. With the budgets of its layout: WC setup 867.7 ps, BC setup 1,209.9 ps |
-| `geom` | 43,277 | 43,334 | 12 | 23,893.4 | 40.9% | 454.7 | not measured | not measured | 15.6 (37.6 at the macro pins) | 0 | 0 | Old two-check report (WC setup and BC hold only). `make pnr-geom` on 5db173b (no change to `fw_geom` since), with its budgets as on 3e7afae by `make -C syn retime-geom` on 719fb56 |
+| `geom` | 43,277 | 43,355 | 12 | 23,893.4 | 40.9% | 481.7 | 14.5 (122.4 at the macro pins) | 1,258.2 | 14.4 (18.8 at the macro pins) | 0 | 0 | `make pnr-geom` on 8a87650 (no change to `fw_geom` or its budgets since), with its budgets as set on 3e7afae |
 | `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
 Cells and register-file macros of each unit after synthesis, each unit synthesized alone from
@@ -446,7 +444,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the current budgets), and their WC hold and BC setup slacks were not read. Against the four-check rule of Layout, `tag` and `ingress` (with the close flags of the tagger), `qr_sched4`, `qr_sched`, `cond` and `gate` (with automatic polarity), `geom_table` (with a 30 ps hold margin, after it missed BC hold by 1.9 ps with the default) and `qr_taps` (with the fetch of every step and the frame slots of the overlap of block ends) were laid out again and pass. The other 8 routed pieces (`cordic_vec`, `cordic_rot`, `geom`, `codacc`, `div`, `pred`, `trace`, `csr`) have not been run again, and `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout. The own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (pieces added after release 1.0 are under Layout) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Known issues) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -466,7 +464,7 @@ has not been synthesized or run at gate level since (Known issues).
 | --- | --- | --- |
 | drain rule of the input hold | after a beat that closes two frames, `s_axis.tready` stays low until no frame is in process, so every marker of one-tag frames now leaves within 4,096 cycles (Fireweed-DDG interface, Input hold) | `dv/top/test_drain.py`, `dv/top/test_trace.py`, `dv/unit/ingress` |
 | automatic polarity | total-body variant, as under Features (Fireweed-DDG interface, Automatic polarity) | `dv/top/test_polarity.py`, `dv/top/test_polarity_auto.py`, `dv/unit/cond/test_cond_polarity.py`, `dv/regmap` |
-| layout | `div` on its current budgets and `ingress` after the drain rule, the two CORDIC pipelines again as hard blocks with `qr_sched4`, all passing, and the `qr_ctx` and `qrarr` pieces defined but not yet laid out (Layout) | `make pnr-div`, `make pnr-ingress`, `make pnr-cordic_vec`, `make pnr-cordic_rot`, `make pnr-qr_sched4` |
+| layout | every routed piece laid out again with the four checks, some with a 30 ps hold margin, the `qr_ctx` and `qrarr` pieces defined but not laid out, and `PNR_BLOCKS_READY` to take hard blocks as they are (Layout) | `make pnr-<piece>`, `make -C syn retime-<piece>` |
 | marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
 | overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The next operand fetch is picked a cycle ahead (oldest open frame slot, then the lowest marked context in it) and checked again at its start. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). Timing of the array under Known issues | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`, `test_full_take_at_fetch_start`) |
 | leaving host-sample mode | a context whose `HOST_SAMPLE` bit a model commit clears drops the frame-path items that reached it before its next host sample and runs those after it on the frame path once it has taken the group, and a context that is no longer host-sample gives no fresh flag for a frame of which it has no record (Fireweed-DDG interface, Samples and Model group) | `dv/unit/qrarr` (`test_host_sample_off_old_frame`, `test_host_sample_off_item_before_push`, `test_fresh_flag_full_reset`) |
@@ -644,7 +642,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   less the unit's own share, since that netlist keeps no net at the unit's boundary, so they are
   estimates. One split does not add up: `fw_div` keeps 1,572 ps for `o_solve_ready` (an output
   budget of 650 ps), while `fw_pred` takes the same signal at 500 ps (467 ps in the netlist of
-  `fw_div`), so the layout of `div` checks a looser bound than the one `pred` relies on.
+  `fw_div`), so the layout of `div` checks a looser bound than the one `pred` relies on. The routed
+  `div` reaches `o_solve_ready` after about 446 ps (slack 1,126.3 ps against its 650 ps output
+  budget, `port` line of `make -C syn retime-div` on the layout of 8a87650), within the 500 ps.
 - Some RTL is written more than once where one package function or module could serve: the
   saturation to `SAMPLE_W` (`sat_diff` and `sat_output` of `fw_cond_zone`, `sat_sample` of
   `fw_pred_step`, `sat_combined` of `fw_pkg`), the bit counts of `fw_gate`, `fw_pred_rate` and
