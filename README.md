@@ -180,9 +180,7 @@ are lines of the latency budget in the architecture description.
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
-figures above were read from the logs of the `.ci/run` on 17c2585. In the `.ci/run` on c686c22
-the worst lstsq errors and the norm growth share read the same, and the distances from theta
-were not read again. The prediction test
+figures above were read from the logs of the `.ci/run` on c686c22. The prediction test
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
@@ -198,7 +196,7 @@ array with it, which moved the other total-body figures by up to 202 cycles eith
 description gives the derivation (Frame limit).
 
 Full-block synthesis (`make synth`) on f4bcbff, before placement. The commits up to release 1.0
-(d1345a6) change no RTL, and the drain rule and automatic polarity after it have not been
+(d1345a6) change no RTL, and the changes after it (After release 1.0) have not been
 synthesized with the full block. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
 of the histogram register file of `fw_gate`, a unit that did not change, and the total-body worst
 slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked into.
@@ -209,8 +207,8 @@ slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked int
 | total-body | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
-the laid-out pieces with macros (Layout), the flow's hold repair closes them (on `gate` with a
-30 ps margin). The netlists of f4bcbff pass the start from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
+the laid-out pieces with macros (Layout), the flow's hold repair closes them (on `gate`,
+`geom_table`, `pred` and `qr_taps` with a 30 ps margin). The netlists of f4bcbff pass the start from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
 time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
 
 ## Layout
@@ -250,7 +248,8 @@ gives the worst hold slack at the macro input pins at each corner, and the resul
 beside the worst hold slack of the piece.
 
 Both variants are past 40,000 cells, so the block is laid out unit by unit. A unit whose logic
-differs between the variants is laid out in its total-body variant. A unit past about 40,000
+differs between the variants is laid out in its total-body variant, except the `qr_ctx` and
+`qrarr` pieces, which take the clinical context count of 4. A unit past about 40,000
 cells is laid out as submodules or at a reduced size. A reduced size shrinks repetition only
 (zones, lanes, contexts, identical pipeline stages) and keeps every datapath at its full width,
 so every distinct path between two flops of the full design is laid out in some piece. The size
@@ -369,7 +368,7 @@ standard cells and macros in the core.
 | `ingress` | 4,229 | 4,688 | 0 | 3,379.2 | 21.7% | 534.1 | 25.3 | 662.1 | 18.6 | 0 | 0 | `make pnr-ingress` on 6c64a6b, with the close flags of the beats to the tagger |
 | `div` | 26,746 | 27,609 | 0 | 11,495.5 | 42.2% | 460.2 | 27.6 | 793.3 | 19.1 | 0 | 0 | `make pnr-div` on 8a87650 (no change to `fw_div` or its budgets since). The worst setup path at both corners is the reset into `o_cod_res_valid` |
 | `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
-| `csr` | 26,045 | 27,804 | 0 | 8,899.6 | 43.0% | 193.6 | 43.6 | 254.6 | 27.4 | 0 | 0 | `make pnr-csr` on 8a87650 (no change to `fw_csr` or its budgets since), with the automatic polarity registers and the host take budget of 6a385ea. The worst path of all four checks is `i_host_push_taken` into the host push valid |
+| `csr` | 26,045 | 27,804 | 0 | 8,899.6 | 43.0% | 193.6 | 43.6 | 254.6 | 27.4 | 0 | 0 | `make pnr-csr` on 8a87650 (no change to `fw_csr` or its budgets since), with the automatic polarity registers and the host take budget of df5e9bd. The worst path of all four checks is `i_host_push_taken` into the host push valid |
 | `qr_taps` | 5,317 | 5,880 | 8 | 7,293.3 | 41.1% | 226.1 | 45.4 (115.5 at the macro pins) | 354.8 | 26.2 (26.2 at the macro pins) | 0 | 0 | `make pnr-qr_taps` on 81a65ae, with the registered fetch pick, the port budgets of its own section of `syn/constraint.sdc` and the 30 ps hold margin of `syn/Makefile` (only a comment of `fw_qr_taps` changed since, and none of its budgets). The first attempt, on c64f103 with the default margin and the budgets of that commit, missed WC setup by 3.1 ps (`i_clear_ctx` to `fill_r`, 205.8 ps with the budgets of 8a87650) and BC hold by 0.5 ps at a read-address pin of a history register file |
 | `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
@@ -447,7 +446,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Known issues) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
-The first six are the last `.ci/run`, on an 8-core machine loaded by one layout, in 40 minutes.
+The first six are the `.ci/run` on 17c2585, on an 8-core machine loaded by one layout, in 40 minutes.
 The commits after 17c2585 change the layout constraints and scripts, the documents and one log
 line of `test_model_blocks.py` (the suites `top_model_clinical` and `top_model_total_body` were run
 again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
@@ -472,7 +471,7 @@ has not been synthesized or run at gate level since (Known issues).
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
 | layout checks at both corners | `make pnr` reads and checks setup and hold at the slow and the fast corner, and the register-file macros are timed with their typical-corner library in both (Layout) | `make pnr-<piece>` |
-| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,665 s on 62e4f9b with an empty HOME, on this 8-core machine while one layout ran beside it (2,147 s on 5434c29 with a larger layout beside it), against 37 minutes in series on d1345a6 on an idle machine, so within the half hour aimed at even with the layout beside it. The time on an idle machine was not measured | `.ci/run` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,289 s on c686c22 with an empty HOME, on this 8-core machine while two layouts and one synthesis ran beside it, against 37 minutes in series on d1345a6 on an idle machine, so within the half hour aimed at even with that load beside it. The time on an idle machine was not measured | `.ci/run` |
 
 ## Known issues
 
@@ -538,7 +537,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   multiplexers of `fw_qrarr` back into the fetch registers. The pick is now registered (oldest open
   slot, then the lowest marked context in it) and checked again at the start, and the port budgets
   of the theta return, pair, host take and busy halves were split anew from the netlists of the
-  units on both sides (`syn/constraint.sdc`), which gave -209.9 ps and then +216.7 ps on c69a833.
+  units on both sides (`syn/constraint.sdc`), which gave -209.9 ps with the budgets of 8277a2e and
+  then +216.7 ps with those of df5e9bd, both on the RTL of c69a833.
   Without a layout of `qrarr` (below), the placed and routed slack of these paths is not known.
   The fetch start waits in every cycle in which a full theta take of the picked context may be
   taken, also while a pinned frame holds that take back, and no test measures what that costs.
@@ -632,7 +632,7 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The port budgets of `syn/constraint.sdc` come from unit netlists before placement, with a rounding
   margin for the wire, and from the routed layout of the neighbour where that takes more. A path
   split between two units is timed only as two halves, one in each unit's layout, and no layout
-  times the whole of it. The budgets last changed on 6a385ea: the busy halves, theta return, pair
+  times the whole of it. The budgets last changed from 8277a2e to 6a385ea: the busy halves, theta return, pair
   and host take ports of `fw_qrarr` were split anew from the total-body netlists of `fw_pred` and
   `fw_csr` and of the array, `fw_qr_taps` got a section of its own, and the `fw_qr_sched` budgets
   followed. Of the routed pieces whose budgets changed then, `pred`, `qr_sched` and `qr_sched4`
