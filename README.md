@@ -395,7 +395,7 @@ only constants or unread outputs at its ports would remove.
 | `fw_pred` | 38,517 | 45,841 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b (before the frame-sample input register), and `make -C syn synth-unit UNIT=fw_pred VARIANT=1` on 6a385ea, the same count as the synthesis step of `make pnr-pred` on 3a45c2a |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
-| `fw_trace` | 28,007 | 32,131 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0/1` on cb6244b |
+| `fw_trace` | 28,007 | 35,054 | 2, 10 | `make -C syn synth-unit UNIT=fw_trace VARIANT=0` on cb6244b, and the synthesis step of `make pnr-trace` on 8a87650 for the total-body variant, with the polarity bits of the record (32,131 on cb6244b) |
 | `fw_csr` | 24,794 | 26,045 | 0, 0 | `make -C syn synth-unit UNIT=fw_csr VARIANT=0` on ded51b7, and `VARIANT=1` on 6a385ea with the automatic polarity registers |
 
 Reduced sizes and submodules in the total-body variant, from `make -C syn synth-unit` with `PARAMS`:
@@ -560,10 +560,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   CORDIC blocks again (37 and 33 minutes) before `qr_ctx`, and then `qr_taps4` and `qrarr`. The
   `qr_taps4` block is 35,472 cells after synthesis at 4 contexts, because its regressor history
   falls under the register-file threshold and is held in flops, and its detailed router took 11 GB.
+  In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
+  the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
   flops closed only with a 30 ps margin in the flow's hold repair. The detailed router of the flow
-  needs about 10 GB for 25,000 cells and 15 to 17 GB for 40,000 to 46,000 cells (`cordic_rot`
-  14.8 GB, `pred` 17.0 GB), so on this 24 GB machine one large piece routes at a time.
+  needs about 10 GB for 25,000 cells and 14.8 to 17.0 GB for 41,000 to 46,000 cells
+  (`cordic_rot` 14.8 GB, `geom` 16.4 GB, `pred` 17.0 GB), so on this 24 GB machine one large piece routes at a time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
