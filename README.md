@@ -555,9 +555,14 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   platform's default grid, whose power pins are M6 straps under an obstruction of every layer up to
   M7, and the piece uses the same grid. The platform also has a grid for a block (power pins on M5)
   and one for a design holding such blocks (rings on M5 and M6, connected to the blocks on M5 and
-  M6), which the flow picks from its own `BLOCKS` variable and not from `HARD_BLOCKS`. Laying out the
-  blocks and `qr_ctx` with those two grids is the next step and was not tried: it needs the two
-  CORDIC blocks again (37 and 33 minutes) before `qr_ctx`, and then `qr_taps4` and `qrarr`. The
+  M6), which the flow picks from its own `BLOCKS` variable and not from `HARD_BLOCKS`. A second
+  attempt gave the piece the grid for a design holding blocks on the command line
+  (`PDN_TCL=$FLOW_HOME/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl MACRO_ROWS_HALO_X=2
+  MACRO_ROWS_HALO_Y=2`, nothing of it in `syn/`). Its rings first did not fit the die by 0.671 um
+  in X and 0.528 um in Y, and with `CORE_MARGIN=3` they fit, but the same PDN-0006 error followed,
+  so the blocks themselves need the grid for a block, with their power pins on M5. That needs the
+  two CORDIC blocks laid out again (37 and 33 minutes) before `qr_ctx`, and then `qr_taps4` and
+  `qrarr`, and was not done. The
   `qr_taps4` block is 35,472 cells after synthesis at 4 contexts, because its regressor history
   falls under the register-file threshold and is held in flops, and its detailed router took 11 GB.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
