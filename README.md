@@ -195,21 +195,25 @@ array with it, which moved the other total-body figures by up to 202 cycles eith
 (`test_two_closes_after_block_end` 2,712, 3,252 and 3,793 cycles before). The architecture
 description gives the derivation (Frame limit).
 
-Full-block synthesis (`make synth`) on f4bcbff, before placement. The commits up to release 1.0
-(d1345a6) change no RTL, and the changes after it (After release 1.0) have not been
-synthesized with the full block. Against the run on 5db173b, the clinical worst slack fell from 271.0 ps to 104.0 ps, on a read
-of the histogram register file of `fw_gate`, a unit that did not change, and the total-body worst
-slack rose from 60.5 ps to 170.0 ps. The cause of either move was not looked into.
+Full-block synthesis before placement (`make -C syn synth-<variant>`): the clinical variant on
+7f80393, whose RTL is that of c686c22 (1,378 s with nothing else running), and the total-body
+variant on f4bcbff, before the changes after release 1.0 (After release 1.0), which it has not
+been run with since. The clinical worst paths now lie in the CORDIC pipelines of `fw_qr_ctx`, from
+the register-file read into the scale multiplier (+212.2 ps). On f4bcbff the clinical worst slack
+was 104.0 ps, on a read of the histogram register file of `fw_gate`, 424,885 cells; the cause of
+that move was not looked into.
 
-| variant | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
-| --- | --- | --- | --- | --- | --- | --- |
-| clinical | 424,885 | 31 | 67,394.9 | 104.0 | -1.9 | 144 |
-| total-body | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
+| variant | commit | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| clinical | 7f80393 | 423,381 | 31 | 67,159.3 | 212.2 | -1.9 | 144 |
+| total-body | f4bcbff | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
 the laid-out pieces with macros (Layout), the flow's hold repair closes them (on `gate`,
-`geom_table`, `pred` and `qr_taps` with a 30 ps margin). The netlists of f4bcbff pass the start from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779 cycles, 411 s of Icarus run
-time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
+`geom_table`, `pred` and `qr_taps` with a 30 ps margin). The netlists of f4bcbff pass the start
+from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779
+cycles, 411 s of Icarus run time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
+The clinical netlist of 7f80393 has not been run at gate level.
 
 ## Layout
 
@@ -457,7 +461,7 @@ The changes below came after release 1.0. They are checked by the runs of the Me
 table, in the `.ci/run` on c686c22 and the suites named there. The commits after it change
 documents only. Release 1.1 is not yet marked,
 because the units that these changes touched have not all been laid out again and the full block
-has not been synthesized or run at gate level since (Known issues).
+has been neither synthesized in its total-body variant nor run at gate level since (Known issues).
 
 | change | what it is | tests |
 | --- | --- | --- |
@@ -495,7 +499,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   `fw_qr_taps`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been laid out again and
   pass the four checks of Layout. The own logic of `fw_qrarr` has no layout (it changed with the
   overlap of block ends, the registered fetch pick and the host-sample mends), and the full block
-  has not been synthesized or run at gate level since (Layout, sign-off table). A change of
+  has been synthesized since only in its clinical variant, and not run at gate level (Measured
+  results, sign-off table). A change of
   `POL_CTRL.AUTO` resets the model contexts of the zone like a change of `POLARITY`, although the
   model fits the zone signal before polarity.
 - `fw_pred` is 45,841 cells in the total-body variant (the synthesis step of `make pnr-pred` on
