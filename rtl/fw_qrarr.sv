@@ -190,6 +190,7 @@ module fw_qrarr
   logic        [QR_SLOTS-1:0]                   fetch_open;
   logic                                         head_done;
   logic                                         host_quiet;
+  logic        [ZONES-1:0][QR_SLOT_W-1:0]       host_slot_r;
   logic                                         offer;
   logic        [ZONES-1:0]                      head_fresh;
   logic                                         mframe_take;
@@ -684,6 +685,15 @@ module fw_qrarr
 
   assign o_record = record_r;
 
+  // slot of the latest host sample of each context, the frame it counts for
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_slot_r <= '0;
+    end else if (host_take && tap_start) begin
+      host_slot_r[tap_ctx] <= tap_slot;
+    end
+  end
+
   // slot of every fetch, and whether its bank half may be filled
   always_comb begin
     logic [QR_SLOT_W-1:0] age;
@@ -733,13 +743,19 @@ module fw_qrarr
     end
   end
 
-  // Host-sample contexts make no records, so the hand-over waits for every host-sample row and
-  // solve in flight and takes their current theta.
+  // Host-sample contexts make no records, so the hand-over waits for the host-sample rows and
+  // solves in flight that count for the head slot and takes their current theta. A host sample
+  // counts for the slot it was tagged with, which is never the head slot once that slot has
+  // closed, so the hand-over waits at most for one block end of each host-sample context, begun
+  // before the last item of the head frame was taken. Its rows in the tap unit, marks and
+  // fetches are in head_done with their slots.
   always_comb begin
-    host_quiet = ((solving & ctx_host) == '0);
-    if ((!taps_idle && ctx_host[taps_ctx]) || (row_done && ctx_host[row_ctx])
-        || (tap_start && ctx_host[tap_ctx])) begin
-      host_quiet = 1'b0;
+    host_quiet = 1'b1;
+    for (int c = 0; c < ZONES; c++) begin
+      if (ctx_host[c] && (host_slot_r[c] == head_slot_r)
+          && (solving[c] || (row_done && (row_ctx == CTX_IDX_W'(c))))) begin
+        host_quiet = 1'b0;
+      end
     end
   end
 
