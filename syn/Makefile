@@ -99,15 +99,16 @@ qrarr_BLOCKS := qr_ctx qr_sched4 qr_taps4
 # ingress has 2,235 ports on 4,191 cells, so at the default utilization its die edge is too
 # short to place them
 ingress_UTILIZATION := 20
-# at 40% the detailed router of cordic_rot did not finish its first iteration in three hours
-# (2,567 violations left at 70% of it), so both CORDIC pipelines are laid out at 30% to give the
-# router more tracks a cell
-cordic_vec_UTILIZATION := 30
-cordic_rot_UTILIZATION := 30
-# at 40% the detailed router of qr_taps4, whose regressor history falls under the register-file
-# threshold at 4 contexts and is held in flops, left 9,924 violations after its first pass, so it
-# is laid out at 30% too
-qr_taps4_UTILIZATION := 30
+# At 40% the detailed router of cordic_rot did not finish its first iteration in three hours
+# (2,567 violations left at 70% of it), and at 30% both CORDIC pipelines routed with M2 to M7.
+# As hard blocks they route up to M5 only, two of the six layers fewer, so they are laid out at
+# 22%. At 40% the detailed router of qr_taps4, whose regressor history falls under the
+# register-file threshold at 4 contexts and is held in flops, left 9,924 violations after its
+# first pass with M2 to M7, so as a block it is laid out at 22% too, and qr_sched4 at 30%.
+cordic_vec_UTILIZATION := 22
+cordic_rot_UTILIZATION := 22
+qr_taps4_UTILIZATION := 22
+qr_sched4_UTILIZATION := 30
 # the utilization counts the hard blocks, which take about 90% of the cell and macro area of
 # qr_ctx, so its own cells get the space round them at 60%
 qr_ctx_UTILIZATION := 60
@@ -129,6 +130,20 @@ pred_HOLD_MARGIN := 30
 # straight from a flop, after routing with the default hold repair, so it keeps the same margin
 qr_taps_HOLD_MARGIN := 30
 
+# A hard block routes only up to the layer of its power pins, so that the piece holding it reaches
+# them from the layer above. The CORDIC pipelines, the 4-context scheduler and the 4-context tap
+# unit take the platform's grid for a block (pins on M5) and route up to M5. fw_qr_ctx holds the
+# CORDIC blocks and is a block of qrarr, so it takes the grid of syn/pdn_holder.tcl up to M6 and
+# routes up to M6, and qrarr takes that grid up to M7.
+BLOCK_PDN := $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
+$(foreach piece,cordic_vec cordic_rot qr_sched4 qr_taps4,\
+  $(eval $(piece)_PDN := $(BLOCK_PDN))$(eval $(piece)_MAX_LAYER := M5))
+qr_ctx_PDN := $(CURDIR)/pdn_holder.tcl
+qr_ctx_PDN_TOP := M6
+qr_ctx_MAX_LAYER := M6
+qrarr_PDN := $(CURDIR)/pdn_holder.tcl
+qrarr_PDN_TOP := M7
+
 # A hard block is the abstract of its own piece, built first, in the cell named by _CELL or else
 # by its module. The abstract is written again only after a new layout of the block, since the
 # layout of every piece that holds it depends on its files.
@@ -136,6 +151,8 @@ BLOCK_PIECES := $(sort $(foreach piece,$(PIECES),$($(piece)_BLOCKS)))
 cell_of = $(or $($(1)_CELL),$($(1)_UNIT))
 results_of = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 piece_args = WORK_HOME=$(PNR_BUILD)/$(1) DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$($(1)_PARAMS)" \
+  $(if $($(1)_PDN),PDN_TCL=$($(1)_PDN)) $(if $($(1)_PDN_TOP),FW_PDN_TOP=$($(1)_PDN_TOP)) \
+  $(if $($(1)_MAX_LAYER),MAX_ROUTING_LAYER=$($(1)_MAX_LAYER)) \
   $(if $($(1)_BLOCKS),\
     HARD_BLOCKS="$(foreach block,$($(1)_BLOCKS),$(call results_of,$(block))/$(call cell_of,$(block)))" \
     HARD_BLOCK_MAP="$(foreach block,$($(1)_BLOCKS),{$(call cell_of,$(block)) $($(block)_UNIT) {$($(block)_PARAMS)}})" \
