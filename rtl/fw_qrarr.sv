@@ -193,6 +193,7 @@ module fw_qrarr
   logic        [ZONES-1:0][QR_SLOT_W-1:0]       host_slot_r;
   logic                                         offer;
   logic        [ZONES-1:0]                      head_fresh;
+  logic        [ZONES-1:0]                      reset_now;
   logic                                         mframe_take;
 
   // parked zone items and theta records
@@ -845,8 +846,19 @@ module fw_qrarr
   // Contexts without a record in the slot (host-sample contexts) give their flag at the
   // hand-over, as their samples can count for either frame. A context that has left host-sample
   // mode since has had a full reset, and its samples from then on belong to later frames.
+  // A full reset or full theta take in the offer cycle clears the flag before pinned holds it.
+  always_comb begin
+    reset_now = '0;
+    if (full_start) begin
+      reset_now[full_ctx] = 1'b1;
+    end
+    if (theta_take && theta_full) begin
+      reset_now[theta_ctx] = 1'b1;
+    end
+  end
+
   assign head_fresh = (slot_rec_r[head_slot_r] & slot_fresh_r[head_slot_r])
-      | (~slot_rec_r[head_slot_r] & sampled_r & ctx_host);
+      | (~slot_rec_r[head_slot_r] & sampled_r & ctx_host & ~reset_now);
 
   always_ff @(posedge i_clk) begin
     if (offer) begin
@@ -1228,6 +1240,21 @@ module fw_qrarr
   offer_fresh_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(full_start && pinned[full_ctx]) && !(theta_take && theta_full && pinned[theta_ctx]));
+
+  // a fresh flag given at the hand-over stays backed by the sampled flag while offered
+  logic fresh_lost;
+
+  always_comb begin
+    fresh_lost = 1'b0;
+    for (int c = 0; c < ZONES; c++) begin
+      if (mframe_valid_r && mframe_r.fresh[c] && !slot_rec_r[head_slot_r][c] && !sampled_r[c]) begin
+        fresh_lost = 1'b1;
+      end
+    end
+  end
+
+  offer_fresh_backed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fresh_lost);
 `endif
 
 endmodule
