@@ -1686,3 +1686,184 @@ async def test_full_take_at_fetch_start(dut):
                 f"{2 * group.block_len * ZONES}")
     await bench.compare_state()
     bench.finish("full take at fetch start")
+
+
+
+async def watch_offer(bench, context, state):
+    """Offers, theta takes, full starts and THETA0 loads of one context, and the first cycle,
+    fresh bit and take of every model frame, all at the values the next rising edge samples."""
+    dut = bench.dut
+    inner = dut.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        state["cycle"] += 1
+        now = state["cycle"]
+        if int(inner.offer.value):
+            state["offers"].append((now, int(inner.head_slot_r.value),
+                                    (int(inner.head_fresh.value) >> context) & 1))
+        if int(inner.theta_take.value) and int(inner.theta_ctx.value) == context:
+            state["takes"].append((now, int(inner.theta_full.value)))
+        if int(inner.full_start.value) and int(inner.full_ctx.value) == context:
+            state["starts"].append(now)
+        if int(inner.tap_start.value) and int(inner.host_take.value) \
+                and int(inner.tap_ctx.value) == context:
+            state["pushes"].append((now, int(inner.tap_slot.value)))
+        if int(dut.theta_load_valid.value) and int(dut.theta_load_ctx.value) == context:
+            state["loads"].append(now)
+        if int(dut.mframe_valid.value):
+            number = int(dut.mframe_frame.value)
+            seen = state["frames"].setdefault(number, dict(
+                first=now, fresh=(int(dut.mframe_fresh.value) >> context) & 1, taken=None))
+            if int(dut.mframe_ready.value) and seen["taken"] is None:
+                seen["taken"] = now
+
+
+def offer_state():
+    return dict(cycle=0, offers=[], takes=[], starts=[], pushes=[], loads=[], frames={})
+
+
+async def wait_items(bench):
+    for _ in range(4 * READ_LIMIT):
+        if not bench.zone_queue and bench.zone_current is None:
+            break
+        await bench.cycles(1)
+    await bench.cycles(1)
+
+
+def stale_loads(state, number):
+    """THETA0 loads that fw_pred_solve makes current between the first cycle of a model frame
+    that marks the context fresh and its take, so that the take snapshots THETA0."""
+    frame = state["frames"][number]
+    if not frame["fresh"] or frame["taken"] is None:
+        return []
+    return [c for c in state["loads"] if frame["first"] <= c < frame["taken"]]
+
+
+@cocotb.test()
+async def test_full_take_in_offer_cycle(dut):
+    """Context 0 is host-sample and owes a commit that changes the order and THETA0. One host
+    sample is tagged with the slot of frame 0x21, and the block-end sample after it is pushed
+    once every item of 0x21 has been taken, so it is tagged with the slot after. Frame 0x20 is
+    held at the hand-over until the theta return of that block end is waiting, which is then
+    offered in the cycle in which 0x21 is offered. The take is full. Frame 0x21 carries the
+    operands of the earlier sample, so a fresh flag of 1 with the new THETA0, which
+    fw_pred_solve snapshots when the frame is taken after the load, predicts neither with the
+    theta before the block end nor 0."""
+    bench = await setup(dut, 26)
+    rng = bench.rng
+    inner = dut.dut
+    h = 0
+    group = await host_order2_scan(bench, rng, h, "full take in offer cycle")
+    for _ in range(group.block_len - 2):
+        bench.push(h, sample(rng), 77)
+    await bench.drain()
+    await bench.cycles(400)
+    bench.commit_request = replace(group, order=3, theta0=tuple(v + 1 for v in group.theta0))
+    for _ in range(64):
+        if int(inner.live_r.value):
+            break
+        await bench.cycles(1)
+    assert int(inner.live_r.value), "commit not live"
+
+    state = offer_state()
+    gate_start = []
+
+    def gate(entry):
+        if entry[1] != h:
+            return True
+        if not gate_start:
+            gate_start.append(bench.cycle)
+        # the old RTL offers only after the take, so the return is released after a while
+        return bool(int(inner.offer.value)) or bench.cycle - gate_start[0] > 3000
+
+    cocotb.start_soon(watch_offer(bench, h, state))
+    bench.theta_gate = gate
+    bench.mframe_ready_rate = 0.0
+    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    bench.push(h, sample(rng), 77)
+    while bench.push_queue or bench.push_current is not None:
+        await bench.cycles(1)
+    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    bench.push(h, sample(rng), 77)
+    while not any(e[1] == h for e in bench.theta_queue) and bench.theta_current is None:
+        await bench.cycles(1)
+    await bench.cycles(200)
+
+    # frame 0x20 is taken, then 0x21 is offered and held for 20 cycles
+    bench.mframe_ready_rate = 1.0
+    while 0x20 not in state["frames"] or state["frames"][0x20]["taken"] is None:
+        await RisingEdge(dut.clk)
+    bench.mframe_ready_rate = 0.0
+    while 0x21 not in state["frames"]:
+        await bench.cycles(1)
+    await bench.cycles(20)
+    bench.mframe_ready_rate = 1.0
+    await bench.drain()
+    dut._log.info(f"full take in offer cycle: host rows of context {h} (cycle, slot) "
+                  f"{state['pushes']}, offers {state['offers']}, theta takes {state['takes']}, "
+                  f"THETA0 loads {state['loads']}, frame 0x21 {state['frames'][0x21]}")
+    stale = stale_loads(state, 0x21)
+    bench.check(not stale, f"frame 0x21 marks context {h} fresh and is taken after the THETA0 "
+                           f"load at {stale}: {state['frames'][0x21]}")
+    bench.theta_gate = None
+    await bench.finish_blocks(0x22)
+    await bench.drain()
+    bench.finish("full take in offer cycle")
+
+
+@cocotb.test()
+async def test_idle_full_take_in_offer_cycle(dut):
+    """Context 0 is host-sample, and its block-end host sample is tagged with the slot of
+    frame 0x21, so it is idle with its sampled flag set and its operands in the half of 0x21.
+    Frame 0x20 is held at the hand-over, and a commit with a new THETA0 rises in the cycle in
+    which 0x20 is taken, so the idle context takes it with a full reset in the cycle in which
+    0x21 is offered. A fresh flag of 1 with the new THETA0, which fw_pred_solve snapshots when
+    the frame is taken after the load, predicts neither with the solved theta nor 0."""
+    bench = await setup(dut, 27)
+    rng = bench.rng
+    inner = dut.dut
+    h = 0
+    group = await host_order2_scan(bench, rng, h, "idle full take in offer cycle")
+    for _ in range(group.block_len - 1):
+        bench.push(h, sample(rng), 77)
+    await bench.drain()
+    await bench.cycles(400)
+    state = offer_state()
+    cocotb.start_soon(watch_offer(bench, h, state))
+    bench.mframe_ready_rate = 0.0
+    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    bench.push(h, sample(rng), 77)
+    while bench.push_queue or bench.push_current is not None:
+        await bench.cycles(1)
+    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    while 0x20 not in state["frames"] or bench.theta_queue or bench.theta_current is not None:
+        await bench.cycles(1)
+    await bench.cycles(600)
+    assert int(inner.idle_ctx.value) >> h & 1, f"context {h} not idle after its block end"
+
+    # the take of 0x20 and the commit in one cycle, then 0x21 is held for 20 cycles
+    bench.commit_request = replace(group, theta0=tuple(v + 1 for v in group.theta0))
+    bench.mframe_ready_rate = 1.0
+    while state["frames"][0x20]["taken"] is None:
+        await RisingEdge(dut.clk)
+    bench.mframe_ready_rate = 0.0
+    while 0x21 not in state["frames"]:
+        await bench.cycles(1)
+    await bench.cycles(20)
+    bench.mframe_ready_rate = 1.0
+    await bench.drain()
+    dut._log.info(f"idle full take in offer cycle: host rows of context {h} (cycle, slot) "
+                  f"{state['pushes']}, offers {state['offers']}, full starts {state['starts']}, "
+                  f"THETA0 loads {state['loads']}, frame 0x21 {state['frames'][0x21]}")
+    stale = stale_loads(state, 0x21)
+    bench.check(not stale, f"frame 0x21 marks context {h} fresh and is taken after the THETA0 "
+                           f"load at {stale}: {state['frames'][0x21]}")
+    await bench.finish_blocks(0x22)
+    await bench.drain()
+    bench.finish("idle full take in offer cycle")
+
