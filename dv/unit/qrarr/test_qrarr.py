@@ -1867,3 +1867,114 @@ async def test_idle_full_take_in_offer_cycle(dut):
     await bench.drain()
     bench.finish("idle full take in offer cycle")
 
+
+@cocotb.test()
+async def test_host_load_handover_latency(dut):
+    """Zones 0 and 1 on the frame path at order 8 with blocks of 4, every other context
+    host-sample. The host tries a push every HOST_PERIOD cycles, HOST_RUN tries per context in
+    turn, and a try while a push is pending is refused and counts. Frames of two zone samples
+    follow with at most two frames waiting for their model frame, as under the frame limit,
+    and each hand-over is timed from the last item of its frame."""
+    bench = await setup(dut, 28)
+    rng = bench.rng
+    host = ((1 << ZONES) - 1) & ~0x3
+    run = int(os.environ.get("HOST_RUN", "1"))
+    period = int(os.environ.get("HOST_PERIOD", "6"))
+    frames = int(os.environ.get("HOST_FRAMES", "40"))
+    gap = int(os.environ.get("HOST_GAP", "12"))
+    group = random_group(rng, host_sample=host, order=MAX_ORDER, block_len=4, forget=False)
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish("host load")
+    bench.frame_budget = False
+    bench.held_u = 12345
+    bench.set_host_u(12345)
+    bench.scanning = 1
+    bench.zone_enable = 0x3
+    hosts = [c for c in range(ZONES) if (host >> c) & 1]
+    state = dict(done=False, tries=0, refused=0)
+
+    async def host_load():
+        turn = 0
+        while not state["done"]:
+            await bench.cycles(period)
+            context = hosts[(turn // run) % len(hosts)]
+            turn += 1
+            state["tries"] += 1
+            if bench.push_current is None and not bench.push_queue:
+                bench.push(context, sample(rng), 12345)
+            else:
+                state["refused"] += 1
+
+    # Every host row is followed from its start to the end of its fetch and, at a block end,
+    # to its theta take. No model frame may be offered while a host row of its slot is still
+    # in flight, whatever fw_qrarr keeps of the slot.
+    inner = dut.dut
+    flight = {}
+    misses = []
+    theta_wait = [0] * ZONES
+    longest = [0] * ZONES
+
+    def bit(signal, index, width=1):
+        return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
+    async def follow():
+        while not state["done"]:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            for context, row in list(flight.items()):
+                if not row["done"] and int(inner.row_done.value) \
+                        and int(inner.row_ctx.value) == context:
+                    row["done"] = True
+                if row["done"] and (bit(inner.marked, context) or bit(inner.fetching, context)):
+                    row["marked"] = True
+                if row["done"] and bit(inner.solving, context):
+                    row["solve"] = True
+                if int(inner.theta_take.value) and int(inner.theta_ctx.value) == context:
+                    row["solve"] = False
+                    row["taken"] = True
+                fetched = row["marked"] and not bit(inner.marked, context) \
+                    and not bit(inner.fetching, context)
+                if fetched and not row["solve"] and not (row["done"] and bit(inner.solving,
+                                                                              context)):
+                    del flight[context]
+            if int(inner.offer.value):
+                head = int(inner.head_slot_r.value)
+                for context, row in flight.items():
+                    if row["slot"] == head:
+                        misses.append((bench.cycle, context, dict(row)))
+            waiting = int(inner.wait_theta.value)
+            for context in range(ZONES):
+                if (waiting >> context) & 1:
+                    theta_wait[context] += 1
+                    longest[context] = max(longest[context], theta_wait[context])
+                else:
+                    theta_wait[context] = 0
+            if int(inner.tap_start.value) and int(inner.host_take.value):
+                context = int(inner.tap_ctx.value)
+                flight[context] = dict(slot=int(inner.tap_slot.value), done=False,
+                                       marked=False, solve=False, taken=False)
+
+    cocotb.start_soon(host_load())
+    cocotb.start_soon(follow())
+    await bench.cycles(4000)
+    closed = {}
+    for f in range(frames):
+        while sum(1 for g in closed if g not in bench.mframe_cycle) >= 2:
+            await bench.cycles(1)
+        bench.frame(f, {z: (sample(rng), sample(rng)) for z in range(2)})
+        await wait_items(bench)
+        closed[f] = bench.cycle
+        await bench.cycles(gap)
+    while any(g not in bench.mframe_cycle for g in closed):
+        await bench.cycles(1)
+    state["done"] = True
+    waits = [bench.mframe_cycle[f] - closed[f] for f in range(frames)]
+    dut._log.info(f"host load: {run} per context, a try every {period} cycles, {gap} cycles "
+                  f"between frames, "
+                  f"{state['tries']} tries, {state['refused']} refused, hand-over cycles after "
+                  f"the last item {waits}, max {max(waits)}, longest theta wait of the frame "
+                  f"path {max(longest[:2])} and of host contexts {max(longest[2:])} cycles")
+    bench.check(not misses, f"model frames offered with a host row of their slot in "
+                            f"flight: {misses[:4]}")
+    await bench.drain(limit=200_000)
+    bench.finish("host load")
