@@ -367,6 +367,10 @@ too, which builds faster and suits short runs.
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
      - 1
+   * - ``top_host_load_clinical``, ``top_host_load_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_host_load.py``
+     - 4
    * - ``top_polarity_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_polarity.py``
@@ -1515,6 +1519,69 @@ check the limit only.
        high. The new scan keeps the limit and the drain as above, and every
        word, marker and record equals the model.
      - Reset, Input hold
+
+Host load tests
+---------------
+
+The host load tests keep the host-sample contexts busy behind one-tag frames
+and measure the marker latency of the Tagger. Zones 0 and 1 take their samples
+from the frame path, and every other context is a host-sample context whose
+zone is disabled, so the markers and records do not depend on the frame for
+which a host sample counts. The ring table places ring r at z = 100 + 2r, the
+total-body transaxial table puts the crystals on a circle of radius 400, and
+the zones split the axial range into equal parts. The frame group has
+``MIN_COUNT`` 1, ``FRAME_LEN`` 1, four identity sections and ``GATE_CTRL``
+with 4 gates, ``DELAY`` 7 and ``PRED_EN``. The model group has order 8, blocks
+of 4, ``SIGMA0`` 0x1000 and taps at lags 1, 5, 9, 13, 17, 21, 25 and 32, of
+which ``TAP[2]`` and ``TAP[5]`` take u and ``TAP[1]``, ``TAP[3]``, ``TAP[5]``
+and ``TAP[7]`` are negated. ``HOST_U`` is 12345, and the trace runs with a
+ring of 1,024 slots.
+
+The stream opens a scan and then carries 100 frames back to back, each of ten
+beats of two random events (five events, one to a beat, in the clinical
+variant) and a beat with one tag, with ``m_axis.tready`` high. From the first
+beat on, the host writes ``HOST_Y`` (random) and ``HOST_PUSH`` back to back
+and visits the host-sample contexts in turn. It stops once every marker has
+been presented, or 4,160 cycles after the last closing tag, which is the
+latency limit and a margin of 64 cycles for the write in flight. A marker
+missing at that point fails the test, and the marker is then collected after
+the host has stopped so that its latency is printed.
+
+.. list-table:: ``dv/top/test_host_load.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_latency_host_four_pushes``
+     - Four pushes to each host-sample context in turn. A push refused
+       because the one before is still pending counts as one of the four.
+     - Every marker is presented within 4,096 cycles of the acceptance of its
+       closing tag, and none is missing when the host stops. The largest
+       latency, the late markers and the pushes written, taken and refused
+       are printed. Every host-sample context takes host samples before the
+       last closing tag, two blocks per context on average. The limit and the
+       drain hold at every beat, and every word, marker and record equals the
+       model.
+     - Stream timing, Samples
+   * - ``test_latency_host_one_push``
+     - One push to each host-sample context in turn, taken or refused.
+     - As ``test_latency_host_four_pushes``.
+     - Stream timing, Samples
+   * - ``test_latency_host_one_sample``
+     - One host sample to each host-sample context in turn. A refused push is
+       written again at once until it is taken, so the contexts take their
+       samples in step and end their blocks in the same round of pushes.
+     - As ``test_latency_host_four_pushes``.
+     - Stream timing, Samples
+   * - ``test_latency_host_four_samples``
+     - Four host samples to each host-sample context in turn, each refused
+       push written again at once, so every visit ends a block of the
+       context.
+     - As ``test_latency_host_four_pushes``.
+     - Stream timing, Samples
 
 Geometry tests
 --------------

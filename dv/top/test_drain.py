@@ -190,6 +190,20 @@ class StaggeredBlockEndTest(ShortFrameTest):
     def tag_beat(self, tag):
         return pack_beats([time_tag_word(tag)], self.lanes)
 
+    def random_events(self):
+        # scaled so that a zone is hit as often in the clinical variant as with 16 zones
+        count = 2 * self.event_beats * self.zones // 16
+        rings = self.sizes.rings
+        words = []
+        for _ in range(count):
+            ring_a, ring_b = (int(ring) for ring in self.rng.integers(0, rings, 2))
+            xtal_a, xtal_b = (int(xtal) for xtal in self.rng.integers(0, 1024, 2))
+            words.append(event_word(ring_a, xtal_a, ring_b, xtal_b,
+                                    tof=int(self.rng.integers(-128, 128)),
+                                    gate=int(self.rng.integers(0, 16)),
+                                    reserved=int(self.rng.integers(0, 512))))
+        return words
+
     def marker_latencies(self):
         """(latency, frame, place) of every marker, the latency counted from the cycle in which
         its closing beat was accepted to the cycle in which the marker was first presented.
@@ -232,20 +246,6 @@ class test_latency_staggered_block_ends(StaggeredBlockEndTest):
     seed = 61
     rounds = 12
     event_beats = 10
-
-    def random_events(self):
-        # scaled so that a zone is hit as often in the clinical variant as with 16 zones
-        count = 2 * self.event_beats * self.zones // 16
-        rings = self.sizes.rings
-        words = []
-        for _ in range(count):
-            ring_a, ring_b = (int(ring) for ring in self.rng.integers(0, rings, 2))
-            xtal_a, xtal_b = (int(xtal) for xtal in self.rng.integers(0, 1024, 2))
-            words.append(event_word(ring_a, xtal_a, ring_b, xtal_b,
-                                    tof=int(self.rng.integers(-128, 128)),
-                                    gate=int(self.rng.integers(0, 16)),
-                                    reserved=int(self.rng.integers(0, 512))))
-        return words
 
     async def run(self):
         bench = self.bench
