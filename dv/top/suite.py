@@ -5,7 +5,8 @@ SEEDED = ("stream", "trace", "gating", "counters")
 STIMULUS_SEEDS = (2, 3)
 
 # kinds whose tests live in more than one module, all run from the same build
-MODULES = {"model": ("test_model", "test_model_blocks"), "trace": ("test_trace", "test_drain")}
+MODULES = {"model": ("test_model", "test_model_blocks"), "trace": ("test_trace", "test_drain"),
+           "host_load": ("test_host_ready",)}
 
 KINDS = (
     ("stream", BOTH),
@@ -21,6 +22,7 @@ KINDS = (
     ("polarity", ((1, "total_body"),)),
     ("polarity_auto", ((1, "total_body"),)),
     ("polarity_fields", ((0, "clinical"),)),
+    ("host_load", BOTH),
 )
 
 SUITES = [
