@@ -6,7 +6,7 @@ STIMULUS_SEEDS = (2, 3)
 
 # kinds whose tests live in more than one module, all run from the same build
 MODULES = {"model": ("test_model", "test_model_blocks"), "trace": ("test_trace", "test_drain"),
-           "host_load": ("test_host_load",)}
+           "host_load": ("test_host_load", "test_host_ready")}
 
 KINDS = (
     ("stream", BOTH),
