@@ -470,12 +470,26 @@ closed two frames. The QR array takes the zone samples of the frames in
 process as they arrive and runs their updates and block ends side by side, and
 only the operand fetch and the prediction follow frame order (see Frame
 slots). With ``BLOCK_LEN`` at least 4 the three frames end the blocks of
-disjoint sets of contexts, so together they carry at most the work of one
-block end of every context, about 1,900 cycles on rotation pipeline A, however
-the block ends fall among them. The second frame of a beat therefore waits for
-that work, for its own operand fetch, which starts once the first frame in
-process has been predicted and has freed its bank half, and for three
-predictions.
+disjoint sets of frame-path contexts, so together they carry at most one block
+end of each of them, however the block ends fall among them.
+
+A host-sample context ends a block every ``BLOCK_LEN`` host samples, whatever
+the frames. Each host sample is tagged with a frame slot when it starts in the
+tap unit, and the hand-over of a frame waits only for the host samples tagged
+with its slot. These were all taken before the last zone item of the frame
+reached the array, so a frame waits for at most one block end of each
+host-sample context, begun before that item. Host samples tagged with later
+slots, their block ends included, share the array with the frames in process.
+The scheduler picks one job of each ready context in a round, so a host-sample
+context that ends its blocks at the host's pace slows the block ends of a frame
+no more than when every context ends a block at once, which takes about 1,900
+cycles on rotation pipeline A. The rows and fetches of those host samples share
+the tap unit as well. Fetches of the oldest slot go first, but a host row goes
+ahead of a parked item, so the rows of a frame can also wait for host rows. The
+second frame of a beat therefore waits for the block ends of the three frames,
+each with at most one block end of every host-sample context, for its own
+operand fetch, which starts once the first frame in process has been predicted
+and has freed its bank half, and for three predictions.
 
 The steps below were measured with ``make test`` in the total-body variant at
 order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
@@ -503,19 +517,34 @@ about 2,000 when the frames of the beat behind it share the array with it. The
 frames of that beat add about 270 and 530 cycles, their fetches and
 predictions. Moving block ends from the frame ahead into the frames of the beat
 leaves the total block-end work the same and lets it start earlier, so the
-worst case found is the one in the table, 388 cycles within the limit. The stimulus
-of DR-27 (twelve rounds of a one-tag beat and a two-tag beat, each behind ten
-beats of random events, every zone with ``MIN_COUNT`` 1, blocks of 4, taps at
-lags 1 to 32 with some from u and some negated) gave at most 3,429 cycles. The
-same stimulus gave 1,976 cycles with blocks of 1,024, and 2,819 cycles with
-every zone hit in every frame, so that every context ends its blocks in the
-same frame. These three runs were made with a directed top-level test that is
-not part of the testbench. The clinical variant has one close per beat and 4
-contexts, and its two frames in consecutive beats right behind a block end
-leave at most 2,034 cycles after their closing tags (``make test``).
-``test_drain_after_block_end`` and ``test_drain_staggered_block_ends`` of
-``make test`` measure at most 3,069 and 2,645 cycles in the total-body
-variant.
+worst case found with frame-path contexts alone is the one in the table, 388
+cycles within the limit. The stimulus of DR-27 (twelve rounds of a one-tag beat
+and a two-tag beat, each behind ten beats of random events, every zone with
+``MIN_COUNT`` 1, blocks of 4, taps at lags 1 to 32 with some from u and some
+negated) gave at most 3,429 cycles. The same stimulus gave 1,976 cycles with
+blocks of 1,024, and 2,819 cycles with every zone hit in every frame, so that
+every context ends its blocks in the same frame. These three runs were made
+with a directed top-level test that is not part of the testbench. The clinical
+variant has one close per beat and 4 contexts, and its two frames in
+consecutive beats right behind a block end leave at most 2,034 cycles after
+their closing tags (``make test``). ``test_drain_after_block_end`` and
+``test_drain_staggered_block_ends`` of ``make test`` measure at most 3,069 and
+2,645 cycles in the total-body variant.
+
+The host load is measured by ``dv/top/test_host_load.py`` and
+``dv/top/test_host_ready.py`` (the ``host_load`` suites of ``make test``) at
+order 8 with blocks of 4 and H = 8. Zones 0 and 1 take their samples from the
+frame path, and the host pushes the remaining contexts, all of them host-sample
+contexts, back to back, one sample or four samples per context in turn. Behind
+one-tag frames the markers leave at most {FIGURE: largest marker latency,
+total-body, one sample per context in turn} cycles after their closing tags
+with one sample per context and {FIGURE: largest marker latency, total-body,
+four samples per context in turn} cycles with four in the total-body variant,
+and at most {FIGURE: largest marker latency, clinical, either load} cycles in
+the clinical variant, where two contexts take host samples. With the same load
+and frames of more than 4,096 cycles, ``o_s_axis_tready`` is low for at most
+one cycle per inserted marker while ``s_axis`` is valid and ``m_axis`` ready
+({FIGURE: low cycles and inserted markers, each variant}).
 
 Without the drain rule the block-end frame can itself be the second frame of a
 beat. Its block end then starts only after the update of the first frame of
@@ -1840,18 +1869,30 @@ the context starts only after the record, and its own block end cannot change
 the theta until its update and solve have run, so the record always holds the
 theta that the context had when it was done with the frame.
 
-The oldest slot offers its ``mframe`` once its last item has been taken and no
-item of it is parked, in the tap unit, marked, fetched or owes a record. The
-contents are held in a register while offered. Contexts without a record in
-the slot, which are the host-sample contexts, give their sampled flag and
-their current theta at the hand-over, so the offer also waits until no
-host-sample row or solve is in flight. A context that has left host-sample
-mode since it dropped its item gives a fresh flag of 0, because the change
-took a full reset and its samples from then on belong to later frames. While the ``mframe`` is offered, such a
-context with its fresh flag set takes no full reset, no idle model commit and
-no full theta take, because the flag and the theta that the hand-over records
-must stay consistent. The theta return then waits until the frame is taken. Updates that do not end a block may still be running, because the
-prediction needs only the operands and theta.
+The oldest slot offers its ``mframe`` once its last item has been taken and
+nothing of it, host samples tagged with it included, is parked, in the tap
+unit, marked, fetched or owes a record. The contents are held in a register
+while offered. Contexts without a record in the slot, which are the host-sample
+contexts, give their sampled flag and their current theta at the hand-over.
+Each context keeps the slot of its latest host sample (``host_slot_r``), set
+when the sample starts in the tap unit. The offer also waits while a
+host-sample context whose latest sample is tagged with the oldest slot is
+solving, from the update that ends its block to its theta take, or has its row
+written in that cycle. A context takes no host sample while it is busy, marked
+or fetched, so its latest sample is the one in flight. No host sample taken
+after the last item of the oldest slot is tagged with that slot, so the offer
+waits for at most one block end of each host-sample context. Host samples of
+later slots go on meanwhile, and the theta given at the hand-over can already
+hold the solve of a block that one of them ended, while the operands in the
+bank half are those of the latest host sample tagged with the oldest slot. A
+context that has left host-sample mode since it dropped its item gives a fresh
+flag of 0, because the change took a full reset and its samples from then on
+belong to later frames. While the ``mframe`` is offered, a context without a
+record in the slot and with its fresh flag set takes no full reset, no idle
+model commit and no full theta take, because the flag and the theta that the
+hand-over records must stay consistent. The theta return then waits until the
+frame is taken. Updates that do not end a block may still be running, because
+the prediction needs only the operands and theta.
 
 .. list-table:: Feeder state
    :header-rows: 1
@@ -1871,6 +1912,8 @@ prediction needs only the operands and theta.
        disabled, dropped under the old host-sample bit (``old_host``), y and u
    * - ``owed_r``, ``owed_slot_r``
      - per context, the slot that is owed a record
+   * - ``host_slot_r``
+     - per context, the slot of its latest host sample
    * - ``fence_r``
      - per context, the parked items ahead of a model commit taken at the end
        of a scan
@@ -1878,9 +1921,9 @@ prediction needs only the operands and theta.
      - bank half of the next closed frame
 
 The slots bound the work in flight but not the order of block ends. With
-``BLOCK_LEN`` at least 4 the three frames that can be in process end the
-blocks of disjoint sets of contexts, and their solves run side by side in the
-array. A park holds two items, because a context that ends its block in one
+``BLOCK_LEN`` at least 4 the three frames that can be in process end the blocks
+of disjoint sets of frame-path contexts, and their solves run side by side in
+the array. A park holds two items, because a context that ends its block in one
 frame can have the items of both frames of the next beat waiting. A full park
 or a full ring only holds up the items behind it.
 

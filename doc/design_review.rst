@@ -28,7 +28,7 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
-CR-44 to CR-48 are faults of that overlap found in the built design.
+CR-44 to CR-49 are faults of that overlap found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -882,8 +882,9 @@ case only where it passes. A case with no passing test is marked not covered.
        so the block ends of the frames in process overlap in the array and the
        prediction arithmetic is unchanged. ``fw_pred`` takes the next frame
        sample into an input register, so conditioning delivers the frame
-       behind during a prediction. The Frame limit derivation now bounds the
-       three frames together by one block end of every context.
+       behind during a prediction. The Frame limit derivation bounds the
+       block ends of the three frames together by one block end of every
+       frame-path context (host-sample contexts in CR-49).
      - ``dv/unit/qrarr/test_qrarr.py`` ``test_staggered_block_ends`` covers the
        overlap in the array. ``dv/top/test_drain.py``
        ``test_latency_staggered_block_ends`` (random events) and
@@ -962,3 +963,28 @@ case only where it passes. A case with no passing test is marked not covered.
      - ``dv/unit/qrarr/test_qrarr.py``
        ``test_host_sample_off_item_before_push`` in both variants, and the
        assertion ``park_leave_marked`` in ``fw_qrarr``.
+   * - CR-49
+     - Total-body, zones 0 and 1 on the frame path and contexts 2 to 15
+       host-sample at order 8 with blocks of 4, one-tag frames, and the host
+       pushing the host-sample contexts back to back, four samples to each in
+       turn. The hand-over of the oldest frame waited while any host-sample
+       context had a row in the tap unit or a solve in flight. Host samples
+       taken meanwhile counted for later frames, and with a block end of one
+       of them always in flight the marker of the last frame was not presented
+       while the host pushed. With one sample to each context in turn, markers left up
+       to 5,302 cycles after their closing tags, and with frames of more than
+       4,096 cycles the input was held low for 629 cycles while 15 markers
+       were inserted. The Frame limit derivation counted frame-path contexts
+       only.
+     - high
+     - Each context keeps the slot of its latest host sample, and the
+       hand-over waits only for the rows and solves of host samples tagged
+       with the oldest slot. No host sample taken after the last zone item of
+       a frame counts for it, so a frame waits for at most one block end of
+       each host-sample context, and later host work only shares the array
+       with it. The Frame limit derivation and the Input hold of the
+       specification count the two kinds of context apart.
+     - ``dv/top/test_host_load.py`` {TESTS: test_host_load names} and
+       ``dv/top/test_host_ready.py`` {TESTS: test_host_ready names} of the
+       ``host_load`` suites in both variants, and
+       ``dv/unit/qrarr/test_qrarr.py`` {TESTS: qrarr unit}.

@@ -548,16 +548,30 @@ ahead of it from an earlier beat, and in the total-body variant one more that
 its own beat closes. The frame ahead from an earlier beat is never the second
 frame of a beat that closed two, because the drain rule accepts no beat behind
 such a beat before both its markers have left. The block ends of the frames in
-process run side by side in the model, and with a block length of at least 4
-the three frames end the blocks of different contexts, so together they never
-carry more block-end work than one block end of every context, however the
-block ends fall among them. The worst case is a beat that closes two frames
-behind a frame whose block ends are still in process. The second frame's
-marker then leaves after the block ends of all three frames, the operand
-fetch of the second frame once the first has been predicted, and the three
-predictions, which stays within the marker latency of `Tagger`_ at order 8
-with 16 zones and H = 8. The derivation and the measured figures are given in
-the Fireweed-DDG architecture, Frame limit.
+process run side by side in the model. A context that takes its samples from
+the frame path takes at most one sample per frame, and with a block length of
+at least 4 the three frames end the blocks of different frame-path contexts, so
+together they carry at most one block end of each frame-path context, however
+the block ends fall among them.
+
+A host-sample context ends a block every ``BLOCK_LEN`` host samples, whatever
+the frames. A frame is handed to the prediction without waiting for host
+samples that count for later frames, and no host sample taken after the last
+zone sample of the frame has reached the model counts for it (see `Samples`_).
+Each frame therefore waits for at most one block end of each host-sample
+context, begun before that point. The work of later host samples, their block
+ends included, only shares the model with the frames in process. The model
+gives every context at most one job in each round, so a host-sample context
+that ends its blocks at the host's pace slows the block ends of a frame no more
+than when every context ends a block at once.
+
+The worst case is a beat that closes two frames behind a frame whose block ends
+are still in process. The second frame's marker then leaves after the block
+ends of all three frames, the operand fetch of the second frame once the first
+has been predicted, and the three predictions, which stays within the marker
+latency of `Tagger`_ at order 8 with 16 zones and H = 8, also while the host
+keeps host-sample contexts in block ends. The derivation and the measured
+figures are given in the Fireweed-DDG architecture, Frame limit.
 
 When every frame is at least 4,096 cycles long and ``i_m_axis_tready`` is high,
 the marker of a frame has left before the next frame closes, so only the marker
@@ -1133,7 +1147,10 @@ because a disable discards no host sample. The first frame of a scan therefore
 also counts the host samples taken in the frame that the disable abandoned and
 while the block was disabled, and the first frame after reset counts every
 host sample since reset. A host sample taken while a frame is in process (see
-`Input hold`_) can count for that frame or for the next.
+`Input hold`_) can count for that frame or for a later one. It counts for the
+oldest closed frame whose last zone sample has not yet reached the model, or
+for the next frame to close when there is none, so it never counts for a frame
+whose last zone sample had reached the model before the host sample was taken.
 
 Regressor
 ~~~~~~~~~
@@ -1453,7 +1470,8 @@ share the same rounds when they end their blocks together. A tighter T_theta
 needs the theta of every context to be held at once, or the reset rows of the
 holder to go ahead of other jobs, which lengthens J for every job. The marker
 latency at 16 zones is therefore checked by measurement (``test_latency_order8``
-of the top-level gating tests) and does not follow from B.
+of the top-level gating tests, and the host load tests for host-sample contexts
+kept in block ends) and does not follow from B.
 
 Model read-back
 ~~~~~~~~~~~~~~~
@@ -1527,6 +1545,14 @@ earlier scan. It also arises for a host-sample context in every frame of
 which it has taken no host sample (see `Samples`_). Note that a host that
 pushes more slowly than the frames close therefore gets yhat_z = 0 in the
 frames between its samples.
+
+A host-sample context predicts frame k with its latest host sample that counts
+for frame k as sample k, and with the theta that it has when frame k is handed
+to the prediction. Whether it has taken a sample since its last full reset is
+judged at the same point. The hand-over waits for the solve of every block that
+ends with a host sample of frame k but not for host samples of later frames,
+which go on being taken, so that theta also includes the solve of a block
+ended by such a sample if the solve has finished by then.
 
 The predicted combined signal and amplitude follow `Polarity and combination`_
 with yhat_z in place of y_z and the polarity vector P(k), weights and zone

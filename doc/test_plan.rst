@@ -363,6 +363,10 @@ too, which builds faster and suits short runs.
      - ``fw_ddg_tb``
      - ``dv/top/test_reconfig.py``
      - 10
+   * - ``top_host_load_clinical``, ``top_host_load_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_host_load.py``, ``dv/top/test_host_ready.py``
+     - {FIGURE: tests per host_load suite}
    * - ``top_cover_frame_clinical``
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
@@ -1515,6 +1519,51 @@ check the limit only.
        high. The new scan keeps the limit and the drain as above, and every
        word, marker and record equals the model.
      - Reset, Input hold
+
+Host load tests
+---------------
+
+The host load tests keep host-sample contexts in block ends while one-tag
+frames close. Zones 0 and 1 take their samples from the frame path, and the
+remaining contexts are host-sample contexts whose zones are disabled, so that
+no marker depends on the frame for which a host sample counts. The model group is
+that of ``test_latency_staggered_block_ends`` (order 8 with blocks of 4, H = 8
+with ``PRED_EN``), and ``m_axis.tready`` is high. From the first beat of the
+scan on, the host writes ``HOST_Y`` and ``HOST_PUSH`` back to back as fast as
+the register port takes them, and a push refused with SLVERR because the one
+before is still pending counts as a push of its turn.
+
+.. list-table:: ``dv/top/test_host_load.py`` and ``dv/top/test_host_ready.py``
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``test_host_load::{TESTS: name, one sample per context}``
+     - One-tag frames of random events, each closed by a beat of its own,
+       with no input gaps. The host pushes one sample to each host-sample
+       context in turn and goes on after the last closing beat.
+     - Every marker is presented within 4,096 cycles of the acceptance of
+       its closing beat, and the largest latency is printed.
+     - Stream timing, Input hold, CR-49
+   * - ``test_host_load::{TESTS: name, four samples per context}``
+     - The frames of the test above. The host pushes four samples to each
+       host-sample context in turn.
+     - Every marker is presented within 4,096 cycles of its closing beat,
+       the marker of the last frame included while the host still pushes.
+       The largest latency is printed.
+     - Stream timing, Input hold, CR-49
+   * - ``test_host_ready::{TESTS: name}``
+     - The host load of the first test, with frames of more than 4,096
+       cycles of events and no input gaps.
+     - Every frame lasts at least 4,096 cycles between closing beats. Each
+       cycle with ``s_axis.tvalid`` and ``m_axis.tready`` high and
+       ``s_axis.tready`` low pairs with a marker of its own as in
+       ``test_ready_rule``, and every marker leaves within 4,096 cycles. The
+       low cycles and the markers are counted and printed.
+     - Tagger (stream timing), Input hold, CR-49
 
 Geometry tests
 --------------
@@ -4383,11 +4432,13 @@ exist for them.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
      - ``test_ready_rule``, ``test_ready_rule_order8``,
-       ``test_gated_full_rate``
+       ``test_gated_full_rate``, ``test_host_ready::{TESTS: name}``
      - ``test_gated_full_rate`` checks the rule per marker with output ready
        high. ``test_ready_rule`` checks it in both variants and also runs
        under random backpressure. ``test_ready_rule_order8`` checks it at
        order 8 with H = 8, every zone and block ends.
+       ``test_host_ready::{TESTS: name}`` checks it while the host keeps
+       host-sample contexts in block ends.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
@@ -4415,7 +4466,8 @@ exist for them.
      - ``test_latency_order8``, ``test_marker_latency``,
        ``test_latency_short_frames``, ``test_two_closes_after_block_end``,
        ``test_drain_after_block_end``, ``test_latency_staggered_block_ends``,
-       ``test_latency_staggered_block_ends_directed``
+       ``test_latency_staggered_block_ends_directed``,
+       ``dv/top/test_host_load.py``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
        configuration with one-tag frames at stimulus seeds 1 to 3,
@@ -4424,7 +4476,8 @@ exist for them.
        frames, the second of which ends a block of every context, with a
        second such beat right behind. The two staggered tests close one frame
        and then two with a block end of different contexts in each of the
-       three.
+       three. The host load tests close one-tag frames while the host keeps
+       host-sample contexts in block ends.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
