@@ -363,14 +363,14 @@ too, which builds faster and suits short runs.
      - ``fw_ddg_tb``
      - ``dv/top/test_reconfig.py``
      - 10
+   * - ``top_host_load_clinical``, ``top_host_load_total_body``
+     - ``fw_ddg_tb``
+     - ``dv/top/test_host_load.py``, ``dv/top/test_host_ready.py``
+     - 6
    * - ``top_cover_frame_clinical``
      - ``fw_ddg_tb``
      - ``dv/top/test_cover_frame.py``
      - 1
-   * - ``top_host_load_clinical``, ``top_host_load_total_body``
-     - ``fw_ddg_tb``
-     - ``dv/top/test_host_load.py``
-     - 4
    * - ``top_polarity_total_body``
      - ``fw_ddg_tb``
      - ``dv/top/test_polarity.py``
@@ -1547,7 +1547,7 @@ latency limit and a margin of 64 cycles for the write in flight. A marker
 missing at that point fails the test, and the marker is then collected after
 the host has stopped so that its latency is printed.
 
-.. list-table:: ``dv/top/test_host_load.py``
+.. list-table:: ``dv/top/test_host_load.py`` and ``dv/top/test_host_ready.py``
    :header-rows: 1
    :widths: 18 34 34 14
 
@@ -1582,6 +1582,22 @@ the host has stopped so that its latency is printed.
        context.
      - As ``test_latency_host_four_pushes``.
      - Stream timing, Samples
+   * - ``test_host_ready_one_push``
+     - The host load of ``test_latency_host_one_push`` with 15 frames of
+       4,300 beats of events (one event a beat in the clinical variant) and a
+       beat with one tag, with no input gaps.
+     - Each cycle with ``s_axis.tvalid`` and ``m_axis.tready`` high and
+       ``s_axis.tready`` low pairs with a marker of its own as in
+       ``test_ready_rule``, at most one per marker, every marker leaves within
+       4,096 cycles of its closing tag, and ``CNT_STALL`` reads 0. The low
+       cycles, the markers, the largest latency and the block ends of every
+       host-sample context are printed.
+     - Tagger (stream timing), Input hold
+   * - ``test_host_ready_four_pushes``
+     - As ``test_host_ready_one_push``, with four pushes to each host-sample
+       context in turn.
+     - As ``test_host_ready_one_push``.
+     - Tagger (stream timing), Input hold
 
 Geometry tests
 --------------
@@ -4450,11 +4466,14 @@ exist for them.
    * - Input ready low at most one beat per frame boundary while output ready
        is high
      - ``test_ready_rule``, ``test_ready_rule_order8``,
-       ``test_gated_full_rate``
+       ``test_gated_full_rate``, ``test_host_ready_one_push``,
+       ``test_host_ready_four_pushes``
      - ``test_gated_full_rate`` checks the rule per marker with output ready
        high. ``test_ready_rule`` checks it in both variants and also runs
        under random backpressure. ``test_ready_rule_order8`` checks it at
        order 8 with H = 8, every zone and block ends.
+       The two ``test_host_ready`` tests check it while the host keeps
+       host-sample contexts in block ends.
    * - At least 99% of frames gated as the floating-point model, misses
        printed, true gate reported
      - ``test_gate_agreement``, ``test_marker_delay_stamp``,
@@ -4482,7 +4501,8 @@ exist for them.
      - ``test_latency_order8``, ``test_marker_latency``,
        ``test_latency_short_frames``, ``test_two_closes_after_block_end``,
        ``test_drain_after_block_end``, ``test_latency_staggered_block_ends``,
-       ``test_latency_staggered_block_ends_directed``
+       ``test_latency_staggered_block_ends_directed``,
+       ``dv/top/test_host_load.py``
      - ``test_latency_order8`` runs order 8 with H = 8 and taps up to lag 32
        (see `Gating tests`_). ``test_latency_short_frames`` runs the same
        configuration with one-tag frames at stimulus seeds 1 to 3,
@@ -4491,7 +4511,8 @@ exist for them.
        frames, the second of which ends a block of every context, with a
        second such beat right behind. The two staggered tests close one frame
        and then two with a block end of different contexts in each of the
-       three.
+       three. The host load tests close one-tag frames while the host keeps
+       host-sample contexts in block ends.
    * - Reconfiguration during a scan without loss
      - ``test_commit_random_midscan``, ``test_polarity_flip``,
        ``test_coef_partial_update``, ``dv/top/test_reconfig.py``,
