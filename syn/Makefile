@@ -131,13 +131,17 @@ pred_HOLD_MARGIN := 30
 qr_taps_HOLD_MARGIN := 30
 
 # A hard block routes only up to the layer of its power pins, so that the piece holding it reaches
-# them from the layer above. The CORDIC pipelines, the 4-context scheduler and the 4-context tap
-# unit take the platform's grid for a block (pins on M5) and route up to M5. fw_qr_ctx holds the
-# CORDIC blocks and is a block of qrarr, so it takes the grid of syn/pdn_holder.tcl up to M6 and
-# routes up to M6, and qrarr takes that grid up to M7.
+# them from the layer above. The CORDIC pipelines and the 4-context scheduler take the platform's
+# grid for a block (pins on M5) and route up to M5. The 4-context tap unit holds a register file,
+# which that grid leaves unconnected, so it takes the grid of syn/pdn_holder.tcl up to M5.
+# fw_qr_ctx holds the CORDIC blocks and is a block of qrarr, so it takes that grid up to M6 and
+# routes up to M6, and qrarr takes it up to M7.
 BLOCK_PDN := $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
-$(foreach piece,cordic_vec cordic_rot qr_sched4 qr_taps4,\
+$(foreach piece,cordic_vec cordic_rot qr_sched4,\
   $(eval $(piece)_PDN := $(BLOCK_PDN))$(eval $(piece)_MAX_LAYER := M5))
+qr_taps4_PDN := $(CURDIR)/pdn_holder.tcl
+qr_taps4_PDN_TOP := M5
+qr_taps4_MAX_LAYER := M5
 qr_ctx_PDN := $(CURDIR)/pdn_holder.tcl
 qr_ctx_PDN_TOP := M6
 qr_ctx_MAX_LAYER := M6
