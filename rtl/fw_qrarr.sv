@@ -1228,6 +1228,61 @@ module fw_qrarr
   offer_fresh_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(full_start && pinned[full_ctx]) && !(theta_take && theta_full && pinned[theta_ctx]));
+
+  // a host sample goes to the slot still taking items or to the tail slot
+  host_tag_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    host_take && tap_start |-> (tap_slot == tail_slot_r)
+        || (slot_live[tap_slot] && !slot_closed_r[tap_slot]));
+
+  // Slots are also counted from reset here, so the checks below do not rest on the 2-bit slot
+  // numbers that host_quiet compares.
+  logic [7:0]            slots_opened_r;
+  logic [7:0]            slots_freed_r;
+  logic [ZONES-1:0][7:0] host_seq_r;
+  logic                  host_slot_lost;
+  logic                  head_host_solving;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_opened_r <= '0;
+      slots_freed_r <= '0;
+      host_seq_r <= '0;
+    end else begin
+      slots_opened_r <= slots_opened_r + 8'(zone_take && !open_found);
+      slots_freed_r <= slots_freed_r + 8'(mframe_take);
+      if (host_take && tap_start) begin
+        host_seq_r[tap_ctx] <= open_found ? slots_opened_r - 1'b1 : slots_opened_r;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [7:0] distance;
+    host_slot_lost = 1'b0;
+    head_host_solving = 1'b0;
+    for (int c = 0; c < ZONES; c++) begin
+      distance = host_seq_r[c] - slots_freed_r;
+      if (ctx_host[c] && solving[c]) begin
+        if ((32'(distance) > 32'(slot_count_r))
+            || (host_slot_r[c] != head_slot_r + QR_SLOT_W'(distance))) begin
+          host_slot_lost = 1'b1;
+        end
+        if (distance == '0) begin
+          head_host_solving = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a solving host-sample context keeps the slot of its sample, live or the tail, never freed
+  host_slot_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !host_slot_lost);
+
+  // no host block end of the head slot is in flight from its offer to its take
+  handover_after_head_host_solves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer || mframe_valid_r |-> !head_host_solving);
 `endif
 
 endmodule

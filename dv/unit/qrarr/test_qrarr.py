@@ -117,6 +117,10 @@ class QrarrBench:
         self.push_start = None
         self.pending_frames = deque()
         self.frame_taken = {}
+        self.host_block_ends = {}
+        self.offered = False
+        self.offer_cycle = {}
+        self.theta_take_cycles = {}
         self.operands = {}
         self.expected_operands = {}
         self.sample_frame = {}
@@ -284,6 +288,7 @@ class QrarrBench:
 
     def sample(self):
         dut = self.dut
+        self.check_offer_cycle()
         depth = int(dut.sched_wait_count.value)
         self.waits["deepest"] = max(self.waits["deepest"], depth)
         self.waits["wraps"] += int(dut.sched_head_wrap.value)
@@ -297,7 +302,8 @@ class QrarrBench:
         if self.push_current is not None and int(dut.host_taken.value):
             context, y, u = self.push_current
             self.latency["push"].append(self.cycle - self.push_start)
-            self.block.host_push(context, y, u)
+            if self.block.host_push(context, y, u) is not None:
+                self.host_block_ends[context] = self.cycle
             self.push_current = None
             self.progress = self.cycle
         if int(dut.model_taken.value):
@@ -312,6 +318,8 @@ class QrarrBench:
             self.progress = self.cycle
         if self.theta_current is not None and int(dut.theta_ready.value):
             context = self.theta_current[1]
+            self.host_block_ends.pop(context, None)
+            self.theta_take_cycles.setdefault(context, []).append(self.cycle)
             frame = self.sample_frame.get(context)
             if frame is not None:
                 closed, alone = self.frame_close.get(frame, (self.cycle, True))
@@ -327,7 +335,11 @@ class QrarrBench:
         for lane in range(OPERAND_LANES):
             if (valid >> lane) & 1:
                 self.take_operand(lane)
+        if int(dut.mframe_valid.value) and not self.offered:
+            self.offered = True
+            self.check_offer()
         if int(dut.mframe_valid.value) and int(dut.mframe_ready.value):
+            self.offered = False
             self.take_mframe()
             self.progress = self.cycle
         read = self.read_current
@@ -378,7 +390,8 @@ class QrarrBench:
         if item.get("abort"):
             fresh = sum(1 << c.index for c in self.block.contexts if c.fresh)
             self.pending_frames.append(dict(frame=item["frame"], abort=True, fresh=fresh,
-                                             closed=self.cycle, block_end=False))
+                                             closed=self.cycle, block_end=False,
+                                             last_take=self.cycle))
             return
         context = self.block.contexts[item["zone"]]
         if item["frame"] not in self.frame_taken:
@@ -415,7 +428,8 @@ class QrarrBench:
             self.frame_close[item["frame"]] = (self.cycle, frame["alone"])
             del self.frame_taken[item["frame"]]
             self.pending_frames.append(dict(frame, frame=item["frame"], abort=False,
-                                            closed=self.cycle, starting=not host))
+                                            closed=self.cycle, starting=not host,
+                                            last_take=self.cycle))
 
     def last_started(self):
         """The array parks zone items and starts them when their context is free, so a frame
@@ -427,6 +441,39 @@ class QrarrBench:
                 if frame["frame"] in self.frame_close:
                     self.frame_close[frame["frame"]] = (self.cycle, frame["alone"])
                 return
+
+    def head_host_block_ends(self):
+        """Host block ends that count for the oldest frame and await their theta take: those
+        taken up to the cycle in which its last item was taken."""
+        if not self.pending_frames:
+            return {}
+        closed = self.pending_frames[0]["last_take"]
+        return {c: cycle for c, cycle in self.host_block_ends.items() if cycle <= closed}
+
+    def check_offer(self):
+        """A host-sample context gives its current theta at the hand-over, and a host sample
+        counts for the frame slot that was taking items when it was taken, or for the next one.
+        The offer must therefore follow the theta take of every host block end taken up to the
+        cycle in which the frame's last item was taken, and may come before the theta take of
+        one taken later."""
+        frame = int(self.dut.mframe_frame.value)
+        self.offer_cycle[frame] = self.cycle
+        early = self.head_host_block_ends()
+        self.check(not early, f"cycle {self.cycle}: mframe {frame} offered before the theta take "
+                              f"of host block ends of the frame, context: push cycle {early}")
+
+    def check_offer_cycle(self):
+        """The offer comes in the first cycle in which the head slot is done and no host block end
+        of the head frame is in flight, so one of a later frame delays it by no cycle. The head
+        slot's own progress is read from the array (head_done), so only the host part of the
+        rule is checked here, against the takes of the cycles before."""
+        inner = self.dut.dut
+        due = (not int(inner.mframe_valid_r.value) and int(inner.head_done.value)
+               and not self.head_host_block_ends())
+        self.check(int(inner.offer.value) == due,
+                   f"cycle {self.cycle}: offer {int(inner.offer.value)} with the head slot done "
+                   f"{int(inner.head_done.value)} and host block ends of the head frame "
+                   f"{self.head_host_block_ends()}")
 
     def take_mframe(self):
         dut = self.dut
@@ -441,7 +488,8 @@ class QrarrBench:
 
         # A host context may take a push on either side of the frame, so its bit is free. That
         # holds for a context that was host-sample when the frame closed and has left host-sample
-        # mode at a later block end, as the push that ended the block can count for either frame.
+        # mode at a later block end, as the push that ended the block can count for either frame,
+        # and for one whose later block end is still in flight at the hand-over.
         care = ~(self.group.host_sample | expected.get("host", 0)) & ((1 << ZONES) - 1)
         self.check(frame == expected["frame"] and abort == expected["abort"]
                    and (fresh ^ expected["fresh"]) & care == 0,
@@ -1280,6 +1328,60 @@ async def test_block_len_limit(dut):
     bench.finish("block length limit")
 
 
+async def host_load(bench, contexts, state, floor=None):
+    """Pushes a host sample to the next of contexts that is not engaged whenever no push is
+    waiting, until state["done"]. With floor, a sample that ends a block goes first while fewer
+    than floor host block ends are in flight, and waits while floor or more are. Counts the
+    cycles with host_quiet high, those in which a host block end of contexts is in flight, and
+    those with neither such a block end nor a row of contexts in the tap unit (gaps)."""
+    dut = bench.dut
+    inner = dut.dut
+    rng = bench.rng
+    mask = sum(1 << c for c in contexts)
+
+    def ends_block(context):
+        model = bench.block.contexts[context]
+        return model.count + 1 >= model.group.block_len
+
+    while not state["done"]:
+        await RisingEdge(dut.clk)
+        state["cycles"] += 1
+        state["quiet"] += int(inner.host_quiet.value)
+        solving = bool(int(inner.solving.value) & mask)
+        row = (not int(inner.taps_idle.value) and (mask >> int(inner.taps_ctx.value)) & 1) \
+            or (int(inner.row_done.value) and (mask >> int(inner.row_ctx.value)) & 1)
+        state["solving"] += int(solving)
+        state["gaps"] += int(not solving and not row)
+        if bench.push_current is not None or bench.push_queue:
+            continue
+        engaged = int(inner.engaged.value)
+        free = [(state["turn"] + k) % len(contexts) for k in range(len(contexts))
+                if not (engaged >> contexts[(state["turn"] + k) % len(contexts)]) & 1]
+        if floor is not None:
+            in_flight = bin(int(inner.solving.value) & mask).count("1")
+            ending = [index for index in free if ends_block(contexts[index])]
+            others = [index for index in free if index not in ending]
+            free = ending + others if in_flight < floor else others
+        if free:
+            bench.push(contexts[free[0]], sample(rng), sample(rng))
+            state["turn"] = free[0] + 1
+
+
+async def host_load_scan(bench, host, floor=None):
+    """Order 8 with blocks of 4 and the contexts of host host-sample and kept busy by
+    host_load with floor. Returns the load state."""
+    rng = bench.rng
+    group = random_group(rng, host_sample=host, order=MAX_ORDER, block_len=4, forget=False)
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.frame_budget = False
+    bench.held_u = 1234
+    bench.set_host_u(1234)
+    contexts = [c for c in range(ZONES) if (host >> c) & 1]
+    state = dict(done=False, quiet=0, solving=0, gaps=0, cycles=0, turn=0)
+    cocotb.start_soon(host_load(bench, contexts, state, floor))
+    return state
+
+
 @cocotb.test()
 async def test_host_solves_frame_handover(dut):
     """Three host-sample contexts at order 8 with blocks of 4 are pushed again as soon as each
@@ -1289,30 +1391,7 @@ async def test_host_solves_frame_handover(dut):
     rng = bench.rng
     hosts = int(os.environ.get("HOST_CONTEXTS", "3"))
     host = (1 << hosts) - 1
-    group = random_group(rng, host_sample=host, order=MAX_ORDER, block_len=4, forget=False)
-    if not bench.check(await bench.commit(group), "commit not taken"):
-        bench.finish("host hold")
-    bench.frame_budget = False
-    bench.held_u = 1234
-    bench.set_host_u(1234)
-    state = dict(done=False, quiet=0, cycles=0, turn=0)
-
-    async def host_load():
-        while not state["done"]:
-            await RisingEdge(dut.clk)
-            state["cycles"] += 1
-            state["quiet"] += int(dut.dut.host_quiet.value)
-            if bench.push_current is not None or bench.push_queue:
-                continue
-            engaged = int(dut.dut.engaged.value)
-            for k in range(hosts):
-                context = (state["turn"] + k) % hosts
-                if not (engaged >> context) & 1:
-                    bench.push(context, sample(rng), sample(rng))
-                    state["turn"] = context + 1
-                    break
-
-    cocotb.start_soon(host_load())
+    state = await host_load_scan(bench, host)
     await bench.cycles(6000)
     quiet_before = state["quiet"]
     bench.scanning = 1
@@ -1333,6 +1412,273 @@ async def test_host_solves_frame_handover(dut):
     state["done"] = True
     await bench.drain()
     bench.finish("host hold")
+
+
+# Frames of the frame-path contexts under a host load in every other context. They come
+# further apart than the bound, so the host samples taken while one waits never wait for its
+# bank half, and the load goes on until it is handed over.
+LOAD_FRAMES = 4
+LOAD_SPACING = 5000
+LOAD_BOUND = 4096
+LOAD_FLOOR = 6
+LOAD_SHARE = 0.95
+
+# theta returns at the end of the 200 cycles that the latency budget gives the parameter
+# divisions and the return, which keeps each host block end in flight for longest
+THETA_SLOW = (150, 200)
+
+
+@cocotb.test()
+async def test_host_block_ends_every_context(dut):
+    """Every context but 0 and 1 is host-sample at order 8 with blocks of 4. The host pushes as
+    fast as the contexts take samples and ends another block whenever fewer than six host block
+    ends are in flight, so in the total-body variant one is in flight in nearly every cycle.
+    Contexts 0 and 1 take a frame every 5,000 cycles. Every model frame must be handed over
+    within 4,096 cycles of its first item, as a frame waits only for the host block ends taken
+    up to its last item, at most one of each context."""
+    bench = await setup(dut, 26)
+    rng = bench.rng
+    path = 0x3
+    host = ((1 << ZONES) - 1) & ~path
+    state = await host_load_scan(bench, host, floor=LOAD_FLOOR)
+    bench.theta_delay = THETA_SLOW
+    await bench.cycles(2000)
+    bench.scanning = 1
+    bench.zone_enable = path
+    start = bench.cycle
+    before = dict(state)
+    for frame in range(LOAD_FRAMES):
+        while bench.cycle < start + frame * LOAD_SPACING:
+            await bench.cycles(1)
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(2)})
+    limit = start + (LOAD_FRAMES - 1) * LOAD_SPACING + LOAD_BOUND + 1000
+    while len(bench.mframe_cycle) < LOAD_FRAMES and bench.cycle < limit:
+        await bench.cycles(1)
+    cycles, solving, gaps = (state[key] - before[key] for key in ("cycles", "solving", "gaps"))
+    state["done"] = True
+    await bench.drain()
+    spans = [bench.mframe_cycle[f] - bench.first_take[f] if f in bench.mframe_cycle else None
+             for f in range(LOAD_FRAMES)]
+    dut._log.info(f"host block ends: a host block end in flight in {solving} of {cycles} cycles, "
+                  f"{gaps} cycles without a host block end or row, model frames {spans} cycles "
+                  f"after their first item, {bench.solves} solves checked")
+
+    # Two host-sample contexts (clinical) cannot keep a block end in flight in every cycle,
+    # because each takes three plain updates between its block ends.
+    bench.check(not VARIANT or solving >= LOAD_SHARE * cycles,
+                f"a host block end in flight in only {solving} of {cycles} cycles")
+    bench.check(all(span is not None and span <= LOAD_BOUND for span in spans),
+                f"model frames {spans} cycles after their first item, bound {LOAD_BOUND}")
+    bench.finish("host block ends")
+
+
+async def host_block_end_at_frame(dut, seed, name, head):
+    """The last context is host-sample at order 8 with blocks of 4, and its fourth host sample
+    is taken while the items of frame 0 of the other contexts go in, with head set while frame 0
+    still takes items, else once its last item has been taken. Theta comes back at the end of
+    its 200 cycles. Returns the bench and what was seen."""
+    bench = await setup(dut, seed)
+    rng = bench.rng
+    inner = dut.dut
+    h = ZONES - 1
+    group = random_group(rng, host_sample=1 << h, order=MAX_ORDER, block_len=4, forget=False)
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.frame_budget = False
+    bench.theta_delay = THETA_SLOW
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = ((1 << ZONES) - 1) & ~(1 << h)
+    for _ in range(group.block_len - 1):
+        bench.push(h, sample(rng), 77)
+    await bench.drain()
+    for _ in range(LOAD_BOUND):
+        if not (int(inner.engaged.value) >> h) & 1:
+            break
+        await bench.cycles(1)
+    bench.check(not (int(inner.engaged.value) >> h) & 1, f"context {h} still engaged")
+    seen = dict(tag=None, head=None, solving=None, done=None)
+
+    # the values that the next rising edge samples, as the bench drives at the falling edge
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(inner.host_take.value) and int(inner.tap_start.value) \
+                    and int(inner.tap_ctx.value) == h:
+                seen["tag"] = int(inner.tap_slot.value)
+            if int(inner.head_done.value) and seen["done"] is None:
+                seen["done"] = bench.cycle
+            if int(inner.offer.value) and seen["head"] is None:
+                seen["head"] = int(inner.head_slot_r.value)
+                seen["solving"] = (int(inner.solving.value) >> h) & 1
+
+    async def items_taken():
+        for _ in range(READ_LIMIT + ZONES):
+            if not bench.zone_queue and bench.zone_current is None:
+                return
+            await bench.cycles(1)
+        bench.check(False, f"items of frame 0 not taken within {READ_LIMIT + ZONES} cycles")
+
+    cocotb.start_soon(watch())
+    bench.frame(0, {z: (sample(rng), sample(rng)) for z in range(ZONES) if z != h})
+    last = bench.zone_queue.pop() if head else None
+    await items_taken()
+    bench.push(h, sample(rng), 77)
+    if head:
+        for _ in range(LOAD_BOUND):
+            if bench.push_current is None and not bench.push_queue:
+                break
+            await bench.cycles(1)
+        bench.check(bench.push_current is None and not bench.push_queue,
+                    f"the push to context {h} not taken within {LOAD_BOUND} cycles")
+        bench.zone_queue.append(last)
+        await items_taken()
+    closed = bench.cycle
+
+    def takes():
+        return [t for t in bench.theta_take_cycles.get(h, []) if t >= closed]
+
+    while not (0 in bench.mframe_cycle and takes()) and bench.cycle < closed + LOAD_BOUND:
+        await bench.cycles(1)
+    await bench.drain()
+    takes = takes()
+    seen.update(closed=closed, take=takes[0] if takes else None,
+                offer=bench.offer_cycle.get(0), taken=bench.mframe_cycle.get(0))
+    dut._log.info(f"{name}: last item at {closed}, context {h} tagged slot {seen['tag']}, head "
+                  f"slot {seen['head']} done at {seen['done']} and offered at {seen['offer']} "
+                  f"with the context solving {seen['solving']}, model frame taken at "
+                  f"{seen['taken']}, theta take at {seen['take']}")
+    bench.check(all(seen[key] is not None for key in ("tag", "head", "done", "take", "taken")),
+                f"{name}: push, hand-over or theta take missing: {seen}")
+    return bench, seen
+
+
+@cocotb.test()
+async def test_host_block_end_later_slot(dut):
+    """The block-end host sample of the last context is taken after the last item of frame 0,
+    so it counts for the slot after that frame. The model frame of frame 0 is handed over while
+    that block end is in flight, before its theta take."""
+    name = "host block end of a later slot"
+    bench, seen = await host_block_end_at_frame(dut, 27, name, head=False)
+    if seen["take"] is not None and seen["taken"] is not None:
+        bench.check(seen["taken"] < seen["take"],
+                    f"model frame taken at {seen['taken']}, after the theta take at "
+                    f"{seen['take']} of a block end of a later slot")
+        bench.check(seen["tag"] != seen["head"],
+                    f"the host sample was tagged with the head slot {seen['head']}")
+        bench.check(seen["solving"] == 1, "the context was not solving at the offer")
+    bench.finish(name)
+
+
+@cocotb.test()
+async def test_host_block_end_head_slot(dut):
+    """The block-end host sample of the last context is taken while frame 0 still takes items,
+    so it counts for frame 0. Frame 0 is done before that block end, and its model frame is
+    offered only after the theta take, and then within the update budget."""
+    name = "host block end of the head slot"
+    bench, seen = await host_block_end_at_frame(dut, 28, name, head=True)
+    if seen["take"] is not None and seen["offer"] is not None and seen["done"] is not None:
+        bench.check(seen["tag"] == seen["head"],
+                    f"the host sample was tagged with slot {seen['tag']}, not the head slot "
+                    f"{seen['head']}")
+        bench.check(seen["done"] < seen["take"] < seen["offer"] <= seen["take"] + UPDATE_BOUND,
+                    f"frame 0 done at {seen['done']}, model frame offered at {seen['offer']}, "
+                    f"theta take at {seen['take']}")
+    bench.finish(name)
+
+
+# offsets of a later host row's end from the offer, one frame each
+ROW_OFFSETS = range(-12, 13)
+
+
+@cocotb.test()
+async def test_host_row_ends_at_handover(dut):
+    """The last context is host-sample with blocks of 32 and takes one host sample before the
+    first item of each frame, so its latest sample counts for the head slot but it does not
+    solve until the end. Frame 0 gives the cycles from the last item to the offer and from a push to the end
+    of its row. In each later frame the second-last context, host-sample too, is pushed so that
+    its row, which counts for the next slot, ends from 12 cycles before the offer to 12 after
+    it. The bench checks the offer cycle throughout, and the model frame must be offered in the
+    cycle in which the head slot is done, whatever that row does. Both host contexts then end
+    their blocks."""
+    bench = await setup(dut, 29)
+    rng = bench.rng
+    inner = dut.dut
+    h = ZONES - 1
+    g = ZONES - 2
+    hosts = (1 << h) | (1 << g)
+    group = random_group(rng, host_sample=hosts, order=MAX_ORDER, block_len=32, forget=False)
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = ((1 << ZONES) - 1) & ~hosts
+    rows = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(inner.row_done.value) and int(inner.row_ctx.value) == g:
+                rows.append(bench.cycle)
+
+    async def wait_for(condition, what):
+        for _ in range(LOAD_BOUND):
+            if condition():
+                return True
+            await bench.cycles(1)
+        return bench.check(False, f"{what} not within {LOAD_BOUND} cycles")
+
+    def free():
+        return not int(inner.engaged.value) & hosts
+
+    def pushed():
+        return bench.push_current is None and not bench.push_queue
+
+    cocotb.start_soon(watch())
+    lead = span = None
+    met = []
+    for frame in range(len(ROW_OFFSETS) + 1):
+        await wait_for(free, f"frame {frame}: host contexts free")
+        bench.push(h, sample(rng), 77)
+        await wait_for(pushed, f"frame {frame}: push to context {h}")
+        bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)
+                            if not (hosts >> z) & 1})
+        await wait_for(lambda: frame in bench.offer_cycle or bench.pending_frames,
+                       f"frame {frame}: last item")
+        closed = bench.pending_frames[0]["last_take"] if bench.pending_frames else None
+        if frame == 0:
+            await wait_for(lambda: 0 in bench.offer_cycle, "frame 0: offer")
+            lead = bench.offer_cycle[0] - closed
+            await bench.drain()
+            start = bench.cycle + 1
+            bench.push(g, sample(rng), 77)
+            await wait_for(lambda: rows and rows[-1] > start, f"row of context {g}")
+            span = rows[-1] - start
+        elif closed is not None:
+            offset = ROW_OFFSETS[frame - 1]
+            while bench.cycle + 1 < closed + lead - span + offset:
+                await bench.cycles(1)
+            bench.push(g, sample(rng), 77)
+            await wait_for(lambda: frame in bench.offer_cycle and rows and rows[-1] > closed,
+                           f"frame {frame}: offer and row of context {g}")
+            if frame in bench.offer_cycle and bench.offer_cycle[frame] == rows[-1] + 1:
+                met.append(offset)
+        await bench.drain()
+    for context in (h, g):
+        model = bench.block.contexts[context]
+        for _ in range(model.group.block_len - model.count):
+            bench.push(context, sample(rng), 77)
+    await bench.drain()
+    dut._log.info(f"host row at the hand-over: offer {lead} cycles after the last item, row "
+                  f"{span} cycles after its push, rows of context {g} ended in the cycle of the "
+                  f"offer at offsets {met}")
+    bench.check(len(bench.mframe_cycle) == len(ROW_OFFSETS) + 1,
+                f"{len(bench.mframe_cycle)} of {len(ROW_OFFSETS) + 1} model frames handed over")
+    bench.check(met, f"no row of context {g} ended in the cycle of an offer")
+    bench.finish("host row at the hand-over")
 
 
 @cocotb.test()
