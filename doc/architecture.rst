@@ -535,16 +535,16 @@ The host load is measured by ``dv/top/test_host_load.py`` and
 ``dv/top/test_host_ready.py`` (the ``host_load`` suites of ``make test``) at
 order 8 with blocks of 4 and H = 8. Zones 0 and 1 take their samples from the
 frame path, and the host pushes the remaining contexts, all of them host-sample
-contexts, back to back, one sample or four samples per context in turn. Behind
-one-tag frames the markers leave at most {FIGURE: largest marker latency,
-total-body, one sample per context in turn} cycles after their closing tags
-with one sample per context and {FIGURE: largest marker latency, total-body,
-four samples per context in turn} cycles with four in the total-body variant,
-and at most {FIGURE: largest marker latency, clinical, either load} cycles in
-the clinical variant, where two contexts take host samples. With the same load
-and frames of more than 4,096 cycles, ``o_s_axis_tready`` is low for at most
-one cycle per inserted marker while ``s_axis`` is valid and ``m_axis`` ready
-({FIGURE: low cycles and inserted markers, each variant}).
+contexts, back to back in turn, with one or four pushes to each context (a
+refused push counting as one) or with one or four samples taken by each. Behind
+100 one-tag frames the markers leave at most 2,208 cycles after their closing
+tags with four pushes per context, 2,207 with one push, 2,362 with one sample
+and 2,145 with four samples in the total-body variant, and at most 2,248 cycles
+in the clinical variant, where two contexts take host samples. With one or four
+pushes per context and 15 frames of 4,300 beats, ``o_s_axis_tready`` is low
+for 13 cycles while 15 markers are inserted, at most one cycle per marker, with
+``s_axis`` valid and ``m_axis`` ready, and the markers leave at most 2,155
+cycles (total-body) and 1,886 cycles (clinical) after their closing tags.
 
 Without the drain rule the block-end frame can itself be the second frame of a
 beat. Its block end then starts only after the update of the first frame of
