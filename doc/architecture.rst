@@ -1891,7 +1891,9 @@ belong to later frames. While the ``mframe`` is offered, a context without a
 record in the slot and with its fresh flag set takes no full reset, no idle
 model commit and no full theta take, because the flag and the theta that the
 hand-over records must stay consistent. The theta return then waits until the
-frame is taken. Updates that do not end a block may still be running, because
+frame is taken. That hold starts with the offered frame, so a context whose full
+reset or full theta take falls in the offer cycle itself is handed over with a
+fresh flag of 0, as it has no sample since that reset. Updates that do not end a block may still be running, because
 the prediction needs only the operands and theta.
 
 .. list-table:: Feeder state

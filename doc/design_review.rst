@@ -989,8 +989,12 @@ case only where it passes. A case with no passing test is marked not covered.
        of ``dv/top/test_host_load.py`` and ``test_host_ready_one_push`` and
        ``test_host_ready_four_pushes`` of ``dv/top/test_host_ready.py``, the
        ``host_load`` suites in both variants, and
-       ``test_host_load_handover_latency`` of ``dv/unit/qrarr/test_qrarr.py``
-       {TESTS: qrarr unit}.
+       ``test_host_block_end_later_slot``, ``test_host_block_end_head_slot``,
+       ``test_host_row_ends_at_handover``, ``test_host_block_ends_every_context``
+       and ``test_host_load_handover_latency`` of ``dv/unit/qrarr/test_qrarr.py``
+       in both variants, and the assertions ``host_tag_open``,
+       ``host_slot_in_ring`` and ``handover_after_head_host_solves`` in
+       ``fw_qrarr``.
    * - CR-50
      - A host-sample context owes a model commit that changes its order and
        ``THETA0``, and the theta return of a block end tagged with a later slot

@@ -2997,6 +2997,39 @@ four second places therefore find every slot held.
        new ``THETA0`` is requested. The model frame is taken with a fresh bit
        for context 0 that matches the theta snapshot of the take, and the
        ``THETA0`` load follows the take (CR-45).
+   * - ``test_host_block_end_later_slot``
+     - A host-sample context ends a block with a sample taken after the last
+       item of the oldest frame, so the sample counts for a later slot. The
+       oldest frame is handed over while that context still solves, before
+       its theta take (CR-49). The bench checks in every cycle that a done
+       oldest slot is offered at once unless a host block end taken up to its
+       last item is in flight.
+   * - ``test_host_block_end_head_slot``
+     - The host block end is taken before the last item of the oldest frame,
+       so it counts for that frame, and the frame is offered only after the
+       context's theta take.
+   * - ``test_host_row_ends_at_handover``
+     - A host row tagged with a later slot is written in the cycle in which
+       the oldest slot is done, and the offer is not delayed by it.
+   * - ``test_host_block_ends_every_context``
+     - Every context but the frame-path ones takes host samples, pushed so
+       that a host block end is in flight in at least 95% of the cycles
+       (total-body), while frames arrive. Every model frame is handed over
+       within 4,096 cycles of its first item.
+   * - ``test_host_load_handover_latency``
+     - Host-sample contexts are pushed in five load patterns behind frames.
+       Every host row is followed to the end of its fetch and its theta take,
+       and no frame is offered while a row of its own slot is in flight. The
+       hand-over time of every frame after its last item is printed.
+   * - ``test_full_take_in_offer_cycle``
+     - A host-sample context owes a model commit that changes its order and
+       ``THETA0``, and the theta return of a block end tagged with a later
+       slot is taken in the cycle in which the oldest frame is offered. The
+       frame is handed over with a fresh bit of 0 for that context (CR-50).
+   * - ``test_idle_full_take_in_offer_cycle``
+     - An idle host-sample context takes a commit with a new ``THETA0`` in
+       the cycle in which the oldest frame is offered, and is handed over
+       with a fresh bit of 0 (CR-50).
    * - ``test_block_len_limit``
      - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
        reference plant at order 4. [R | b] and the status word are compared
