@@ -427,7 +427,7 @@ too, which builds faster and suits short runs.
    * - ``qrarr_clinical``, ``qrarr_total_body``
      - ``fw_qrarr_tb``
      - ``dv/unit/qrarr/test_qrarr.py``
-     - 13
+     - 27
    * - ``qrarr_smoke``, ``qrarr_smoke_total_body``
      - ``qrarr_smoke_top``
      - ``dv/unit/qrarr_smoke/test_qrarr_smoke.py``
