@@ -2085,6 +2085,25 @@ def stale_loads(state, number):
         return []
     return [c for c in state["loads"] if frame["first"] <= c < frame["taken"]]
 
+async def hold_second_offer(bench, dut, context, state, name, events):
+    """Frame 0x20 is taken, then 0x21 is offered and held for 20 cycles. Checks that 0x21 does
+    not mark the context fresh and is taken after a THETA0 load of it."""
+    bench.mframe_ready_rate = 1.0
+    while 0x20 not in state["frames"] or state["frames"][0x20]["taken"] is None:
+        await RisingEdge(dut.clk)
+    bench.mframe_ready_rate = 0.0
+    while 0x21 not in state["frames"]:
+        await bench.cycles(1)
+    await bench.cycles(20)
+    bench.mframe_ready_rate = 1.0
+    await bench.drain()
+    dut._log.info(f"{name}: host rows of context {context} (cycle, slot) {state['pushes']}, "
+                  f"offers {state['offers']}, {events} {state[events.split()[-1]]}, THETA0 loads "
+                  f"{state['loads']}, frame 0x21 {state['frames'][0x21]}")
+    stale = stale_loads(state, 0x21)
+    bench.check(not stale, f"frame 0x21 marks context {context} fresh and is taken after the "
+                           f"THETA0 load at {stale}: {state['frames'][0x21]}")
+
 
 @cocotb.test()
 async def test_full_take_in_offer_cycle(dut):
@@ -2138,22 +2157,7 @@ async def test_full_take_in_offer_cycle(dut):
         await bench.cycles(1)
     await bench.cycles(200)
 
-    # frame 0x20 is taken, then 0x21 is offered and held for 20 cycles
-    bench.mframe_ready_rate = 1.0
-    while 0x20 not in state["frames"] or state["frames"][0x20]["taken"] is None:
-        await RisingEdge(dut.clk)
-    bench.mframe_ready_rate = 0.0
-    while 0x21 not in state["frames"]:
-        await bench.cycles(1)
-    await bench.cycles(20)
-    bench.mframe_ready_rate = 1.0
-    await bench.drain()
-    dut._log.info(f"full take in offer cycle: host rows of context {h} (cycle, slot) "
-                  f"{state['pushes']}, offers {state['offers']}, theta takes {state['takes']}, "
-                  f"THETA0 loads {state['loads']}, frame 0x21 {state['frames'][0x21]}")
-    stale = stale_loads(state, 0x21)
-    bench.check(not stale, f"frame 0x21 marks context {h} fresh and is taken after the THETA0 "
-                           f"load at {stale}: {state['frames'][0x21]}")
+    await hold_second_offer(bench, dut, h, state, "full take in offer cycle", "theta takes")
     bench.theta_gate = None
     await bench.finish_blocks(0x22)
     await bench.drain()
@@ -2194,21 +2198,8 @@ async def test_idle_full_take_in_offer_cycle(dut):
 
     # the take of 0x20 and the commit in one cycle, then 0x21 is held for 20 cycles
     bench.commit_request = replace(group, theta0=tuple(v + 1 for v in group.theta0))
-    bench.mframe_ready_rate = 1.0
-    while state["frames"][0x20]["taken"] is None:
-        await RisingEdge(dut.clk)
-    bench.mframe_ready_rate = 0.0
-    while 0x21 not in state["frames"]:
-        await bench.cycles(1)
-    await bench.cycles(20)
-    bench.mframe_ready_rate = 1.0
-    await bench.drain()
-    dut._log.info(f"idle full take in offer cycle: host rows of context {h} (cycle, slot) "
-                  f"{state['pushes']}, offers {state['offers']}, full starts {state['starts']}, "
-                  f"THETA0 loads {state['loads']}, frame 0x21 {state['frames'][0x21]}")
-    stale = stale_loads(state, 0x21)
-    bench.check(not stale, f"frame 0x21 marks context {h} fresh and is taken after the THETA0 "
-                           f"load at {stale}: {state['frames'][0x21]}")
+    await hold_second_offer(bench, dut, h, state, "idle full take in offer cycle",
+                            "full starts")
     await bench.finish_blocks(0x22)
     await bench.drain()
     bench.finish("idle full take in offer cycle")
