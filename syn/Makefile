@@ -109,9 +109,12 @@ cordic_vec_UTILIZATION := 22
 cordic_rot_UTILIZATION := 22
 qr_taps4_UTILIZATION := 22
 qr_sched4_UTILIZATION := 30
-# the utilization counts the hard blocks, which take about 90% of the cell and macro area of
-# qr_ctx, so its own cells get the space round them at 60%
-qr_ctx_UTILIZATION := 60
+# The utilization counts the hard blocks, which take about 90% of the cell and macro area of
+# qr_ctx. At 60% with the default 2 um halo the macro placer put the blocks against the die edge
+# and each other, and global routing ended with 7,988 overflows on M2 and M3, at the block edges
+# where the pins are, so the blocks keep 12 um of channel round them and the piece takes 45%.
+qr_ctx_UTILIZATION := 45
+qr_ctx_MACRO_HALO := 12 12
 
 # the hold of gate at the write-data pins of its register files, driven straight from flops,
 # missed by 0.3 ps after routing with the flow's default hold repair, and by 3.0 ps with a 10 ps
@@ -182,7 +185,8 @@ $(addprefix pnr-,$(PIECES)): pnr-%:
 	  $(call results_of,$*)/1_1_yosys_canonicalize.rtlil)
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) NUM_CORES=$(PNR_CORES) \
 	  $(if $($*_UTILIZATION),CORE_UTILIZATION=$($*_UTILIZATION)) \
-	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN))
+	  $(if $($*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($*_HOLD_MARGIN)) \
+	  $(if $($*_MACRO_HALO),MACRO_PLACE_HALO="$($*_MACRO_HALO)")
 	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/pnr_summary.txt
 	$(ORFS) $(call piece_args,$*) DESIGN_NAME=$(call cell_of,$*) RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=pnr_sta run
