@@ -151,10 +151,10 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 610 of 611, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on c686c22 (1,247 s with 6 jobs beside the proofs, the mutant rows, two layouts and one synthesis) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,545 of 4,585 lines) | | at least 90% | `make coverage` in `.ci/run` on c686c22 |
-| branch coverage of the RTL, merged the same way | 99.5% (1,357 of 1,364 arms) | | at least 90% | `make coverage` in `.ci/run` on c686c22 |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on c686c22 |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 636 of 637, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 594fae7 (3,946 s with 6 jobs beside the proofs, the mutant rows, two layouts and one synthesis) |
+| line coverage of the RTL, both variants and all suites merged | 99.1% (4,557 of 4,597 lines) | | at least 90% | `make coverage` in `.ci/run` on 594fae7 |
+| branch coverage of the RTL, merged the same way | 99.5% (1,363 of 1,370 arms) | | at least 90% | `make coverage` in `.ci/run` on 594fae7 |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 594fae7 |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -164,6 +164,8 @@ are lines of the latency budget in the architecture description.
 | markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,907, 2,035 and 430 cycles (two-tag beats sent as consecutive beats) | 2,914, 3,182 and 3,708 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | largest marker latency, block ends of different contexts in a one-tag frame and in both frames of the two-tag beat behind it, random events at seeds 1 to 3 and a directed case | 2,185, 2,184 and 2,199 cycles, directed 2,161 (one tag per beat) | 3,383, 3,383 and 3,412 cycles, directed 3,352 | 4,096 cycles | `make test` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
+| largest marker latency, 100 one-tag frames, zones 0 and 1 on the frame path, every other context host-sample and pushed back to back in turn: four pushes, one push, one sample and four samples per context | 2,248, 2,242, 2,228 and 2,242 cycles (2 host-sample contexts) | 2,208, 2,207, 2,362 and 2,145 cycles (14 host-sample contexts) | 4,096 cycles | `make test` (`test_latency_host_four_pushes`, `test_latency_host_one_push`, `test_latency_host_one_sample`, `test_latency_host_four_samples`) |
+| cycles with `s_axis.tready` low per inserted marker under that host load, 15 frames of 4,300 beats, one and four pushes per context | 13 cycles for 15 markers in each, markers within 1,886 cycles | 13 cycles for 15 markers in each, markers within 2,155 cycles | at most 1 | `make test` (`test_host_ready_one_push`, `test_host_ready_four_pushes`) |
 | automatic polarity, phantom scan of 200 frames with six zones started at the wrong polarity: zones locked to their true polarity, and gate per frame equal to the floating-point model | | 6 of 6 flipped in frame 19 of a 60-frame lock phase, none after it, 100% | every zone locked, at least 99% | `make test` (`test_lock_phantom`) |
 | largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,782, 2,678 and 3,708 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
 | conditioning cycles added by automatic polarity, 16 zones, four biquad sections (fewer sections under Known issues) | | 8 cycles | at most 20 | `make test` (`cond_polarity::test_polarity_latency`) |
@@ -175,17 +177,24 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on c686c22 |
-| mutants killed, proved equivalent or waived | 48 of 48 (37 killed, 9 proved, 2 waived), 24 rows in control logic and 24 in data, 540 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on c686c22 |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 594fae7 |
+| mutants killed, proved equivalent or waived | 53 of 53 (41 killed, 10 proved, 2 waived), 25 rows in control logic and 28 in data, 1,365 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 594fae7 |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
-figures above were read from the logs of the `.ci/run` on c686c22. The prediction test
+figures above were read from the logs of the `.ci/run` on 594fae7. The prediction test
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
 counts from the parked item of the last zone of a frame. The latency, array and prediction
-figures above are those of the `.ci/run` on c686c22. The registered fetch pick moved them by 17
+figures above are those of the `.ci/run` on c686c22, and the run on 594fae7 gave the same latency
+figures (the hand-over under host load changes nothing without host-sample contexts), and the host
+load figures. With the hand-over that waited for every host-sample solve (7fce338), the total-body
+host load tests failed: `test_latency_host_four_pushes` held the last marker while the host pushed,
+`test_latency_host_one_push` left a marker 5,727 cycles after its closing tag, and
+`test_host_ready_one_push` and `test_host_ready_four_pushes` held `s_axis.tready` low for 1,988 and
+5,230 cycles for 15 markers, with markers up to 6,277 and 6,594 cycles (run with a watchdog margin
+raised for the purpose). The registered fetch pick moved them by 17
 cycles at most against the run on 83e2ef4 (`test_drain_after_block_end` 3,069 cycles before,
 `test_latency_staggered_block_ends` 3,423 at seed 3). Before the overlap of block ends across frames, a frame waited for every
 solve of the frame ahead, and the staggered block-end tests measured 12 to 14 of 35 markers late in
@@ -196,16 +205,18 @@ array with it, which moved the other total-body figures by up to 202 cycles eith
 description gives the derivation (Frame limit).
 
 Full-block synthesis before placement (`make -C syn synth-<variant>`): the clinical variant on
-7f80393, whose RTL is that of c686c22 (1,378 s with nothing else running), and the total-body
-variant on f4bcbff, before the changes after release 1.0 (After release 1.0), which it has not
-been run with since. The clinical worst paths now lie in the CORDIC pipelines of `fw_qr_ctx`, from
-the register-file read into the scale multiplier (+212.2 ps). On f4bcbff the clinical worst slack
-was 104.0 ps, on a read of the histogram register file of `fw_gate`, 424,885 cells; the cause of
-that move was not looked into.
+550a464, whose synthesized RTL is that of the current sources, beside a layout and the `.ci/run`,
+and the total-body variant on f4bcbff, before the changes after release 1.0 (After release 1.0),
+which it has not been run with since. The clinical worst path on 550a464 is the weight sum of
+`fw_cond` (+152.1 ps), a unit that did not change. On 7f80393 (RTL of c686c22) the clinical worst
+paths lay in the CORDIC pipelines of `fw_qr_ctx`, from the register-file read into the scale
+multiplier (+212.2 ps, 423,381 cells), and on f4bcbff the worst slack was 104.0 ps, on a read of
+the histogram register file of `fw_gate`, 424,885 cells. The cause of these moves in unchanged
+units was not looked into.
 
 | variant | commit | cells | register-file macros | area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | hold endpoints below 0 |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| clinical | 7f80393 | 423,381 | 31 | 67,159.3 | 212.2 | -1.9 | 144 |
+| clinical | 550a464 | 423,495 | 31 | 67,185.4 | 152.1 | -1.9 | 144 |
 | total-body | f4bcbff | 584,837 | 96 | 106,506.2 | 170.0 | -2.3 | 196 |
 
 The hold violations before placement are flops that drive register-file macro pins directly. On
@@ -213,7 +224,7 @@ the laid-out pieces with macros (Layout), the flow's hold repair closes them (on
 `geom_table`, `pred` and `qr_taps` with a 30 ps margin). The netlists of f4bcbff pass the start
 from X with a one-cycle reset and `test_event_and_tag_same_beat` (`make gls-clinical`, 3,779
 cycles, 411 s of Icarus run time for the test, and `make gls-total_body`, 7,847 cycles, 1,043 s).
-The clinical netlist of 7f80393 has not been run at gate level.
+The clinical netlists of 7f80393 and 550a464 have not been run at gate level.
 
 ## Layout
 
@@ -232,9 +243,11 @@ first, and `PNR_BLOCKS_READY=1` takes the blocks already in `PNR_BUILD` as they 
 when one has no abstract), so that a piece can be laid out around blocks whose sources did not
 change without the flow running them again for the newer files of a fresh checkout. A piece may set its own core utilization in
 `syn/Makefile` (`ingress` uses 20%, because its 2,235 ports do not fit on the die edge at the
-default 40%, and the two CORDIC pipelines 30%, because at 40% the detailed router of `cordic_rot`
-did not finish its first iteration in three hours, while at 30% its detailed route and the steps
-after it took 14 minutes). A piece may also set the margin that the flow's hold repair keeps.
+default 40%, the two CORDIC pipelines and `qr_taps4` 22%, because as hard blocks they route on M2
+to M5 only, and at 40% the detailed router of `cordic_rot` did not finish its first iteration in
+three hours even on M2 to M7, and `qr_ctx` 45% with a 12 um halo round its blocks, because at 60%
+with the default halo its global route ended with 7,988 overflows at the block edges). A piece may
+also set the margin that the flow's hold repair keeps.
 `gate` keeps 30 ps, because its register-file write-data pins, driven straight from flops, missed
 hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps, and `geom_table` keeps 30
 ps, because a register-file write-address pin driven straight from a flop missed hold at BC by 1.9
@@ -298,9 +311,9 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_rot` | full size, and the hard block of the two rotation pipelines of `qr_ctx`. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
-| `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 60% utilization, because the blocks take about 90% of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not laid out: the first attempt stopped in the power grid step of the floorplan (Known issues) |
+| `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 45% utilization, because the blocks take most of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not laid out (Known issues) |
 | `qrarr` | `fw_qrarr`, VARIANT 0, with `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks | the own logic of the array at 4 contexts (about 12,900 cells at 16 contexts beside the three blocks). Not laid out, since it holds `qr_ctx` and `qr_taps4` as blocks |
-| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 30% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces. `qr_taps4` is 35,472 cells after synthesis (its history in flops) and has not completed a layout |
+| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 22% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces. `qr_taps4` is 35,472 cells after synthesis (its history in flops) and has not completed a layout |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
 | `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. The lanes from `fw_geom` and the bank credit to `fw_ingress` meet flops or a short path on the other side and keep 200 ps, and the request port to `fw_div` has the shares measured on that unit's netlist. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
@@ -338,13 +351,20 @@ reduced size keeps all of its distinct paths there.
 | own logic of `fw_ddg` (one register of the open frame's zone enables, the register slice of the zone samples, the model read mux) | none |
 
 A hard block is the abstract view (LEF and a timing library per corner) that the flow writes from
-the routed layout of its own piece, and `make pnr-<piece>` builds the blocks of a piece first. The
+the routed layout of its own piece, and `make pnr-<piece>` builds the blocks of a piece first.
+A block routes only up to the layer of its power pins, so that nothing of it lies above them and
+the piece holding it reaches them with stripes one layer up. `cordic_vec`, `cordic_rot` and
+`qr_sched4` take the platform's grid for a block (pins on M5) and route up to M5. `qr_taps4`
+holds a register file, which that grid leaves unconnected, so it takes the grid of
+`syn/pdn_holder.tcl` up to M5. That script joins every macro from the layer above its own power
+pins, read from its abstract, and stops on a pin layer that its grid cannot reach. `qr_ctx` takes
+it up to M6, which are its pins as a block of `qrarr` and the layer that joins its CORDIC blocks,
+and routes up to M6, and `qrarr` takes it up to M7. The
 two CORDIC pipelines are one module with different parameters, so synthesis renames the top of
 each block piece to its cell name and gives each instance in `fw_qr_ctx` the cell whose parameters
 it has (`syn/hard_blocks.tcl`). The constraints time the ports of each block like those of any
 other piece. The `qr_ctx` and `qrarr` pieces were set up this way after release 1.0 and have not
-yet completed a layout. The first attempt at `qr_ctx` stopped in the power grid step, because the
-blocks and the piece use the platform's default grid (Known issues). Before the hard blocks, `fw_qr_ctx` had no piece because its own logic
+yet completed a layout (Known issues). Before the hard blocks, `fw_qr_ctx` had no piece because its own logic
 cannot be laid out without its three pipelines, and with them it stays past twice the limit at the smallest size tried: 85,468 cells at 4 contexts with
 pipelines of 2 iterations, against 158,036 at 24 iterations. Each iteration removed saves about
 3,270 cells over the three pipelines, but the scale and compensation multipliers of the pipelines
@@ -377,9 +397,9 @@ standard cells and macros in the core.
 | `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
 | `trace` | 35,054 | 34,171 | 10 | 18,924.1 | 40.8% | 701.0 | 32.7 (90.5 at the macro pins) | 891.9 | 14.4 (14.4 at the macro pins) | 0 | 0 | `make pnr-trace` on 8a87650 (no change to `fw_trace` or its budgets since), with the polarity bits of the record |
-| `cordic_vec` | 36,209 | 35,146 | 0 | 16,621.6 | 30.4% | 45.9 | 4.0 | 126.7 | 7.7 | 0 | 0 | `make pnr-cordic_vec` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. The worst WC setup path is the flop of `o_dir` to its port. At META_W 19 on acd325b: 35,437 and 34,492 cells, WC setup 47.3 ps, BC hold 9.2 ps |
-| `cordic_rot` | 41,928 | 40,766 | 0 | 19,117.8 | 30.3% | 113.8 | 2.7 | 1,010.4 | 6.9 | 0 | 0 | `make pnr-cordic_rot` on 3a45c2a (no change to `fw_qr_cordic` or its budgets since), as the hard block. At META_W 19 on acd325b (third attempt, the first at 30%): 41,533 and 40,431 cells, WC setup 239.5 ps, BC hold 12.7 ps |
-| `qr_sched4` | 1,878 | 1,966 | 0 | 558.1 | 42.7% | 248.9 | 81.7 | 448.7 | 45.0 | 0 | 0 | `make pnr-qr_sched4` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), as the hard block, timed with the budgets of 8a87650 by `make -C syn retime-qr_sched4`. With the budgets of its layout: WC setup 867.7 ps, BC setup 1,209.9 ps |
+| `cordic_vec` | 36,209 | 35,199 | 0 | 22,706.6 | 22.3% | 43.7 | 10.2 | 123.4 | 13.1 | 0 | 0 | `make pnr-cordic_vec` on e37f7f4 (no change to `fw_qr_cordic` or its budgets since 3a45c2a), as the hard block with the grid for a block and routing up to M5. The worst WC setup path is the flop of `o_dir` to its port. On 3a45c2a with the default grid at 30%: 35,146 cells after layout, WC setup 45.9 ps, WC hold 4.0 ps, BC setup 126.7 ps, BC hold 7.7 ps |
+| `cordic_rot` | 41,928 | 40,770 | 0 | 26,025.7 | 22.3% | 154.7 | 6.5 | 1,027.3 | 8.9 | 0 | 0 | `make pnr-cordic_rot` on e37f7f4 (no change to `fw_qr_cordic` or its budgets since 3a45c2a), as the hard block with the grid for a block and routing up to M5. On 3a45c2a with the default grid at 30%: 40,766 cells after layout, WC setup 113.8 ps, WC hold 2.7 ps, BC setup 1,010.4 ps, BC hold 6.9 ps |
+| `qr_sched4` | 1,878 | 1,967 | 0 | 748.1 | 31.9% | 260.3 | 79.3 | 457.6 | 43.9 | 0 | 0 | `make pnr-qr_sched4` on e37f7f4 (no change to `fw_qr_sched` since 4027d11, nor to its budgets since 8a87650), as the hard block with the grid for a block and routing up to M5 |
 | `geom` | 43,277 | 43,355 | 12 | 23,893.4 | 40.9% | 481.7 | 14.5 (122.4 at the macro pins) | 1,258.2 | 14.4 (18.8 at the macro pins) | 0 | 0 | `make pnr-geom` on 8a87650 (no change to `fw_geom` or its budgets since), with its budgets as set on 3e7afae |
 | `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
@@ -395,7 +415,7 @@ only constants or unread outputs at its ports would remove.
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 55,788 | 55,342 | 6, 16 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 9e89e08 and `VARIANT=1` on a4b3541, with automatic polarity. Before it, 55,824 and 45,593 (14 macros) on d1345a6 by the same target. The clinical build holds none of the polarity logic |
-| `fw_qrarr` | 193,071 | 217,194 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 6a385ea (WC setup WNS +226.9 ps), total-body on c686c22 (+211.7 ps) |
+| `fw_qrarr` | 193,071 | 216,084 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 6a385ea (WC setup WNS +226.9 ps, before the hand-over under host load), total-body on e215f53 (+216.7 ps) |
 | `fw_pred` | 38,517 | 45,841 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b (before the frame-sample input register), and `make -C syn synth-unit UNIT=fw_pred VARIANT=1` on 6a385ea, the same count as the synthesis step of `make pnr-pred` on 3a45c2a |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
@@ -458,8 +478,9 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on c686c22 and the suites named there. The commits after it change
-documents only. Release 1.1 is not yet marked,
+table, in the `.ci/run` on 594fae7 and the suites named there. The commits after it change one
+helper of the QR array unit tests (the four tests that use it were run again and pass), the
+layout settings of `qr_ctx` and documents. Release 1.1 is not yet marked,
 because the units that these changes touched have not all been laid out again and the full block
 has been neither synthesized in its total-body variant nor run at gate level since (Known issues).
 
@@ -471,11 +492,12 @@ has been neither synthesized in its total-body variant nor run at gate level sin
 | marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
 | overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The next operand fetch is picked a cycle ahead (oldest open frame slot, then the lowest marked context in it) and checked again at its start. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). Timing of the array under Known issues | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`, `test_full_take_at_fetch_start`) |
 | leaving host-sample mode | a context whose `HOST_SAMPLE` bit a model commit clears drops the frame-path items that reached it before its next host sample and runs those after it on the frame path once it has taken the group, and a context that is no longer host-sample gives no fresh flag for a frame of which it has no record (Fireweed-DDG interface, Samples and Model group) | `dv/unit/qrarr` (`test_host_sample_off_old_frame`, `test_host_sample_off_item_before_push`, `test_fresh_flag_full_reset`) |
+| hand-over under host load | the model frame of the oldest frame slot waits only for the host-sample rows and solves of host samples that count for it, which were all taken before its last zone item, and no longer for every host-sample solve in flight, so a host that keeps host-sample contexts in block ends no longer holds markers back. A context whose full reset or full theta take falls in the cycle of the offer is handed over with a fresh flag of 0 (Fireweed-DDG interface, Input hold, Samples and Prediction, architecture description, Frame limit and Frame slots) | `dv/top/test_host_load.py`, `dv/top/test_host_ready.py`, `dv/unit/qrarr` (`test_host_block_end_later_slot`, `test_host_block_end_head_slot`, `test_host_row_ends_at_handover`, `test_host_block_ends_every_context`, `test_host_load_handover_latency`, `test_full_take_in_offer_cycle`, `test_idle_full_take_in_offer_cycle`) |
 | clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
 | layout checks at both corners | `make pnr` reads and checks setup and hold at the slow and the fast corner, and the register-file macros are timed with their typical-corner library in both (Layout) | `make pnr-<piece>` |
-| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,289 s on c686c22 with an empty HOME, on this 8-core machine while two layouts and one synthesis ran beside it, against 37 minutes in series on d1345a6 on an idle machine, so within the half hour aimed at even with that load beside it. The time on an idle machine was not measured | `.ci/run` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,289 s on c686c22 with an empty HOME, on this 8-core machine while two layouts and one synthesis ran beside it, against 37 minutes in series on d1345a6 on an idle machine. On 594fae7, with the host load suites (about 6 minutes of simulation per variant) and the longer QR array suites, it took 67.5 minutes (`make test` 3,946 s) while one layout ran on 6 threads, another piece on 3 and a full-block synthesis beside it, so whether it stays within the half hour on an idle machine was not measured | `.ci/run` |
 
 ## Known issues
 
@@ -498,7 +520,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress`,
   `fw_qr_taps`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been laid out again and
   pass the four checks of Layout. The own logic of `fw_qrarr` has no layout (it changed with the
-  overlap of block ends, the registered fetch pick and the host-sample mends), and the full block
+  overlap of block ends, the registered fetch pick, the host-sample mends and the hand-over under
+  host load), and the full block
   has been synthesized since only in its clinical variant, and not run at gate level (Measured
   results, sign-off table). A change of
   `POL_CTRL.AUTO` resets the model contexts of the zone like a change of `POLARITY`, although the
@@ -534,9 +557,11 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   the cycle of a commit counts as before the commit in the RTL and after it in the unit bench
   model; whether a test can reach that cycle was not checked.
 - The array's own logic meets 450 MHz only in unit synthesis, before placement:
-  `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on c686c22 gives 217,194 cells (26 macros), WC
-  setup WNS +211.7 ps (`i_theta` to `o_theta_ready`) and BC hold WNS -1.5 ps at 3 register-file pins,
-  which the hold repair of a layout would have to close. The overlap of
+  `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on e215f53 (the hand-over under host load)
+  gives 216,084 cells (26 macros), WC setup WNS +216.7 ps and BC hold WNS -1.5 ps at 4
+  register-file pins, which the hold repair of a layout would have to close (on c686c22 217,194
+  cells, +211.7 ps from `i_theta` to `o_theta_ready`, -1.5 ps at 3 pins). The clinical unit was not
+  synthesized alone again. The overlap of
   block ends first missed by 1,024 ps (216,635 cells on 83e2ef4), on a loop from the busy halves of
   `fw_pred` through the serial pick of the next operand fetch in `fw_qr_taps` and the configuration
   multiplexers of `fw_qrarr` back into the fetch registers. The pick is now registered (oldest open
@@ -547,6 +572,21 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   Without a layout of `qrarr` (below), the placed and routed slack of these paths is not known.
   The fetch start waits in every cycle in which a full theta take of the picked context may be
   taken, also while a pinned frame holds that take back, and no test measures what that costs.
+- A frame is handed over without waiting for host samples that count for later frames, so a
+  host-sample context can give it the theta of a block end that a later host sample started, if
+  that solve has finished, with the operands of its latest sample of the frame (Fireweed-DDG
+  interface, Prediction). If that later block end takes a full theta take and another host sample
+  follows before the hand-over, the context is handed over fresh with `THETA0` or newer while the
+  bank half still holds operands fetched before that reset, which the rule that a sample older than
+  the last full reset reads as 0 does not allow. This was found by reading, was possible with the
+  old hand-over as well, and no test drives it.
+- The host load tests run at one stimulus seed. With the hand-over that waited for every
+  host-sample solve, `test_latency_host_four_pushes` held its last marker at 2 of 7 seeds tried
+  (its seed is one of them) and `test_latency_host_one_push` was late at all 5 seeds tried, both
+  in the total-body variant. `test_latency_host_one_sample` and `test_latency_host_four_samples`
+  (at most 3,975 cycles) and every clinical host load test passed with the old hand-over too, as
+  did `qrarr_clinical::test_host_block_ends_every_context`, because two host-sample contexts do
+  not keep the array busy enough.
 - The proofs of `fw_tag` assume that the tagger never owes more than 1 + LANES closes, which the
   frame limit of `fw_ingress` gives and which simulation checks (`owed_bounded` of `fw_tag`,
   `frames_bounded` of `fw_ingress`) but no proof of the two units together.
@@ -554,22 +594,19 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
 - The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out, so those paths are timed only
-  in synthesis. The first attempt at `qr_ctx`, on 3a45c2a with the `cordic_vec` and `cordic_rot`
-  blocks of that commit, stopped in the power grid step of the floorplan: `[ERROR PDN-0006] VSS on
-  M6 is blocked by obstructions on M7 for g_cordic[1].u_cordic`. The blocks are laid out with the
-  platform's default grid, whose power pins are M6 straps under an obstruction of every layer up to
-  M7, and the piece uses the same grid. The platform also has a grid for a block (power pins on M5)
-  and one for a design holding such blocks (rings on M5 and M6, connected to the blocks on M5 and
-  M6), which the flow picks from its own `BLOCKS` variable and not from `HARD_BLOCKS`. A second
-  attempt gave the piece the grid for a design holding blocks on the command line
-  (`PDN_TCL=$FLOW_HOME/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl MACRO_ROWS_HALO_X=2
-  MACRO_ROWS_HALO_Y=2`, nothing of it in `syn/`). Its rings first did not fit the die by 0.671 um
-  in X and 0.528 um in Y, and with `CORE_MARGIN=3` they fit, but the same PDN-0006 error followed,
-  so the blocks themselves need the grid for a block, with their power pins on M5. That needs the
-  two CORDIC blocks laid out again (37 and 33 minutes) before `qr_ctx`, and then `qr_taps4` and
-  `qrarr`, and was not done. The
-  `qr_taps4` block is 35,472 cells after synthesis at 4 contexts, because its regressor history
-  falls under the register-file threshold and is held in flops, and its detailed router took 11 GB.
+  in synthesis, and the hand-over under host load, which changed only the own logic of
+  `fw_qrarr`, has no layout. The `qrarr` piece needs `qr_ctx`, `qr_sched4` and `qr_taps4` as hard
+  blocks. Two attempts at `qr_ctx` on 3a45c2a stopped in the power grid step (`[ERROR PDN-0006] VSS
+  on M6 is blocked by obstructions on M7 for g_cordic[1].u_cordic`), because its CORDIC blocks had
+  the platform's default grid, whose M6 power pins lie under the blocks' own M7 routing, and
+  the platform's grid for a design holding blocks met the same error. The blocks now route up to
+  the layer of their power pins (Layout). With that, `cordic_vec`, `cordic_rot` and `qr_sched4`
+  pass the four checks, and a third attempt at `qr_ctx` passed the power grid step (every macro
+  joined, `syn/pdn_holder.tcl`) but its global route ended with 7,988 overflows on M2 and M3 at the
+  block edges, at 60% utilization with the default 2 um macro halo (`make pnr-qr_ctx` on the
+  sources of e215f53). The first `qr_taps4` as a block routed without violations but failed the
+  power connectivity check of the final report, because the platform's grid for a block leaves its
+  register file unconnected, and it now takes `syn/pdn_holder.tcl` up to M5.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
@@ -671,8 +708,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on c686c22 (lint, elab, 19 formal tasks, 48 mutant rows, test at three
-  stimulus seeds and coverage) passed in 1,289 s (21 minutes) with an empty HOME on this 8-core
-  machine, with two layouts and one synthesis beside it. It has not been timed on an idle machine.
-  Its `make test` alone took 1,247 s with 6 jobs, past the ten minutes that lint, test and elab
+- The last `.ci/run` on 594fae7 (lint, elab, 19 formal tasks, 53 mutant rows, test at three
+  stimulus seeds and coverage) passed in 67.5 minutes with an empty HOME on this 8-core machine,
+  with one layout on 6 threads, another on 3 and a full-block synthesis beside it, and the one on
+  c686c22 in 1,289 s (21 minutes) with two layouts and one synthesis beside it. Neither has been
+  timed on an idle machine, so the half hour aimed at is not shown for the current sources. The
+  `make test` of c686c22 alone took 1,247 s with 6 jobs, past the ten minutes that lint, test and elab
   should take together. Most of it is the Python side of the testbench in the long top-level tests.
