@@ -606,7 +606,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   block edges, at 60% utilization with the default 2 um macro halo (`make pnr-qr_ctx` on the
   sources of e215f53). The first `qr_taps4` as a block routed without violations but failed the
   power connectivity check of the final report, because the platform's grid for a block leaves its
-  register file unconnected, and it now takes `syn/pdn_holder.tcl` up to M5.
+  register file unconnected, and it now takes `syn/pdn_holder.tcl` up to M5. The `qr_ctx`
+  settings now in `syn/Makefile` (45%, 12 um halo) and the new grid of `qr_taps4` have not
+  completed a layout, and `qrarr` has not been started.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
