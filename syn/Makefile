@@ -133,6 +133,10 @@ pred_HOLD_MARGIN := 30
 # straight from a flop, after routing with the default hold repair, so it keeps the same margin
 qr_taps_HOLD_MARGIN := 30
 
+# qr_taps4 as a block missed hold by 14.2 ps at BC and 0.6 ps at WC at the write-data pins of its
+# history register file, driven straight from flops, with the default hold repair
+qr_taps4_HOLD_MARGIN := 30
+
 # A hard block routes only up to the layer of its power pins, so that the piece holding it reaches
 # them from the layer above. The CORDIC pipelines and the 4-context scheduler take the platform's
 # grid for a block (pins on M5) and route up to M5. The 4-context tap unit holds a register file,

@@ -252,7 +252,8 @@ also set the margin that the flow's hold repair keeps.
 hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps, and `geom_table` keeps 30
 ps, because a register-file write-address pin driven straight from a flop missed hold at BC by 1.9
 ps with the default. `pred` and `qr_taps` keep 30 ps too, because a register-file read-address pin
-driven straight from a flop missed hold at BC by 4.9 ps and 0.5 ps with the default.
+driven straight from a flop missed hold at BC by 4.9 ps and 0.5 ps with the default, and so does
+`qr_taps4`, whose history write-data pins missed hold at BC by 14.2 ps.
 
 The two corners read the libraries that `syn/config.mk` gives them. WC reads the platform's RVT
 standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read at
@@ -606,9 +607,14 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   block edges, at 60% utilization with the default 2 um macro halo (`make pnr-qr_ctx` on the
   sources of e215f53). The first `qr_taps4` as a block routed without violations but failed the
   power connectivity check of the final report, because the platform's grid for a block leaves its
-  register file unconnected, and it now takes `syn/pdn_holder.tcl` up to M5. The `qr_ctx`
-  settings now in `syn/Makefile` (45%, 12 um halo) and the new grid of `qr_taps4` have not
-  completed a layout, and `qrarr` has not been started.
+  register file unconnected. With `syn/pdn_holder.tcl` up to M5 its second run (`make
+  pnr-qr_taps4` on the sources of e215f53, 33,446 cells and one register file after layout at
+  22.3%, 0 DRC violations, 0 unrouted nets, WC setup 279.2 ps, BC setup 360.0 ps) missed hold by
+  0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file, driven
+  straight from flops, like the other pieces with register files before their 30 ps margin, which
+  it now keeps too. Its detailed route took 91 minutes and 13.3 GB. The `qr_ctx` settings now in
+  `syn/Makefile` (45%, 12 um halo) and the hold margin of `qr_taps4` have not completed a layout,
+  and `qrarr` has not been started.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
