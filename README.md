@@ -612,9 +612,12 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   22.3%, 0 DRC violations, 0 unrouted nets, WC setup 279.2 ps, BC setup 360.0 ps) missed hold by
   0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file, driven
   straight from flops, like the other pieces with register files before their 30 ps margin, which
-  it now keeps too. Its detailed route took 91 minutes and 13.3 GB. The `qr_ctx` settings now in
-  `syn/Makefile` (45%, 12 um halo) and the hold margin of `qr_taps4` have not completed a layout,
-  and `qrarr` has not been started.
+  it now keeps too. Its detailed route took 91 minutes and 13.3 GB. A fourth run of `qr_ctx` with
+  the settings now in `syn/Makefile` (45%, 12 um halo, on the sources of e69ca43) passed global
+  routing without overflow, but the timing repair after it stayed at a WC setup slack of -312.1 ps
+  at the `i_dir` input of a rotation block, so the longer wires round the wider halo now cost
+  setup on the paths into the blocks. It did not reach the detailed router. The hold margin of
+  `qr_taps4` has not been laid out either, and `qrarr` has not been started.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
