@@ -2077,6 +2077,18 @@ async def wait_items(bench):
     await bench.cycles(1)
 
 
+async def frames_around_push(bench, rng, context):
+    """Frame 0x20, one host sample of the context once every item of it has been taken, so the
+    sample is tagged with the slot after, and frame 0x21 once the sample has been taken."""
+    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    bench.push(context, sample(rng), 77)
+    while bench.push_queue or bench.push_current is not None:
+        await bench.cycles(1)
+    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+
+
 def stale_loads(state, number):
     """THETA0 loads that fw_pred_solve makes current between the first cycle of a model frame
     that marks the context fresh and its take, so that the take snapshots THETA0."""
@@ -2085,7 +2097,8 @@ def stale_loads(state, number):
         return []
     return [c for c in state["loads"] if frame["first"] <= c < frame["taken"]]
 
-async def hold_second_offer(bench, dut, context, state, name, events):
+
+async def hold_second_offer(bench, dut, context, state, name, label, key):
     """Frame 0x20 is taken, then 0x21 is offered and held for 20 cycles. Checks that 0x21 does
     not mark the context fresh and is taken after a THETA0 load of it."""
     bench.mframe_ready_rate = 1.0
@@ -2098,7 +2111,7 @@ async def hold_second_offer(bench, dut, context, state, name, events):
     bench.mframe_ready_rate = 1.0
     await bench.drain()
     dut._log.info(f"{name}: host rows of context {context} (cycle, slot) {state['pushes']}, "
-                  f"offers {state['offers']}, {events} {state[events.split()[-1]]}, THETA0 loads "
+                  f"offers {state['offers']}, {label} {state[key]}, THETA0 loads "
                   f"{state['loads']}, frame 0x21 {state['frames'][0x21]}")
     stale = stale_loads(state, 0x21)
     bench.check(not stale, f"frame 0x21 marks context {context} fresh and is taken after the "
@@ -2145,19 +2158,14 @@ async def test_full_take_in_offer_cycle(dut):
     cocotb.start_soon(watch_offer(bench, h, state))
     bench.theta_gate = gate
     bench.mframe_ready_rate = 0.0
-    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
-    await wait_items(bench)
-    bench.push(h, sample(rng), 77)
-    while bench.push_queue or bench.push_current is not None:
-        await bench.cycles(1)
-    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
-    await wait_items(bench)
+    await frames_around_push(bench, rng, h)
     bench.push(h, sample(rng), 77)
     while not any(e[1] == h for e in bench.theta_queue) and bench.theta_current is None:
         await bench.cycles(1)
     await bench.cycles(200)
 
-    await hold_second_offer(bench, dut, h, state, "full take in offer cycle", "theta takes")
+    await hold_second_offer(bench, dut, h, state, "full take in offer cycle", "theta takes",
+                            "takes")
     bench.theta_gate = None
     await bench.finish_blocks(0x22)
     await bench.drain()
@@ -2184,13 +2192,7 @@ async def test_idle_full_take_in_offer_cycle(dut):
     state = offer_state()
     cocotb.start_soon(watch_offer(bench, h, state))
     bench.mframe_ready_rate = 0.0
-    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
-    await wait_items(bench)
-    bench.push(h, sample(rng), 77)
-    while bench.push_queue or bench.push_current is not None:
-        await bench.cycles(1)
-    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
-    await wait_items(bench)
+    await frames_around_push(bench, rng, h)
     while 0x20 not in state["frames"] or bench.theta_queue or bench.theta_current is not None:
         await bench.cycles(1)
     await bench.cycles(600)
@@ -2199,7 +2201,7 @@ async def test_idle_full_take_in_offer_cycle(dut):
     # the take of 0x20 and the commit in one cycle, then 0x21 is held for 20 cycles
     bench.commit_request = replace(group, theta0=tuple(v + 1 for v in group.theta0))
     await hold_second_offer(bench, dut, h, state, "idle full take in offer cycle",
-                            "full starts")
+                            "full starts", "starts")
     await bench.finish_blocks(0x22)
     await bench.drain()
     bench.finish("idle full take in offer cycle")
