@@ -1,3 +1,4 @@
+import copy
 import os
 import random
 import sys
@@ -14,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from model.breathing import (MAX_ORDER, WINDOW_STATUS, Block, Context, ModelGroup,  # noqa: E402
                              Tap, lstsq_theta, plant_group, plant_samples, relative_error,
                              theta_float, wrap)
+from model.fixed import saturate  # noqa: E402
 
 VARIANT = int(os.environ.get("FW_DDG_VARIANT", "0"))
 ZONES = 16 if VARIANT else 4
@@ -2205,6 +2207,187 @@ async def test_idle_full_take_in_offer_cycle(dut):
     await bench.finish_blocks(0x22)
     await bench.drain()
     bench.finish("idle full take in offer cycle")
+
+
+def handed_prediction(operands, theta):
+    """Steps 1 to STEPS of a prediction formed from one operand set as fw_pred_step sums it, over
+    the taps of the set, with a reference taking the result of an earlier step."""
+    results = []
+    for step in range(STEPS):
+        total = 0
+        for (tap, index), entry in sorted(operands.items()):
+            if index != step:
+                continue
+            if entry["use_pred"]:
+                value = results[entry["src_step"]]
+                phi = -value if entry["negate"] else value
+            else:
+                phi = entry["value"]
+            total += theta[tap] * phi
+        results.append(saturate((total + (1 << 23)) >> 24, 24))
+    return results
+
+
+@cocotb.test()
+async def test_full_take_before_handover(dut):
+    """Context 0 is host-sample at order 2 with blocks of 4, a y tap of lag 1 and a u tap of lag
+    2, so its operands are not 0. Frame 0x20 is offered and held at the hand-over while the
+    context has no sample since its full reset, so the offer holds back none of its full
+    takes. The first three host samples of its block are tagged with the slot of frame 0x21,
+    the third after a commit that changes the order and THETA0. Once every item of 0x21 has
+    been taken, the fourth ends the block with a full theta take, and a fifth host sample
+    follows, both before 0x21 is handed over. Frame 0x21 must then predict with the theta of
+    the hand-over and with the third sample and every one before it read as 0, as they are
+    older than that full reset."""
+    name = "full take before the hand-over"
+    bench = await setup(dut, 30)
+    rng = bench.rng
+    inner = dut.dut
+    taps = inner.u_taps
+    h = 0
+    group = random_group(rng, host_sample=1 << h, order=2, block_len=4, forget=False)
+    group = replace(group, taps=(Tap(1), Tap(2, src_u=True)) + group.taps[2:])
+    if not bench.check(await bench.commit(group), "commit not taken"):
+        bench.finish(name)
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = (1 << ZONES) - 1
+    seen = dict(rows=[], fetches=[], takes=[], loads=[], offers=[], frames={}, sets=[])
+
+    def lane(name, width, index):
+        value = int(getattr(dut, f"operand_{name}").value)
+        return (value >> (index * width)) & ((1 << width) - 1)
+
+    def values(signal):
+        return [signed(int(signal.value) >> (32 * i), 32) for i in range(MAX_ORDER)]
+
+    # the values that the next rising edge samples, as the bench drives at the falling edge
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            now = bench.cycle
+            if int(inner.tap_start.value) and int(inner.host_take.value) \
+                    and int(inner.tap_ctx.value) == h:
+                seen["rows"].append((now, int(inner.tap_slot.value)))
+            if int(taps.fetch_go.value) and int(taps.pick_ctx_r.value) == h:
+                seen["fetches"].append((now, int(taps.pick_slot_r.value)))
+            if int(inner.theta_take.value) and int(inner.theta_ctx.value) == h:
+                seen["takes"].append((now, int(inner.theta_full.value), values(dut.theta_values)))
+            if int(dut.theta_load_valid.value) and int(dut.theta_load_ctx.value) == h:
+                seen["loads"].append((now, values(dut.theta_load_values)))
+            if int(inner.offer.value):
+                seen["offers"].append((now, int(inner.head_slot_r.value)))
+            valid = int(dut.operand_valid.value)
+            if valid & 1 and lane("ctx", 4, 0) == h:
+                if lane("tap", 3, 0) == 0 and lane("step", 3, 0) == 0:
+                    fetch = seen["fetches"][-1] if seen["fetches"] else None
+                    seen["sets"].append(dict(fetch=fetch, operands={}))
+                for index in range(OPERAND_LANES):
+                    if (valid >> index) & 1 and seen["sets"]:
+                        key = (lane("tap", 3, index), lane("step", 3, index))
+                        seen["sets"][-1]["operands"][key] = dict(
+                            use_pred=bool(lane("use_pred", 1, index)),
+                            src_step=lane("src_step", 3, index),
+                            negate=bool(lane("negate", 1, index)),
+                            value=signed(lane("value", 25, index), 25))
+            if int(dut.mframe_valid.value) and int(dut.mframe_ready.value):
+                seen["frames"][int(dut.mframe_frame.value)] = dict(
+                    cycle=now, slot=int(inner.head_slot_r.value),
+                    fresh=(int(dut.mframe_fresh.value) >> h) & 1)
+
+    async def wait_for(condition, what):
+        for _ in range(LOAD_BOUND):
+            if condition():
+                return True
+            await bench.cycles(1)
+        return bench.check(False, f"{name}: {what} not within {LOAD_BOUND} cycles")
+
+    def pushed():
+        return bench.push_current is None and not bench.push_queue
+
+    cocotb.start_soon(watch())
+
+    # frame 0x20 held at the hand-over before the context takes a sample
+    bench.mframe_ready_rate = 0.0
+    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_for(lambda: int(dut.mframe_valid.value), "offer of frame 0x20")
+    held_fresh = (int(dut.mframe_fresh.value) >> h) & 1
+
+    # three samples of frame 0x21, the last one after the commit
+    for _ in range(group.block_len - 2):
+        bench.push(h, sample(rng), 77)
+    await wait_for(pushed, "first host samples")
+    bench.commit_request = replace(group, order=3, theta0=tuple(v + 1 for v in group.theta0))
+    await wait_for(lambda: int(inner.live_r.value), "commit")
+    bench.push(h, sample(rng), 77)
+    await wait_for(pushed, "last host sample of frame 0x21")
+    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+
+    # the block end with its full take, then one more host sample
+    bench.push(h, sample(rng), 77)
+    await wait_for(pushed, "block-end host sample")
+    model = bench.block.contexts[h]
+    after_reset = copy.deepcopy(model)
+    await wait_for(lambda: any(take[1] for take in seen["takes"]), "full theta take")
+    bench.push(h, sample(rng), 77)
+    await wait_for(pushed, "host sample after the full take")
+    after_reset.theta = list(model.theta)
+    after_reset.fresh = model.fresh
+    want = after_reset.predict(STEPS)
+
+    bench.mframe_ready_rate = 1.0
+    await wait_for(lambda: 0x21 in seen["frames"], "hand-over of frame 0x21")
+    await bench.cycles(4)
+    frame = seen["frames"].get(0x21)
+    rows = seen["rows"]
+    full = next((take[0] for take in seen["takes"] if take[1]), None)
+    dut._log.info(f"{name}: frame 0x20 offered with fresh bit {held_fresh}, host rows (cycle, "
+                  f"slot) {rows}, fetches {seen['fetches']}, theta takes "
+                  f"{[take[:2] for take in seen['takes']]}, THETA0 loads "
+                  f"{[load[0] for load in seen['loads']]}, offers {seen['offers']}, frame 0x21 "
+                  f"{frame}")
+
+    # the case: the fetch into the half of 0x21, the full take and the next host sample, in
+    # that order before the hand-over
+    if bench.check(frame is not None and len(rows) == group.block_len + 1 and full is not None,
+                   f"{name}: frame 0x21 {frame}, {len(rows)} host rows, full take at {full}"):
+        slot = frame["slot"]
+        sets = [s for s in seen["sets"] if s["fetch"] is not None and s["fetch"][1] == slot
+                and s["fetch"][0] < frame["cycle"]]
+        offer = max((o[0] for o in seen["offers"] if o[1] == slot and o[0] <= frame["cycle"]),
+                    default=None)
+        fetched = sets[-1]["fetch"][0] if sets else None
+        reached = (rows[2][1] == slot and rows[3][1] != slot and fetched is not None
+                   and rows[2][0] < fetched < rows[3][0] < full < rows[4][0]
+                   and offer is not None and rows[4][0] < offer)
+        if bench.check(reached, f"{name}: case not reached, host rows {rows} with frame 0x21 "
+                                f"in slot {slot}, its last fetch at {fetched}, full take at "
+                                f"{full}, offer at {offer}"):
+            # what fw_pred_solve snapshots at the take, the latest THETA0 load or solve
+            versions = [(load[0], load[1]) for load in seen["loads"]] + \
+                [(take[0], take[2]) for take in seen["takes"] if not take[1]]
+            theta = max((v for v in versions if v[0] < frame["cycle"]), key=lambda v: v[0],
+                        default=(None, None))[1]
+            operands = sets[-1]["operands"]
+            plain = {key: e["value"] for key, e in sorted(operands.items()) if not e["use_pred"]}
+            got = handed_prediction(operands, theta) if frame["fresh"] and theta is not None \
+                else [0] * STEPS
+            bench.check(theta == after_reset.theta,
+                        f"{name}: frame 0x21 handed over with theta {theta}, the context has "
+                        f"{after_reset.theta} at the hand-over")
+            bench.check(got == want,
+                        f"{name}: frame 0x21 handed over with fresh bit {frame['fresh']}, theta "
+                        f"{theta} and the operands fetched at {fetched} before the full take at "
+                        f"{full} {plain} predicts {got}, expected {want}, as every sample of "
+                        f"the frame is older than that reset")
+    await bench.drain()
+    await bench.finish_blocks(0x22)
+    await bench.drain()
+    bench.finish(name)
 
 
 @cocotb.test()
