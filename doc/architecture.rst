@@ -474,22 +474,22 @@ disjoint sets of frame-path contexts, so together they carry at most one block
 end of each of them, however the block ends fall among them.
 
 A host-sample context ends a block every ``BLOCK_LEN`` host samples, whatever
-the frames. Each host sample is tagged with a frame slot when it starts in the
-tap unit, and the hand-over of a frame waits only for the host samples tagged
-with its slot. These were all taken before the last zone item of the frame
-reached the array, so a frame waits for at most one block end of each
-host-sample context, begun before that item. Host samples tagged with later
-slots, their block ends included, share the array with the frames in process.
-The scheduler picks one job of each ready context in a round, so a host-sample
-context that ends its blocks at the host's pace slows the block ends of a frame
-no more than when every context ends a block at once, which takes about 1,900
-cycles on rotation pipeline A. The rows and fetches of those host samples share
-the tap unit as well. Fetches of the oldest slot go first, but a host row goes
-ahead of a parked item, so the rows of a frame can also wait for host rows. The
-second frame of a beat therefore waits for the block ends of the three frames,
-each with at most one block end of every host-sample context, for its own
-operand fetch, which starts once the first frame in process has been predicted
-and has freed its bank half, and for three predictions.
+the frames. The hand-over of a frame waits only for the host samples tagged
+with its slot, which were all taken before the last zone item of the frame
+reached the array, and a context takes one host sample at a time (see Frame
+slots). A frame therefore waits for at most one block end of each host-sample
+context, begun before that item. Host samples tagged with later slots, their
+block ends included, share the array with the frames in process. The scheduler
+picks one job of each ready context in a round, so a host-sample context that
+ends its blocks at the host's pace slows the block ends of a frame no more than
+when every context ends a block at once, which takes about 1,900 cycles on
+rotation pipeline A. The rows and fetches of those host samples share the tap
+unit as well. Fetches of the oldest slot go first, but a host row goes ahead of
+a parked item, so the rows of a frame can also wait for host rows. In all, the
+second frame of a beat waits for the block ends of the three frames, each with
+at most one block end of every host-sample context, for its own operand fetch,
+which starts once the first frame in process has been predicted and has freed
+its bank half, and for three predictions.
 
 The steps below were measured with ``make test`` in the total-body variant at
 order 8 with 16 zones, H = 8, eight taps with lags up to 32 and
@@ -1879,22 +1879,21 @@ when the sample starts in the tap unit. The offer also waits while a
 host-sample context whose latest sample is tagged with the oldest slot is
 solving, from the update that ends its block to its theta take, or has its row
 written in that cycle. A context takes no host sample while it is busy, marked
-or fetched, so its latest sample is the one in flight. No host sample taken
-after the last item of the oldest slot is tagged with that slot, so the offer
-waits for at most one block end of each host-sample context. Host samples of
-later slots go on meanwhile, and the theta given at the hand-over can already
-hold the solve of a block that one of them ended, while the operands in the
-bank half are those of the latest host sample tagged with the oldest slot. A
+or fetched, so its latest sample is the one in flight. Host samples of later
+slots go on meanwhile, and the theta given at the hand-over can already hold
+the solve of a block that one of them ended, while the operands in the bank
+half are those of the latest host sample tagged with the oldest slot. A
 context that has left host-sample mode since it dropped its item gives a fresh
 flag of 0, because the change took a full reset and its samples from then on
 belong to later frames. While the ``mframe`` is offered, a context without a
 record in the slot and with its fresh flag set takes no full reset, no idle
 model commit and no full theta take, because the flag and the theta that the
 hand-over records must stay consistent. The theta return then waits until the
-frame is taken. That hold starts with the offered frame, so a context whose full
-reset or full theta take falls in the offer cycle itself is handed over with a
-fresh flag of 0, as it has no sample since that reset. Updates that do not end a block may still be running, because
-the prediction needs only the operands and theta.
+frame is taken. That hold starts with the offered frame, so a context whose
+full reset or full theta take falls in the offer cycle itself is handed over
+with a fresh flag of 0, as it has no sample since that reset. Updates that do
+not end a block may still be running, because the prediction needs only the
+operands and theta.
 
 .. list-table:: Feeder state
    :header-rows: 1
@@ -1922,10 +1921,9 @@ the prediction needs only the operands and theta.
    * - ``next_half_r``
      - bank half of the next closed frame
 
-The slots bound the work in flight but not the order of block ends. With
-``BLOCK_LEN`` at least 4 the three frames that can be in process end the blocks
-of disjoint sets of frame-path contexts, and their solves run side by side in
-the array. A park holds two items, because a context that ends its block in one
+The slots bound the work in flight but not the order of block ends, and the
+solves of the frames in process run side by side in the array (see Frame
+limit). A park holds two items, because a context that ends its block in one
 frame can have the items of both frames of the next beat waiting. A full park
 or a full ring only holds up the items behind it.
 

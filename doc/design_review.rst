@@ -966,14 +966,14 @@ case only where it passes. A case with no passing test is marked not covered.
    * - CR-49
      - Total-body, zones 0 and 1 on the frame path and contexts 2 to 15
        host-sample at order 8 with blocks of 4, one-tag frames, and the host
-       pushing the host-sample contexts back to back, four samples to each in
+       pushing the host-sample contexts back to back, four pushes to each in
        turn. The hand-over of the oldest frame waited while any host-sample
        context had a row in the tap unit or a solve in flight. Host samples
        taken meanwhile counted for later frames, and with a block end of one
        of them always in flight the marker of the last frame was not presented
-       while the host pushed. With one sample to each context in turn, markers left up
-       to 5,302 cycles after their closing tags, and with frames of more than
-       4,096 cycles the input was held low for 629 cycles while 15 markers
+       while the host pushed. With one push to each context in turn a marker
+       left 5,727 cycles after its closing tag, and with frames of more than
+       4,096 cycles the input was held low for 1,988 cycles while 15 markers
        were inserted. The Frame limit derivation counted frame-path contexts
        only.
      - high

@@ -555,15 +555,15 @@ together they carry at most one block end of each frame-path context, however
 the block ends fall among them.
 
 A host-sample context ends a block every ``BLOCK_LEN`` host samples, whatever
-the frames. A frame is handed to the prediction without waiting for host
-samples that count for later frames, and no host sample taken after the last
-zone sample of the frame has reached the model counts for it (see `Samples`_).
-Each frame therefore waits for at most one block end of each host-sample
-context, begun before that point. The work of later host samples, their block
-ends included, only shares the model with the frames in process. The model
-gives every context at most one job in each round, so a host-sample context
-that ends its blocks at the host's pace slows the block ends of a frame no more
-than when every context ends a block at once.
+the frames. A frame waits only for the host samples that count for it (see
+`Prediction`_), and these were all taken before its last zone sample reached
+the model (see `Samples`_). Because a context takes one host sample at a time,
+each frame waits for at most one block end of each host-sample context, begun
+before that point. The work of later host samples, their block ends included,
+only shares the model with the frames in process. The model gives every context
+at most one job in each round, so a host-sample context that ends its blocks at
+the host's pace slows the block ends of a frame no more than when every context
+ends a block at once.
 
 The worst case is a beat that closes two frames behind a frame whose block ends
 are still in process. The second frame's marker then leaves after the block
@@ -1135,7 +1135,9 @@ A context whose ``HOST_SAMPLE`` bit is set takes its samples only from the host
 sample port and ignores the frame path. A write to ``HOST_PUSH`` with bit 31
 set hands the pair (``HOST_Y``, ``HOST_U``) to the context named in bits
 [3:0]. ``HOST_PUSH`` bit 31 reads 1 until the context has taken the sample, and
-a push written while it reads 1 is refused with SLVERR. A push to a context
+a push written while it reads 1 is refused with SLVERR. A context takes a host
+sample only after it has finished with its previous sample, including the solve
+and block reset when that sample ended a block. A push to a context
 without its ``HOST_SAMPLE`` bit, or to a context at or above ZONES, is accepted
 and discarded. Host samples are taken whether or not the block is enabled.
 
@@ -1149,8 +1151,7 @@ while the block was disabled, and the first frame after reset counts every
 host sample since reset. A host sample taken while a frame is in process (see
 `Input hold`_) can count for that frame or for a later one. It counts for the
 oldest closed frame whose last zone sample has not yet reached the model, or
-for the next frame to close when there is none, so it never counts for a frame
-whose last zone sample had reached the model before the host sample was taken.
+for the next frame to close when there is none.
 
 Regressor
 ~~~~~~~~~
@@ -1329,10 +1330,11 @@ or no scan is running, or when it is in host-sample mode and has taken no
 sample since its last reset. A model commit is taken by every idle context
 without waiting for a block end, with a full reset (an idle host-sample context
 at once, an idle frame-path context between the open frame and the next, as
-given below), and by every running context at its next block end, after its solve. A running context whose order, taps, ``HOST_SAMPLE`` or
-``EXT_SOURCE`` bit changed takes a full reset there, and any other running
-context a block reset with the new sigma0, block length, forgetting and pivot
-floor. ``COMMIT.MODEL`` reads 1 until every context has taken the group.
+given below), and by every running context at its next block end, after its
+solve. A running context whose order, taps, ``HOST_SAMPLE`` or ``EXT_SOURCE``
+bit changed takes a full reset there, and any other running context a block
+reset with the new sigma0, block length, forgetting and pivot floor.
+``COMMIT.MODEL`` reads 1 until every context has taken the group.
 
 The next block end of a running context is counted in frames, not in the time
 at which the sample reaches the model. A frame-path context takes the group at
@@ -1550,9 +1552,9 @@ A host-sample context predicts frame k with its latest host sample that counts
 for frame k as sample k, and with the theta that it has when frame k is handed
 to the prediction. Whether it has taken a sample since its last full reset is
 judged at the same point. The hand-over waits for the solve of every block that
-ends with a host sample of frame k but not for host samples of later frames,
-which go on being taken, so that theta also includes the solve of a block
-ended by such a sample if the solve has finished by then.
+ends with a host sample of frame k. Host samples of later frames go on being
+taken and are not waited for, and the theta includes the solve of a block that
+one of them ended if that solve has finished by the hand-over.
 
 The predicted combined signal and amplitude follow `Polarity and combination`_
 with yhat_z in place of y_z and the polarity vector P(k), weights and zone
