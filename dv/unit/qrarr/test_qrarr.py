@@ -2317,3 +2317,115 @@ async def test_host_load_handover_latency(dut):
                             f"flight: {misses[:4]}")
     await bench.drain(limit=200_000)
     bench.finish("host load")
+
+
+
+@cocotb.test()
+async def test_full_reset_before_offer_then_push(dut):
+    """Context 0 is host-sample at order 2 with blocks of 4 and taps at lags 1 and 2, with no
+    sample since its reset. Frame 0x20 of the other zones is offered and held at the hand-over,
+    so it does not mark the context fresh. Four host samples follow, tagged with the slot of
+    frame 0x21, with a commit that changes the order after the first, so the fourth ends the
+    block with a full theta take. The items of 0x21 go in after the fourth sample and its fetch,
+    and a fifth host sample, tagged with the slot after 0x21, follows the full take. The only
+    samples of the context that count for 0x21 are older than its last full reset, so 0x21
+    must not mark it fresh, or the prediction of 0x21 uses the new group's theta with the
+    operands fetched before the reset."""
+    bench = await setup(dut, 30)
+    rng = bench.rng
+    inner = dut.dut
+    h = 0
+    group = random_group(rng, host_sample=1 << h, order=2, block_len=4, forget=False)
+    group = replace(group, taps=(Tap(1), Tap(2, True)) + group.taps[2:])
+    bench.check(await bench.commit(group), "commit not taken")
+    bench.frame_budget = False
+    bench.held_u = 77
+    bench.set_host_u(77)
+    bench.scanning = 1
+    bench.zone_enable = ((1 << ZONES) - 1) & ~(1 << h)
+    await bench.cycles(400)
+
+    state = offer_state()
+    operands = []
+
+    async def watch_operands():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            valid = int(dut.operand_valid.value)
+            for lane in range(OPERAND_LANES):
+                if (valid >> lane) & 1 and \
+                        (int(dut.operand_ctx.value) >> (4 * lane)) & 0xF == h:
+                    value = signed((int(dut.operand_value.value) >> (25 * lane))
+                                   & ((1 << 25) - 1), 25)
+                    operands.append((state["cycle"], value))
+
+    async def pushed():
+        while bench.push_queue or bench.push_current is not None:
+            await bench.cycles(1)
+
+    cocotb.start_soon(watch_offer(bench, h, state))
+    cocotb.start_soon(watch_operands())
+
+    # 0x20 offered and held, without the context fresh
+    bench.mframe_ready_rate = 0.0
+    bench.frame(0x20, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    for _ in range(LOAD_BOUND):
+        if 0x20 in state["frames"]:
+            break
+        await bench.cycles(1)
+    fresh_20 = state["frames"].get(0x20, {}).get("fresh")
+
+    # four samples of 0x21, the commit after the first, then the items of 0x21
+    bench.push(h, sample(rng), 77)
+    await pushed()
+    bench.commit_request = replace(group, order=3)
+    for _ in range(64):
+        if int(inner.live_r.value):
+            break
+        await bench.cycles(1)
+    bench.check(int(inner.live_r.value), "commit not live")
+    for _ in range(group.block_len - 1):
+        bench.push(h, sample(rng), 77)
+    await pushed()
+    for _ in range(LOAD_BOUND):
+        if state["takes"] and not (int(inner.marked.value) >> h) & 1 \
+                and not (int(inner.fetching.value) >> h) & 1:
+            break
+        await bench.cycles(1)
+    bench.frame(0x21, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await wait_items(bench)
+    await bench.cycles(8)
+
+    # one more host sample after the full take
+    bench.push(h, sample(rng), 77)
+    await pushed()
+    await bench.cycles(100)
+    fetched = list(operands)
+    offered_early = 0x21 in state["frames"]
+    bench.mframe_ready_rate = 1.0
+    for _ in range(LOAD_BOUND):
+        if 0x21 in state["frames"] and state["frames"][0x21]["taken"] is not None:
+            break
+        await bench.cycles(1)
+    frame = state["frames"].get(0x21)
+    full = [t for t in state["takes"] if t[1]]
+    dut._log.info(f"full reset before offer: host rows of context {h} (cycle, slot) "
+                  f"{state['pushes']}, theta takes (cycle, full) {state['takes']}, THETA0 "
+                  f"loads {state['loads']}, {len(fetched)} operands of context {h} before the "
+                  f"offer, {sum(1 for _, v in fetched if v)} nonzero, frame 0x20 "
+                  f"{state['frames'].get(0x20)}, frame 0x21 {frame}")
+    pushes = state["pushes"]
+    bench.check(fresh_20 == 0 and not offered_early and len(pushes) == 5 and full
+                and pushes[3][0] < full[0][0] < pushes[4][0] and pushes[3][1] != pushes[4][1]
+                and any(v for c, v in fetched if c < full[0][0]),
+                f"stimulus not reached: 0x20 fresh {fresh_20}, 0x21 offered early "
+                f"{offered_early}, pushes {pushes}, full takes {full}")
+    bench.check(frame is not None and not frame["fresh"],
+                f"frame 0x21 marks context {h} fresh, though its samples of 0x21 (slot "
+                f"{pushes[3][1] if len(pushes) > 3 else None}) are older than its full theta "
+                f"take at {full[:1]}, and its operands in the half were fetched before it: "
+                f"{frame}")
+    await bench.finish_blocks(0x22)
+    await bench.drain()
+    bench.finish("full reset before offer")
