@@ -1882,7 +1882,13 @@ written in that cycle. A context takes no host sample while it is busy, marked
 or fetched, so its latest sample is the one in flight. Host samples of later
 slots go on meanwhile, and the theta given at the hand-over can already hold
 the solve of a block that one of them ended, while the operands in the bank
-half are those of the latest host sample tagged with the oldest slot. A
+half are those of the latest host sample tagged with the oldest slot. A full
+reset or full theta take after that sample leaves those operands from before
+the reset, which the prediction reads as 0, so such a context gives a fresh
+flag of 0 even when a later host sample has set its sampled flag again. Each
+slot keeps per context whether a host sample was tagged with it
+(``host_tagged_r``) and whether a full reset has come since the latest one
+(``host_stale_r``), both cleared when the slot is handed over. A
 context that has left host-sample mode since it dropped its item gives a fresh
 flag of 0, because the change took a full reset and its samples from then on
 belong to later frames. While the ``mframe`` is offered, a context without a
@@ -1915,6 +1921,9 @@ operands and theta.
      - per context, the slot that is owed a record
    * - ``host_slot_r``
      - per context, the slot of its latest host sample
+   * - ``host_tagged_r``, ``host_stale_r``
+     - per slot and context, whether a host sample was tagged with the slot,
+       and whether a full reset has come since the latest one
    * - ``fence_r``
      - per context, the parked items ahead of a model commit taken at the end
        of a scan

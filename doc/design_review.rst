@@ -28,7 +28,7 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
-CR-44 to CR-50 are faults of that overlap found in the built design.
+CR-44 to CR-51 are faults of that overlap found in the built design.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -1013,3 +1013,17 @@ case only where it passes. A case with no passing test is marked not covered.
      - ``test_full_take_in_offer_cycle`` and
        ``test_idle_full_take_in_offer_cycle`` of
        ``dv/unit/qrarr/test_qrarr.py`` in both variants.
+   * - CR-51
+     - A host-sample context whose latest host sample is tagged with a slot
+       that is not yet handed over takes a later host sample that ends a block
+       with a full theta take (a model commit changing its order and
+       ``THETA0``), and then one more host sample, all before the hand-over of
+       that slot. The sampled flag was set again by the last sample, so the
+       context was handed over fresh with the new ``THETA0`` against operands
+       fetched before the reset, and predicted from samples that read as 0.
+     - medium
+     - Each slot keeps per context whether a host sample was tagged with it
+       and whether a full reset or full theta take has come since the latest
+       one. Such a context is handed over with a fresh flag of 0.
+     - ``test_full_take_before_handover`` of ``dv/unit/qrarr/test_qrarr.py``
+       in both variants.

@@ -3030,6 +3030,19 @@ four second places therefore find every slot held.
      - An idle host-sample context takes a commit with a new ``THETA0`` in
        the cycle in which the oldest frame is offered, and is handed over
        with a fresh bit of 0 (CR-50).
+   * - ``test_full_take_before_handover``
+     - The oldest frame is held at the hand-over while a host-sample context
+       takes samples tagged with the next slot, then a sample tagged with a
+       later slot that ends its block with a full theta take, then one more
+       sample. The bench follows these events on internal signals and fails
+       if they come in another order. The next frame is handed over with a
+       prediction of 0 for that context, because its samples of the frame are
+       older than the reset (CR-51).
+   * - ``test_full_reset_before_offer_then_push``
+     - The same case with the block-ending sample tagged with the next slot
+       itself and the sample after the full theta take tagged with the slot
+       after it. The next frame is handed over with a fresh bit of 0 for that
+       context (CR-51).
    * - ``test_block_len_limit``
      - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
        reference plant at order 4. [R | b] and the status word are compared

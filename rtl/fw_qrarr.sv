@@ -191,6 +191,8 @@ module fw_qrarr
   logic                                         head_done;
   logic                                         host_quiet;
   logic        [ZONES-1:0][QR_SLOT_W-1:0]       host_slot_r;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        host_tagged_r;
+  logic        [QR_SLOTS-1:0][ZONES-1:0]        host_stale_r;
   logic                                         offer;
   logic        [ZONES-1:0]                      head_fresh;
   logic        [ZONES-1:0]                      reset_now;
@@ -857,8 +859,34 @@ module fw_qrarr
     end
   end
 
+  // A full reset after the latest host sample of a slot leaves the operands of that frame from
+  // before the reset, so the context gives no fresh flag for it, whatever it has sampled since.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_tagged_r <= '0;
+      host_stale_r <= '0;
+    end else begin
+      for (int c = 0; c < ZONES; c++) begin
+        if (reset_now[c]) begin
+          for (int s = 0; s < QR_SLOTS; s++) begin
+            host_stale_r[s][c] <= host_tagged_r[s][c];
+          end
+        end
+      end
+      if (host_take && tap_start) begin
+        host_tagged_r[tap_slot][tap_ctx] <= 1'b1;
+        host_stale_r[tap_slot][tap_ctx] <= 1'b0;
+      end
+      if (mframe_take) begin
+        host_tagged_r[head_slot_r] <= '0;
+        host_stale_r[head_slot_r] <= '0;
+      end
+    end
+  end
+
   assign head_fresh = (slot_rec_r[head_slot_r] & slot_fresh_r[head_slot_r])
-      | (~slot_rec_r[head_slot_r] & sampled_r & ctx_host & ~reset_now);
+      | (~slot_rec_r[head_slot_r] & sampled_r & ctx_host & ~reset_now
+         & ~host_stale_r[head_slot_r]);
 
   always_ff @(posedge i_clk) begin
     if (offer) begin

@@ -2502,7 +2502,6 @@ async def test_host_load_handover_latency(dut):
     bench.finish("host load")
 
 
-
 @cocotb.test()
 async def test_full_reset_before_offer_then_push(dut):
     """Context 0 is host-sample at order 2 with blocks of 4 and taps at lags 1 and 2, with no
