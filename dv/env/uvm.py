@@ -63,7 +63,12 @@ class FwTest(uvm_test):
     auto_polarity = None
 
     def build_phase(self):
-        if self.seeded:
+        # STIMULUS_SEED replaces the seed of every test in the run, to try a test at other seeds
+        forced = os.environ.get("STIMULUS_SEED")
+        if forced:
+            self.seed = int(forced)
+            self.logger.info(f"stimulus seed {self.seed} from STIMULUS_SEED")
+        elif self.seeded:
             self.seed = stimulus_seed(type(self).seed)
         self.env = FwEnv("env", self)
         self.coverage = FwCoverageCollector("coverage", self)
