@@ -195,6 +195,6 @@ class test_latency_host_four_samples(HostLoadTest):
     """Four host samples per context in turn, each push written again at once until it is
     taken, so every visit ends a block of its context."""
 
-    seed = 74
+    seed = 201
     per_context = 4
     retry = True
