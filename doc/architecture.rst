@@ -1547,12 +1547,17 @@ holds more than a 12 x 24 product or one add. An operation can also pass a
 value through unchanged, which is how reset constants, solve placements and row
 loads reach the RAMs through the same write ports.
 
-The vectoring pipeline writes the pre-rotation bit and each direction bit d_k
-into a direction record as it decides them. There are two records, used by
-alternate jobs. Rotation stage k reads bit k of its job's record, so a rotation
-issued one or more cycles after its vectoring finds every bit already written.
-The next vectoring into the same record issues no earlier than the last
-rotation of the job that used it, which the issue order guarantees.
+The vectoring pipeline sends the pre-rotation bit and each direction bit d_k
+as it decides them, straight from its stage registers, and each rotation
+pipeline writes them into a direction record of its own. There are two
+records, used by alternate jobs. Rotation stage k reads bit k of its job's
+record, so a rotation issued one or more cycles after its vectoring finds every
+bit already written. The next vectoring into the same record issues no earlier
+than the last rotation of the job that used it, which the issue order
+guarantees. Because the records sit beside the stages that read them, the
+decisions cross between the pipelines from flop to flop, which keeps the long
+add or subtract select of every rotation stage inside its own pipeline when
+the pipelines are laid out as hard blocks.
 
 Storage
 ~~~~~~~

@@ -28,7 +28,8 @@ CR-42 are faults of the breathing model found in the built design, and CR-43
 a marker that left ahead of its closing beat while the output was stalled.
 A marker latency miss with block ends in different frames gave DR-27, which
 the overlap of block-end work across frames in the model path fixes.
-CR-44 to CR-51 are faults of that overlap found in the built design.
+CR-44 to CR-51 are faults of that overlap found in the built design, and
+CR-52 a fault of the split into hard blocks found in a layout.
 
 Tests are named by file and function. Top-level tests run in both variants
 unless the case needs the total-body variant. A test named as failing is in the
@@ -1027,3 +1028,20 @@ case only where it passes. A case with no passing test is marked not covered.
        one. Such a context is handed over with a fresh flag of 0.
      - ``test_full_take_before_handover`` of ``dv/unit/qrarr/test_qrarr.py``
        in both variants.
+   * - CR-52
+     - ``qr_ctx`` laid out with the CORDIC pipelines as hard blocks. The
+       direction record sat in the vectoring pipeline, and every rotation
+       stage read its bit from the record through the block boundary as the
+       add or subtract select of a 48-bit stage. The path from the record flop
+       through both block edges and the wire between the blocks missed setup
+       by 312.1 ps at the slow corner after the timing repair of global
+       routing.
+     - high
+     - The vectoring pipeline sends each decision with its slot and write
+       strobe straight from its stage registers, and each rotation pipeline
+       keeps its own copy of the two records, so the decision crosses the
+       boundary from flop to flop. The cycle of every record write is
+       unchanged.
+     - Not covered: ``make pnr-qr_ctx`` has not been run with the change. The
+       behaviour is covered by the ``qrarr`` and ``top_model`` suites in both
+       variants.

@@ -22,12 +22,17 @@ module fw_qr_cordic
     input logic                       i_wide,
     input logic signed [ ARRAY_W-1:0] i_x,
 
-    // direction records, bit ITERATIONS holds the pre-rotation
-    // a vectoring pipeline ignores i_dir, and a rotation pipeline drives o_dir low
+    // Direction decisions, one per iteration stage and bit ITERATIONS for the pre-rotation. The
+    // vectoring pipeline sends them straight from its stage registers, and each rotation pipeline
+    // keeps its own records, so the decision crosses between pipelines flop to flop.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [SLOTS-1:0][DIR_W-1:0] i_dir,
+    input  logic [DIR_W-1:0]             i_dir_write,
+    input  logic [DIR_W-1:0][SLOT_W-1:0] i_dir_slot,
+    input  logic [DIR_W-1:0]             i_dir_up,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [SLOTS-1:0][DIR_W-1:0] o_dir,
+    output logic [DIR_W-1:0]             o_dir_write,
+    output logic [DIR_W-1:0][SLOT_W-1:0] o_dir_slot,
+    output logic [DIR_W-1:0]             o_dir_up,
 
     output logic                      o_valid,
     output logic       [  META_W-1:0] o_meta,
@@ -74,6 +79,10 @@ module fw_qr_cordic
   logic signed [      W-1:0]  x_pre;
   logic                       pre_negate;
   logic        [ITERATIONS-1:0] up;
+  // the vectoring pipeline keeps no records
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [SLOTS-1:0][DIR_W-1:0] dir_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ctl_t                       back_r  [COMP_STAGES];
 
@@ -120,7 +129,7 @@ module fw_qr_cordic
   if (VECTORING) begin : g_pre_vec
     assign pre_negate = a_pre[W-1] && !front_r[SCALE_STAGES-1].pass;
   end else begin : g_pre_rot
-    assign pre_negate = i_dir[front_r[SCALE_STAGES-1].slot][ITERATIONS]
+    assign pre_negate = dir_r[front_r[SCALE_STAGES-1].slot][ITERATIONS]
         && !front_r[SCALE_STAGES-1].pass;
   end
 
@@ -155,7 +164,7 @@ module fw_qr_cordic
     if (VECTORING) begin : g_decide
       assign up[k] = !xs_r[k][W-1];
     end else begin : g_apply
-      assign up[k] = i_dir[ctl_r[k].slot][k];
+      assign up[k] = dir_r[ctl_r[k].slot][k];
     end
 
     assign a_shift = xs_r[k] >>> k;
@@ -172,27 +181,34 @@ module fw_qr_cordic
     end
   end
 
-  // direction records, written by the stage that decides each bit
-  if (VECTORING) begin : g_record
-    logic [SLOTS-1:0][DIR_W-1:0] dir_r;
+  // direction decisions, sent by the stage that decides each bit
+  if (VECTORING) begin : g_send
+    assign o_dir_write[ITERATIONS] = front_r[SCALE_STAGES-1].valid
+        && !front_r[SCALE_STAGES-1].pass;
+    assign o_dir_slot[ITERATIONS] = front_r[SCALE_STAGES-1].slot;
+    assign o_dir_up[ITERATIONS] = pre_negate;
 
+    for (genvar k = 0; k < ITERATIONS; k++) begin : g_stage
+      assign o_dir_write[k] = ctl_r[k].valid && !ctl_r[k].pass;
+      assign o_dir_slot[k] = ctl_r[k].slot;
+      assign o_dir_up[k] = up[k];
+    end
+
+    assign dir_r = '0;
+  end else begin : g_record
     always_ff @(posedge i_clk) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (front_r[SCALE_STAGES-1].valid && !front_r[SCALE_STAGES-1].pass
-            && (front_r[SCALE_STAGES-1].slot == SLOT_W'(s))) begin
-          dir_r[s][ITERATIONS] <= pre_negate;
-        end
-        for (int k = 0; k < ITERATIONS; k++) begin
-          if (ctl_r[k].valid && !ctl_r[k].pass && (ctl_r[k].slot == SLOT_W'(s))) begin
-            dir_r[s][k] <= up[k];
+        for (int k = 0; k <= ITERATIONS; k++) begin
+          if (i_dir_write[k] && (i_dir_slot[k] == SLOT_W'(s))) begin
+            dir_r[s][k] <= i_dir_up[k];
           end
         end
       end
     end
 
-    assign o_dir = dir_r;
-  end else begin : g_no_record
-    assign o_dir = '0;
+    assign o_dir_write = '0;
+    assign o_dir_slot = '0;
+    assign o_dir_up = '0;
   end
 
   // gain compensation, the zeroed element of a vectoring is dropped

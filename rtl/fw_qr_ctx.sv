@@ -119,10 +119,11 @@ module fw_qr_ctx
   logic                                                       bank_rd_rb  [3];
 
   // pipelines
-  logic        [           1:0][CORDIC_ITERATIONS:0]          dir;
-  // only the vectoring pipeline records directions
+  // only the vectoring pipeline sends direction decisions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [           2:0][          1:0][CORDIC_ITERATIONS:0] dir_out;
+  logic        [           2:0][CORDIC_ITERATIONS:0]          dir_write;
+  logic        [           2:0][CORDIC_ITERATIONS:0][0:0]     dir_slot;
+  logic        [           2:0][CORDIC_ITERATIONS:0]          dir_up;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       out_valid   [3];
   meta_t                                                      out_meta    [3];
@@ -385,8 +386,12 @@ module fw_qr_ctx
         .i_scale (plan_r[p].scale),
         .i_wide  (plan_r[p].wide),
         .i_x     (x_r[p]),
-        .i_dir   (dir),
-        .o_dir   (dir_out[p]),
+        .i_dir_write(dir_write[0]),
+        .i_dir_slot (dir_slot[0]),
+        .i_dir_up   (dir_up[0]),
+        .o_dir_write(dir_write[p]),
+        .o_dir_slot (dir_slot[p]),
+        .o_dir_up   (dir_up[p]),
         .o_valid (out_valid[p]),
         .o_meta  (out_meta[p]),
         .o_value (out_value[p]),
@@ -397,7 +402,6 @@ module fw_qr_ctx
     );
   end
 
-  assign dir = dir_out[0];
 
   // write back
   always_comb begin

@@ -327,9 +327,10 @@ if {$::env(DESIGN_NAME) eq "fw_ddg"} {
       # the bank row select, the hold register mux, the bank and source muxes and the zero gate
       set_input_delay -max 450 -clock clk {*}$ref [get_ports {i_value[*]}]
 
-      # the rotation pipelines use o_dir through a 2:1 slot mux as the add or subtract select of
-      # each stage, so they keep all of the period but the 200 ps of this flop and its wire
-      set_output_delay -max 2022 -clock clk {*}$ref [get_ports {o_dir[*]}]
+      # the rotation pipelines record each direction decision through a slot compare into the
+      # enable of their record flops, and the decisions leave stage registers through one AND, so
+      # the inputs keep the 200 ps default
+      set_output_delay -max 300 -clock clk {*}$ref [get_ports {o_dir_write[*] o_dir_slot[*] o_dir_up[*]}]
 
       # results go to the row buffer of 16 x 9 words through the write-enable decode and the
       # three-way write mux, and to the bank write ports behind the row decode of the macro wrapper

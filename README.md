@@ -312,7 +312,7 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | piece | module and parameters | size laid out and why |
 | --- | --- | --- |
 | `cordic_vec` | `fw_qr_cordic`, VECTORING 1, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_vec` | full size. The vectoring pipeline of `fw_qrarr`, laid out alone because the array with its three pipelines is past 100,000 cells, and the hard block of `qr_ctx`. META_W is the width of `meta_t` in `fw_qr_ctx` at 4 contexts (19 at 16). The meta word only rides along the pipeline, so its paths are the same at either width. |
-| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_rot` | full size, and the hard block of the two rotation pipelines of `qr_ctx`. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which reaches every stage's add or subtract select from `i_dir` through a slot mux, and in its second gain compensation. |
+| `cordic_rot` | `fw_qr_cordic`, VECTORING 0, META_W 17, SLOTS 2, RETIRE_LEAD 2, as cell `fw_qr_cordic_rot` | full size, and the hard block of the two rotation pipelines of `qr_ctx`. The two rotation pipelines are identical, so one is laid out. It differs from the vectoring pipeline in its direction path, which records the decisions of the vectoring pipeline and reaches every stage's add or subtract select from that record through a slot mux, and in its second gain compensation. |
 | `qr_sched` | `fw_qr_sched`, CONTEXTS 16, PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32 | full size, the scheduler of `fw_qrarr` |
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
 | `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 45% utilization, because the blocks take most of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not laid out (Known issues) |
