@@ -2847,14 +2847,20 @@ phase until they equal the model, at most 4,096 cycles.
 The u of a frame sample is ``HOST_U`` (the total-body variant takes the zone's
 own u when ``EXT_SOURCE`` is set), so tests that mix host pushes and frames
 hold ``HOST_U`` at one value, as the specification asks. ``fresh`` of a frame
-completion is taken to mark the contexts with a sample since their last full
-reset, the contexts whose prediction is not 0, and its bits for host-sample
-contexts are not compared because a push can land on either side of the
-frame. A context counts as host-sample for a frame if it is host-sample under
-the current group, or was under its own group when the frame's last item was
-taken. An operand set ends where a tap and step repeat. Sets of a context
-with no sample since its full reset are not compared, because such a context
-predicts 0. Model commits are made while every context is idle, except in
+completion marks the contexts with a sample since their last full reset, the
+contexts whose prediction is not 0. The bits of frame-path contexts are
+compared with the model. The bits of host-sample contexts are compared with the
+hand-over rule of the architecture (Frame slots), which the testbench follows
+on the ports: the sampled flag in the offer cycle, or 0 after a full reset in
+that cycle or after the latest host sample that counts for the frame. A host
+sample starts in the cycle of ``host_taken`` and counts for the frame whose
+items are still being taken, or else for the next frame to arrive. A full
+reset falls one cycle before its theta load, and the offer one cycle before
+``mframe_valid`` rises. The bit of a context whose ``HOST_SAMPLE`` bit changes
+while the frame is in the array is not compared, because the block end that
+takes the change can fall on either side of the frame. An operand set ends
+where a tap and step repeat. Sets of a context with no sample since its full
+reset are not compared, because such a context predicts 0. Model commits are made while every context is idle, except in
 ``test_model_commits``, because a commit that meets a push in flight may find
 the context idle or running. Frame completion is measured from the last zone
 item of a frame that found the array idle, and must stay within the
@@ -3043,6 +3049,19 @@ four second places therefore find every slot held.
        itself and the sample after the full theta take tagged with the slot
        after it. The next frame is handed over with a fresh bit of 0 for that
        context (CR-51).
+   * - ``test_discarded_push_after_full_take``
+     - The case of ``test_full_take_before_handover`` with the next frame in
+       slot 0 and a push to a frame-path context, which is discarded, between
+       the full theta take and the hand-over. The discarded push is not a host
+       sample, so the frame is still handed over with a fresh bit of 0 and a
+       prediction of 0 for the host-sample context.
+   * - ``test_host_sample_of_abort``
+     - Four frames take every frame slot once. A host-sample context then
+       takes one sample, tagged with the next slot, which an abort takes. The
+       frame after the abort has no sample of the context and reuses a slot,
+       and it has the abort's bank half, which holds the operands of that
+       sample. It is handed over with the context's sampled flag, a fresh bit
+       of 1.
    * - ``test_block_len_limit``
      - ``BLOCK_LEN`` 1,024 on context 0, a host-sample context, with the
        reference plant at order 4. [R | b] and the status word are compared

@@ -1,3 +1,4 @@
+import bisect
 import copy
 import os
 import random
@@ -28,6 +29,9 @@ WATCHDOG = 40_000
 # largest block length, and the lstsq agreement that the requirements ask of a block solve
 BLOCK_LIMIT = 1024
 LSTSQ_LIMIT = 1e-3
+
+# frame slots of the array
+SLOTS = 4
 
 # the specification's bound on the take of the pair at the head of the pair FIFO
 T_TAKE = 40
@@ -93,6 +97,7 @@ class QrarrBench:
         self.lane_rule = False
         self.last_operand = None
         self.operand_counts = dict(sets=0, references=0)
+        self.host_fresh_bits = 0
         self.quiet = False
         self.resetting = False
         self.reset_model(ModelGroup())
@@ -135,6 +140,9 @@ class QrarrBench:
         self.pending_low = 0
         self.latency = dict(update=[], block_end=[], push=[])
         self.solves = 0
+        self.host_events = [[] for _ in range(ZONES)]
+        self.next_tags = {}
+        self.host_flips = []
         self.loads_seen = 0
         self.progress = 0
 
@@ -244,6 +252,9 @@ class QrarrBench:
             group = self.commit_request
             self.commit_request = None
             self.host_before = self.group.host_sample
+            flipped = (self.host_before ^ group.host_sample) & ((1 << ZONES) - 1)
+            if flipped:
+                self.host_flips.append([flipped, self.cycle, None])
             self.drive_cfg(group)
             self.group = group
             self.block.commit(group, self.idle)
@@ -297,6 +308,8 @@ class QrarrBench:
         self.waits["grant_push"] += int(dut.sched_grant_push.value)
         if int(dut.last_started.value):
             self.last_started()
+        if self.push_current is not None and int(dut.host_taken.value):
+            self.tag_push(self.push_current[0])
         if self.zone_current is not None and int(dut.zone_ready.value):
             self.take_item(self.zone_current)
             self.zone_current = None
@@ -315,6 +328,9 @@ class QrarrBench:
                        f"{[c.index for c in self.block.contexts if c.committing]} still owe the "
                        f"group")
             self.pending = False
+            for flip in self.host_flips:
+                if flip[2] is None:
+                    flip[2] = self.cycle
         if int(dut.pair_valid.value) and int(dut.pair_ready.value):
             self.take_pair()
             self.progress = self.cycle
@@ -390,6 +406,7 @@ class QrarrBench:
 
     def take_item(self, item):
         if item.get("abort"):
+            self.next_tags = {}
             fresh = sum(1 << c.index for c in self.block.contexts if c.fresh)
             self.pending_frames.append(dict(frame=item["frame"], abort=True, fresh=fresh,
                                              closed=self.cycle, block_end=False,
@@ -400,7 +417,9 @@ class QrarrBench:
             alone = not (self.pending_frames or self.pairs or self.theta_queue
                          or self.theta_current or self.push_current
                          or len(self.zone_queue) >= ZONES)
-            self.frame_taken[item["frame"]] = dict(fresh=0, block_end=False, alone=alone)
+            self.frame_taken[item["frame"]] = dict(fresh=0, block_end=False, alone=alone,
+                                                   opened=self.cycle, tags=self.next_tags)
+            self.next_tags = {}
             self.first_take[item["frame"]] = self.cycle
         frame = self.frame_taken[item["frame"]]
         # a frame closed before the commit keeps the old HOST_SAMPLE bit
@@ -444,6 +463,52 @@ class QrarrBench:
                     self.frame_close[frame["frame"]] = (self.cycle, frame["alone"])
                 return
 
+    def tag_push(self, context):
+        """A host sample counts for the frame that is still taking items when it is taken, or
+        for the next frame to arrive. A push to a context whose HOST_SAMPLE bit may be changing
+        under a pending commit is logged as unsure."""
+        if context >= ZONES:
+            return
+        if any(end is None and (mask >> context) & 1 for mask, _, end in self.host_flips):
+            kind = "unsure"
+        elif (self.group.host_sample >> context) & 1:
+            kind = "sample"
+        else:
+            return
+        event = (self.cycle, kind)
+        bisect.insort(self.host_events[context], event)
+        frame = next(iter(self.frame_taken.values()), None)
+        tags = frame["tags"] if frame is not None else self.next_tags
+        tags.setdefault(context, []).append(event)
+
+    def host_fresh(self, frame, offer):
+        """Fresh bits of the host-sample contexts that make no record in the frame's slot, as
+        the architecture gives them at the hand-over: the sampled flag in the offer cycle, but 0
+        after a full reset (a theta load one cycle later) in that cycle or after the latest host
+        sample that counts for the frame. Returns the contexts whose bit is known and the bits.
+        A context whose HOST_SAMPLE bit may have changed since the frame opened is left out."""
+        unsure = 0
+        for mask, _, end in self.host_flips:
+            if end is None or end >= frame["opened"]:
+                unsure |= mask
+        known = bits = 0
+        for c in range(ZONES):
+            if (unsure >> c) & 1 or not (self.group.host_sample >> c) & 1:
+                continue
+            events = self.host_events[c]
+            before = events[:bisect.bisect_left(events, (offer,))]
+            tags = frame["tags"].get(c)
+            latest = tags[-1] if tags else None
+            if (before and before[-1][1] == "unsure") or (latest and latest[1] == "unsure"):
+                continue
+            known |= 1 << c
+            if not before or before[-1][1] == "reset" or (offer, "reset") in events:
+                continue
+            if latest and any(e[1] == "reset" for e in before if e[0] > latest[0]):
+                continue
+            bits |= 1 << c
+        return known, bits
+
     def head_host_block_ends(self):
         """Host block ends that count for the oldest frame and await their theta take: those
         taken up to the cycle in which its last item was taken."""
@@ -460,6 +525,9 @@ class QrarrBench:
         one taken later."""
         frame = int(self.dut.mframe_frame.value)
         self.offer_cycle[frame] = self.cycle
+        head = self.pending_frames[0] if self.pending_frames else None
+        if head is not None and not head["abort"]:
+            head["host_fresh"] = self.host_fresh(head, self.cycle - 1)
         early = self.head_host_block_ends()
         self.check(not early, f"cycle {self.cycle}: mframe {frame} offered before the theta take "
                               f"of host block ends of the frame, context: push cycle {early}")
@@ -488,16 +556,18 @@ class QrarrBench:
         expected = self.pending_frames.popleft()
         self.mframe_cycle[frame] = self.cycle
 
-        # A host context may take a push on either side of the frame, so its bit is free. That
-        # holds for a context that was host-sample when the frame closed and has left host-sample
-        # mode at a later block end, as the push that ended the block can count for either frame,
-        # and for one whose later block end is still in flight at the hand-over.
-        care = ~(self.group.host_sample | expected.get("host", 0)) & ((1 << ZONES) - 1)
+        # Host-sample contexts follow the hand-over rule of host_fresh. A context whose
+        # HOST_SAMPLE bit changed while the frame was in the array is not compared, as the block
+        # end that takes the change can fall on either side of the frame.
+        known, bits = expected.get("host_fresh", (0, 0))
+        self.host_fresh_bits += bin(known).count("1")
+        care = (~(self.group.host_sample | expected.get("host", 0)) | known) & ((1 << ZONES) - 1)
+        want = (expected["fresh"] & ~known) | bits
         self.check(frame == expected["frame"] and abort == expected["abort"]
-                   and (fresh ^ expected["fresh"]) & care == 0,
+                   and (fresh ^ want) & care == 0,
                    f"cycle {self.cycle}: mframe frame {frame} abort {abort} fresh {fresh:#x}, "
                    f"expected frame {expected['frame']} abort {expected['abort']} fresh "
-                   f"{expected['fresh']:#x}")
+                   f"{want:#x} in bits {care:#x}")
         if expected.get("alone"):
             cycles = self.cycle - expected["closed"]
             self.latency["block_end" if expected["block_end"] else "update"].append(cycles)
@@ -639,6 +709,8 @@ class QrarrBench:
         values = [signed(int(dut.theta_load_values.value) >> (32 * i), 32)
                   for i in range(MAX_ORDER)]
         self.loads_seen += 1
+        if context < ZONES:
+            bisect.insort(self.host_events[context], (self.cycle - 1, "reset"))
         if not self.committed:
             return
         expected = [entry for entry in self.theta_loads if entry[0] == context]
@@ -764,6 +836,8 @@ class QrarrBench:
         return None
 
     def finish(self, label):
+        self.dut._log.info(f"{label}: {self.host_fresh_bits} fresh bits of host-sample contexts "
+                           f"compared")
         for kind, values in self.latency.items():
             if values:
                 self.dut._log.info(f"{label}: {kind} {len(values)} samples, max {max(values)} "
@@ -2062,7 +2136,8 @@ async def watch_offer(bench, context, state):
         if int(dut.mframe_valid.value):
             number = int(dut.mframe_frame.value)
             seen = state["frames"].setdefault(number, dict(
-                first=now, fresh=(int(dut.mframe_fresh.value) >> context) & 1, taken=None))
+                first=now, fresh=(int(dut.mframe_fresh.value) >> context) & 1, taken=None,
+                slot=int(inner.head_slot_r.value), half=int(dut.mframe_half.value)))
             if int(dut.mframe_ready.value) and seen["taken"] is None:
                 seen["taken"] = now
 
@@ -2228,18 +2303,18 @@ def handed_prediction(operands, theta):
     return results
 
 
-@cocotb.test()
-async def test_full_take_before_handover(dut):
+async def full_take_before_handover(dut, name, lead=0, discard=None):
     """Context 0 is host-sample at order 2 with blocks of 4, a y tap of lag 1 and a u tap of lag
-    2, so its operands are not 0. Frame 0x20 is offered and held at the hand-over while the
-    context has no sample since its full reset, so the offer holds back none of its full
+    2, so its operands are not 0. lead frames without samples are handed over first, so frame
+    0x21 takes slot lead + 1 of the ring. Frame 0x20 is offered and held at the hand-over while
+    the context has no sample since its full reset, so the offer holds back none of its full
     takes. The first three host samples of its block are tagged with the slot of frame 0x21,
     the third after a commit that changes the order and THETA0. Once every item of 0x21 has
     been taken, the fourth ends the block with a full theta take, and a fifth host sample
-    follows, both before 0x21 is handed over. Frame 0x21 must then predict with the theta of
-    the hand-over and with the third sample and every one before it read as 0, as they are
-    older than that full reset."""
-    name = "full take before the hand-over"
+    follows, both before 0x21 is handed over. With discard set, a push to that context, which
+    is not host-sample, is discarded between the full take and the fifth sample. Frame 0x21
+    must then predict with the theta of the hand-over and with the third sample and every one
+    before it read as 0, as they are older than that full reset."""
     bench = await setup(dut, 30)
     rng = bench.rng
     inner = dut.dut
@@ -2254,7 +2329,8 @@ async def test_full_take_before_handover(dut):
     bench.set_host_u(77)
     bench.scanning = 1
     bench.zone_enable = (1 << ZONES) - 1
-    seen = dict(rows=[], fetches=[], takes=[], loads=[], offers=[], frames={}, sets=[])
+    seen = dict(rows=[], fetches=[], takes=[], loads=[], offers=[], frames={}, sets=[],
+                discards=[])
 
     def lane(name, width, index):
         value = int(getattr(dut, f"operand_{name}").value)
@@ -2280,6 +2356,8 @@ async def test_full_take_before_handover(dut):
                 seen["loads"].append((now, values(dut.theta_load_values)))
             if int(inner.offer.value):
                 seen["offers"].append((now, int(inner.head_slot_r.value)))
+            if int(inner.host_take.value) and not int(inner.tap_start.value):
+                seen["discards"].append(now)
             valid = int(dut.operand_valid.value)
             if valid & 1 and lane("ctx", 4, 0) == h:
                 if lane("tap", 3, 0) == 0 and lane("step", 3, 0) == 0:
@@ -2309,6 +2387,10 @@ async def test_full_take_before_handover(dut):
         return bench.push_current is None and not bench.push_queue
 
     cocotb.start_soon(watch())
+    if lead:
+        for number in range(0x20 - lead, 0x20):
+            bench.frame(number, {})
+        await bench.drain()
 
     # frame 0x20 held at the hand-over before the context takes a sample
     bench.mframe_ready_rate = 0.0
@@ -2333,6 +2415,9 @@ async def test_full_take_before_handover(dut):
     model = bench.block.contexts[h]
     after_reset = copy.deepcopy(model)
     await wait_for(lambda: any(take[1] for take in seen["takes"]), "full theta take")
+    if discard is not None:
+        bench.push(discard, sample(rng), 77)
+        await wait_for(pushed, "discarded push")
     bench.push(h, sample(rng), 77)
     await wait_for(pushed, "host sample after the full take")
     after_reset.theta = list(model.theta)
@@ -2361,12 +2446,15 @@ async def test_full_take_before_handover(dut):
         offer = max((o[0] for o in seen["offers"] if o[1] == slot and o[0] <= frame["cycle"]),
                     default=None)
         fetched = sets[-1]["fetch"][0] if sets else None
-        reached = (rows[2][1] == slot and rows[3][1] != slot and fetched is not None
+        reached = (slot == (lead + 1) % SLOTS and rows[2][1] == slot and rows[3][1] != slot
+                   and fetched is not None
                    and rows[2][0] < fetched < rows[3][0] < full < rows[4][0]
-                   and offer is not None and rows[4][0] < offer)
+                   and offer is not None and rows[4][0] < offer
+                   and (discard is None or any(full < d < rows[4][0] for d in seen["discards"])))
         if bench.check(reached, f"{name}: case not reached, host rows {rows} with frame 0x21 "
                                 f"in slot {slot}, its last fetch at {fetched}, full take at "
-                                f"{full}, offer at {offer}"):
+                                f"{full}, discarded pushes at {seen['discards']}, offer at "
+                                f"{offer}"):
             # what fw_pred_solve snapshots at the take, the latest THETA0 load or solve
             versions = [(load[0], load[1]) for load in seen["loads"]] + \
                 [(take[0], take[2]) for take in seen["takes"] if not take[1]]
@@ -2387,6 +2475,68 @@ async def test_full_take_before_handover(dut):
     await bench.drain()
     await bench.finish_blocks(0x22)
     await bench.drain()
+    bench.finish(name)
+
+
+@cocotb.test()
+async def test_full_take_before_handover(dut):
+    """The case of full_take_before_handover with frame 0x21 in slot 1."""
+    await full_take_before_handover(dut, "full take before the hand-over")
+
+
+@cocotb.test()
+async def test_discarded_push_after_full_take(dut):
+    """The case of full_take_before_handover with frame 0x21 in slot 0 and a push to context 1,
+    a frame-path context, between the full take and the hand-over. A discarded push is not a
+    host sample, so frame 0x21 must still predict 0 for context 0."""
+    await full_take_before_handover(dut, "discarded push after the full take", lead=SLOTS - 1,
+                                    discard=1)
+
+
+@cocotb.test()
+async def test_host_sample_of_abort(dut):
+    """Context 0 is host-sample, and frames 0x30 to 0x33 of the other zones take every frame
+    slot once. Context 0 then takes one host sample while no frame is in the array, so the
+    sample is tagged with the next slot, which abort 0x34 takes. Frame 0x35 follows in the slot
+    after it, with the bank half of the abort, which holds the operands of that sample. The
+    context has taken no host sample of 0x35 and no full reset since its sample, so 0x35 must
+    be handed over with its sampled flag, a fresh bit of 1."""
+    name = "host sample of an abort"
+    bench = await setup(dut, 31)
+    rng = bench.rng
+    h = 0
+    await host_order2_scan(bench, rng, h, name)
+    state = offer_state()
+    cocotb.start_soon(watch_offer(bench, h, state))
+    for number in range(0x30, 0x30 + SLOTS):
+        bench.frame(number, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await bench.drain()
+    bench.push(h, sample(rng), 77)
+    await bench.drain()
+    bench.abort(0x34)
+    bench.frame(0x35, {z: (sample(rng), sample(rng)) for z in range(1, ZONES)})
+    await bench.drain()
+
+    frames = state["frames"]
+    abort, frame = frames.get(0x34), frames.get(0x35)
+    dut._log.info(f"{name}: host rows of context {h} (cycle, slot) {state['pushes']}, full "
+                  f"starts {state['starts']}, theta takes {state['takes']}, abort {abort}, "
+                  f"frame 0x35 {frame}, earlier frames "
+                  f"{[frames.get(n) for n in range(0x30, 0x30 + SLOTS)]}")
+    if bench.check(abort is not None and frame is not None, f"{name}: 0x34 or 0x35 not offered"):
+        bench.check(len(state["pushes"]) == 1 and state["pushes"][0][1] == abort["slot"]
+                    and frame["slot"] == (abort["slot"] + 1) % SLOTS
+                    and frame["half"] == abort["half"]
+                    and not [c for c in state["starts"] + state["loads"]
+                             if c > state["pushes"][0][0]]
+                    and not state["takes"],
+                    f"{name}: case not reached, host rows {state['pushes']}, abort in slot "
+                    f"{abort['slot']} half {abort['half']}, 0x35 in slot {frame['slot']} half "
+                    f"{frame['half']}, full starts {state['starts']}, THETA0 loads "
+                    f"{state['loads']}")
+        bench.check(frame["fresh"] == 1,
+                    f"{name}: frame 0x35 handed over with fresh bit {frame['fresh']} for context "
+                    f"{h}, which has a host sample since its last full reset")
     bench.finish(name)
 
 
