@@ -726,6 +726,16 @@ class QrarrBench:
         for _ in range(count):
             await RisingEdge(self.dut.clk)
 
+    async def wait_for(self, condition, what):
+        for _ in range(LOAD_BOUND):
+            if condition():
+                return True
+            await self.cycles(1)
+        return self.check(False, f"{what} not within {LOAD_BOUND} cycles")
+
+    def pushed(self):
+        return self.push_current is None and not self.push_queue
+
     async def commit(self, group, limit=PUSH_LIMIT):
         """Request a commit and wait until it is taken. The pending level drops for a few
         cycles after each taken pulse, as a register write cannot follow sooner."""
@@ -884,10 +894,11 @@ def sample(rng, scale=1 << 18):
     return int(max(-(1 << 23), min((1 << 23) - 1, rng.gauss(0, scale))))
 
 
-async def host_order2_scan(bench, rng, context, name):
+async def host_order2_scan(bench, rng, context, name, taps=()):
     """One host-sample context at order 2 with blocks of 4, HOST_U 77 and a scan with every zone
-    enabled, whose model group is returned."""
+    enabled, whose model group is returned. The first taps of the group can be given."""
     group = random_group(rng, host_sample=1 << context, order=2, block_len=4, forget=False)
+    group = replace(group, taps=tuple(taps) + group.taps[len(taps):])
     if not bench.check(await bench.commit(group), "commit not taken"):
         bench.finish(name)
     bench.frame_budget = False
@@ -1700,18 +1711,11 @@ async def test_host_row_ends_at_handover(dut):
             if int(inner.row_done.value) and int(inner.row_ctx.value) == g:
                 rows.append(bench.cycle)
 
-    async def wait_for(condition, what):
-        for _ in range(LOAD_BOUND):
-            if condition():
-                return True
-            await bench.cycles(1)
-        return bench.check(False, f"{what} not within {LOAD_BOUND} cycles")
+    wait_for = bench.wait_for
+    pushed = bench.pushed
 
     def free():
         return not int(inner.engaged.value) & hosts
-
-    def pushed():
-        return bench.push_current is None and not bench.push_queue
 
     cocotb.start_soon(watch())
     lead = span = None
@@ -2320,15 +2324,7 @@ async def full_take_before_handover(dut, name, lead=0, discard=None):
     inner = dut.dut
     taps = inner.u_taps
     h = 0
-    group = random_group(rng, host_sample=1 << h, order=2, block_len=4, forget=False)
-    group = replace(group, taps=(Tap(1), Tap(2, src_u=True)) + group.taps[2:])
-    if not bench.check(await bench.commit(group), "commit not taken"):
-        bench.finish(name)
-    bench.frame_budget = False
-    bench.held_u = 77
-    bench.set_host_u(77)
-    bench.scanning = 1
-    bench.zone_enable = (1 << ZONES) - 1
+    group = await host_order2_scan(bench, rng, h, name, taps=(Tap(1), Tap(2, src_u=True)))
     seen = dict(rows=[], fetches=[], takes=[], loads=[], offers=[], frames={}, sets=[],
                 discards=[])
 
@@ -2376,15 +2372,10 @@ async def full_take_before_handover(dut, name, lead=0, discard=None):
                     cycle=now, slot=int(inner.head_slot_r.value),
                     fresh=(int(dut.mframe_fresh.value) >> h) & 1)
 
-    async def wait_for(condition, what):
-        for _ in range(LOAD_BOUND):
-            if condition():
-                return True
-            await bench.cycles(1)
-        return bench.check(False, f"{name}: {what} not within {LOAD_BOUND} cycles")
+    def wait_for(condition, what):
+        return bench.wait_for(condition, f"{name}: {what}")
 
-    def pushed():
-        return bench.push_current is None and not bench.push_queue
+    pushed = bench.pushed
 
     cocotb.start_soon(watch())
     if lead:
