@@ -167,7 +167,7 @@ are lines of the latency budget in the architecture description.
 | markers of a beat with two closing tags right behind a block end of every context (block end, first, second) | 1,907, 2,035 and 430 cycles (two-tag beats sent as consecutive beats) | 2,914, 3,182 and 3,708 cycles | 4,096 cycles | `make test` (`test_two_closes_after_block_end`) |
 | largest marker latency, block ends of different contexts in a one-tag frame and in both frames of the two-tag beat behind it, random events at seeds 1 to 3 and a directed case | 2,185, 2,184 and 2,199 cycles, directed 2,161 (one tag per beat) | 3,383, 3,383 and 3,412 cycles, directed 3,352 | 4,096 cycles | `make test` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`) |
 | cycles with `s_axis.tready` low per inserted marker, frames over 4,096 cycles, order 8, block ends | 6 cycles for 8 markers | 6 cycles for 8 markers | at most 1 | `make test` (`test_ready_rule_order8`) |
-| largest marker latency, 100 one-tag frames, zones 0 and 1 on the frame path, every other context host-sample and pushed back to back in turn: four pushes, one push, one sample and four samples per context | 2,248, 2,242, 2,228 and 2,242 cycles (2 host-sample contexts) | 2,208, 2,207, 2,362 and 2,145 cycles (14 host-sample contexts) | 4,096 cycles | `make test` (`test_latency_host_four_pushes`, `test_latency_host_one_push`, `test_latency_host_one_sample`, `test_latency_host_four_samples`) |
+| largest marker latency, 100 one-tag frames, zones 0 and 1 on the frame path, every other context host-sample and pushed back to back in turn: four pushes, one push, one sample and four samples per context | 2,248, 2,242, 2,228 and 2,245 cycles (2 host-sample contexts) | 2,208, 2,207, 2,362 and 2,197 cycles (14 host-sample contexts) | 4,096 cycles | `make test` (`test_latency_host_four_pushes`, `test_latency_host_one_push`, `test_latency_host_one_sample`, `test_latency_host_four_samples`) |
 | cycles with `s_axis.tready` low per inserted marker under that host load, 15 frames of 4,300 beats, one and four pushes per context | 13 cycles for 15 markers in each, markers within 1,886 cycles | 13 cycles for 15 markers in each, markers within 2,155 cycles | at most 1 | `make test` (`test_host_ready_one_push`, `test_host_ready_four_pushes`) |
 | automatic polarity, phantom scan of 200 frames with six zones started at the wrong polarity: zones locked to their true polarity, and gate per frame equal to the floating-point model | | 6 of 6 flipped in frame 19 of a 60-frame lock phase, none after it, 100% | every zone locked, at least 99% | `make test` (`test_lock_phantom`) |
 | largest marker latency with automatic polarity in every zone: order 8 with block ends, one-tag frames with every tag doubled, two closes behind a block end of every context | | 2,782, 2,678 and 3,708 cycles | 4,096 cycles | `make test` (`test_latency_order8_auto`, `test_latency_short_frames_auto`, `test_two_closes_after_block_end_auto`) |
@@ -189,22 +189,9 @@ figures above were read from the logs of the `.ci/run` on 594fae7. The predictio
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
-counts from the parked item of the last zone of a frame. The latency, array and prediction
-figures above are those of the `.ci/run` on c686c22, and the run on 594fae7 gave the same latency
-figures (the hand-over under host load changes nothing without host-sample contexts), and the host
-load figures. With the hand-over that waited for every host-sample solve (7fce338), the total-body
-host load tests failed: `test_latency_host_four_pushes` held the last marker while the host pushed,
-`test_latency_host_one_push` left a marker 5,727 cycles after its closing tag, and
-`test_host_ready_one_push` and `test_host_ready_four_pushes` held `s_axis.tready` low for 1,988 and
-5,230 cycles for 15 markers, with markers up to 6,277 and 6,594 cycles (run with a watchdog margin
-raised for the purpose). The registered fetch pick moved them by 17
-cycles at most against the run on 83e2ef4 (`test_drain_after_block_end` 3,069 cycles before,
-`test_latency_staggered_block_ends` 3,423 at seed 3). Before the overlap of block ends across frames, a frame waited for every
-solve of the frame ahead, and the staggered block-end tests measured 12 to 14 of 35 markers late in
-the total-body variant, the largest 6,024, 6,009 and 6,055 cycles at seeds 1 to 3, and 6 of 27
-late in the directed case (5,963 cycles). With the overlap, the frames behind a frame share the
-array with it, which moved the other total-body figures by up to 202 cycles either way
-(`test_two_closes_after_block_end` 2,712, 3,252 and 3,793 cycles before). The architecture
+counts from the parked item of the last zone of a frame. The six host load tests also pass at total-body stimulus seeds 201 to 205 and
+clinical seeds 201 to 203 (`STIMULUS_SEED`), with every marker within 2,421 cycles and 13 low
+cycles of `s_axis.tready` for 15 markers in the ready tests. The architecture
 description gives the derivation (Frame limit).
 
 Full-block synthesis before placement (`make -C syn synth-<variant>`): the clinical variant on
@@ -317,7 +304,7 @@ a missing slack line or a negative slack. A port with no timed path gets no line
 | `qr_taps` | `fw_qr_taps`, CONTEXTS 16 | full size, the regressor history and operand fetch of `fw_qrarr` |
 | `qr_ctx` | `fw_qr_ctx`, VARIANT 0, CONTEXTS 4, with `cordic_vec` and `cordic_rot` as hard blocks (one vectoring and two rotation instances) | 4 of 16 contexts at 45% utilization, because the blocks take most of its area. Its own logic at 16 contexts is 94,112 cells, and the contexts are repeated state around the same paths. Not laid out (Known issues) |
 | `qrarr` | `fw_qrarr`, VARIANT 0, with `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks | the own logic of the array at 4 contexts (about 12,900 cells at 16 contexts beside the three blocks). Not laid out, since it holds `qr_ctx` and `qr_taps4` as blocks |
-| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 22% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces. `qr_taps4` is 35,472 cells after synthesis (its history in flops) and has not completed a layout |
+| `qr_sched4`, `qr_taps4` | `fw_qr_sched` and `fw_qr_taps` at CONTEXTS 4 (the scheduler with PAIR_SLOTS 4, ORDER_MAX 8, RET_LATENCY 32), `qr_taps4` at 22% | the hard blocks of `qrarr` at its context count. The full-size units are the `qr_sched` and `qr_taps` pieces |
 | `geom_table` | `fw_geom_table`, ENTRY_W 16, ENTRIES 1024, READS 4 | full size, the ring coordinate table of `fw_geom` with its eight register-file macros |
 | `codacc` | `fw_codacc`, VARIANT 1, ZONES 4 | 4 of 16 zones (26,892 cells after synthesis against 86,721). Every zone sum has the same adder and the drain mux is the only path that grows with the zone count. The lanes from `fw_geom` and the bank credit to `fw_ingress` meet flops or a short path on the other side and keep 200 ps, and the request port to `fw_div` has the shares measured on that unit's netlist. |
 | `div` | `fw_div`, VARIANT 1 | whole unit |
@@ -401,9 +388,10 @@ standard cells and macros in the core.
 | `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
 | `trace` | 35,054 | 34,171 | 10 | 18,924.1 | 40.8% | 701.0 | 32.7 (90.5 at the macro pins) | 891.9 | 14.4 (14.4 at the macro pins) | 0 | 0 | `make pnr-trace` on 8a87650 (no change to `fw_trace` or its budgets since), with the polarity bits of the record |
-| `cordic_vec` | 36,209 | 35,199 | 0 | 22,706.6 | 22.3% | 43.7 | 10.2 | 123.4 | 13.1 | 0 | 0 | `make pnr-cordic_vec` on e37f7f4 (no change to `fw_qr_cordic` or its budgets since 3a45c2a), as the hard block with the grid for a block and routing up to M5. The worst WC setup path is the flop of `o_dir` to its port. On 3a45c2a with the default grid at 30%: 35,146 cells after layout, WC setup 45.9 ps, WC hold 4.0 ps, BC setup 126.7 ps, BC hold 7.7 ps |
-| `cordic_rot` | 41,928 | 40,770 | 0 | 26,025.7 | 22.3% | 154.7 | 6.5 | 1,027.3 | 8.9 | 0 | 0 | `make pnr-cordic_rot` on e37f7f4 (no change to `fw_qr_cordic` or its budgets since 3a45c2a), as the hard block with the grid for a block and routing up to M5. On 3a45c2a with the default grid at 30%: 40,766 cells after layout, WC setup 113.8 ps, WC hold 2.7 ps, BC setup 1,010.4 ps, BC hold 6.9 ps |
+| `cordic_vec` | 36,209 | 35,199 | 0 | 22,706.6 | 22.3% | 43.7 | 10.2 | 123.4 | 13.1 | 0 | 0 | `make pnr-cordic_vec` on e37f7f4, before the direction records moved into the rotation pipelines (541897a), as the hard block with the grid for a block and routing up to M5. The worst WC setup path was the flop of `o_dir` to its port, whose output budget was then 2,022 ps. On 3a45c2a with the default grid at 30%: 35,146 cells after layout, WC setup 45.9 ps, WC hold 4.0 ps, BC setup 126.7 ps, BC hold 7.7 ps |
+| `cordic_rot` | 42,722 | 41,506 | 0 | 26,445.6 | 22.2% | 218.8 | 6.6 | 1,052.5 | 9.5 | 0 | 0 | `make pnr-cordic_rot` on 541897a, with the direction records in the rotation pipeline, as the hard block with the grid for a block and routing up to M5. Its detailed route took 23 minutes on 6 threads and 17.4 GB. The worst WC setup path is `i_value` into the scale multiplier |
 | `qr_sched4` | 1,878 | 1,967 | 0 | 748.1 | 31.9% | 260.3 | 79.3 | 457.6 | 43.9 | 0 | 0 | `make pnr-qr_sched4` on e37f7f4 (no change to `fw_qr_sched` since 4027d11, nor to its budgets since 8a87650), as the hard block with the grid for a block and routing up to M5 |
+| `qr_taps4` | 35,472 | 33,556 | 1 | 23,893.4 | 22.3% | 281.1 | 20.9 (20.9 at the macro pins) | 353.9 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-qr_taps4` on f54671c (no change to `fw_qr_taps` or its budgets since), as the hard block with the grid of `syn/pdn_holder.tcl` up to M5, routing up to M5 and the 30 ps hold margin of `syn/Makefile`. Its detailed route took 41 minutes on 6 threads and 13.5 GB. The attempt before, with the default margin on the sources of e215f53, missed hold by 0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file (33,446 cells after layout, WC setup 279.2 ps, BC setup 360.0 ps) |
 | `geom` | 43,277 | 43,355 | 12 | 23,893.4 | 40.9% | 481.7 | 14.5 (122.4 at the macro pins) | 1,258.2 | 14.4 (18.8 at the macro pins) | 0 | 0 | `make pnr-geom` on 8a87650 (no change to `fw_geom` or its budgets since), with its budgets as set on 3e7afae |
 | `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
@@ -419,7 +407,7 @@ only constants or unread outputs at its ports would remove.
 | `fw_codacc` | 14,899 | 86,721 | 0, 0 | `make -C syn synth-unit UNIT=fw_codacc VARIANT=0/1` on 768d708 (since then the unit gained the `ZONES` parameter, at its default, and its bound check) |
 | `fw_div` | 28,021 | 26,746 | 0, 0 | `make -C syn synth-unit UNIT=fw_div VARIANT=0/1` on ded51b7 |
 | `fw_cond` | 55,788 | 55,342 | 6, 16 | `make -C syn synth-unit UNIT=fw_cond VARIANT=0` on 9e89e08 and `VARIANT=1` on a4b3541, with automatic polarity. Before it, 55,824 and 45,593 (14 macros) on d1345a6 by the same target. The clinical build holds none of the polarity logic |
-| `fw_qrarr` | 193,071 | 216,084 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 6a385ea (WC setup WNS +226.9 ps, before the hand-over under host load), total-body on e215f53 (+216.7 ps) |
+| `fw_qrarr` | 191,902 | 216,084 | 5, 26 | `make -C syn synth-unit UNIT=fw_qrarr VARIANT=0/1`, clinical on 541897a (WC setup WNS +226.9 ps), total-body on e215f53, before the last changes of `fw_qrarr` and `fw_qr_cordic` (+216.7 ps) |
 | `fw_pred` | 38,517 | 45,841 | 8, 12 | `make -C syn synth-unit UNIT=fw_pred VARIANT=0` on 5db173b (before the frame-sample input register), and `make -C syn synth-unit UNIT=fw_pred VARIANT=1` on 6a385ea, the same count as the synthesis step of `make pnr-pred` on 3a45c2a |
 | `fw_gate` | 33,341 | 33,341 | 10, 10 | `make -C syn synth-unit UNIT=fw_gate` on ded51b7 |
 | `fw_tag` | 759 | 1,446 | 0, 0 | `make -C syn synth-unit UNIT=fw_tag VARIANT=0/1` on ded51b7 |
@@ -471,7 +459,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4`, `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Known issues) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4` passes them as a block. `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Known issues) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the `.ci/run` on 17c2585, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -496,7 +484,8 @@ has been neither synthesized in its total-body variant nor run at gate level sin
 | marker after its closing beat | ingress flags every lane whose tag closes a frame, and the tagger sends a marker only once as many closes as markers have passed it, so a marker never leaves ahead of the beat of its closing tag when `m_axis` is stalled (Fireweed-DDG interface, Tagger) | `dv/top/test_stream.py` (`test_marker_after_stalled_close`, `test_marker_after_held_close_cases`), `dv/unit/ingress`, the `fw_tag` proofs of `make formal` |
 | overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The next operand fetch is picked a cycle ahead (oldest open frame slot, then the lowest marked context in it) and checked again at its start. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). Timing of the array under Known issues | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`, `test_full_take_at_fetch_start`) |
 | leaving host-sample mode | a context whose `HOST_SAMPLE` bit a model commit clears drops the frame-path items that reached it before its next host sample and runs those after it on the frame path once it has taken the group, and a context that is no longer host-sample gives no fresh flag for a frame of which it has no record (Fireweed-DDG interface, Samples and Model group) | `dv/unit/qrarr` (`test_host_sample_off_old_frame`, `test_host_sample_off_item_before_push`, `test_fresh_flag_full_reset`) |
-| hand-over under host load | the model frame of the oldest frame slot waits only for the host-sample rows and solves of host samples that count for it, which were all taken before its last zone item, and no longer for every host-sample solve in flight, so a host that keeps host-sample contexts in block ends no longer holds markers back. A context whose full reset or full theta take falls in the cycle of the offer is handed over with a fresh flag of 0 (Fireweed-DDG interface, Input hold, Samples and Prediction, architecture description, Frame limit and Frame slots) | `dv/top/test_host_load.py`, `dv/top/test_host_ready.py`, `dv/unit/qrarr` (`test_host_block_end_later_slot`, `test_host_block_end_head_slot`, `test_host_row_ends_at_handover`, `test_host_block_ends_every_context`, `test_host_load_handover_latency`, `test_full_take_in_offer_cycle`, `test_idle_full_take_in_offer_cycle`) |
+| hand-over under host load | the model frame of the oldest frame slot waits only for the host-sample rows and solves of host samples that count for it, which were all taken before its last zone item, so a host that keeps host-sample contexts in block ends does not hold markers back. A context whose full reset or full theta take falls in the cycle of the offer, or after its latest host sample that counts for the frame, is handed over with a fresh flag of 0 (Fireweed-DDG interface, Input hold, Samples and Prediction, architecture description, Frame limit and Frame slots) | `dv/top/test_host_load.py`, `dv/top/test_host_ready.py`, `dv/unit/qrarr` (`test_host_block_end_later_slot`, `test_host_block_end_head_slot`, `test_host_row_ends_at_handover`, `test_host_block_ends_every_context`, `test_host_load_handover_latency`, `test_full_take_in_offer_cycle`, `test_idle_full_take_in_offer_cycle`, `test_full_take_before_handover`, `test_full_reset_before_offer_then_push`, `test_discarded_push_after_full_take`, `test_host_sample_of_abort`, and the fresh flags of host-sample contexts at every hand-over) |
+| direction records | each rotation pipeline keeps its own copy of the direction records, written from the decisions that the vectoring pipeline sends straight from its stage registers, so the decisions cross the boundary of the CORDIC hard blocks from flop to flop. Every record is written in the same cycle as before (architecture description, Pipelines) | the `qrarr` and `top_model` suites |
 | clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
@@ -523,11 +512,10 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   above does not allow.
 - Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress`,
   `fw_qr_taps`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been laid out again and
-  pass the four checks of Layout. The own logic of `fw_qrarr` has no layout (it changed with the
-  overlap of block ends, the registered fetch pick, the host-sample mends and the hand-over under
-  host load), and the full block
-  has been synthesized since only in its clinical variant, and not run at gate level (Measured
-  results, sign-off table). A change of
+  pass the four checks of Layout. `fw_qr_cordic` (direction records), `fw_qr_ctx` and `fw_qrarr`
+  have no layout of their current sources, and the full block has been synthesized since only in
+  its clinical variant, on 550a464, before the last changes of `fw_qrarr` and `fw_qr_cordic`, and
+  not run at gate level (Measured results, sign-off table). A change of
   `POL_CTRL.AUTO` resets the model contexts of the zone like a change of `POLARITY`, although the
   model fits the zone signal before polarity.
 - `fw_pred` is 45,841 cells in the total-body variant (the synthesis step of `make pnr-pred` on
@@ -560,37 +548,26 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   flags when the frame's last item arrives, before the block-ending sample. A host sample taken in
   the cycle of a commit counts as before the commit in the RTL and after it in the unit bench
   model; whether a test can reach that cycle was not checked.
-- The array's own logic meets 450 MHz only in unit synthesis, before placement:
-  `make -C syn synth-unit UNIT=fw_qrarr VARIANT=1` on e215f53 (the hand-over under host load)
-  gives 216,084 cells (26 macros), WC setup WNS +216.7 ps and BC hold WNS -1.5 ps at 4
-  register-file pins, which the hold repair of a layout would have to close (on c686c22 217,194
-  cells, +211.7 ps from `i_theta` to `o_theta_ready`, -1.5 ps at 3 pins). The clinical unit was not
-  synthesized alone again. The overlap of
-  block ends first missed by 1,024 ps (216,635 cells on 83e2ef4), on a loop from the busy halves of
-  `fw_pred` through the serial pick of the next operand fetch in `fw_qr_taps` and the configuration
-  multiplexers of `fw_qrarr` back into the fetch registers. The pick is now registered (oldest open
-  slot, then the lowest marked context in it) and checked again at the start, and the port budgets
-  of the theta return, pair, host take and busy halves were split anew from the netlists of the
-  units on both sides (`syn/constraint.sdc`), which gave -209.9 ps with the budgets of 8277a2e and
-  then +216.7 ps with those of df5e9bd, both on the RTL of c69a833.
-  Without a layout of `qrarr` (below), the placed and routed slack of these paths is not known.
-  The fetch start waits in every cycle in which a full theta take of the picked context may be
-  taken, also while a pinned frame holds that take back, and no test measures what that costs.
-- A frame is handed over without waiting for host samples that count for later frames, so a
-  host-sample context can give it the theta of a block end that a later host sample started, if
-  that solve has finished, with the operands of its latest sample of the frame (Fireweed-DDG
-  interface, Prediction). If that later block end takes a full theta take and another host sample
-  follows before the hand-over, the context is handed over fresh with `THETA0` or newer while the
-  bank half still holds operands fetched before that reset, which the rule that a sample older than
-  the last full reset reads as 0 does not allow. This was found by reading, was possible with the
-  old hand-over as well, and no test drives it.
-- The host load tests run at one stimulus seed. With the hand-over that waited for every
-  host-sample solve, `test_latency_host_four_pushes` held its last marker at 2 of 7 seeds tried
-  (its seed is one of them) and `test_latency_host_one_push` was late at all 5 seeds tried, both
-  in the total-body variant. `test_latency_host_one_sample` and `test_latency_host_four_samples`
-  (at most 3,975 cycles) and every clinical host load test passed with the old hand-over too, as
-  did `qrarr_clinical::test_host_block_ends_every_context`, because two host-sample contexts do
-  not keep the array busy enough.
+- The array's own logic meets 450 MHz only in unit synthesis, before placement: `make -C syn
+  synth-unit UNIT=fw_qrarr VARIANT=0` on 541897a gives 191,902 cells (5 macros), WC setup WNS
+  +226.9 ps (a flop to `o_pair`) and BC hold WNS -1.3 ps at 48 register-file pins, which the hold
+  repair of a layout would have to close. The total-body unit on e215f53, before the last changes
+  of `fw_qrarr` and `fw_qr_cordic`, gave 216,084 cells (26 macros), +216.7 ps and -1.5 ps at 4
+  pins. The budgets of its ports to `fw_pred`, `fw_csr`, `fw_qr_taps` and `fw_qr_sched` were split
+  from the netlists of the units on both sides (`syn/constraint.sdc`). Without a layout of `qrarr`
+  (below), the placed and routed slack of these paths is not known. The fetch start waits in
+  every cycle in which a full theta take of the picked context may be taken, also while a pinned
+  frame holds that take back, and no test measures what that costs.
+- The unit bench of the QR array models the fresh flag that a host-sample context gives at the
+  hand-over (architecture description, Frame slots) and checks it at every hand-over, except for a
+  context whose `HOST_SAMPLE` bit changes between the first item of the frame and the take of
+  that commit, for aborts and for contexts that have left host-sample mode, which only the tests
+  that name them check.
+- `test_latency_host_one_sample` (at 3,971 cycles or less at the eight seeds tried), every
+  clinical host load test and `qrarr_clinical::test_host_block_ends_every_context` also pass with
+  a hand-over that waits for every host-sample solve in flight (RTL of 7fce338), because one
+  sample per visit or two host-sample contexts do not keep the array busy enough. The other
+  total-body host load tests fail with it.
 - The proofs of `fw_tag` assume that the tagger never owes more than 1 + LANES closes, which the
   frame limit of `fw_ingress` gives and which simulation checks (`owed_bounded` of `fw_tag`,
   `frames_bounded` of `fw_ingress`) but no proof of the two units together.
@@ -598,35 +575,25 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
 - The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out, so those paths are timed only
-  in synthesis, and the hand-over under host load, which changed only the own logic of
-  `fw_qrarr`, has no layout. The `qrarr` piece needs `qr_ctx`, `qr_sched4` and `qr_taps4` as hard
-  blocks. Two attempts at `qr_ctx` on 3a45c2a stopped in the power grid step (`[ERROR PDN-0006] VSS
-  on M6 is blocked by obstructions on M7 for g_cordic[1].u_cordic`), because its CORDIC blocks had
-  the platform's default grid, whose M6 power pins lie under the blocks' own M7 routing, and
-  the platform's grid for a design holding blocks met the same error. The blocks now route up to
-  the layer of their power pins (Layout). With that, `cordic_vec`, `cordic_rot` and `qr_sched4`
-  pass the four checks, and a third attempt at `qr_ctx` passed the power grid step (every macro
-  joined, `syn/pdn_holder.tcl`) but its global route ended with 7,988 overflows on M2 and M3 at the
-  block edges, at 60% utilization with the default 2 um macro halo (`make pnr-qr_ctx` on the
-  sources of e215f53). The first `qr_taps4` as a block routed without violations but failed the
-  power connectivity check of the final report, because the platform's grid for a block leaves its
-  register file unconnected. With `syn/pdn_holder.tcl` up to M5 its second run (`make
-  pnr-qr_taps4` on the sources of e215f53, 33,446 cells and one register file after layout at
-  22.3%, 0 DRC violations, 0 unrouted nets, WC setup 279.2 ps, BC setup 360.0 ps) missed hold by
-  0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file, driven
-  straight from flops, like the other pieces with register files before their 30 ps margin, which
-  it now keeps too. Its detailed route took 91 minutes and 13.3 GB. A fourth run of `qr_ctx` with
-  the settings now in `syn/Makefile` (45%, 12 um halo, on the sources of e69ca43) passed global
-  routing without overflow, but the timing repair after it stayed at a WC setup slack of -312.1 ps
-  at the `i_dir` input of a rotation block, so the longer wires round the wider halo now cost
-  setup on the paths into the blocks. It did not reach the detailed router. The hold margin of
-  `qr_taps4` has not been laid out either, and `qrarr` has not been started.
+  in synthesis, and the hand-over under host load and the direction records have no layout of
+  `qr_ctx` or `qrarr`. The `qrarr` piece needs `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks,
+  and `qr_ctx` needs `cordic_vec` and `cordic_rot`. `qr_sched4` and `qr_taps4` pass the four checks
+  (Layout). The last run of `qr_ctx` (`make pnr-qr_ctx` with the settings now in `syn/Makefile`,
+  on the sources of e69ca43) passed global routing without overflow, but its timing repair stayed
+  at a WC setup slack of -312.1 ps at the `i_dir` input of a rotation block, on the read of the
+  direction record across the block boundary, and it did not reach the detailed router (design
+  review CR-52). The records now sit in the rotation pipelines, and `cordic_rot` laid out with them
+  (541897a) asks in its WC timing library for at most -89.7 ps of setup at the decision inputs,
+  against up to 1,265 ps at `i_dir` in a library written after clock tree synthesis of the
+  sources before the change, but `cordic_vec` and `qr_ctx` have not been laid
+  out with it, and `qrarr` has not been started.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
-  The hold of `gate`, `geom_table`, `pred` and `qr_taps` at register-file pins driven straight from
-  flops closed only with a 30 ps margin in the flow's hold repair. The detailed router of the flow
-  needs about 10 GB for 25,000 cells and 14.8 to 17.0 GB for 41,000 to 46,000 cells
-  (`cordic_rot` 14.8 GB, `geom` 16.4 GB, `pred` 17.0 GB), so on this 24 GB machine one large piece routes at a time.
+  The hold of `gate`, `geom_table`, `pred`, `qr_taps` and `qr_taps4` at register-file pins driven
+  straight from flops closed only with a 30 ps margin in the flow's hold repair. The detailed
+  router of the flow needs about 10 GB for 25,000 cells and 13.5 to 17.4 GB for 33,000 to 46,000
+  cells (`qr_taps4` 13.5 GB, `geom` 16.4 GB, `pred` 17.0 GB, `cordic_rot` 17.4 GB), so on this
+  24 GB machine one large piece routes at a time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
