@@ -1042,6 +1042,12 @@ case only where it passes. A case with no passing test is marked not covered.
        keeps its own copy of the two records, so the decision crosses the
        boundary from flop to flop. The cycle of every record write is
        unchanged.
-     - Not covered: ``make pnr-qr_ctx`` has not been run with the change. The
-       behaviour is covered by the ``qrarr`` and ``top_model`` suites in both
-       variants.
+     - Not covered: ``make pnr-qr_ctx`` has not been run with the change.
+       ``make pnr-cordic_rot`` passes with it. The behaviour is checked by the
+       ``qrarr`` and ``top_model`` suites in both variants, and a Yosys
+       equivalence run (``equiv_make``, ``equiv_simple -seq 2``,
+       ``equiv_induct``) proved the ports and flops of ``fw_qr_ctx`` at
+       VARIANT 0, CONTEXTS 2 and CORDIC_ITERATIONS 2 equal before and after the
+       change from any common start state, with the records of both rotation
+       pipelines starting equal to the old record. That run is not part of
+       ``make formal`` and its script is not kept in the repository.

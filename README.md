@@ -485,7 +485,7 @@ has been neither synthesized in its total-body variant nor run at gate level sin
 | overlap of block ends across frames | zone samples of a busy context are parked, two per context in four frame slots, each context records its theta version for a frame when it is done with that frame, and `fw_pred` takes the next frame sample into an input register. The solves of contexts that end their blocks in different frames then overlap in the array, so every marker leaves within 4,096 cycles with block ends in any frames. The next operand fetch is picked a cycle ahead (oldest open frame slot, then the lowest marked context in it) and checked again at its start. The prediction arithmetic is unchanged (architecture description, Frame limit and Frame slots). Timing of the array under Known issues | `dv/top/test_drain.py` (`test_latency_staggered_block_ends`, `test_latency_staggered_block_ends_directed`), `dv/unit/qrarr` (`test_staggered_block_ends`, `test_full_take_at_fetch_start`) |
 | leaving host-sample mode | a context whose `HOST_SAMPLE` bit a model commit clears drops the frame-path items that reached it before its next host sample and runs those after it on the frame path once it has taken the group, and a context that is no longer host-sample gives no fresh flag for a frame of which it has no record (Fireweed-DDG interface, Samples and Model group) | `dv/unit/qrarr` (`test_host_sample_off_old_frame`, `test_host_sample_off_item_before_push`, `test_fresh_flag_full_reset`) |
 | hand-over under host load | the model frame of the oldest frame slot waits only for the host-sample rows and solves of host samples that count for it, which were all taken before its last zone item, so a host that keeps host-sample contexts in block ends does not hold markers back. A context whose full reset or full theta take falls in the cycle of the offer, or after its latest host sample that counts for the frame, is handed over with a fresh flag of 0 (Fireweed-DDG interface, Input hold, Samples and Prediction, architecture description, Frame limit and Frame slots) | `dv/top/test_host_load.py`, `dv/top/test_host_ready.py`, `dv/unit/qrarr` (`test_host_block_end_later_slot`, `test_host_block_end_head_slot`, `test_host_row_ends_at_handover`, `test_host_block_ends_every_context`, `test_host_load_handover_latency`, `test_full_take_in_offer_cycle`, `test_idle_full_take_in_offer_cycle`, `test_full_take_before_handover`, `test_full_reset_before_offer_then_push`, `test_discarded_push_after_full_take`, `test_host_sample_of_abort`, and the fresh flags of host-sample contexts at every hand-over) |
-| direction records | each rotation pipeline keeps its own copy of the direction records, written from the decisions that the vectoring pipeline sends straight from its stage registers, so the decisions cross the boundary of the CORDIC hard blocks from flop to flop. Every record is written in the same cycle as before (architecture description, Pipelines) | the `qrarr` and `top_model` suites |
+| direction records | each rotation pipeline keeps its own copy of the direction records, written from the decisions that the vectoring pipeline sends straight from its stage registers, so the decisions cross the boundary of the CORDIC hard blocks from flop to flop. Every record is written in the same cycle as before (architecture description, Pipelines) | the `qrarr` and `top_model` suites, and a one-off equivalence run of `fw_qr_ctx` at a small size before and after the change (design review CR-52) |
 | clinical u | the clinical variant takes `HOST_U` as u whatever `EXT_SOURCE` holds. A change of `EXT_SOURCE` still resets the context in both variants | `dv/top/test_model.py` (`test_host_input_ext_source`), `dv/unit/qrarr` (`test_ext_source_every_context`) |
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
