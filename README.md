@@ -154,10 +154,10 @@ are lines of the latency budget in the architecture description.
 
 | result | clinical | total-body | target | measured by |
 | --- | --- | --- | --- | --- |
-| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 636 of 637, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 594fae7 (3,946 s with 6 jobs beside the proofs, the mutant rows, two layouts and one synthesis) |
-| line coverage of the RTL, both variants and all suites merged | 99.1% (4,557 of 4,597 lines) | | at least 90% | `make coverage` in `.ci/run` on 594fae7 |
-| branch coverage of the RTL, merged the same way | 99.5% (1,363 of 1,370 arms) | | at least 90% | `make coverage` in `.ci/run` on 594fae7 |
-| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 594fae7 |
+| tests passed (all suites, both variants, the stream, trace, gating and counter suites at stimulus seeds 1, 2 and 3) | 644 of 645, 1 known failure (`cond_polarity::test_polarity_latency_every_rate`) | | all | `make test` in `.ci/run` on 1a6ed12 (1,137 s with 6 jobs beside the proofs and the mutant rows) |
+| line coverage of the RTL, both variants and all suites merged | 99.2% (4,571 of 4,609 lines) | | at least 90% | `make coverage` in `.ci/run` on 1a6ed12 |
+| branch coverage of the RTL, merged the same way | 99.5% (1,369 of 1,376 arms) | | at least 90% | `make coverage` in `.ci/run` on 1a6ed12 |
+| cover point bins hit, all suites merged | 418 of 418, none excluded | | all | `make coverage` in `.ci/run` on 1a6ed12 |
 | gate per frame equal to the floating-point model, phantom scan of 160 frames, fixed thresholds | 100% | 100% | at least 99% | `make test` (`test_gate_agreement`) |
 | the same with prediction and equal-count histogram gating | 100% | 100% | at least 99% | `make test` (`test_gated_full_rate`) |
 | retrospective gate equal to the phantom's true gate, prediction and histogram gating (reported, not required) | 39.7% | 44.8% | none | `make test` (`test_gated_full_rate`) |
@@ -180,12 +180,12 @@ are lines of the latency budget in the architecture description.
 | reference plant, noiseless, distance from theta at block 20, block lengths 5, 10, 15 | 5.4e-5, 2.6e-5, 4.2e-6 | same tests | 1% | `make test` (`test_plant_noiseless`) |
 | random orders and block lengths against `lstsq`, worst relative norm | 3.3e-6 | same test | 1e-3 | `make test` (`test_random_orders`) |
 | squared-norm growth of [R \| b] per row against the stated CORDIC bound, worst share of the bound | 0.20 | same tests | at most 1 | `make test` (`dv/top/test_model.py`) |
-| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 594fae7 |
-| mutants killed, proved equivalent or waived | 53 of 53 (41 killed, 10 proved, 2 waived), 25 rows in control logic and 28 in data, 1,365 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 594fae7 |
+| formal proofs and cover checks | 19 of 19 tasks | | all | `make formal` in `.ci/run` on 1a6ed12 |
+| mutants killed, proved equivalent or waived | 55 of 55 (43 killed, 10 proved, 2 waived), 26 rows in control logic and 29 in data, 712 s with 2 jobs beside the suites | | every row killed or proved equivalent, at most two waived with a reason, half in control logic | `make mutants` in `.ci/run` on 1a6ed12 |
 
 The host-sample tests use 2^12 sample LSB per plant unit, so sigma0 = 1 is `SIGMA0` = 0x100000. The
 model tests run in both variants and print the same figures to the precision shown, and the
-figures above were read from the logs of the `.ci/run` on 594fae7. The prediction test
+figures above were read from the logs of the `.ci/run` on 1a6ed12. The prediction test
 prints its figure, while
 `pred_step::test_chained_steps_any_context_count` asserts the budget of 310 cycles and
 `pred_step::test_run_length` the 261 cycles of the fixed schedule. The array update figure
@@ -470,9 +470,8 @@ again on it and pass). The commits from f4bcbff to d1345a6 change no RTL.
 ## After release 1.0
 
 The changes below came after release 1.0. They are checked by the runs of the Measured results
-table, in the `.ci/run` on 594fae7 and the suites named there. The commits after it change one
-helper of the QR array unit tests (the four tests that use it were run again and pass), the
-layout settings of `qr_ctx` and documents. Release 1.1 is not yet marked,
+table, in the `.ci/run` on 1a6ed12 and the suites named there. The commits after it change
+documents only. Release 1.1 is not yet marked,
 because the units that these changes touched have not all been laid out again and the full block
 has been neither synthesized in its total-body variant nor run at gate level since (Known issues).
 
@@ -490,7 +489,7 @@ has been neither synthesized in its total-body variant nor run at gate level sin
 | operand fetch of every step | every sample fetches the operands of all eight prediction steps, so a `GATE_CTRL.DELAY` raised by a frame commit after the sample was taken still finds them. `fw_pred` drops the steps past the frame's horizon | `dv/top/test_model.py` (`test_host_sample_before_delay_commit`), `dv/unit/qrarr` (`test_fetch_every_step`) |
 | specification | points that the interface specification left open or said twice: `TOF_CTRL` in the clinical variant, counter and status timing, lag-0 taps in the update, a model commit in the cycle of a close, an address in the cycle of an error response, the first cycle after reset, the reset of the interconnect behind `m_axi`, the clinical model window, frame-path counters under backpressure. The design did not change | none (documents) |
 | layout checks at both corners | `make pnr` reads and checks setup and hold at the slow and the fast corner, and the register-file macros are timed with their typical-corner library in both (Layout) | `make pnr-<piece>` |
-| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` took 1,289 s on c686c22 with an empty HOME, on this 8-core machine while two layouts and one synthesis ran beside it, against 37 minutes in series on d1345a6 on an idle machine. On 594fae7, with the host load suites (about 6 minutes of simulation per variant) and the longer QR array suites, it took 67.5 minutes (`make test` 3,946 s) while one layout ran on 6 threads, another piece on 3 and a full-block synthesis beside it, so whether it stays within the half hour on an idle machine was not measured | `.ci/run` |
+| CI | the proofs and the mutant run beside the suites, compiler cache and `-O2` models (Using it). The whole `.ci/run` on 1a6ed12 took 1,178 s with an empty HOME on this 8-core machine with nothing else running (`make test` 1,137 s) | `.ci/run` |
 
 ## Known issues
 
@@ -689,10 +688,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The stream, trace, gating, counter and reconfiguration tests derive their stimulus from `SEED`,
   and `make test` runs the first four suites at seeds 2 and 3 as well. Every other test runs one
   fixed stimulus seed, and `SEED` changes only its random initial state.
-- The last `.ci/run` on 594fae7 (lint, elab, 19 formal tasks, 53 mutant rows, test at three
-  stimulus seeds and coverage) passed in 67.5 minutes with an empty HOME on this 8-core machine,
-  with one layout on 6 threads, another on 3 and a full-block synthesis beside it, and the one on
-  c686c22 in 1,289 s (21 minutes) with two layouts and one synthesis beside it. Neither has been
-  timed on an idle machine, so the half hour aimed at is not shown for the current sources. The
-  `make test` of c686c22 alone took 1,247 s with 6 jobs, past the ten minutes that lint, test and elab
-  should take together. Most of it is the Python side of the testbench in the long top-level tests.
+- The `.ci/run` on 1a6ed12 (lint, elab, 19 formal tasks, 55 mutant rows, test at three stimulus
+  seeds and coverage) passed in 1,178 s (19.6 minutes) with an empty HOME on this 8-core machine
+  with nothing else running. Its `make test` took 1,137 s with 6 jobs, past the ten minutes that
+  lint, test and elab should take together. Most of it is the Python side of the testbench in the
+  long top-level tests.
