@@ -1551,7 +1551,9 @@ frames between its samples.
 A host-sample context predicts frame k with its latest host sample that counts
 for frame k as sample k, and with the theta that it has when frame k is handed
 to the prediction. Whether it has taken a sample since its last full reset is
-judged at the same point. The hand-over waits for the solve of every block that
+judged at the same point. When its latest host sample of frame k is older than
+its last full reset, every sample of the prediction reads as 0, so yhat_z = 0
+even if a host sample of a later frame has been taken since. The hand-over waits for the solve of every block that
 ends with a host sample of frame k. Host samples of later frames go on being
 taken and are not waited for, and the theta includes the solve of a block that
 one of them ended if that solve has finished by the hand-over.
