@@ -388,7 +388,7 @@ standard cells and macros in the core.
 | `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
 | `trace` | 35,054 | 34,171 | 10 | 18,924.1 | 40.8% | 701.0 | 32.7 (90.5 at the macro pins) | 891.9 | 14.4 (14.4 at the macro pins) | 0 | 0 | `make pnr-trace` on 8a87650 (no change to `fw_trace` or its budgets since), with the polarity bits of the record |
-| `cordic_vec` | 36,209 | 35,199 | 0 | 22,706.6 | 22.3% | 43.7 | 10.2 | 123.4 | 13.1 | 0 | 0 | `make pnr-cordic_vec` on e37f7f4, before the direction records moved into the rotation pipelines (541897a), as the hard block with the grid for a block and routing up to M5. The worst WC setup path was the flop of `o_dir` to its port, whose output budget was then 2,022 ps. On 3a45c2a with the default grid at 30%: 35,146 cells after layout, WC setup 45.9 ps, WC hold 4.0 ps, BC setup 126.7 ps, BC hold 7.7 ps |
+| `cordic_vec` | 36,078 | 35,026 | 0 | 22,560.3 | 22.2% | 202.3 | 8.8 | 1,053.7 | 11.8 | 0 | 0 | `make pnr-cordic_vec` on aa5a9fb (RTL of 541897a), sending its direction decisions from its stage registers, as the hard block with the grid for a block and routing up to M5. Its detailed route took 17 minutes on 7 threads and 15.2 GB. The worst WC setup path is `i_value` into the scale multiplier. Its WC timing library gives at most 873 ps from the clock to a decision output at a 5.76 fF load |
 | `cordic_rot` | 42,722 | 41,506 | 0 | 26,445.6 | 22.2% | 218.8 | 6.6 | 1,052.5 | 9.5 | 0 | 0 | `make pnr-cordic_rot` on 541897a, with the direction records in the rotation pipeline, as the hard block with the grid for a block and routing up to M5. Its detailed route took 23 minutes on 6 threads and 17.4 GB. The worst WC setup path is `i_value` into the scale multiplier |
 | `qr_sched4` | 1,878 | 1,967 | 0 | 748.1 | 31.9% | 260.3 | 79.3 | 457.6 | 43.9 | 0 | 0 | `make pnr-qr_sched4` on e37f7f4 (no change to `fw_qr_sched` since 4027d11, nor to its budgets since 8a87650), as the hard block with the grid for a block and routing up to M5 |
 | `qr_taps4` | 35,472 | 33,556 | 1 | 23,893.4 | 22.3% | 281.1 | 20.9 (20.9 at the macro pins) | 353.9 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-qr_taps4` on f54671c (no change to `fw_qr_taps` or its budgets since), as the hard block with the grid of `syn/pdn_holder.tcl` up to M5, routing up to M5 and the 30 ps hold margin of `syn/Makefile`. Its detailed route took 41 minutes on 6 threads and 13.5 GB. The attempt before, with the default margin on the sources of e215f53, missed hold by 0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file (33,446 cells after layout, WC setup 279.2 ps, BC setup 360.0 ps) |
@@ -584,8 +584,9 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   review CR-52). The records now sit in the rotation pipelines, and `cordic_rot` laid out with them
   (541897a) asks in its WC timing library for at most -89.7 ps of setup at the decision inputs,
   against up to 1,265 ps at `i_dir` in a library written after clock tree synthesis of the
-  sources before the change, but `cordic_vec` and `qr_ctx` have not been laid
-  out with it, and `qrarr` has not been started.
+  sources before the change. With at most 873 ps from the clock to a decision output of the
+  laid-out `cordic_vec`, about 1,400 ps of the period are left for the wire between the blocks.
+  `qr_ctx` has not been laid out with the new blocks, and `qrarr` has not been started.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred`, `qr_taps` and `qr_taps4` at register-file pins driven
