@@ -1043,7 +1043,7 @@ case only where it passes. A case with no passing test is marked not covered.
        boundary from flop to flop. The cycle of every record write is
        unchanged.
      - Not covered: ``make pnr-qr_ctx`` has not been run with the change.
-       ``make pnr-cordic_rot`` passes with it. The behaviour is checked by the
+       ``make pnr-cordic_rot`` and ``make pnr-cordic_vec`` pass with it. The behaviour is checked by the
        ``qrarr`` and ``top_model`` suites in both variants, and a Yosys
        equivalence run (``equiv_make``, ``equiv_simple -seq 2``,
        ``equiv_induct``) proved the ports and flops of ``fw_qr_ctx`` at
