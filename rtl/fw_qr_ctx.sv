@@ -402,7 +402,6 @@ module fw_qr_ctx
     );
   end
 
-
   // write back
   always_comb begin
     for (int p = 0; p < 3; p++) begin
