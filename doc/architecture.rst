@@ -539,7 +539,7 @@ contexts, back to back in turn, with one or four pushes to each context (a
 refused push counting as one) or with one or four samples taken by each. Behind
 100 one-tag frames the markers leave at most 2,208 cycles after their closing
 tags with four pushes per context, 2,207 with one push, 2,362 with one sample
-and 2,145 with four samples in the total-body variant, and at most 2,248 cycles
+and 2,197 with four samples in the total-body variant, and at most 2,248 cycles
 in the clinical variant, where two contexts take host samples. With one or four
 pushes per context and 15 frames of 4,300 beats, ``o_s_axis_tready`` is low
 for 13 cycles while 15 markers are inserted, at most one cycle per marker, with

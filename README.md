@@ -510,13 +510,13 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   Taking a zone every two cycles would need two more sets of Booth rows, which the cell count
   above does not allow.
 - Of the units changed after release 1.0, `fw_cond`, `fw_gate`, `fw_tag`, `fw_ingress`,
-  `fw_qr_taps`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been laid out again and
-  pass the four checks of Layout. `fw_qr_cordic` (direction records), `fw_qr_ctx` and `fw_qrarr`
-  have no layout of their current sources, and the full block has been synthesized since only in
-  its clinical variant, on 550a464, before the last changes of `fw_qrarr` and `fw_qr_cordic`, and
-  not run at gate level (Measured results, sign-off table). A change of
-  `POL_CTRL.AUTO` resets the model contexts of the zone like a change of `POLARITY`, although the
-  model fits the zone signal before polarity.
+  `fw_qr_taps`, `fw_qr_cordic`, `fw_csr`, `fw_trace` and `fw_pred` with `fw_pred_solve` have been
+  laid out again and pass the four checks of Layout. `fw_qr_ctx` and `fw_qrarr` have no layout of
+  their current sources, and the full block has been synthesized since only in its clinical
+  variant, on 550a464, before the last changes of `fw_qrarr` and `fw_qr_cordic`, and not run at
+  gate level (Measured results, sign-off table). A change of `POL_CTRL.AUTO` resets the model
+  contexts of the zone like a change of `POLARITY`, although the model fits the zone signal before
+  polarity.
 - `fw_pred` is 45,841 cells in the total-body variant (the synthesis step of `make pnr-pred` on
   3a45c2a, 43,455 on f4bcbff before the frame-sample input register of the overlap of block ends)
   against its budget of 40,000 (38,517 clinical), after two attempts (four multiply-accumulate lanes, 62,589
