@@ -1579,11 +1579,8 @@ async def host_block_end_at_frame(dut, seed, name, head):
     for _ in range(group.block_len - 1):
         bench.push(h, sample(rng), 77)
     await bench.drain()
-    for _ in range(LOAD_BOUND):
-        if not (int(inner.engaged.value) >> h) & 1:
-            break
-        await bench.cycles(1)
-    bench.check(not (int(inner.engaged.value) >> h) & 1, f"context {h} still engaged")
+    await bench.wait_for(lambda: not (int(inner.engaged.value) >> h) & 1,
+                         f"context {h} free of its block")
     seen = dict(tag=None, head=None, solving=None, done=None)
 
     # the values that the next rising edge samples, as the bench drives at the falling edge
@@ -1613,12 +1610,7 @@ async def host_block_end_at_frame(dut, seed, name, head):
     await items_taken()
     bench.push(h, sample(rng), 77)
     if head:
-        for _ in range(LOAD_BOUND):
-            if bench.push_current is None and not bench.push_queue:
-                break
-            await bench.cycles(1)
-        bench.check(bench.push_current is None and not bench.push_queue,
-                    f"the push to context {h} not taken within {LOAD_BOUND} cycles")
+        await bench.wait_for(bench.pushed, f"the push to context {h}")
         bench.zone_queue.append(last)
         await items_taken()
     closed = bench.cycle
@@ -1711,9 +1703,6 @@ async def test_host_row_ends_at_handover(dut):
             if int(inner.row_done.value) and int(inner.row_ctx.value) == g:
                 rows.append(bench.cycle)
 
-    wait_for = bench.wait_for
-    pushed = bench.pushed
-
     def free():
         return not int(inner.engaged.value) & hosts
 
@@ -1721,29 +1710,30 @@ async def test_host_row_ends_at_handover(dut):
     lead = span = None
     met = []
     for frame in range(len(ROW_OFFSETS) + 1):
-        await wait_for(free, f"frame {frame}: host contexts free")
+        await bench.wait_for(free, f"frame {frame}: host contexts free")
         bench.push(h, sample(rng), 77)
-        await wait_for(pushed, f"frame {frame}: push to context {h}")
+        await bench.wait_for(bench.pushed, f"frame {frame}: push to context {h}")
         bench.frame(frame, {z: (sample(rng), sample(rng)) for z in range(ZONES)
                             if not (hosts >> z) & 1})
-        await wait_for(lambda: frame in bench.offer_cycle or bench.pending_frames,
-                       f"frame {frame}: last item")
+        await bench.wait_for(lambda: frame in bench.offer_cycle or bench.pending_frames,
+                             f"frame {frame}: last item")
         closed = bench.pending_frames[0]["last_take"] if bench.pending_frames else None
         if frame == 0:
-            await wait_for(lambda: 0 in bench.offer_cycle, "frame 0: offer")
+            await bench.wait_for(lambda: 0 in bench.offer_cycle, "frame 0: offer")
             lead = bench.offer_cycle[0] - closed
             await bench.drain()
             start = bench.cycle + 1
             bench.push(g, sample(rng), 77)
-            await wait_for(lambda: rows and rows[-1] > start, f"row of context {g}")
+            await bench.wait_for(lambda: rows and rows[-1] > start, f"row of context {g}")
             span = rows[-1] - start
         elif closed is not None:
             offset = ROW_OFFSETS[frame - 1]
             while bench.cycle + 1 < closed + lead - span + offset:
                 await bench.cycles(1)
             bench.push(g, sample(rng), 77)
-            await wait_for(lambda: frame in bench.offer_cycle and rows and rows[-1] > closed,
-                           f"frame {frame}: offer and row of context {g}")
+            await bench.wait_for(
+                lambda: frame in bench.offer_cycle and rows and rows[-1] > closed,
+                f"frame {frame}: offer and row of context {g}")
             if frame in bench.offer_cycle and bench.offer_cycle[frame] == rows[-1] + 1:
                 met.append(offset)
         await bench.drain()
@@ -2563,7 +2553,7 @@ async def test_host_load_handover_latency(dut):
             context = hosts[(turn // run) % len(hosts)]
             turn += 1
             state["tries"] += 1
-            if bench.push_current is None and not bench.push_queue:
+            if bench.pushed():
                 bench.push(context, sample(rng), 12345)
             else:
                 state["refused"] += 1
@@ -2684,8 +2674,7 @@ async def test_full_reset_before_offer_then_push(dut):
                     operands.append((state["cycle"], value))
 
     async def pushed():
-        while bench.push_queue or bench.push_current is not None:
-            await bench.cycles(1)
+        await bench.wait_for(bench.pushed, f"the push to context {h}")
 
     cocotb.start_soon(watch_offer(bench, h, state))
     cocotb.start_soon(watch_operands())
