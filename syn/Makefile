@@ -137,6 +137,12 @@ qr_taps_HOLD_MARGIN := 30
 # history register file, driven straight from flops, with the default hold repair
 qr_taps4_HOLD_MARGIN := 30
 
+# qr_ctx missed hold after routing by 23.0 ps at BC at the reset pin of a CORDIC block and by 2.7
+# ps at WC at a block input driven straight from a plan register, with the default hold repair.
+# Its block pins ask for up to 264 ps of hold, and a 30 ps margin already takes 3,446 buffers
+# after the clock tree, so its repair keeps 50 ps to cover what routing loses.
+qr_ctx_HOLD_MARGIN := 50
+
 # A hard block routes only up to the layer of its power pins, so that the piece holding it reaches
 # them from the layer above. The CORDIC pipelines and the 4-context scheduler take the platform's
 # grid for a block (pins on M5) and route up to M5. The 4-context tap unit holds a register file,

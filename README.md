@@ -243,7 +243,9 @@ hold by 0.3 ps after routing with the default and by 3.0 ps with 10 ps, and `geo
 ps, because a register-file write-address pin driven straight from a flop missed hold at BC by 1.9
 ps with the default. `pred` and `qr_taps` keep 30 ps too, because a register-file read-address pin
 driven straight from a flop missed hold at BC by 4.9 ps and 0.5 ps with the default, and so does
-`qr_taps4`, whose history write-data pins missed hold at BC by 14.2 ps.
+`qr_taps4`, whose history write-data pins missed hold at BC by 14.2 ps. `qr_ctx` keeps 50 ps,
+because with the default it missed hold after routing by 23.0 ps at BC at the reset pin of a
+CORDIC block, while a 30 ps margin met every hold check after the clock tree with 3,446 buffers.
 
 The two corners read the libraries that `syn/config.mk` gives them. WC reads the platform's RVT
 standard cells at SS (0.63 V, 100 C) and BC those at FF (0.77 V, 0 C), and a hard block is read at
@@ -379,7 +381,7 @@ standard cells and macros in the core.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tag` | 1,413 | 1,536 | 0 | 527.9 | 43.0% | 506.5 | 59.1 | 625.6 | 39.3 | 0 | 0 | `make pnr-tag` on 6c64a6b, with the close count of the tagger |
 | `geom_table` | 2,548 | 3,512 | 8 | 6,439.1 | 41.5% | 1,292.1 | 31.9 (138.7 at the macro pins) | 1,614.4 | 24.5 (24.7 at the macro pins) | 0 | 0 | `make pnr-geom_table` on 9c080a3 with the 30 ps hold margin of `syn/Makefile`. With the default margin on aeb2d2e it missed BC hold by 1.9 ps at a register-file write-address pin (3,218 cells after layout, WC setup 1,289.5 ps, WC hold 15.8 ps, 78.8 ps at the macro pins, BC setup 1,614.2 ps) |
-| `qr_sched` | 6,302 | 6,454 | 0 | 1,831.4 | 41.7% | 209.6 | 90.1 | 436.2 | 44.4 | 0 | 0 | `make pnr-qr_sched` on aeb2d2e (no change to `fw_qr_sched` since 4027d11), timed with the budgets of 8a87650 by `make -C syn retime-qr_sched` (its `i_theta_take` and `i_pair_pop` budgets moved with the theta return and pair splits of `fw_qrarr`). With the budgets of its layout: WC setup 612.5 ps, BC setup 1,133.5 ps |
+| `qr_sched` | 6,302 | 6,443 | 0 | 1,831.4 | 41.6% | 248.3 | 87.5 | 451.8 | 43.2 | 0 | 0 | `make pnr-qr_sched` on 4314b2b, with the budgets of 6a385ea (no change to `fw_qr_sched` since 4027d11). Its layout on aeb2d2e with the budgets before 6a385ea gave WC setup 612.5 ps and BC setup 1,133.5 ps, and 209.6 ps and 436.2 ps when timed with the new budgets by `make -C syn retime-qr_sched` |
 | `ingress` | 4,229 | 4,688 | 0 | 3,379.2 | 21.7% | 534.1 | 25.3 | 662.1 | 18.6 | 0 | 0 | `make pnr-ingress` on 6c64a6b, with the close flags of the beats to the tagger |
 | `div` | 26,746 | 27,609 | 0 | 11,495.5 | 42.2% | 460.2 | 27.6 | 793.3 | 19.1 | 0 | 0 | `make pnr-div` on 8a87650 (no change to `fw_div` or its budgets since). The worst setup path at both corners is the reset into `o_cod_res_valid` |
 | `cond` | 55,342 | 54,868 | 16 | 30,168.6 | 40.7% | 470.6 | 46.0 (115.6 at the macro pins) | 675.7 | 16.3 (23.3 at the macro pins) | 0 | 0 | `make pnr-cond` on e5a3beb with the layout scripts of aeb2d2e (no change to `fw_cond` or its constraints since), with automatic polarity. Before it, with the old two-check report on 5db173b: 45,593 and 45,013 cells, 14 macros, WC setup 646.7 ps, BC hold 8.3 ps |
@@ -388,10 +390,10 @@ standard cells and macros in the core.
 | `pred` | 45,841 | 46,614 | 12 | 23,066.0 | 40.9% | 20.6 | 51.7 (103.3 at the macro pins) | 113.6 | 22.7 (22.7 at the macro pins) | 0 | 0 | `make pnr-pred` with the 30 ps hold margin of 8058e2a on the sources of 3a45c2a (no change to `fw_pred` or `fw_pred_solve` since), timed with the budgets of 8a87650 by `make -C syn retime-pred`. The worst WC setup path is the flop of `o_half_busy` to its port, whose budget moved to the flop side. With the budgets of its layout: WC setup 62.4 ps (`i_theta_ready`), BC setup 253.6 ps. The first attempt with the default margin missed BC hold by 4.9 ps at a read-address pin of an operand register file (45,913 cells after layout, WC setup 59.3 ps, WC hold 50.4 ps, BC setup 252.7 ps) |
 | `codacc` | 26,892 | 24,473 | 0 | 8,392.6 | 39.2% | 680.0 | 11.2 | 1,249.4 | 11.7 | 0 | 0 | `make pnr-codacc` on 8a87650 (no change to `fw_codacc` or its budgets since 5db173b, whose layout gave the same WC setup and BC hold) |
 | `trace` | 35,054 | 34,171 | 10 | 18,924.1 | 40.8% | 701.0 | 32.7 (90.5 at the macro pins) | 891.9 | 14.4 (14.4 at the macro pins) | 0 | 0 | `make pnr-trace` on 8a87650 (no change to `fw_trace` or its budgets since), with the polarity bits of the record |
-| `cordic_vec` | 36,078 | 35,026 | 0 | 22,560.3 | 22.2% | 202.3 | 8.8 | 1,053.7 | 11.8 | 0 | 0 | `make pnr-cordic_vec` on aa5a9fb (RTL of 541897a), sending its direction decisions from its stage registers, as the hard block with the grid for a block and routing up to M5. Its detailed route took 17 minutes on 7 threads and 15.2 GB. The worst WC setup path is `i_value` into the scale multiplier. Its WC timing library gives at most 873 ps from the clock to a decision output at a 5.76 fF load |
-| `cordic_rot` | 42,722 | 41,506 | 0 | 26,445.6 | 22.2% | 218.8 | 6.6 | 1,052.5 | 9.5 | 0 | 0 | `make pnr-cordic_rot` on 541897a, with the direction records in the rotation pipeline, as the hard block with the grid for a block and routing up to M5. Its detailed route took 23 minutes on 6 threads and 17.4 GB. The worst WC setup path is `i_value` into the scale multiplier |
-| `qr_sched4` | 1,878 | 1,967 | 0 | 748.1 | 31.9% | 260.3 | 79.3 | 457.6 | 43.9 | 0 | 0 | `make pnr-qr_sched4` on e37f7f4 (no change to `fw_qr_sched` since 4027d11, nor to its budgets since 8a87650), as the hard block with the grid for a block and routing up to M5 |
-| `qr_taps4` | 35,472 | 33,556 | 1 | 23,893.4 | 22.3% | 281.1 | 20.9 (20.9 at the macro pins) | 353.9 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-qr_taps4` on f54671c (no change to `fw_qr_taps` or its budgets since), as the hard block with the grid of `syn/pdn_holder.tcl` up to M5, routing up to M5 and the 30 ps hold margin of `syn/Makefile`. Its detailed route took 41 minutes on 6 threads and 13.5 GB. The attempt before, with the default margin on the sources of e215f53, missed hold by 0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file (33,446 cells after layout, WC setup 279.2 ps, BC setup 360.0 ps) |
+| `cordic_vec` | 36,078 | 35,026 | 0 | 22,560.3 | 22.2% | 202.3 | 8.8 | 1,053.7 | 11.8 | 0 | 0 | `make pnr-cordic_vec` on aa5a9fb (RTL of 541897a), sending its direction decisions from its stage registers, as the hard block with the grid for a block and routing up to M5. Its detailed route took 17 minutes on 7 threads and 15.2 GB. The worst WC setup path is `i_value` into the scale multiplier. Its WC timing library gives at most 873 ps from the clock to a decision output at a 5.76 fF load. `make pnr-cordic_vec` on 4314b2b, as the block of its piece, gave the same figures |
+| `cordic_rot` | 42,722 | 41,506 | 0 | 26,445.6 | 22.2% | 218.8 | 6.6 | 1,052.5 | 9.5 | 0 | 0 | `make pnr-cordic_rot` on 541897a, with the direction records in the rotation pipeline, as the hard block with the grid for a block and routing up to M5. Its detailed route took 23 minutes on 6 threads and 17.4 GB. The worst WC setup path is `i_value` into the scale multiplier. `make pnr-cordic_rot` on 4314b2b, as the block of its piece, gave the same figures |
+| `qr_sched4` | 1,878 | 1,967 | 0 | 748.1 | 31.9% | 260.3 | 79.3 | 457.6 | 43.9 | 0 | 0 | `make pnr-qr_sched4` on e37f7f4 (no change to `fw_qr_sched` since 4027d11, nor to its budgets since 8a87650), as the hard block with the grid for a block and routing up to M5. `make pnr-qr_sched4` on 4314b2b, as the block of its piece, gave the same figures |
+| `qr_taps4` | 35,472 | 33,556 | 1 | 23,893.4 | 22.3% | 281.1 | 20.9 (20.9 at the macro pins) | 353.9 | 5.7 (5.7 at the macro pins) | 0 | 0 | `make pnr-qr_taps4` on f54671c (no change to `fw_qr_taps` or its budgets since), as the hard block with the grid of `syn/pdn_holder.tcl` up to M5, routing up to M5 and the 30 ps hold margin of `syn/Makefile`. Its detailed route took 41 minutes on 6 threads and 13.5 GB. The attempt before, with the default margin on the sources of e215f53, missed hold by 0.6 ps at WC and 14.2 ps at BC at the write-data pins of its history register file (33,446 cells after layout, WC setup 279.2 ps, BC setup 360.0 ps). `make pnr-qr_taps4` on 4314b2b, as the block of its piece, gave the same figures |
 | `geom` | 43,277 | 43,355 | 12 | 23,893.4 | 40.9% | 481.7 | 14.5 (122.4 at the macro pins) | 1,258.2 | 14.4 (18.8 at the macro pins) | 0 | 0 | `make pnr-geom` on 8a87650 (no change to `fw_geom` or its budgets since), with its budgets as set on 3e7afae |
 | `gate` | 34,289 | 33,889 | 10 | 18,334.5 | 40.7% | 453.6 | 58.2 (151.5 at the macro pins) | 944.4 | 32.4 (43.9 at the macro pins) | 0 | 0 | `make pnr-gate` on e5a3beb (no change to `fw_gate` since), with the lock flag of automatic polarity and the 30 ps hold margin of `syn/Makefile` |
 
