@@ -461,7 +461,7 @@ Sign-off runs. `.ci/run` runs the first six, `make synth`, `make pnr` and `make 
 | formal | 19 of 19 proof and cover tasks | 17c2585 | `make formal` |
 | mutants | 40 of 40 rows (30 killed, 8 proved equivalent, 2 waived) | 17c2585 | `make mutants` |
 | synth | both variants, no negative WC setup slack, BC hold short by at most 2.3 ps at register-file pins before placement | f4bcbff | `make synth` |
-| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4` passes them as a block. `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece (Known issues) | per piece, under Layout | `make pnr-<piece>` |
+| pnr | 15 of 15 pieces passed the two-check rule of release 1.0 (every net routed, no DRC violation, no negative WC setup or BC hold slack, with the budgets of then), whose WC hold and BC setup slacks were not read. Since then every one of them has been laid out again and passes the four checks of Layout, and `pred`, `qr_sched` and `qr_sched4` also with the budgets of 6a385ea. `qr_taps4` passes them as a block. `qr_ctx` and `qrarr` have not completed a layout, so the own logic of `fw_qr_ctx` and `fw_qrarr` has no piece, and `make pnr` stops at `qr_ctx` (Known issues) | per piece, under Layout | `make pnr-<piece>` |
 | gls | both variants pass the start from X and `test_event_and_tag_same_beat` | f4bcbff | `make gls` |
 
 The first six are the `.ci/run` on 17c2585, on an 8-core machine loaded by one layout, in 40 minutes.
@@ -575,27 +575,30 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
 - The row buffer of the QR contexts stays in flops (5,760 bits in the total-body variant), because
   all three pipelines read it in the same cycle and it has four write sources. The architecture
   description gives the reasons (Storage).
-- The own logic of `fw_qr_ctx` and `fw_qrarr` has not been laid out, so those paths are timed only
-  in synthesis, and the hand-over under host load and the direction records have no layout of
-  `qr_ctx` or `qrarr`. The `qrarr` piece needs `qr_ctx`, `qr_sched4` and `qr_taps4` as hard blocks,
-  and `qr_ctx` needs `cordic_vec` and `cordic_rot`. `qr_sched4` and `qr_taps4` pass the four checks
-  (Layout). The last run of `qr_ctx` (`make pnr-qr_ctx` with the settings now in `syn/Makefile`,
-  on the sources of e69ca43) passed global routing without overflow, but its timing repair stayed
-  at a WC setup slack of -312.1 ps at the `i_dir` input of a rotation block, on the read of the
-  direction record across the block boundary, and it did not reach the detailed router (design
-  review CR-52). The records now sit in the rotation pipelines, and `cordic_rot` laid out with them
-  (541897a) asks in its WC timing library for at most -89.7 ps of setup at the decision inputs,
-  against up to 1,265 ps at `i_dir` in a library written after clock tree synthesis of the
-  sources before the change. With at most 873 ps from the clock to a decision output of the
-  laid-out `cordic_vec`, about 1,400 ps of the period are left for the wire between the blocks.
-  `qr_ctx` has not been laid out with the new blocks, and `qrarr` has not been started.
+- `make pnr` does not pass. It stops at `qr_ctx`, the first piece it takes. With the default hold
+  repair, on 4314b2b, that piece missed hold after routing by 23.0 ps at BC (`i_rst_n` to the
+  reset pin of a CORDIC block) and by 2.7 ps at WC (a plan register to `i_slot` of a CORDIC
+  block), with WC setup 60.8 ps, BC setup 535.8 ps, 47,276 cells and 7 macros after layout at
+  45.4% utilization, no DRC violation and no unrouted net. It now keeps a 50 ps hold margin
+  (Layout). Its layout with that margin (`make pnr-qr_ctx` on 72415da) met every hold check within
+  the margin after the clock tree with 4,262 hold buffers, but its detailed router still had 9,050
+  violations at 60% of its first iteration after 20 minutes, in 22.4 GB of the machine's 24 GB,
+  and had not finished when these results were written, so whether the margin closes hold after
+  routing is not known. `qrarr` needs `qr_ctx` as a hard block and has not been started. The own
+  logic of `fw_qr_ctx` and `fw_qrarr`, with the hand-over under host load and the direction
+  records, therefore has no layout and is timed only in synthesis. `pred` meets its current
+  budgets only as retimed on its layout of 3a45c2a (`make -C syn retime-pred`), and no new layout
+  with them was run. Every other piece was last laid out on the commit given under Layout, and its
+  sources, budgets and flow settings have not changed since (read with `git diff`). Of these,
+  `cordic_vec`, `cordic_rot`, `qr_sched4` and `qr_taps4` were laid out again on 4314b2b and gave
+  the same figures, and the rest were not run again.
   In the clinical variant of the `qrarr` piece, the external-source path of u is not built (only
   the total-body variant has it), so that path would need a total-body piece of its own.
   The hold of `gate`, `geom_table`, `pred`, `qr_taps` and `qr_taps4` at register-file pins driven
   straight from flops closed only with a 30 ps margin in the flow's hold repair. The detailed
   router of the flow needs about 10 GB for 25,000 cells and 13.5 to 17.4 GB for 33,000 to 46,000
-  cells (`qr_taps4` 13.5 GB, `geom` 16.4 GB, `pred` 17.0 GB, `cordic_rot` 17.4 GB), so on this
-  24 GB machine one large piece routes at a time.
+  cells (`qr_taps4` 13.5 GB, `geom` 16.4 GB, `pred` 17.0 GB, `cordic_rot` 17.4 GB), and `qr_ctx`
+  took 22.4 GB, so on this 24 GB machine one large piece routes at a time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
