@@ -598,7 +598,8 @@ their failing case in `dv/known_failures.txt`, so `make test` reports them as kn
   straight from flops closed only with a 30 ps margin in the flow's hold repair. The detailed
   router of the flow needs about 10 GB for 25,000 cells and 13.5 to 17.4 GB for 33,000 to 46,000
   cells (`qr_taps4` 13.5 GB, `geom` 16.4 GB, `pred` 17.0 GB, `cordic_rot` 17.4 GB), and `qr_ctx`
-  took 22.4 GB, so on this 24 GB machine one large piece routes at a time.
+  used 22.4 GB within its first iteration, so on this 24 GB machine one large piece routes at a
+  time.
 - The scheduler bound is proved by k-induction at two contexts (order 1 and 2, depth 6) and three
   contexts (order 1 to 3, depth 8), with the unit's four pair slots, a consumer that takes the head
   pair within 40 cycles, and model window reads and commits at any cycle. The CORDIC pipelines are
